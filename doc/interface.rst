@@ -1,0 +1,1297 @@
+Mirach-BIST interface specification
+===================================
+
+Mirach-BIST is the self-test subsystem of the switch. It runs an off-line
+session from a schedule held in boot flash after every cold reset and, on
+command from firmware, an on-line session on one partition or on the clock
+unit while the rest of the chip carries traffic. This document gives what is
+seen at the ports and registers of ``mbst_top``: the signals and their
+timing, the register map, the flash image, the result record, the repair
+words and the behaviour at every point where two requests meet. The types
+named here are defined in ``rtl/common/mbst_pkg.sv``.
+
+Parameters and builds
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NUM_PARTITIONS``
+     - 16
+     - scan partitions (nine port and seven core partitions)
+   * - ``NUM_CHAINS``
+     - 128
+     - scan chains per partition
+   * - ``MAX_CHAIN_LENGTH``
+     - 512
+     - longest chain; the shift count is programmed per test
+   * - ``NUM_GROUPS``
+     - 16
+     - memory groups; group g lies inside partition g
+   * - ``GROUP_MACROS``
+     - 16
+     - collared macros per group
+   * - ``NUM_ENGINES``
+     - 8
+     - march engines
+   * - ``MEM_ADDR_WIDTH``, ``MEM_DATA_WIDTH``
+     - 12, 144
+     - largest macro, 4,096 words of 144 bits
+   * - ``ONLINE_EN``, ``REPAIR_EN``, ``OSC_EN``
+     - 1, 1, 1
+     - on-line mode, repair logic, oscillator unit
+   * - ``FLASH_BASE``
+     - 0
+     - byte address of the flash image
+   * - ``BOOT_WATCHDOG_CYCLES``
+     - 2^20
+     - fixed bound on fuse load plus boot fetch
+   * - ``GLOBAL_RESET_CYCLES``
+     - 64
+     - width of the global reset request
+
+The default build has all three options. The reduced build clears
+``ONLINE_EN``, ``REPAIR_EN`` and ``OSC_EN``. With an option cleared its
+logic is absent, its outputs stay at their idle values, its registers read
+as zero and writes to them return PSLVERR, and a flash record that needs it
+fails the range check.
+
+Clock domains and resets
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Domain
+     - Clock
+     - Reset
+     - Contents
+   * - core
+     - ``i_clk`` (400 MHz)
+     - ``i_rst_n``
+     - everything except the items below
+   * - ref
+     - ``i_ref_clk`` (100 MHz PCIe reference)
+     - ``i_ref_rst_n``
+     - window timer, counter samplers
+   * - osc
+     - ``i_osc_clk`` (RC oscillator, nominally 25 MHz)
+     - ``i_osc_rst_n``
+     - oscillator counter
+   * - pll
+     - ``i_pll_obs_clk`` (at most 400 MHz)
+     - ``i_pll_obs_rst_n``
+     - PLL observation counter
+
+Every reset is active low and synchronous to its own clock. The chip's reset
+controller delivers each one already synchronized. All APB, AXI, fuse,
+partition and memory-group ports are synchronous to ``i_clk``. The inputs
+``i_quiesce_ack``, ``i_cap_done``, ``i_pll_lock`` and ``i_clk_sel_ack`` are
+asynchronous and pass through a two-flop synchronizer, so a change is seen
+by the controller two or three cycles later.
+
+``i_rst_n`` is the cold reset. From its first cycle it ends every test
+without a record, empties the result queue, drops quiesce requests, scan
+enables, capture requests, clamps and collar strobes, and asserts every
+``o_part_rst_req``. The partition reset requests stay asserted through the
+fuse load, the boot fetch and the off-line session, except for a partition
+whose test window is open, and all are released when the off-line session
+ends (at once in bypass). A warm restart is not offered, because the state
+of a partition caught in a test cannot be recovered. While ``i_rst_n`` is
+low, no port accepts a transfer: ``o_pready``, ``o_arvalid``, ``o_rready``,
+``o_fuse_ready``, ``o_mem_en``, ``o_shift`` and ``o_rep_shift`` stay low.
+``o_rready`` is high from the first cycle after reset ends.
+
+A ref, osc or pll reset alone affects the oscillator unit only. Each counter
+domain sends a running flag, set after its own reset ends, to the ref domain.
+A window during which any of the three resets is applied, or whose running
+flag is low at either end, is reported to the core as an invalid window,
+never as a count. A measurement requested in the first cycle after such a
+reset ends is taken normally once the ref domain is out of reset.
+
+Ports
+-----
+
+APB4 completer
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``i_paddr``
+     - in
+     - 12
+     - byte address, word aligned
+   * - ``i_pwdata``, ``o_prdata``
+     - in, out
+     - 32
+     - write and read data
+   * - ``i_pstrb``
+     - in
+     - 4
+     - byte strobes; a write must have all four set
+   * - ``i_pprot``
+     - in
+     - 3
+     - ignored
+   * - ``o_pready``, ``o_pslverr``
+     - out
+     - 1
+     - completion and error
+
+Every access completes with exactly one wait state: ``o_pready`` is low in
+the first cycle of the access phase and high in the second, with
+``o_prdata`` and ``o_pslverr`` valid in that cycle. A write takes effect at
+the end of the cycle in which ``o_pready`` is high. Reads have no side
+effects. An unmapped or unaligned address returns PSLVERR and read data 0.
+
+AXI4 read manager
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_arvalid``, ``i_arready``
+     - out, in
+     - 1
+     - address handshake
+   * - ``o_arid``
+     - out
+     - 4
+     - always 0
+   * - ``o_araddr``
+     - out
+     - 32
+     - byte address, 8-byte aligned
+   * - ``o_arlen``
+     - out
+     - 8
+     - beats minus one, at most 15
+   * - ``o_arsize``, ``o_arburst``
+     - out
+     - 3, 2
+     - always 3 (8 bytes) and INCR
+   * - ``o_arlock``, ``o_arcache``, ``o_arprot``
+     - out
+     - 1, 4, 3
+     - always 0
+   * - ``i_rvalid``, ``o_rready``
+     - in, out
+     - 1
+     - read data handshake; ``o_rready`` is held high
+   * - ``i_rid``, ``i_rdata``, ``i_rresp``, ``i_rlast``
+     - in
+     - 4, 64, 2, 1
+     - read data, response and last beat
+
+Bursts never cross a 4 KB boundary. Any RRESP other than OKAY, or an RLAST
+missing on the last beat or set on an earlier one, is an AXI error.
+
+Scan partitions
+~~~~~~~~~~~~~~~
+
+Each signal below is one bit per partition p, and ``o_scan_in`` and
+``i_scan_out`` carry one bit per chain c at index ``[p][c]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``o_scan_in[p][c]``
+     - out
+     - scan-in bit of chain c, valid with ``o_shift[p]``
+   * - ``i_scan_out[p][c]``
+     - in
+     - last flop of chain c, sampled in a cycle with ``o_shift[p]`` high
+   * - ``o_scan_en[p]``
+     - out
+     - scan enable, high during shift, low around capture and outside tests
+   * - ``o_shift[p]``
+     - out
+     - shift strobe, one cycle wide, at most one every four cycles; the
+       partition shifts all chains once at the end of each strobe cycle
+   * - ``o_cap_req[p]``, ``o_cap_two[p]``
+     - out
+     - capture request, and two pulses instead of one
+   * - ``i_cap_done[p]``
+     - in, async
+     - capture done from the partition's clock controller
+   * - ``o_clamp[p]``
+     - out
+     - isolation clamps
+   * - ``o_quiesce_req[p]``, ``i_quiesce_ack[p]``
+     - out, in async
+     - quiesce handshake of on-line tests
+   * - ``o_part_rst_req[p]``
+     - out
+     - partition reset request, high = held in reset
+
+Memory groups
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_mem_test[g]``
+     - out
+     - 1
+     - collars of group g in test mode
+   * - ``o_mem_en[g]``, ``o_mem_we[g]``
+     - out
+     - 1
+     - access strobe, write
+   * - ``o_mem_sel[g]``
+     - out
+     - 4
+     - macro within the group
+   * - ``o_mem_addr[g]``
+     - out
+     - 12
+     - word address
+   * - ``o_mem_wdata[g]``
+     - out
+     - 144
+     - write data
+   * - ``i_mem_rdata[g]``
+     - in
+     - 144
+     - read data of the selected macro
+   * - ``o_rep_shift[g]``, ``o_rep_data[g]``, ``o_rep_update[g]``
+     - out
+     - 1
+     - soft-repair chain strobe, data and update
+
+A read strobe in cycle t returns its data on ``i_mem_rdata[g]`` in cycle
+t + L, where L (1 to 3) is the read latency programmed in the test record.
+The collar ring must keep that latency exactly.
+
+Clocks and trim
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``o_pll_req``, ``i_pll_lock``
+     - out, in async
+     - PLL request and lock
+   * - ``o_clk_sel_req``, ``i_clk_sel_ack``
+     - out, in async
+     - move the partitions' capture clocks to the PLL, and acknowledge
+   * - ``o_trim_coarse``, ``o_trim_fine``, ``o_trim_temp``
+     - out
+     - oscillator trim codes, 5, 7 and 4 bits
+
+Fuses and faults
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_fuse_valid``, ``o_fuse_ready``, ``i_fuse_data``
+     - in, out, in
+     - 1, 1, 128
+     - repair words from the fuse controller
+   * - ``i_fuse_done``
+     - in
+     - 1
+     - the fuse controller has no more words
+   * - ``i_fuse_trim``
+     - in
+     - 16
+     - trim codes from fuse, ``{temp, fine, coarse}``, stable after reset
+   * - ``o_fuse_prog_valid``, ``i_fuse_prog_ready``, ``o_fuse_prog_data``
+     - out, in, out
+     - 1, 1, 128
+     - fuse program requests
+   * - ``o_fault_rec``, ``o_fault_unrec``
+     - out
+     - 1
+     - recoverable and unrecoverable fault lines (levels)
+   * - ``o_irq``
+     - out
+     - 1
+     - interrupt (level)
+   * - ``o_global_rst_req``
+     - out
+     - 1
+     - global reset request after the off-line session
+
+Handshakes
+----------
+
+Capture
+~~~~~~~
+
+A capture is a four-phase handshake with the partition's clock controller.
+The controller raises ``o_cap_req[p]`` with ``o_cap_two[p]`` and keeps both
+until ``i_cap_done[p]`` is seen high. It then drops ``o_cap_req[p]`` and
+waits until ``i_cap_done[p]`` is seen low before it can raise the next
+request, so a late capture-done is never counted twice. ``o_scan_en[p]`` is
+low from before the request until after capture-done has fallen. A
+handshake that has not ended after 4,096 cycles marks the channel stuck: the
+request is dropped, the capture-timeout fault is raised, the test ends as
+failed with the capture-timeout cause, and the partition is kept in reset
+with its clamps on until the next cold reset. A test that is aborted while
+its capture request is up still completes the handshake (or reaches the
+stuck state) before the test ends, the partition is released or a retry
+starts.
+
+PLL and clock select
+~~~~~~~~~~~~~~~~~~~~
+
+``o_pll_req`` rises when the first at-speed LBIST starts or when the
+oscillator unit needs the PLL counter, and falls when neither needs it. The
+lock counts as qualified after 1,024 consecutive cycles of the synchronized
+``i_pll_lock`` high, and any low cycle restarts the count. If lock does not
+qualify within the lock timeout (``CLOCK_CFG`` register, units of 1,024
+cycles) the lock-timeout fault is raised, every running at-speed LBIST ends
+as skipped, and the request is dropped until every requester has let go.
+After qualification and while an at-speed LBIST runs, ``o_clk_sel_req``
+rises and the controller waits for the synchronized ``i_clk_sel_ack``
+within the clock-select timeout (cycles). No at-speed capture is requested
+before the acknowledge. A clock-select timeout raises its fault and ends the
+running at-speed tests as failed. When the last requester lets go,
+``o_clk_sel_req`` falls, the controller waits for the acknowledge to fall,
+and ``o_pll_req`` falls.
+
+A low synchronized lock at any time after qualification, including the
+cycle right after the clock-select acknowledge, is a loss of lock. It
+raises the lock-loss fault, aborts every running at-speed LBIST (status
+fail, cause lock loss), and runs the restore handshake (``o_clk_sel_req``
+falls, the acknowledge is awaited low, ``o_pll_req`` falls).
+
+Quiesce
+~~~~~~~
+
+In an on-line session the window of partition p opens as follows.
+``o_quiesce_req[p]`` rises. The window opens once the synchronized
+``i_quiesce_ack[p]`` has been high for the debounce count of consecutive
+cycles (``QUIESCE_CFG``), and any low cycle restarts the count. If that
+does not happen within the quiesce timeout (units of 1,024 cycles), the
+quiesce-timeout fault is raised, ``o_quiesce_req[p]`` falls, and the
+session's entries on p end as skipped. Once the acknowledge is qualified,
+``o_clamp[p]`` rises and the window is open. An acknowledge that falls
+while the window is open aborts the test running on p (status fail, cause
+quiesce loss), raises the quiesce-loss fault, skips the remaining entries
+on p, and closes the window as soon as no run on p is in progress. Closing
+asserts ``o_part_rst_req[p]``, drops ``o_clamp[p]``, releases the reset and
+drops ``o_quiesce_req[p]``, one step per cycle.
+
+In the off-line session every partition is already in reset. Opening raises
+``o_clamp[p]`` and then releases ``o_part_rst_req[p]``. The window stays
+open until the session ends, when the reset is asserted again and the clamps
+fall. After the session every partition is released together.
+
+A window never closes while a run on its partition is in progress. This
+covers a capture handshake that must finish and a soft-repair chain shift,
+which is never interrupted, so a partition is never returned to traffic with
+a half-loaded repair chain.
+
+Fuse load and program requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Fuse words are taken on ``i_fuse_valid`` and ``o_fuse_ready`` both high.
+The load ends at the first cycle with ``i_fuse_done`` high and
+``i_fuse_valid`` low, or at a boot watchdog expiry, after which
+``o_fuse_ready`` stays low. In the reduced build ``o_fuse_ready`` stays low
+and the load is complete at once.
+
+A fuse program request is held on ``o_fuse_prog_valid`` with
+``o_fuse_prog_data`` until ``i_fuse_prog_ready``.
+
+Soft-repair chain
+~~~~~~~~~~~~~~~~~
+
+The chain of group g is one 992-bit shift register made of the 62-bit
+repair registers of its 16 collars, ``{macro 15, ..., macro 0}``. Each
+``o_rep_shift[g]`` strobe moves every bit down by one and enters
+``o_rep_data[g]`` at bit 991. The controller sends bit 0 of
+``{repair[15], ..., repair[0]}`` first, so after 992 strobes every collar
+holds its own word. The following ``o_rep_update[g]`` pulse copies the
+shift register into the collars' active repair registers. Integration rule:
+the collars' repair registers lie outside every scan chain and are cleared
+only by power-on reset, never by a partition reset or the global reset.
+
+A collar applies its active repair word to reads and writes of its macro in
+test and in mission mode: a row covered by a valid spare row, and a data bit
+covered by a valid spare column, are stored in spare cells instead.
+
+Execution and results
+---------------------
+
+Sessions
+~~~~~~~~
+
+After ``i_rst_n`` the fuse load and the boot fetch run together, and the
+soft-repair chains are loaded once the fuse load ends. The off-line session
+starts when all three are done, unless the flash header selected bypass. It
+runs every stored entry marked off-line, in list order. When it ends, every
+partition is released from reset, the global reset request pulses for
+``GLOBAL_RESET_CYCLES`` if a tested partition's policy asks for it, and the
+session-done event is raised. The controller is not reset by the global
+reset, so the results stay in the queue.
+
+Once the off-line session has ended, firmware can start an on-line session
+through ``SESSION_CTRL`` for one partition (target 0 to 15) or for the clock
+unit (target 16). It runs every stored entry marked on-line with that target
+(LBIST of the partition or MBIST of its group, or the trim and trace
+entries for the clock unit), in list order, and no other entry. Bypass
+skips the off-line session only.
+
+Execution slots
+~~~~~~~~~~~~~~~
+
+Each test runs on one slot: the LBIST slot of its partition, one of eight
+march engines, or the oscillator unit. The scheduler keeps the four oldest
+undispatched entries in a window and dispatches the oldest one that is
+eligible. An entry is eligible when its slot is free, no other test runs on
+its partition (LBIST of partition p and MBIST of group p exclude each
+other), the running weights plus its weight fit within ``BUDGET``, its
+partition's window is open, and a result-queue slot can be reserved.
+Every entry counts the dispatches of younger entries ahead of it, and once
+that count reaches four no younger entry is dispatched before it. At most
+one entry is dispatched every second cycle. A march test takes the
+lowest-numbered free engine.
+
+An entry is dispatched as a skip, without a slot, when its target timed out
+earlier in the session, its partition had a quiesce timeout or loss, or its
+weight exceeds the budget while nothing runs. A skip takes a reservation
+like a start.
+
+A test whose first run fails or times out runs once more when its record
+asks for a retry, and a march test also when its first run allocated a new
+repair. Aborts by lock loss, quiesce loss, lock timeout or clock-select
+timeout are not retried. A test that times out on its last run marks its
+partition, or the oscillator unit, as timed out, and every later entry of
+the session for that target ends as skipped.
+
+Every test watchdog starts when its run starts, is restarted for a retry,
+and expires ``watchdog`` times 1,024 cycles later unless the run has
+completed. The watchdog stops when the slot reports completion, so a run
+that finished in time and waits for the scheduler is never timed out.
+
+Result record
+~~~~~~~~~~~~~
+
+Every dispatched entry, started or skipped, yields exactly one 128-bit
+record in the result queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 6:0
+     - entry
+     - schedule index
+   * - 8:7
+     - kind
+     - 0 LBIST, 1 MBIST, 2 trim, 3 trace
+   * - 12:9
+     - target
+     - partition or group, 0 for the oscillator kinds
+   * - 15:13
+     - status
+     - 0 pass, 1 retried, 2 fail, 3 timeout, 4 skipped
+   * - 17:16
+     - runs
+     - runs started, 0 to 2
+   * - 21:18
+     - cause
+     - see the cause table
+   * - 22
+     - online
+     - the record belongs to an on-line session
+   * - 31:23
+     - reserved
+     - 0
+   * - 127:32
+     - detail
+     - kind-specific, from the last run, 0 for a skip without a run
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Meaning
+   * - pass
+     - passed on the first run
+   * - retried
+     - failed or timed out once and passed on the second run
+   * - fail
+     - failed on its last run, or aborted by lock loss, quiesce loss or
+       clock-select timeout
+   * - timeout
+     - its watchdog expired on its last run
+   * - skipped
+     - not run (prior timeout of its target, quiesce timeout or loss,
+       over budget, schedule parity error) or ended by a lock timeout
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Name
+     - Cause
+     - Name
+   * - 0
+     - none
+     - 8
+     - over budget
+   * - 1
+     - mismatch
+     - 9
+     - unrepairable
+   * - 2
+     - watchdog
+     - 10
+     - out of tolerance
+   * - 3
+     - lock loss
+     - 11
+     - invalid window
+   * - 4
+     - lock timeout
+     - 12
+     - trace limit
+   * - 5
+     - quiesce timeout
+     - 13
+     - clock-select timeout
+   * - 6
+     - quiesce loss
+     - 14
+     - capture timeout
+   * - 7
+     - target timed out
+     -
+     -
+
+Detail, bits relative to bit 32 of the record:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Bits
+     - Field
+   * - LBIST
+     - 63:0
+     - MISR value at the failing compare, or the final MISR
+   * - LBIST
+     - 87:64
+     - first failing interval, or the number of intervals on a pass
+   * - MBIST
+     - 3:0, 15:4
+     - first failing macro and address
+   * - MBIST
+     - 23:16, 31:24
+     - lowest failing bit and number of failing bits of that word
+   * - MBIST
+     - 33:32, 34
+     - repair outcome (0 none, 1 repaired, 2 unrepairable, 3 repair not
+       enabled or not built), CAM overflow
+   * - trim, trace
+     - 4:0, 11:5, 15:12
+     - final coarse, fine and temperature codes
+   * - trim, trace
+     - 35:16, 43:36
+     - final median count and windows used
+
+Completions meeting
+~~~~~~~~~~~~~~~~~~~
+
+Any number of slots can complete in the same cycle. The scheduler takes one
+completion per cycle in round-robin order and the others wait without loss,
+with their watchdogs stopped. A push and a pop of the result queue in the
+same cycle both take effect. The off-line session holds at most 64 tests and
+starts with an empty queue, so it never waits for a reservation. An on-line
+session waits while no reservation is free and resumes when firmware pops a
+record. A write to ``BUDGET``, ``QUIESCE_CFG`` or ``CLOCK_CFG`` while a
+session runs returns PSLVERR, so a budget change can never leave running
+weights above it.
+
+Registers
+---------
+
+All registers are 32 bits wide. "Lock" marks a register whose writes
+return PSLVERR and change nothing while the block is locked. "Idle" marks
+one whose writes also return PSLVERR while a session runs or boot has not
+finished. A write with ``i_pstrb`` other than ``4'hF`` to a writable
+register returns PSLVERR and changes nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4D420100
+     - identification
+   * - 0x004
+     - KEY
+     - WO
+     - 
+     - unlock key sequence
+   * - 0x008
+     - LOCK
+     - RW
+     - 1
+     - [0] locked; writing 1 locks again, also while locked
+   * - 0x00C
+     - BOOT_STATUS
+     - RO
+     - 0
+     - [0] done, [1] flash schedule valid, [2] fallback, [3] bypass,
+       [7:4] cause, [14:8] failing record, [23:16] entries
+   * - 0x010
+     - SESSION_STATUS
+     - RO
+     - 0
+     - [2:0] state, [8:4] on-line target
+   * - 0x014
+     - SESSION_CTRL
+     - WO, lock, idle
+     -
+     - [4:0] target, [8] start
+   * - 0x018
+     - BUDGET
+     - RW, lock, idle
+     - 0xFFF
+     - [11:0] power budget
+   * - 0x01C
+     - RESET_POLICY
+     - RO
+     - 0
+     - 2 bits per partition (0 none, 1 always, 2 on fail), from the header
+   * - 0x020
+     - FAULT_STATUS
+     - W1C, lock
+     - 0
+     - [16:0] sticky sources, [30] injected recoverable, [31] injected
+       unrecoverable
+   * - 0x024
+     - FAULT_CLASS0
+     - RW, lock
+     - see below
+     - class of sources 0 to 15, 2 bits each
+   * - 0x028
+     - FAULT_CLASS1
+     - RW, lock
+     - 0x1
+     - [1:0] class of source 16
+   * - 0x02C
+     - FAULT_IRQ_EN
+     - RW, lock
+     - 0
+     - [16:0] per source, [29] session done, [30] result queue level
+   * - 0x030
+     - FAULT_INJECT
+     - WO, lock
+     -
+     - [0] set injected recoverable, [1] set injected unrecoverable
+   * - 0x034
+     - EVENT_STATUS
+     - W1C, lock
+     - 0
+     - [0] session done
+   * - 0x038
+     - RQ_STATUS
+     - RO
+     - 0x100
+     - [6:0] level, [8] empty, [9] full
+   * - 0x03C
+     - RQ_THRESHOLD
+     - RW, lock
+     - 0
+     - [6:0] level at which the queue alert rises, 0 disables it
+   * - 0x040 to 0x04C
+     - RQ_DATA0 to RQ_DATA3
+     - RO
+     - 0
+     - head record bits [31:0] to [127:96], 0 when empty
+   * - 0x050
+     - RQ_POP
+     - WO, lock
+     -
+     - any write removes the head record; PSLVERR when empty
+   * - 0x054
+     - PARITY_INJECT
+     - WO, lock
+     -
+     - [0] flip the stored configuration parity bit
+   * - 0x058
+     - QUIESCE_CFG
+     - RW, lock, idle
+     - 0x00100010
+     - [15:0] debounce cycles, [31:16] timeout in units of 1,024 cycles
+   * - 0x05C
+     - CLOCK_CFG
+     - RW, lock, idle
+     - 0x01000010
+     - [15:0] lock timeout in units of 1,024 cycles, [31:16] clock-select
+       timeout in cycles
+   * - 0x060
+     - FUSE_CTRL
+     - RW, lock
+     - 0
+     - [0] fuse programming enable
+   * - 0x064
+     - FUSE_STATUS
+     - RO
+     - 0
+     - [0] fuse load done, [15:8] corrupt fuse words
+   * - 0x068
+     - TRIM_STATUS
+     - RO
+     - fuse codes
+     - [4:0] coarse, [11:5] fine, [15:12] temperature
+   * - 0x06C
+     - BUILD
+     - RO
+     -
+     - [0] ``ONLINE_EN``, [1] ``REPAIR_EN``, [2] ``OSC_EN``, [15:8]
+       partitions, [23:16] groups, [31:24] engines
+
+Every fault class defaults to recoverable (1), except the parity source,
+which is unrecoverable (2) and is treated as unrecoverable whatever its
+class. ``BUDGET``, ``RESET_POLICY``, ``QUIESCE_CFG`` and ``CLOCK_CFG`` take
+the header's values when a flash image passes its checks.
+``SESSION_CTRL`` exists only with ``ONLINE_EN`` (target 16 only with
+``OSC_EN``), ``FUSE_CTRL`` and ``FUSE_STATUS`` only with ``REPAIR_EN``, and
+``TRIM_STATUS`` only with ``OSC_EN``. A start written in any state other
+than idle returns PSLVERR.
+
+Key and lock
+~~~~~~~~~~~~
+
+The block is locked after reset. Writing ``0x4D425354`` and then
+``0xB2BDACAB`` to ``KEY`` in two consecutive APB writes unlocks it. Reads
+between the two writes are allowed. Any other write between them, including
+a ``KEY`` write of another value, restarts the sequence, keeps the lock,
+raises the key-sequence fault, and is itself handled as a write while
+locked. A first ``KEY`` write of a wrong value also raises the key-sequence
+fault. Writing the first value twice does not arm the sequence again, so
+the next write must be the first value once more. A ``KEY`` write with a
+partial strobe counts as a wrong value. ``KEY`` writes always return OKAY.
+The sequence is tracked in the same way while unlocked, where a wrong key
+raises the fault but never locks the block. The block stays unlocked until
+``LOCK`` is written with 1 or a cold reset. A ``SESSION_CTRL`` write with
+the start bit clear changes nothing and returns OKAY. Write-only registers
+read as 0.
+
+Parity
+~~~~~~
+
+One parity bit covers all read-write configuration registers and
+``RESET_POLICY``. It is recomputed on every accepted write to them and on
+the boot load, but not on writes to ``FAULT_STATUS``, ``EVENT_STATUS`` or
+the write-only registers. The checker is registered, and the parity fault
+sets its sticky bit three cycles after the ``o_pready`` cycle of a
+``PARITY_INJECT`` write. A mismatch raises the parity fault,
+which is always unrecoverable. ``PARITY_INJECT`` flips the stored bit to
+test the checker. The scheduler keeps parity over every schedule RAM word
+and over its own state registers. An entry read with bad parity is
+dispatched as a skip and raises the parity fault. The march microcode store
+has parity too, and an error fails the test that reads it.
+
+Faults and interrupt
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Name
+     - Source
+     - Name
+   * - 0
+     - LBIST fail
+     - 9
+     - lock timeout
+   * - 1
+     - LBIST timeout
+     - 10
+     - lock loss
+   * - 2
+     - MBIST fail
+     - 11
+     - clock-select timeout
+   * - 3
+     - MBIST timeout
+     - 12
+     - quiesce timeout
+   * - 4
+     - oscillator test fail
+     - 13
+     - quiesce loss
+   * - 5
+     - oscillator test timeout
+     - 14
+     - key sequence
+   * - 6
+     - boot fallback
+     - 15
+     - parity
+   * - 7
+     - boot watchdog
+     - 16
+     - capture timeout
+   * - 8
+     - corrupt fuse word
+     -
+     -
+
+The test sources are raised when the record is pushed, for status fail or
+timeout. Each source sets its sticky bit in ``FAULT_STATUS``, which is
+cleared by writing 1. A set and a clear in the same cycle leave the bit set.
+``o_fault_rec`` is high while a sticky source of class recoverable, or the
+injected recoverable bit, is set. ``o_fault_unrec`` is high while a sticky
+source of class unrecoverable, the parity source, or the injected
+unrecoverable bit is set. Class 0 sources set their sticky bit and no line.
+Class 3 drives no line either. A sticky bit is set in the cycle after its
+event, and the fault lines and ``o_irq`` follow the sticky bits one cycle
+later. ``o_irq`` is high while an enabled sticky source, the enabled
+session-done event or the enabled queue alert is set. The queue alert is high while the
+queue level is at or above a nonzero ``RQ_THRESHOLD``.
+
+Flash image
+-----------
+
+The image starts at ``FLASH_BASE`` with a 32-byte header followed by
+``record_count`` records of 32 bytes. Byte i of a header or record is bits
+[8i+7:8i] of the 256-bit value, and beat j of a 64-bit read holds bytes 8j
+to 8j+7. Bytes 28 to 31 hold a CRC-32 (the IEEE polynomial, reflected, as
+zlib computes it) over bytes 0 to 27, stored least significant byte first.
+
+Header
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Rule
+   * - 0 to 3
+     - magic
+     - 0x4D425354
+   * - 4
+     - record count
+     - at most 128
+   * - 5
+     - flags
+     - [0] bypass
+   * - 6 to 7
+     - budget
+     - bits [11:0]
+   * - 8 to 11
+     - reset policy
+     - 2 bits per partition
+   * - 12 to 13, 14 to 15
+     - lock timeout, clock-select timeout
+     -
+   * - 16 to 17, 18 to 19
+     - quiesce debounce, quiesce timeout
+     -
+   * - 20 to 27
+     - reserved
+     -
+   * - 28 to 31
+     - CRC-32
+     -
+
+Bypass takes effect only from a header whose CRC and fields are good. The
+records are then still fetched and checked, so that on-line sessions can use
+them, and only the off-line session is skipped.
+
+Records
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0
+     - record type
+   * - 1
+     - index (first address, instruction, entry or partition)
+   * - 2
+     - count
+   * - 3
+     - reserved
+   * - 4 to 27
+     - payload, 192 bits
+   * - 28 to 31
+     - CRC-32
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Record
+     - Payload and range rules
+   * - 0x01
+     - test
+     - a test descriptor; the i-th test record is schedule entry i
+   * - 0x02
+     - signatures
+     - count 1 to 3 signatures of 64 bits at payload [63:0], [127:64],
+       [191:128]; index plus count at most 256
+   * - 0x03
+     - microcode
+     - count 1 to 8 instructions of 24 bits, instruction i at
+       [24i+23:24i]; index plus count at most 32
+   * - 0x04
+     - X-mask
+     - index is the partition; payload [127:0], bit c masks chain c
+   * - 0x05
+     - range mask
+     - count 1 to 3 entries of 64 bits; index plus count at most 16
+   * - 0x06
+     - trim table
+     - payload [127:0], temperature code for coarse code c at [4c+3:4c];
+       only with ``OSC_EN``
+
+Any other type is an error. The trim table and the trim and trace tests
+need ``OSC_EN``, on-line tests need ``ONLINE_EN``, and a march test with
+repair enabled needs ``REPAIR_EN``.
+
+Test descriptor, payload bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Rule
+   * - 1:0
+     - kind
+     - 0 LBIST, 1 MBIST, 2 trim, 3 trace
+   * - 5:2
+     - target
+     - partition or group, below 16
+   * - 6, 7
+     - off-line, on-line
+     - at least one set
+   * - 8
+     - retry
+     -
+   * - 23:16
+     - weight
+     -
+   * - 39:24
+     - watchdog bound, units of 1,024 cycles
+     - not 0
+   * - 191:64
+     - kind fields
+     - below
+
+LBIST fields, payload bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Rule
+   * - 127:64
+     - PRPG seed
+     - not 0
+   * - 151:128
+     - pattern count N
+     - 1 to 2^20
+   * - 161:152
+     - chain length L
+     - 1 to 512
+   * - 166:162
+     - interval exponent k
+     - at most 20, and 2^k times L at least 8
+   * - 174:167
+     - signature base
+     - base plus ceil(N / 2^k) at most 256
+   * - 175
+     - two capture pulses
+     -
+   * - 176
+     - at speed (capture on the PLL clock)
+     -
+
+MBIST fields, payload bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Rule
+   * - 68:64
+     - program start
+     - below 32
+   * - 69
+     - built-in March C- program
+     -
+   * - 73:70, 77:74
+     - first and last macro
+     - first at most last
+   * - 81:78
+     - address bits
+     - 1 to 12
+   * - 85:82
+     - column bits
+     - at most the address bits
+   * - 86
+     - fast row (else fast column)
+     -
+   * - 88:87
+     - background
+     - 0 solid, 1 checkerboard, 2 row stripe, 3 column stripe
+   * - 96:89
+     - data width
+     - 1 to 144
+   * - 98:97
+     - read latency
+     - 1 to 3
+   * - 99
+     - repair enable
+     - needs ``REPAIR_EN``
+
+Trim fields, payload bits: [83:64] target count (not 0), [100:84] window
+length in reference cycles (256 to 65,536), [116:101] reciprocal of counts
+per fine step (unsigned, 12 fraction bits), [128:117] tolerance in counts.
+
+Trace fields, payload bits: [83:64] and [103:84] oscillator low and high
+limits, [123:104] and [143:124] PLL low and high limits, [167:151] window
+length (256 to 65,536), [175:168] samples (at least 3). Each low limit must
+not exceed its high limit.
+
+Range-mask entry, 64 bits: [23:0] first pattern, [47:24] last pattern,
+[54:48] chain, [58:55] partition, [63] valid. A valid entry needs a
+partition below 16 and a first pattern not above the last.
+
+March instruction, 24 bits: [0] down order, [3:1] last operation index,
+[11:4] operation is a read (bit i for operation i), [19:12] operation data
+inverted, [20] end of program.
+
+More than 64 test records marked off-line is an error.
+
+Checks and fallback
+~~~~~~~~~~~~~~~~~~~
+
+Records are checked in the order they arrive: CRC, then type, then range.
+A record is written into its table only after its own checks pass, and the
+schedule counts as valid only after every record has passed. Any failure
+selects the built-in schedule and records the cause and the index of the
+failing record (0 for the header or an AXI error) in ``BOOT_STATUS``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Meaning
+   * - 1
+     - AXI error response or RLAST error
+   * - 2
+     - header CRC
+   * - 3
+     - header field (magic, record count)
+   * - 4
+     - record CRC
+   * - 5
+     - unknown record type
+   * - 6
+     - field out of range
+   * - 7
+     - more than 64 off-line tests
+   * - 8
+     - boot watchdog
+
+The built-in schedule replaces entries 0 to 15 with a March C- of every
+group from a constant program of its own (off-line, weight 1, bound 0xFFFF,
+macros 0 to 15, 12 address bits, 2 column bits, fast column, solid
+background, 144 bits, read latency 1, no repair) and, with ``OSC_EN``,
+entry 16 with an oscillator trace (off-line, weight 1, bound 0xFFFF,
+window 1,024, 3 samples, limits 0 to 0xFFFFF). It uses no table loaded from
+flash and holds no LBIST, because LBIST needs stored signatures. The budget
+and the other header-loaded registers keep their reset values. After a
+watchdog expiry ``o_rready`` stays high and late beats are dropped.
+
+LBIST
+-----
+
+The PRPG is a 64-bit Galois LFSR on P(x) = x^64 + x^63 + x^61 + x^60 + 1.
+State bit i is the coefficient of x^i, and one step multiplies the state by
+x modulo P, so ``s = (s << 1) ^ (s[63] ? 64'hB000000000000001 : 0)``. It is
+loaded with the seed when a test starts. Shift strobe k of the test (counting
+every strobe, the final unload included) presents on chain c the XOR of the
+state bits of S_k listed for c in the phase-shifter table, where S_0 is the
+seed and S_k+1 is one step from S_k. The table is generated by
+``scripts/gen_phase_taps.py`` and every pair of chains is at least 2^20 PRPG
+steps apart.
+
+Each pattern shifts L bits, one strobe every four cycles, then lowers scan
+enable, captures, and raises scan enable again. At-speed captures wait for
+the clock switch. From the second pattern on, every strobe also absorbs the
+previous pattern's response, and one final unload of L strobes follows the
+last capture. The per-pattern overhead beyond the 4L shift cycles and the
+capture handshake is at most four cycles.
+
+A response bit of chain c is forced to 0 when c is set in the partition's
+X-mask, or when a valid range-mask entry names this partition and chain and
+the response index j lies between its first and last pattern. The 128
+masked bits are compacted to 64 (bit i is chain 2i XOR chain 2i+1) and
+absorbed into a 64-bit MISR on Q(x) = x^64 + x^4 + x^3 + x + 1:
+``M = (M << 1) ^ (M[63] ? 64'h1B : 0) ^ v``. The MISR starts at 0 and
+accumulates over the whole test, so after inputs v_0 to v_n-1 it holds the
+GF(2) remainder of the sum of v_i x^(n-1-i) modulo Q.
+
+Interval i ends when the response of pattern min((i+1) 2^k, N) has been
+absorbed, so the last interval may be partial and always ends after the
+final unload. At the end of each interval the MISR is compared with
+signature base + i. The first mismatch ends the test as failed, with that
+interval's index and the MISR value in the record.
+
+MBIST
+-----
+
+A march program is a list of elements from the program start to the first
+instruction with its end flag. Each element visits every address in up or
+down order and applies its operations (up to eight, each a read or a write,
+with data equal to the background or its inverse) to one address before it
+moves to the next. The built-in program is March C-: up(w0), up(r0,w1),
+up(r1,w0), down(r0,w1), down(r1,w0), up(r0).
+
+A macro of ``2^a`` words has address ``{row, column}`` with the low
+``column bits`` as column. In fast-column order the up sequence is 0, 1,
+2 and so on. In fast-row order the row changes fastest: for every column in
+ascending order, every row in ascending order. The down sequence is the
+exact reverse of the up sequence. For data bit b of row r and column k the
+background is 0 (solid), (r ^ k ^ b) & 1 (checkerboard), r & 1 (row
+stripe) or (k ^ b) & 1 (column stripe). Bits at or above the data width are
+written 0 and not compared.
+
+An engine tests macros first to last of its group one after another, one
+operation per cycle, and a fault-free March C- of a 4,096-word macro takes
+at most 10N + 32 cycles from the start of the run to its completion. The
+record names the first failing read: macro, address, lowest failing bit and
+number of failing bits.
+
+Repair
+------
+
+With repair enabled in the test record, every failing read of a macro goes
+to the engine's fault CAM as failing (row, bit) pairs, where the row is the
+address shifted right by the column bits. Each macro has two spare rows and
+four spare columns, less those its existing repair word already uses. A
+failing read with row r and failing bits S is handled in this order:
+
+#. Bits covered by a spare column in use are dropped. A read whose row has
+   a spare row allocated in this run is dropped.
+#. If nothing is left, the read is done.
+#. If the bits left plus the CAM entries of row r exceed the free columns,
+   row r must be repaired: it takes a free spare row and its CAM entries
+   are deleted. With no free spare row the macro is unrepairable.
+#. Otherwise each bit b, in ascending order, is entered as (r, b) unless
+   already present. A full CAM (eight entries) overflows and makes the
+   macro unrepairable. If the entries of bit b then exceed the free spare
+   rows, column b must be repaired: it takes a free spare column and its
+   entries are deleted. With no free spare column the macro is
+   unrepairable.
+
+When the macro ends, an exhaustive search covers the remaining entries.
+The candidate rows are the distinct CAM rows in the order they were first
+entered. For n from 0 up to the free spare rows, the n-row subsets are tried
+in lexicographic order of their positions in that list. The first subset
+whose remaining entries have at most as many distinct bits as free columns
+wins, and those bits take columns in ascending order. If none fits, the
+macro is unrepairable. The new repair word keeps the existing spares and
+fills empty row slots, lowest first, with the must-repair rows and then the
+chosen rows, and empty column slots with the must-repair columns and then
+the chosen columns in ascending bit order. An unrepairable macro keeps its
+repair word unchanged. The CAM is cleared at the start of every macro.
+
+A new repair updates the repair RAM and is shifted into the group's chain
+before the test ends, so the second run verifies it. A fuse program request
+for it is issued, when ``FUSE_CTRL`` enables programming, only after the
+second run has passed. It is discarded when the second run fails or is
+aborted, and a repair first allocated in the second run is never programmed.
+
+Repair word
+~~~~~~~~~~~
+
+A fuse word and a repair RAM word have the same 128-bit layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 12:0, 25:13
+     - spare rows 0 and 1: [12] valid, [11:0] row
+   * - 34:26, 43:35, 52:44, 61:53
+     - spare columns 0 to 3: [8] valid, [7:0] bit
+   * - 63:62
+     - reserved, 0
+   * - 71:64
+     - macro, group times 16 plus macro in group
+   * - 95:72
+     - reserved, 0
+   * - 127:96
+     - CRC-32 over bytes 0 to 11 (bits [95:0])
+
+A fuse word whose CRC does not match is dropped with the corrupt-fuse fault
+and counted in ``FUSE_STATUS``, and its macro gets no repair.
+
+Oscillator trim
+---------------
+
+A measurement counts the oscillator (or the PLL observation clock) over a
+window of 256 to 65,536 reference cycles. Trim mode starts from coarse 0,
+fine 64 and the fuse temperature code. For coarse bit b from 4 down to 0 it
+sets the bit, takes the median m of three windows, and keeps the bit when m
+does not exceed the target count. The temperature code is then taken from
+the trim table at the coarse code. The fine search starts at 64 and takes
+the median m of five windows twice. After each it adds
+floor(((target - m) times reciprocal + 2048) / 4096) to the fine code,
+clamped to 0 to 127. A third median of five windows at the final codes is
+the tolerance check, so a trim uses 30 windows. The trim passes when the
+third median lies within the tolerance of the target. An invalid window
+ends the trim as failed with cause invalid window. A trim that fails or is
+aborted, by its watchdog included, returns the trim outputs to the fuse
+codes. Before a trim has passed the trim outputs carry the fuse codes, and
+during a trim they carry its trial codes.

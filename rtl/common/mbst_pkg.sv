@@ -1,0 +1,515 @@
+package mbst_pkg;
+
+  // build sizes
+  localparam int NUM_PARTITIONS = 16;
+  localparam int NUM_CHAINS = 128;
+  localparam int MAX_CHAIN_LENGTH = 512;
+  localparam int NUM_GROUPS = 16;
+  localparam int GROUP_MACROS = 16;
+  localparam int NUM_MACROS = NUM_GROUPS * GROUP_MACROS;
+  localparam int NUM_ENGINES = 8;
+  localparam int MEM_ADDR_WIDTH = 12;
+  localparam int MEM_DATA_WIDTH = 144;
+
+  localparam int PART_W = $clog2(NUM_PARTITIONS);
+  localparam int GROUP_W = $clog2(NUM_GROUPS);
+  localparam int MACRO_W = $clog2(GROUP_MACROS);
+  localparam int MACRO_ID_W = $clog2(NUM_MACROS);
+  localparam int ENGINE_W = $clog2(NUM_ENGINES);
+  localparam int CHAIN_W = $clog2(NUM_CHAINS);
+  localparam int BIT_W = 8;
+  localparam int BIT_COUNT_W = 8;
+
+  // execution slots
+  localparam int SLOT_LBIST_BASE = 0;
+  localparam int SLOT_ENGINE_BASE = NUM_PARTITIONS;
+  localparam int SLOT_OSC = NUM_PARTITIONS + NUM_ENGINES;
+  localparam int NUM_SLOTS = SLOT_OSC + 1;
+  localparam int SLOT_W = $clog2(NUM_SLOTS);
+
+  // schedule and queues
+  localparam int MAX_ENTRIES = 128;
+  localparam int ENTRY_W = $clog2(MAX_ENTRIES);
+  localparam int MAX_OFFLINE_TESTS = 64;
+  localparam int RQ_DEPTH = 64;
+  localparam int RQ_LEVEL_W = $clog2(RQ_DEPTH) + 1;
+  localparam int SIG_DEPTH = 256;
+  localparam int SIG_ADDR_W = $clog2(SIG_DEPTH);
+  localparam int UCODE_DEPTH = 32;
+  localparam int UCODE_ADDR_W = $clog2(UCODE_DEPTH);
+  localparam int RANGE_ENTRIES = 16;
+  localparam int RANGE_IDX_W = $clog2(RANGE_ENTRIES);
+  localparam int TRIM_TABLE_ENTRIES = 32;
+
+  // field widths
+  localparam int WEIGHT_W = 8;
+  localparam int BUDGET_W = 12;
+  localparam int WDOG_W = 16;
+  localparam int WDOG_UNIT_CYCLES = 1024;
+  localparam int PATTERN_W = 24;
+  localparam int MAX_PATTERNS = 1 << 20;
+  localparam int CHAIN_LEN_W = 10;
+  localparam int INTERVAL_LOG_W = 5;
+  localparam int MAX_INTERVAL_LOG = 20;
+  localparam int MIN_INTERVAL_SHIFTS = 8;
+  localparam int MISR_W = 64;
+  localparam int PRPG_W = 64;
+  localparam int COMPACT_W = 64;
+  localparam int COUNT_W = 20;
+  localparam int WINDOW_W = 17;
+  localparam int MIN_WINDOW = 256;
+  localparam int MAX_WINDOW = 65536;
+  localparam int COARSE_W = 5;
+  localparam int FINE_W = 7;
+  localparam int TEMP_W = 4;
+  localparam int CRC_W = 32;
+  localparam int AXI_ADDR_W = 32;
+  localparam int AXI_DATA_W = 64;
+  localparam int AXI_ID_W = 4;
+  localparam int APB_ADDR_W = 12;
+  localparam int APB_DATA_W = 32;
+  localparam int SPARE_ROWS = 2;
+  localparam int SPARE_COLUMNS = 4;
+  localparam int CAM_ENTRIES = 8;
+  localparam int FAIL_QUEUE_DEPTH = 12;
+  localparam int CAPTURE_TIMEOUT_CYCLES = 4096;
+  localparam int LOCK_STABLE_CYCLES = 1024;
+
+  // flash image
+  localparam int RECORD_BYTES = 32;
+  localparam int RECORD_BEATS = RECORD_BYTES / (AXI_DATA_W / 8);
+  localparam int PAYLOAD_W = 192;
+  localparam logic [31:0] FLASH_MAGIC = 32'h4D42_5354;
+
+  // key
+  localparam logic [31:0] KEY_FIRST = 32'h4D42_5354;
+  localparam logic [31:0] KEY_SECOND = 32'hB2BD_ACAB;
+
+  // test kinds
+  typedef enum logic [1:0] {
+    KIND_LBIST = 2'd0,
+    KIND_MBIST = 2'd1,
+    KIND_TRIM  = 2'd2,
+    KIND_TRACE = 2'd3
+  } test_kind_e;
+
+  typedef enum logic [1:0] {
+    BG_SOLID         = 2'd0,
+    BG_CHECKERBOARD  = 2'd1,
+    BG_ROW_STRIPE    = 2'd2,
+    BG_COLUMN_STRIPE = 2'd3
+  } background_e;
+
+  typedef enum logic [1:0] {
+    POLICY_NONE    = 2'd0,
+    POLICY_ALWAYS  = 2'd1,
+    POLICY_ON_FAIL = 2'd2
+  } reset_policy_e;
+
+  typedef enum logic [1:0] {
+    CLASS_NONE          = 2'd0,
+    CLASS_RECOVERABLE   = 2'd1,
+    CLASS_UNRECOVERABLE = 2'd2
+  } fault_class_e;
+
+  // result record
+  typedef enum logic [2:0] {
+    STATUS_PASS    = 3'd0,
+    STATUS_RETRIED = 3'd1,
+    STATUS_FAIL    = 3'd2,
+    STATUS_TIMEOUT = 3'd3,
+    STATUS_SKIPPED = 3'd4
+  } result_status_e;
+
+  typedef enum logic [3:0] {
+    CAUSE_NONE             = 4'd0,
+    CAUSE_MISMATCH         = 4'd1,
+    CAUSE_WATCHDOG         = 4'd2,
+    CAUSE_LOCK_LOSS        = 4'd3,
+    CAUSE_LOCK_TIMEOUT     = 4'd4,
+    CAUSE_QUIESCE_TIMEOUT  = 4'd5,
+    CAUSE_QUIESCE_LOSS     = 4'd6,
+    CAUSE_TARGET_TIMED_OUT = 4'd7,
+    CAUSE_OVER_BUDGET      = 4'd8,
+    CAUSE_UNREPAIRABLE     = 4'd9,
+    CAUSE_TOLERANCE        = 4'd10,
+    CAUSE_INVALID_WINDOW   = 4'd11,
+    CAUSE_LIMIT            = 4'd12,
+    CAUSE_CLKSEL_TIMEOUT   = 4'd13,
+    CAUSE_CAPTURE_TIMEOUT  = 4'd14
+  } cause_e;
+
+  typedef enum logic [1:0] {
+    REPAIR_NONE         = 2'd0,
+    REPAIR_REPAIRED     = 2'd1,
+    REPAIR_UNREPAIRABLE = 2'd2,
+    REPAIR_DISABLED     = 2'd3
+  } repair_outcome_e;
+
+  typedef struct packed {
+    logic [7:0] reserved;
+    logic [PATTERN_W-1:0] interval;
+    logic [MISR_W-1:0] misr;
+  } lbist_detail_t;
+
+  typedef struct packed {
+    logic [60:0] reserved;
+    logic cam_overflow;
+    repair_outcome_e repair;
+    logic [BIT_COUNT_W-1:0] fail_bits;
+    logic [BIT_W-1:0] low_bit;
+    logic [MEM_ADDR_WIDTH-1:0] address;
+    logic [MACRO_W-1:0] macro;
+  } mbist_detail_t;
+
+  typedef struct packed {
+    logic [51:0] reserved;
+    logic [7:0] windows;
+    logic [COUNT_W-1:0] count;
+    logic [TEMP_W-1:0] temp;
+    logic [FINE_W-1:0] fine;
+    logic [COARSE_W-1:0] coarse;
+  } osc_detail_t;
+
+  localparam int DETAIL_W = 96;
+
+  typedef struct packed {
+    logic [DETAIL_W-1:0] detail;
+    logic [8:0] reserved;
+    logic online;
+    cause_e cause;
+    logic [1:0] runs;
+    result_status_e status;
+    logic [PART_W-1:0] target;
+    test_kind_e kind;
+    logic [ENTRY_W-1:0] entry;
+  } result_record_t;
+
+  // test descriptor, the payload of a test record
+  typedef struct packed {
+    logic [14:0] reserved;
+    logic at_speed;
+    logic two_pulses;
+    logic [SIG_ADDR_W-1:0] sig_base;
+    logic [INTERVAL_LOG_W-1:0] interval_log;
+    logic [CHAIN_LEN_W-1:0] chain_length;
+    logic [PATTERN_W-1:0] patterns;
+    logic [PRPG_W-1:0] seed;
+  } lbist_fields_t;
+
+  typedef struct packed {
+    logic [91:0] reserved;
+    logic repair_enable;
+    logic [1:0] read_latency;
+    logic [BIT_W-1:0] data_width;
+    background_e background;
+    logic fast_row;
+    logic [3:0] column_bits;
+    logic [3:0] address_bits;
+    logic [MACRO_W-1:0] last_macro;
+    logic [MACRO_W-1:0] first_macro;
+    logic builtin_program;
+    logic [UCODE_ADDR_W-1:0] program_start;
+  } mbist_fields_t;
+
+  typedef struct packed {
+    logic [62:0] reserved;
+    logic [11:0] tolerance;
+    logic [15:0] reciprocal;
+    logic [WINDOW_W-1:0] window;
+    logic [COUNT_W-1:0] target_count;
+  } trim_fields_t;
+
+  typedef struct packed {
+    logic [15:0] reserved;
+    logic [7:0] samples;
+    logic [WINDOW_W-1:0] window;
+    logic [6:0] reserved_window;
+    logic [COUNT_W-1:0] pll_high;
+    logic [COUNT_W-1:0] pll_low;
+    logic [COUNT_W-1:0] osc_high;
+    logic [COUNT_W-1:0] osc_low;
+  } trace_fields_t;
+
+  typedef union packed {
+    lbist_fields_t lbist;
+    mbist_fields_t mbist;
+    trim_fields_t  trim;
+    trace_fields_t trace;
+  } kind_fields_t;
+
+  typedef struct packed {
+    logic [23:0] reserved_high;
+    logic [WDOG_W-1:0] watchdog;
+    logic [WEIGHT_W-1:0] weight;
+    logic [6:0] reserved_low;
+    logic retry;
+    logic online;
+    logic offline;
+    logic [PART_W-1:0] target;
+    test_kind_e kind;
+  } test_common_t;
+
+  typedef struct packed {
+    kind_fields_t fields;
+    test_common_t common;
+  } test_desc_t;
+
+  localparam int DESC_W = $bits(test_desc_t);
+
+  // slot start and completion
+  typedef struct packed {
+    logic [ENTRY_W-1:0] entry;
+    logic run;
+    logic online;
+    test_desc_t desc;
+  } slot_start_t;
+
+  typedef enum logic [1:0] {
+    DONE_PASS    = 2'd0,
+    DONE_FAIL    = 2'd1,
+    DONE_ABORTED = 2'd2,
+    DONE_SKIPPED = 2'd3
+  } done_status_e;
+
+  typedef struct packed {
+    logic [DETAIL_W-1:0] detail;
+    logic new_repair;
+    cause_e cause;
+    done_status_e status;
+  } slot_done_t;
+
+  // flash records
+  typedef enum logic [7:0] {
+    RECORD_TEST       = 8'h01,
+    RECORD_SIGNATURES = 8'h02,
+    RECORD_MICROCODE  = 8'h03,
+    RECORD_XMASK      = 8'h04,
+    RECORD_RANGE_MASK = 8'h05,
+    RECORD_TRIM_TABLE = 8'h06
+  } record_type_e;
+
+  typedef struct packed {
+    logic [CRC_W-1:0] crc;
+    logic [PAYLOAD_W-1:0] payload;
+    logic [7:0] reserved;
+    logic [7:0] count;
+    logic [7:0] index;
+    record_type_e kind;
+  } flash_record_t;
+
+  typedef struct packed {
+    logic [CRC_W-1:0] crc;
+    logic [63:0] reserved_high;
+    logic [15:0] quiesce_timeout;
+    logic [15:0] quiesce_debounce;
+    logic [15:0] clksel_timeout;
+    logic [15:0] lock_timeout;
+    logic [2*NUM_PARTITIONS-1:0] reset_policy;
+    logic [3:0] reserved_budget;
+    logic [BUDGET_W-1:0] budget;
+    logic [6:0] reserved_flags;
+    logic bypass;
+    logic [7:0] record_count;
+    logic [31:0] magic;
+  } flash_header_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [3:0] reserved;
+    logic [PART_W-1:0] partition;
+    logic [CHAIN_W-1:0] chain;
+    logic [PATTERN_W-1:0] last_pattern;
+    logic [PATTERN_W-1:0] first_pattern;
+  } range_entry_t;
+
+  typedef struct packed {
+    logic [2:0] reserved;
+    logic end_flag;
+    logic [7:0] polarity;
+    logic [7:0] is_read;
+    logic [2:0] last_op;
+    logic down;
+  } march_instr_t;
+
+  localparam int INSTR_W = $bits(march_instr_t);
+
+  // repair words
+  typedef struct packed {
+    logic valid;
+    logic [BIT_W-1:0] bit_index;
+  } spare_column_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [MEM_ADDR_WIDTH-1:0] row;
+  } spare_row_t;
+
+  typedef struct packed {
+    spare_column_t [SPARE_COLUMNS-1:0] columns;
+    spare_row_t [SPARE_ROWS-1:0] rows;
+  } repair_t;
+
+  localparam int REPAIR_W = $bits(repair_t);
+
+  typedef struct packed {
+    logic [CRC_W-1:0] crc;
+    logic [23:0] reserved_high;
+    logic [MACRO_ID_W-1:0] macro;
+    logic [63-REPAIR_W:0] reserved_low;
+    repair_t repair;
+  } fuse_word_t;
+
+  localparam int FUSE_W = $bits(fuse_word_t);
+
+  typedef struct packed {
+    logic [TEMP_W-1:0]   temp;
+    logic [FINE_W-1:0]   fine;
+    logic [COARSE_W-1:0] coarse;
+  } trim_codes_t;
+
+  // march to repair stream
+  typedef enum logic [1:0] {
+    FAIL_WORD = 2'd0,
+    FAIL_MACRO_END = 2'd1,
+    FAIL_RUN_END = 2'd2
+  } fail_kind_e;
+
+  typedef struct packed {
+    logic [MEM_DATA_WIDTH-1:0] bits;
+    logic [MEM_ADDR_WIDTH-1:0] address;
+    logic [MACRO_W-1:0] macro;
+    logic run_passed;
+    fail_kind_e kind;
+  } fail_entry_t;
+
+  typedef struct packed {
+    logic new_repair;
+    logic cam_overflow;
+    repair_outcome_e outcome;
+  } repair_rsp_t;
+
+  // fault sources
+  typedef enum int unsigned {
+    FAULT_LBIST_FAIL      = 0,
+    FAULT_LBIST_TIMEOUT   = 1,
+    FAULT_MBIST_FAIL      = 2,
+    FAULT_MBIST_TIMEOUT   = 3,
+    FAULT_OSC_FAIL        = 4,
+    FAULT_OSC_TIMEOUT     = 5,
+    FAULT_BOOT_FALLBACK   = 6,
+    FAULT_BOOT_WATCHDOG   = 7,
+    FAULT_FUSE_CRC        = 8,
+    FAULT_LOCK_TIMEOUT    = 9,
+    FAULT_LOCK_LOSS       = 10,
+    FAULT_CLKSEL_TIMEOUT  = 11,
+    FAULT_QUIESCE_TIMEOUT = 12,
+    FAULT_QUIESCE_LOSS    = 13,
+    FAULT_KEY_SEQUENCE    = 14,
+    FAULT_PARITY          = 15,
+    FAULT_CAPTURE_TIMEOUT = 16
+  } fault_source_e;
+
+  localparam int NUM_FAULT_SRC = 17;
+
+  typedef logic [NUM_FAULT_SRC-1:0] fault_vec_t;
+
+  // boot
+  typedef enum logic [3:0] {
+    BOOT_CAUSE_NONE          = 4'd0,
+    BOOT_CAUSE_AXI_ERROR     = 4'd1,
+    BOOT_CAUSE_HEADER_CRC    = 4'd2,
+    BOOT_CAUSE_HEADER_FIELD  = 4'd3,
+    BOOT_CAUSE_RECORD_CRC    = 4'd4,
+    BOOT_CAUSE_RECORD_TYPE   = 4'd5,
+    BOOT_CAUSE_RANGE         = 4'd6,
+    BOOT_CAUSE_OFFLINE_COUNT = 4'd7,
+    BOOT_CAUSE_WATCHDOG      = 4'd8
+  } boot_cause_e;
+
+  typedef struct packed {
+    logic [ENTRY_W:0] entries;
+    logic [ENTRY_W-1:0] failed_record;
+    boot_cause_e cause;
+    logic bypass;
+    logic fallback;
+    logic valid;
+    logic done;
+  } boot_status_t;
+
+  typedef struct packed {
+    logic [15:0] quiesce_timeout;
+    logic [15:0] quiesce_debounce;
+    logic [15:0] clksel_timeout;
+    logic [15:0] lock_timeout;
+    logic [2*NUM_PARTITIONS-1:0] reset_policy;
+    logic [BUDGET_W-1:0] budget;
+  } boot_config_t;
+
+  // sessions
+  typedef enum logic [2:0] {
+    SESSION_RESET   = 3'd0,
+    SESSION_BOOT    = 3'd1,
+    SESSION_OFFLINE = 3'd2,
+    SESSION_IDLE    = 3'd3,
+    SESSION_ONLINE  = 3'd4,
+    SESSION_CLOSING = 3'd5
+  } session_state_e;
+
+  localparam int ONLINE_TARGET_W = 5;
+  localparam int ONLINE_TARGET_CLOCK = NUM_PARTITIONS;
+
+  // configuration from the register block
+  typedef struct packed {
+    logic [BUDGET_W-1:0] budget;
+    logic [15:0] quiesce_debounce;
+    logic [15:0] quiesce_timeout;
+    logic [15:0] lock_timeout;
+    logic [15:0] clksel_timeout;
+    logic [2*NUM_PARTITIONS-1:0] reset_policy;
+    logic [2*NUM_FAULT_SRC-1:0] fault_class;
+    fault_vec_t fault_irq_enable;
+    logic session_irq_enable;
+    logic queue_irq_enable;
+    logic [RQ_LEVEL_W-1:0] queue_threshold;
+    logic fuse_program_enable;
+  } config_t;
+
+  typedef struct packed {
+    logic [ONLINE_TARGET_W-1:0] target;
+    logic valid;
+  } online_cmd_t;
+
+  // register map, byte addresses
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_KEY = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_LOCK = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_BOOT_STATUS = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_SESSION_STATUS = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_SESSION_CTRL = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_BUDGET = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_RESET_POLICY = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] REG_FAULT_STATUS = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_FAULT_CLASS0 = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_FAULT_CLASS1 = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_FAULT_IRQ_EN = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_FAULT_INJECT = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_EVENT_STATUS = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] REG_RQ_STATUS = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] REG_RQ_THRESHOLD = 12'h03C;
+  localparam logic [APB_ADDR_W-1:0] REG_RQ_DATA0 = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_RQ_DATA1 = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_RQ_DATA2 = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_RQ_DATA3 = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] REG_RQ_POP = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] REG_PARITY_INJECT = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] REG_QUIESCE_CFG = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] REG_CLOCK_CFG = 12'h05C;
+  localparam logic [APB_ADDR_W-1:0] REG_FUSE_CTRL = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] REG_FUSE_STATUS = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] REG_TRIM_STATUS = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] REG_BUILD = 12'h06C;
+
+  localparam logic [31:0] ID_VALUE = 32'h4D42_0100;
+
+endpackage

@@ -1,0 +1,201 @@
+#ifndef MBST_REGS_H
+#define MBST_REGS_H
+
+#include <stdint.h>
+
+/* register offsets from the block base */
+#define MBST_ID              0x000u
+#define MBST_KEY             0x004u
+#define MBST_LOCK            0x008u
+#define MBST_BOOT_STATUS     0x00Cu
+#define MBST_SESSION_STATUS  0x010u
+#define MBST_SESSION_CTRL    0x014u
+#define MBST_BUDGET          0x018u
+#define MBST_RESET_POLICY    0x01Cu
+#define MBST_FAULT_STATUS    0x020u
+#define MBST_FAULT_CLASS0    0x024u
+#define MBST_FAULT_CLASS1    0x028u
+#define MBST_FAULT_IRQ_EN    0x02Cu
+#define MBST_FAULT_INJECT    0x030u
+#define MBST_EVENT_STATUS    0x034u
+#define MBST_RQ_STATUS       0x038u
+#define MBST_RQ_THRESHOLD    0x03Cu
+#define MBST_RQ_DATA(n)      (0x040u + 4u * (n))
+#define MBST_RQ_POP          0x050u
+#define MBST_PARITY_INJECT   0x054u
+#define MBST_QUIESCE_CFG     0x058u
+#define MBST_CLOCK_CFG       0x05Cu
+#define MBST_FUSE_CTRL       0x060u
+#define MBST_FUSE_STATUS     0x064u
+#define MBST_TRIM_STATUS     0x068u
+#define MBST_BUILD           0x06Cu
+
+#define MBST_ID_VALUE        0x4D420100u
+#define MBST_KEY_FIRST       0x4D425354u
+#define MBST_KEY_SECOND      0xB2BDACABu
+
+/* LOCK */
+#define MBST_LOCK_LOCKED     (1u << 0)
+
+/* BOOT_STATUS */
+#define MBST_BOOT_DONE       (1u << 0)
+#define MBST_BOOT_VALID      (1u << 1)
+#define MBST_BOOT_FALLBACK   (1u << 2)
+#define MBST_BOOT_BYPASS     (1u << 3)
+#define MBST_BOOT_CAUSE(v)   (((v) >> 4) & 0xFu)
+#define MBST_BOOT_RECORD(v)  (((v) >> 8) & 0x7Fu)
+#define MBST_BOOT_ENTRIES(v) (((v) >> 16) & 0xFFu)
+
+enum mbst_boot_cause {
+  MBST_BOOT_CAUSE_NONE = 0,
+  MBST_BOOT_CAUSE_AXI_ERROR = 1,
+  MBST_BOOT_CAUSE_HEADER_CRC = 2,
+  MBST_BOOT_CAUSE_HEADER_FIELD = 3,
+  MBST_BOOT_CAUSE_RECORD_CRC = 4,
+  MBST_BOOT_CAUSE_RECORD_TYPE = 5,
+  MBST_BOOT_CAUSE_RANGE = 6,
+  MBST_BOOT_CAUSE_OFFLINE_COUNT = 7,
+  MBST_BOOT_CAUSE_WATCHDOG = 8
+};
+
+/* SESSION_STATUS and SESSION_CTRL */
+#define MBST_SESSION_STATE(v)   ((v) & 0x7u)
+#define MBST_SESSION_TARGET(v)  (((v) >> 4) & 0x1Fu)
+#define MBST_SESSION_START      (1u << 8)
+#define MBST_TARGET_CLOCK_UNIT  16u
+
+enum mbst_session_state {
+  MBST_SESSION_RESET = 0,
+  MBST_SESSION_BOOT = 1,
+  MBST_SESSION_OFFLINE = 2,
+  MBST_SESSION_IDLE = 3,
+  MBST_SESSION_ONLINE = 4,
+  MBST_SESSION_CLOSING = 5
+};
+
+/* RESET_POLICY, 2 bits per partition */
+#define MBST_POLICY(v, p)    (((v) >> (2u * (p))) & 0x3u)
+#define MBST_POLICY_NONE     0u
+#define MBST_POLICY_ALWAYS   1u
+#define MBST_POLICY_ON_FAIL  2u
+
+/* fault sources, bit positions in FAULT_STATUS and FAULT_IRQ_EN */
+enum mbst_fault_source {
+  MBST_FAULT_LBIST_FAIL = 0,
+  MBST_FAULT_LBIST_TIMEOUT = 1,
+  MBST_FAULT_MBIST_FAIL = 2,
+  MBST_FAULT_MBIST_TIMEOUT = 3,
+  MBST_FAULT_OSC_FAIL = 4,
+  MBST_FAULT_OSC_TIMEOUT = 5,
+  MBST_FAULT_BOOT_FALLBACK = 6,
+  MBST_FAULT_BOOT_WATCHDOG = 7,
+  MBST_FAULT_FUSE_CRC = 8,
+  MBST_FAULT_LOCK_TIMEOUT = 9,
+  MBST_FAULT_LOCK_LOSS = 10,
+  MBST_FAULT_CLKSEL_TIMEOUT = 11,
+  MBST_FAULT_QUIESCE_TIMEOUT = 12,
+  MBST_FAULT_QUIESCE_LOSS = 13,
+  MBST_FAULT_KEY_SEQUENCE = 14,
+  MBST_FAULT_PARITY = 15,
+  MBST_FAULT_CAPTURE_TIMEOUT = 16
+};
+
+#define MBST_FAULT_INJECTED_REC    (1u << 30)
+#define MBST_FAULT_INJECTED_UNREC  (1u << 31)
+#define MBST_IRQ_EN_SESSION_DONE   (1u << 29)
+#define MBST_IRQ_EN_QUEUE_LEVEL    (1u << 30)
+#define MBST_INJECT_REC            (1u << 0)
+#define MBST_INJECT_UNREC          (1u << 1)
+#define MBST_EVENT_SESSION_DONE    (1u << 0)
+
+#define MBST_CLASS_NONE            0u
+#define MBST_CLASS_RECOVERABLE     1u
+#define MBST_CLASS_UNRECOVERABLE   2u
+
+/* RQ_STATUS */
+#define MBST_RQ_LEVEL(v)     ((v) & 0x7Fu)
+#define MBST_RQ_EMPTY        (1u << 8)
+#define MBST_RQ_FULL         (1u << 9)
+
+/* QUIESCE_CFG and CLOCK_CFG */
+#define MBST_QUIESCE_CFG_VALUE(debounce, timeout_kcycles) \
+  (((uint32_t)(timeout_kcycles) << 16) | ((uint32_t)(debounce) & 0xFFFFu))
+#define MBST_CLOCK_CFG_VALUE(lock_kcycles, clksel_cycles) \
+  (((uint32_t)(clksel_cycles) << 16) | ((uint32_t)(lock_kcycles) & 0xFFFFu))
+
+/* FUSE_CTRL, FUSE_STATUS and TRIM_STATUS */
+#define MBST_FUSE_PROGRAM_ENABLE (1u << 0)
+#define MBST_FUSE_LOAD_DONE      (1u << 0)
+#define MBST_FUSE_BAD_WORDS(v)   (((v) >> 8) & 0xFFu)
+#define MBST_TRIM_COARSE(v)      ((v) & 0x1Fu)
+#define MBST_TRIM_FINE(v)        (((v) >> 5) & 0x7Fu)
+#define MBST_TRIM_TEMP(v)        (((v) >> 12) & 0xFu)
+
+/* result record, word n of RQ_DATA */
+struct mbst_record {
+  uint32_t word[4];
+};
+
+#define MBST_REC_ENTRY(r)    ((r)->word[0] & 0x7Fu)
+#define MBST_REC_KIND(r)     (((r)->word[0] >> 7) & 0x3u)
+#define MBST_REC_TARGET(r)   (((r)->word[0] >> 9) & 0xFu)
+#define MBST_REC_STATUS(r)   (((r)->word[0] >> 13) & 0x7u)
+#define MBST_REC_RUNS(r)     (((r)->word[0] >> 16) & 0x3u)
+#define MBST_REC_CAUSE(r)    (((r)->word[0] >> 18) & 0xFu)
+#define MBST_REC_ONLINE(r)   (((r)->word[0] >> 22) & 0x1u)
+
+enum mbst_kind {
+  MBST_KIND_LBIST = 0,
+  MBST_KIND_MBIST = 1,
+  MBST_KIND_TRIM = 2,
+  MBST_KIND_TRACE = 3
+};
+
+enum mbst_status {
+  MBST_STATUS_PASS = 0,
+  MBST_STATUS_RETRIED = 1,
+  MBST_STATUS_FAIL = 2,
+  MBST_STATUS_TIMEOUT = 3,
+  MBST_STATUS_SKIPPED = 4
+};
+
+enum mbst_cause {
+  MBST_CAUSE_NONE = 0,
+  MBST_CAUSE_MISMATCH = 1,
+  MBST_CAUSE_WATCHDOG = 2,
+  MBST_CAUSE_LOCK_LOSS = 3,
+  MBST_CAUSE_LOCK_TIMEOUT = 4,
+  MBST_CAUSE_QUIESCE_TIMEOUT = 5,
+  MBST_CAUSE_QUIESCE_LOSS = 6,
+  MBST_CAUSE_TARGET_TIMED_OUT = 7,
+  MBST_CAUSE_OVER_BUDGET = 8,
+  MBST_CAUSE_UNREPAIRABLE = 9,
+  MBST_CAUSE_TOLERANCE = 10,
+  MBST_CAUSE_INVALID_WINDOW = 11,
+  MBST_CAUSE_LIMIT = 12,
+  MBST_CAUSE_CLKSEL_TIMEOUT = 13,
+  MBST_CAUSE_CAPTURE_TIMEOUT = 14
+};
+
+/* LBIST detail */
+#define MBST_REC_LBIST_MISR(r) \
+  (((uint64_t)(r)->word[2] << 32) | (r)->word[1])
+#define MBST_REC_LBIST_INTERVAL(r) ((r)->word[3] & 0xFFFFFFu)
+
+/* MBIST detail */
+#define MBST_REC_MBIST_MACRO(r)     ((r)->word[1] & 0xFu)
+#define MBST_REC_MBIST_ADDRESS(r)   (((r)->word[1] >> 4) & 0xFFFu)
+#define MBST_REC_MBIST_LOW_BIT(r)   (((r)->word[1] >> 16) & 0xFFu)
+#define MBST_REC_MBIST_FAIL_BITS(r) (((r)->word[1] >> 24) & 0xFFu)
+#define MBST_REC_MBIST_REPAIR(r)    ((r)->word[2] & 0x3u)
+#define MBST_REC_MBIST_OVERFLOW(r)  (((r)->word[2] >> 2) & 0x1u)
+
+/* trim and trace detail */
+#define MBST_REC_OSC_COARSE(r)  ((r)->word[1] & 0x1Fu)
+#define MBST_REC_OSC_FINE(r)    (((r)->word[1] >> 5) & 0x7Fu)
+#define MBST_REC_OSC_TEMP(r)    (((r)->word[1] >> 12) & 0xFu)
+#define MBST_REC_OSC_COUNT(r) \
+  ((((r)->word[1] >> 16) | ((r)->word[2] << 16)) & 0xFFFFFu)
+#define MBST_REC_OSC_WINDOWS(r) (((r)->word[2] >> 4) & 0xFFu)
+
+#endif
