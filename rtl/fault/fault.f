@@ -1,0 +1,2 @@
+rtl/fault/mbst_slot_watchdog.sv
+rtl/fault/mbst_fault.sv

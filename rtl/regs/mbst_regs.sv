@@ -1,0 +1,596 @@
+module mbst_regs
+  import mbst_pkg::*;
+#(
+    parameter bit ONLINE_EN = 1'b1,
+    parameter bit REPAIR_EN = 1'b1,
+    parameter bit OSC_EN = 1'b1
+) (
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_psel,
+    input  logic                                 i_penable,
+    input  logic                                 i_pwrite,
+    input  logic           [     APB_ADDR_W-1:0] i_paddr,
+    input  logic           [     APB_DATA_W-1:0] i_pwdata,
+    input  logic           [   APB_DATA_W/8-1:0] i_pstrb,
+    input  logic           [                2:0] i_pprot,
+    output logic           [     APB_DATA_W-1:0] o_prdata,
+    output logic                                 o_pready,
+    output logic                                 o_pslverr,
+    output config_t                              o_config,
+    output online_cmd_t                          o_online_cmd,
+    output fault_vec_t                           o_fault_clear,
+    output logic           [                1:0] o_inject_set,
+    output logic           [                1:0] o_inject_clear,
+    output logic                                 o_event_clear,
+    output logic                                 o_queue_alert,
+    input  fault_vec_t                           i_fault_status,
+    input  logic           [                1:0] i_inject_status,
+    input  logic                                 i_session_event,
+    input  boot_status_t                         i_boot_status,
+    input  logic                                 i_boot_config_valid,
+    input  boot_config_t                         i_boot_config,
+    input  session_state_e                       i_session_state,
+    input  logic           [ONLINE_TARGET_W-1:0] i_session_target,
+    input  logic                                 i_push_valid,
+    input  result_record_t                       i_push_record,
+    output logic           [     RQ_LEVEL_W-1:0] o_rq_level,
+    input  logic                                 i_fuse_load_done,
+    input  logic           [                7:0] i_fuse_bad_count,
+    input  trim_codes_t                          i_trim_codes,
+    output fault_vec_t                           o_fault_events
+);
+
+  localparam int DATA_W = APB_DATA_W;
+  localparam logic [APB_DATA_W/8-1:0] FULL_STROBE = '1;
+
+  // field positions
+  localparam int IRQ_SESSION_BIT = 29;
+  localparam int IRQ_QUEUE_BIT = 30;
+  localparam int INJECT_STATUS_LSB = 30;
+  localparam int SESSION_START_BIT = 8;
+
+  function automatic logic [2*NUM_FAULT_SRC-1:0] class_reset();
+    logic [2*NUM_FAULT_SRC-1:0] classes;
+    for (int source = 0; source < NUM_FAULT_SRC; source++) begin
+      classes[2*source+:2] = source == FAULT_PARITY ? CLASS_UNRECOVERABLE : CLASS_RECOVERABLE;
+    end
+    return classes;
+  endfunction
+
+  localparam config_t CONFIG_RESET = '{
+      budget: '1,
+      quiesce_debounce: 16'h0010,
+      quiesce_timeout: 16'h0010,
+      lock_timeout: 16'h0010,
+      clksel_timeout: 16'h0100,
+      reset_policy: '0,
+      fault_class: class_reset(),
+      fault_irq_enable: '0,
+      session_irq_enable: 1'b0,
+      queue_irq_enable: 1'b0,
+      queue_threshold: '0,
+      fuse_program_enable: 1'b0
+  };
+
+  // apb response
+  logic                                        access;
+  logic                                        write_access;
+  logic                                        read_access;
+  logic           [                DATA_W-1:0] read_data;
+  logic                                        mapped;
+  logic                                        write_error;
+  logic                                        pready_r;
+  logic                                        pslverr_r;
+  logic           [                DATA_W-1:0] prdata_r;
+
+  // address decode
+  logic                                        hit_id;
+  logic                                        hit_key;
+  logic                                        hit_lock;
+  logic                                        hit_boot_status;
+  logic                                        hit_session_status;
+  logic                                        hit_session_ctrl;
+  logic                                        hit_budget;
+  logic                                        hit_reset_policy;
+  logic                                        hit_fault_status;
+  logic                                        hit_fault_class0;
+  logic                                        hit_fault_class1;
+  logic                                        hit_fault_irq_en;
+  logic                                        hit_fault_inject;
+  logic                                        hit_event_status;
+  logic                                        hit_rq_status;
+  logic                                        hit_rq_threshold;
+  logic           [                       3:0] hit_rq_data;
+  logic                                        hit_rq_pop;
+  logic                                        hit_parity_inject;
+  logic                                        hit_quiesce_cfg;
+  logic                                        hit_clock_cfg;
+  logic                                        hit_fuse_ctrl;
+  logic                                        hit_fuse_status;
+  logic                                        hit_trim_status;
+  logic                                        hit_build;
+  logic                                        hit_read_only;
+  logic                                        hit_absent;
+  logic                                        hit_protected;
+  logic                                        hit_idle_only;
+  logic                                        session_idle;
+  logic                                        start_refused;
+
+  // key sequence
+  logic                                        key_match_first;
+  logic                                        key_match_second;
+  logic                                        locked_r;
+  logic                                        key_armed_r;
+  logic                                        key_update_r;
+  logic                                        key_arm_r;
+  logic                                        key_unlock_r;
+  logic                                        key_fault_r;
+  logic                                        lock_set_r;
+
+  // write strobes, high in the cycle with o_pready
+  logic                                        write_accept;
+  logic           [                DATA_W-1:0] write_data_r;
+  logic                                        write_budget_r;
+  logic                                        write_fault_class0_r;
+  logic                                        write_fault_class1_r;
+  logic                                        write_fault_irq_en_r;
+  logic                                        write_rq_threshold_r;
+  logic                                        write_quiesce_cfg_r;
+  logic                                        write_clock_cfg_r;
+  logic                                        write_fuse_ctrl_r;
+  logic                                        pop_r;
+  logic                                        parity_flip_r;
+  fault_vec_t                                  fault_clear_r;
+  logic           [                       1:0] inject_set_r;
+  logic           [                       1:0] inject_clear_r;
+  logic                                        event_clear_r;
+  online_cmd_t                                 online_cmd_r;
+
+  // configuration and parity
+  config_t                                     config_r;
+  config_t                                     config_nxt;
+  logic                                        config_update;
+  logic                                        parity_r;
+  logic                                        parity_nxt;
+  logic                                        mismatch_r;
+  logic                                        mismatch;
+  logic                                        parity_event_r;
+
+  // result queue
+  result_record_t                              rq_head;
+  logic           [            RQ_LEVEL_W-1:0] rq_level;
+  logic                                        rq_empty;
+  logic                                        rq_full;
+  logic                                        queue_alert_r;
+  logic           [$bits(result_record_t)-1:0] rq_head_bits;
+
+  logic                                        unused_pprot;
+
+  assign unused_pprot = ^i_pprot;
+
+  // access phase
+  // Every access is answered in the second cycle of its access phase. The
+  // decision and the read data are registered in the first cycle, and the
+  // write strobes act at the end of the second.
+  assign access = i_psel && i_penable && !pready_r;
+  assign write_access = access && i_pwrite;
+  assign read_access = access && !i_pwrite;
+
+  assign hit_id = i_paddr == REG_ID;
+  assign hit_key = i_paddr == REG_KEY;
+  assign hit_lock = i_paddr == REG_LOCK;
+  assign hit_boot_status = i_paddr == REG_BOOT_STATUS;
+  assign hit_session_status = i_paddr == REG_SESSION_STATUS;
+  assign hit_session_ctrl = i_paddr == REG_SESSION_CTRL;
+  assign hit_budget = i_paddr == REG_BUDGET;
+  assign hit_reset_policy = i_paddr == REG_RESET_POLICY;
+  assign hit_fault_status = i_paddr == REG_FAULT_STATUS;
+  assign hit_fault_class0 = i_paddr == REG_FAULT_CLASS0;
+  assign hit_fault_class1 = i_paddr == REG_FAULT_CLASS1;
+  assign hit_fault_irq_en = i_paddr == REG_FAULT_IRQ_EN;
+  assign hit_fault_inject = i_paddr == REG_FAULT_INJECT;
+  assign hit_event_status = i_paddr == REG_EVENT_STATUS;
+  assign hit_rq_status = i_paddr == REG_RQ_STATUS;
+  assign hit_rq_threshold = i_paddr == REG_RQ_THRESHOLD;
+  assign hit_rq_data[0] = i_paddr == REG_RQ_DATA0;
+  assign hit_rq_data[1] = i_paddr == REG_RQ_DATA1;
+  assign hit_rq_data[2] = i_paddr == REG_RQ_DATA2;
+  assign hit_rq_data[3] = i_paddr == REG_RQ_DATA3;
+  assign hit_rq_pop = i_paddr == REG_RQ_POP;
+  assign hit_parity_inject = i_paddr == REG_PARITY_INJECT;
+  assign hit_quiesce_cfg = i_paddr == REG_QUIESCE_CFG;
+  assign hit_clock_cfg = i_paddr == REG_CLOCK_CFG;
+  assign hit_fuse_ctrl = i_paddr == REG_FUSE_CTRL;
+  assign hit_fuse_status = i_paddr == REG_FUSE_STATUS;
+  assign hit_trim_status = i_paddr == REG_TRIM_STATUS;
+  assign hit_build = i_paddr == REG_BUILD;
+
+  assign mapped = hit_id || hit_key || hit_lock || hit_boot_status || hit_session_status ||
+      hit_session_ctrl || hit_budget || hit_reset_policy || hit_fault_status ||
+      hit_fault_class0 || hit_fault_class1 || hit_fault_irq_en || hit_fault_inject ||
+      hit_event_status || hit_rq_status || hit_rq_threshold || (|hit_rq_data) || hit_rq_pop ||
+      hit_parity_inject || hit_quiesce_cfg || hit_clock_cfg || hit_fuse_ctrl ||
+      hit_fuse_status || hit_trim_status || hit_build;
+
+  assign hit_read_only = hit_id || hit_boot_status || hit_session_status || hit_reset_policy ||
+      hit_rq_status || (|hit_rq_data) || hit_fuse_status || hit_trim_status || hit_build;
+
+  assign hit_absent = (hit_session_ctrl && !ONLINE_EN) ||
+      ((hit_fuse_ctrl || hit_fuse_status) && !REPAIR_EN) || (hit_trim_status && !OSC_EN);
+
+  assign hit_protected = !hit_key && !hit_lock;
+  assign hit_idle_only = hit_session_ctrl || hit_budget || hit_quiesce_cfg || hit_clock_cfg;
+  assign session_idle = i_session_state == SESSION_IDLE;
+
+  // on-line start checks
+  always_comb begin
+    start_refused = 1'b0;
+    if (i_pwdata[SESSION_START_BIT]) begin
+      if (i_pwdata[ONLINE_TARGET_W-1:0] > ONLINE_TARGET_W'(ONLINE_TARGET_CLOCK)) begin
+        start_refused = 1'b1;
+      end
+      if (i_pwdata[ONLINE_TARGET_W-1:0] == ONLINE_TARGET_W'(ONLINE_TARGET_CLOCK) && !OSC_EN) begin
+        start_refused = 1'b1;
+      end
+    end
+  end
+
+  // key writes never fail, a partial strobe counts as a wrong key
+  assign write_error = !hit_key && (!mapped || hit_read_only || hit_absent ||
+      i_pstrb != FULL_STROBE || (locked_r && hit_protected) || (hit_idle_only && !session_idle) ||
+      (hit_session_ctrl && start_refused) ||
+      (hit_rq_pop && rq_empty));
+
+  assign write_accept = write_access && !write_error;
+
+  // read data
+  assign rq_head_bits = rq_head;
+
+  always_comb begin
+    read_data = '0;
+    if (hit_id) begin
+      read_data = ID_VALUE;
+    end
+    if (hit_lock) begin
+      read_data[0] = locked_r;
+    end
+    if (hit_boot_status) begin
+      read_data[0] = i_boot_status.done;
+      read_data[1] = i_boot_status.valid;
+      read_data[2] = i_boot_status.fallback;
+      read_data[3] = i_boot_status.bypass;
+      read_data[7:4] = i_boot_status.cause;
+      read_data[14:8] = i_boot_status.failed_record;
+      read_data[23:16] = i_boot_status.entries;
+    end
+    if (hit_session_status) begin
+      read_data[2:0] = i_session_state;
+      read_data[8:4] = i_session_target;
+    end
+    if (hit_budget) begin
+      read_data[BUDGET_W-1:0] = config_r.budget;
+    end
+    if (hit_reset_policy) begin
+      read_data = config_r.reset_policy;
+    end
+    if (hit_fault_status) begin
+      read_data[NUM_FAULT_SRC-1:0] = i_fault_status;
+      read_data[INJECT_STATUS_LSB+:2] = i_inject_status;
+    end
+    if (hit_fault_class0) begin
+      read_data = config_r.fault_class[DATA_W-1:0];
+    end
+    if (hit_fault_class1) begin
+      read_data[2*NUM_FAULT_SRC-DATA_W-1:0] = config_r.fault_class[2*NUM_FAULT_SRC-1:DATA_W];
+    end
+    if (hit_fault_irq_en) begin
+      read_data[NUM_FAULT_SRC-1:0] = config_r.fault_irq_enable;
+      read_data[IRQ_SESSION_BIT] = config_r.session_irq_enable;
+      read_data[IRQ_QUEUE_BIT] = config_r.queue_irq_enable;
+    end
+    if (hit_event_status) begin
+      read_data[0] = i_session_event;
+    end
+    if (hit_rq_status) begin
+      read_data[RQ_LEVEL_W-1:0] = rq_level;
+      read_data[8] = rq_empty;
+      read_data[9] = rq_full;
+    end
+    if (hit_rq_threshold) begin
+      read_data[RQ_LEVEL_W-1:0] = config_r.queue_threshold;
+    end
+    for (int word = 0; word < 4; word++) begin
+      if (hit_rq_data[word] && !rq_empty) begin
+        read_data = rq_head_bits[DATA_W*word+:DATA_W];
+      end
+    end
+    if (hit_quiesce_cfg) begin
+      read_data = {config_r.quiesce_timeout, config_r.quiesce_debounce};
+    end
+    if (hit_clock_cfg) begin
+      read_data = {config_r.clksel_timeout, config_r.lock_timeout};
+    end
+    if (hit_fuse_ctrl && REPAIR_EN) begin
+      read_data[0] = config_r.fuse_program_enable;
+    end
+    if (hit_fuse_status && REPAIR_EN) begin
+      read_data[0] = i_fuse_load_done;
+      read_data[15:8] = i_fuse_bad_count;
+    end
+    if (hit_trim_status && OSC_EN) begin
+      read_data[$bits(trim_codes_t)-1:0] = i_trim_codes;
+    end
+    if (hit_build) begin
+      read_data[0] = ONLINE_EN;
+      read_data[1] = REPAIR_EN;
+      read_data[2] = OSC_EN;
+      read_data[15:8] = 8'(NUM_PARTITIONS);
+      read_data[23:16] = 8'(NUM_GROUPS);
+      read_data[31:24] = 8'(NUM_ENGINES);
+    end
+  end
+
+  // response registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pready_r  <= 1'b0;
+      pslverr_r <= 1'b0;
+      prdata_r  <= '0;
+    end else begin
+      pready_r  <= access;
+      pslverr_r <= (write_access && write_error) || (read_access && !mapped);
+      prdata_r  <= read_access && mapped ? read_data : '0;
+    end
+  end
+
+  assign o_pready = pready_r;
+  assign o_pslverr = pslverr_r;
+  assign o_prdata = prdata_r;
+
+  // key sequence
+  assign key_match_first = i_pstrb == FULL_STROBE && i_pwdata == KEY_FIRST;
+  assign key_match_second = i_pstrb == FULL_STROBE && i_pwdata == KEY_SECOND;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      key_update_r <= 1'b0;
+      key_arm_r    <= 1'b0;
+      key_unlock_r <= 1'b0;
+      key_fault_r  <= 1'b0;
+      lock_set_r   <= 1'b0;
+    end else begin
+      key_update_r <= write_access;
+      key_arm_r <= write_access && hit_key && !key_armed_r && key_match_first;
+      key_unlock_r <= write_access && hit_key && key_armed_r && key_match_second;
+      key_fault_r  <= write_access && (hit_key ?
+          !(key_armed_r ? key_match_second : key_match_first) : key_armed_r);
+      lock_set_r <= write_accept && hit_lock && i_pwdata[0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      key_armed_r <= 1'b0;
+      locked_r    <= 1'b1;
+    end else begin
+      if (key_update_r) begin
+        key_armed_r <= key_arm_r;
+      end
+      if (lock_set_r) begin
+        locked_r <= 1'b1;
+      end else if (key_unlock_r) begin
+        locked_r <= 1'b0;
+      end
+    end
+  end
+
+  // write strobes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_budget_r       <= 1'b0;
+      write_fault_class0_r <= 1'b0;
+      write_fault_class1_r <= 1'b0;
+      write_fault_irq_en_r <= 1'b0;
+      write_rq_threshold_r <= 1'b0;
+      write_quiesce_cfg_r  <= 1'b0;
+      write_clock_cfg_r    <= 1'b0;
+      write_fuse_ctrl_r    <= 1'b0;
+      pop_r                <= 1'b0;
+      parity_flip_r        <= 1'b0;
+      fault_clear_r        <= '0;
+      inject_set_r         <= '0;
+      inject_clear_r       <= '0;
+      event_clear_r        <= 1'b0;
+      online_cmd_r         <= '0;
+    end else begin
+      write_budget_r <= write_accept && hit_budget;
+      write_fault_class0_r <= write_accept && hit_fault_class0;
+      write_fault_class1_r <= write_accept && hit_fault_class1;
+      write_fault_irq_en_r <= write_accept && hit_fault_irq_en;
+      write_rq_threshold_r <= write_accept && hit_rq_threshold;
+      write_quiesce_cfg_r <= write_accept && hit_quiesce_cfg;
+      write_clock_cfg_r <= write_accept && hit_clock_cfg;
+      write_fuse_ctrl_r <= write_accept && hit_fuse_ctrl;
+      pop_r <= write_accept && hit_rq_pop;
+      parity_flip_r <= write_accept && hit_parity_inject && i_pwdata[0];
+      fault_clear_r <= write_accept && hit_fault_status ? i_pwdata[NUM_FAULT_SRC-1:0] : '0;
+      inject_clear_r <= write_accept && hit_fault_status ? i_pwdata[INJECT_STATUS_LSB+:2] : '0;
+      inject_set_r <= write_accept && hit_fault_inject ? i_pwdata[1:0] : '0;
+      event_clear_r <= write_accept && hit_event_status && i_pwdata[0];
+      online_cmd_r.valid <= write_accept && hit_session_ctrl && i_pwdata[SESSION_START_BIT];
+      online_cmd_r.target  <= write_accept && hit_session_ctrl && i_pwdata[SESSION_START_BIT] ?
+          i_pwdata[ONLINE_TARGET_W-1:0] : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (write_access) begin
+      write_data_r <= i_pwdata;
+    end
+  end
+
+  assign o_fault_clear  = fault_clear_r;
+  assign o_inject_set   = inject_set_r;
+  assign o_inject_clear = inject_clear_r;
+  assign o_event_clear  = event_clear_r;
+  assign o_online_cmd   = ONLINE_EN ? online_cmd_r : '0;
+
+  // configuration
+  // A boot load and a register write never meet on the same field, because
+  // the boot-loaded registers refuse writes outside the idle state.
+  always_comb begin
+    config_nxt = config_r;
+    if (write_budget_r) begin
+      config_nxt.budget = write_data_r[BUDGET_W-1:0];
+    end
+    if (write_fault_class0_r) begin
+      config_nxt.fault_class[DATA_W-1:0] = write_data_r;
+    end
+    if (write_fault_class1_r) begin
+      config_nxt.fault_class[2*NUM_FAULT_SRC-1:DATA_W] = write_data_r[2*NUM_FAULT_SRC-DATA_W-1:0];
+    end
+    if (write_fault_irq_en_r) begin
+      config_nxt.fault_irq_enable   = write_data_r[NUM_FAULT_SRC-1:0];
+      config_nxt.session_irq_enable = write_data_r[IRQ_SESSION_BIT];
+      config_nxt.queue_irq_enable   = write_data_r[IRQ_QUEUE_BIT];
+    end
+    if (write_rq_threshold_r) begin
+      config_nxt.queue_threshold = write_data_r[RQ_LEVEL_W-1:0];
+    end
+    if (write_quiesce_cfg_r) begin
+      config_nxt.quiesce_debounce = write_data_r[15:0];
+      config_nxt.quiesce_timeout  = write_data_r[31:16];
+    end
+    if (write_clock_cfg_r) begin
+      config_nxt.lock_timeout   = write_data_r[15:0];
+      config_nxt.clksel_timeout = write_data_r[31:16];
+    end
+    if (write_fuse_ctrl_r) begin
+      config_nxt.fuse_program_enable = REPAIR_EN && write_data_r[0];
+    end
+    if (i_boot_config_valid) begin
+      config_nxt.budget           = i_boot_config.budget;
+      config_nxt.quiesce_debounce = i_boot_config.quiesce_debounce;
+      config_nxt.quiesce_timeout  = i_boot_config.quiesce_timeout;
+      config_nxt.lock_timeout     = i_boot_config.lock_timeout;
+      config_nxt.clksel_timeout   = i_boot_config.clksel_timeout;
+      config_nxt.reset_policy     = i_boot_config.reset_policy;
+    end
+  end
+
+  assign config_update = write_budget_r || write_fault_class0_r || write_fault_class1_r ||
+      write_fault_irq_en_r || write_rq_threshold_r || write_quiesce_cfg_r || write_clock_cfg_r ||
+      write_fuse_ctrl_r || i_boot_config_valid;
+
+  // parity
+  assign parity_nxt = (config_update ? ^config_nxt : parity_r) ^ parity_flip_r;
+  assign mismatch = ^{config_r, parity_r};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      config_r       <= CONFIG_RESET;
+      parity_r       <= ^CONFIG_RESET;
+      mismatch_r     <= 1'b0;
+      parity_event_r <= 1'b0;
+    end else begin
+      config_r       <= config_nxt;
+      parity_r       <= parity_nxt;
+      mismatch_r     <= mismatch;
+      parity_event_r <= mismatch && !mismatch_r;
+    end
+  end
+
+  assign o_config = config_r;
+
+  always_comb begin
+    o_fault_events = '0;
+    o_fault_events[FAULT_KEY_SEQUENCE] = key_fault_r;
+    o_fault_events[FAULT_PARITY] = parity_event_r;
+  end
+
+  // result queue
+  mbst_result_queue u_queue (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push_valid (i_push_valid),
+      .i_push_record(i_push_record),
+      .i_pop        (pop_r),
+      .o_head       (rq_head),
+      .o_level      (rq_level),
+      .o_empty      (rq_empty),
+      .o_full       (rq_full)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_alert_r <= 1'b0;
+    end else begin
+      queue_alert_r <= config_r.queue_threshold != '0 && rq_level >= config_r.queue_threshold;
+    end
+  end
+
+  assign o_rq_level    = rq_level;
+  assign o_queue_alert = queue_alert_r;
+
+`ifndef SYNTHESIS
+  // apb completer
+  pready_pulse_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |=> !o_pready);
+
+  pslverr_with_pready_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
+
+  one_wait_state_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |=> o_pready);
+
+  // the requester holds the access until o_pready
+  requester_holds_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   access |=> i_psel && i_penable && $stable(
+      i_paddr
+  ) && $stable(
+      i_pwrite
+  ) && $stable(
+      i_pwdata
+  ) && $stable(
+      i_pstrb
+  ));
+
+  // lock
+  locked_config_stable_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   locked_r && !i_boot_config_valid |=> $stable(
+      config_r
+  ));
+
+  unlock_after_first_key_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) key_unlock_r |-> key_armed_r);
+
+  boot_load_alone_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_boot_config_valid |-> !(write_budget_r || write_quiesce_cfg_r ||
+                   write_clock_cfg_r));
+
+  online_start_idle_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_online_cmd.valid |-> session_idle);
+
+  online_target_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_online_cmd.valid |-> o_online_cmd.target <= ONLINE_TARGET_W'(ONLINE_TARGET_CLOCK));
+
+  if (!ONLINE_EN) begin : g_no_online_check
+    no_online_cmd_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_online_cmd.valid);
+  end
+
+  if (!REPAIR_EN) begin : g_no_repair_check
+    no_fuse_enable_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_config.fuse_program_enable);
+  end
+
+  parity_event_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) parity_event_r |-> mismatch_r);
+`endif
+
+endmodule

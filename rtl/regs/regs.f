@@ -1,0 +1,2 @@
+rtl/regs/mbst_result_queue.sv
+rtl/regs/mbst_regs.sv
