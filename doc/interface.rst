@@ -1294,4 +1294,33 @@ third median lies within the tolerance of the target. An invalid window
 ends the trim as failed with cause invalid window. A trim that fails or is
 aborted, by its watchdog included, returns the trim outputs to the fuse
 codes. Before a trim has passed the trim outputs carry the fuse codes, and
-during a trim they carry its trial codes.
+during a trim they carry its trial codes. The trim outputs are registered,
+so they follow ``i_fuse_trim`` one cycle late. After every change of the
+trial codes the unit waits 64 cycles for the oscillator to settle before
+the next window starts. An abort ends the run at once and drops the result
+of the window in flight.
+
+Oscillator trace
+----------------
+
+A trace measures ``samples`` windows of the oscillator and then ``samples``
+windows of the PLL observation clock. The PLL is requested for the PLL
+windows, which start only once lock is qualified. Each source is filtered by
+the median of its last three windows, so a single outlier is dropped. The
+trace fails with cause trace limit at the first filtered count outside its
+low and high limits, and with cause invalid window on an invalid window.
+Otherwise it passes. The record carries the trim codes in use and the last
+filtered count, which is the failing one on a fail.
+
+Counter domains
+---------------
+
+The counters are Gray-coded and sampled in the reference domain through
+per-bit synchronizers. The running flag of a counter domain rises 16 counted
+cycles after its reset ends, so even a one-cycle reset of a fast clock is
+seen by the reference sampler. A window opens at the first sample with the
+flag up and is invalid if the flag is seen low at any sample inside it. A
+request that is already up when the reference domain leaves reset gets an
+invalid reply without a measurement. The design assumes a maximum-skew
+constraint on the Gray sampler paths below one period of the fastest
+counted clock.
