@@ -1,0 +1,695 @@
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+NUM_PARTITIONS = 16
+LOCK_STABLE_CYCLES = 1024
+CAPTURE_TIMEOUT_CYCLES = 4096
+TIMEOUT_UNIT = 1024
+SYNC_STAGES = 2
+
+FAULT_LOCK_TIMEOUT = 9
+FAULT_LOCK_LOSS = 10
+FAULT_CLKSEL_TIMEOUT = 11
+FAULT_CAPTURE_TIMEOUT = 16
+CLK_FAULTS = {
+    FAULT_LOCK_TIMEOUT: "lock_timeout",
+    FAULT_LOCK_LOSS: "lock_lost",
+    FAULT_CLKSEL_TIMEOUT: "clksel_timeout",
+    FAULT_CAPTURE_TIMEOUT: "capture_timeout",
+}
+
+# config_t fields, MSB first, with their widths
+CONFIG_FIELDS = [
+    ("budget", 12),
+    ("quiesce_debounce", 16),
+    ("quiesce_timeout", 16),
+    ("lock_timeout", 16),
+    ("clksel_timeout", 16),
+    ("reset_policy", 32),
+    ("fault_class", 34),
+    ("fault_irq_enable", 17),
+    ("session_irq_enable", 1),
+    ("queue_irq_enable", 1),
+    ("queue_threshold", 7),
+    ("fuse_program_enable", 1),
+]
+
+# A model output edge may trail or lead the RTL by this many cycles, because the contract
+# fixes the order of steps and the synchronizer depth but not the register stages between.
+LAG = range(-2, 3)
+
+PLL_SIGNALS = ["pll_req", "pll_ready", "clk_sel_req", "clock_ready", "lock_lost", "lock_timeout",
+               "clksel_timeout"]
+CAPTURE_SIGNALS = ["cap_req", "capture_ack", "capture_busy", "capture_stuck"]
+
+
+def pack_config(**values):
+    """Pack config_t, unused fields random so that the unit must ignore them."""
+    word = 0
+    for name, width in CONFIG_FIELDS:
+        value = values.get(name, random.getrandbits(width))
+        word = (word << width) | (value & ((1 << width) - 1))
+    return word
+
+
+class CaptureModel:
+    """One capture channel: four-phase request, done, drop, done low, acknowledge."""
+
+    def __init__(self):
+        self.phase = "idle"
+        self.two = 0
+        self.elapsed = 0
+
+    def step(self, request, two, done):
+        stuck_event = False
+        if self.phase == "idle":
+            if request:
+                # a done still high from an earlier handshake has to fall first
+                self.phase = "wait_low" if done else "request"
+                self.two = two
+                self.elapsed = 0
+        elif self.phase == "ack":
+            self.phase = "idle"
+        elif self.phase in ("wait_low", "request", "drop"):
+            self.elapsed += 1
+            if self.phase == "wait_low" and not done:
+                self.phase = "request"
+            elif self.phase == "request" and done:
+                self.phase = "drop"
+            elif self.phase == "drop" and not done:
+                self.phase = "ack"
+            if self.phase != "ack" and self.elapsed > CAPTURE_TIMEOUT_CYCLES:
+                self.phase = "stuck"
+                stuck_event = True
+        return stuck_event
+
+    def outputs(self):
+        return {
+            "cap_req": int(self.phase == "request"),
+            "cap_two": self.two if self.phase == "request" else 0,
+            "capture_ack": int(self.phase == "ack"),
+            "capture_busy": int(self.phase != "idle"),
+            "capture_stuck": int(self.phase == "stuck"),
+        }
+
+
+class ClockModel:
+    """PLL request, lock qualification and clock-select handshake as the contract states them."""
+
+    def __init__(self, lock_timeout, clksel_timeout):
+        self.lock_limit = lock_timeout * TIMEOUT_UNIT
+        self.select_limit = clksel_timeout
+        self.reset()
+
+    def reset(self):
+        self.pll = "off"
+        self.select = "off"
+        self.select_hold = False
+        self.stable = 0
+        self.elapsed = 0
+        self.select_elapsed = 0
+        self.pulses = {"lock_lost": 0, "lock_timeout": 0, "clksel_timeout": 0, "capture_timeout": 0}
+        # done is not trusted low before it has been sampled after the reset
+        self.pipe = deque([(0, 0, (1 << NUM_PARTITIONS) - 1)] * SYNC_STAGES)
+        self.channels = [CaptureModel() for _ in range(NUM_PARTITIONS)]
+
+    def select_timer(self):
+        self.select_elapsed += 1
+        return self.select_elapsed > self.select_limit
+
+    def step(self, inputs):
+        if not inputs["rst_n"]:
+            self.reset()
+            return
+        lock, ack, done = self.pipe.popleft()
+        self.pipe.append((inputs["pll_lock"], inputs["clk_sel_ack"], inputs["cap_done"]))
+        at_speed = inputs["at_speed"] != 0
+        need = at_speed or bool(inputs["osc_need"])
+        pulses = dict.fromkeys(self.pulses, 0)
+        timed_out = False
+
+        if self.pll == "off":
+            if need:
+                self.pll = "locking"
+                self.stable = 0
+                self.elapsed = 0
+        elif self.pll == "locking":
+            if not need:
+                self.pll = "off"
+            else:
+                self.stable = self.stable + 1 if lock else 0
+                self.elapsed += 1
+                if self.stable >= LOCK_STABLE_CYCLES:
+                    self.pll = "locked"
+                    self.select = "off"
+                elif self.elapsed > self.lock_limit:
+                    pulses["lock_timeout"] = 1
+                    self.pll = "blocked"
+        elif self.pll == "locked":
+            if not lock:
+                pulses["lock_lost"] = 1
+                self.pll = "blocked" if self.select == "off" else "restore"
+                self.select = "off"
+                self.select_elapsed = 0
+            elif self.select == "off":
+                if at_speed and not self.select_hold and not ack:
+                    self.select = "request"
+                    self.select_elapsed = 0
+                elif not need:
+                    self.pll = "off"
+            elif self.select == "request":
+                if ack:
+                    self.select = "on"
+                elif not at_speed:
+                    self.select = "release"
+                    self.select_elapsed = 0
+                elif self.select_timer():
+                    timed_out = True
+                    self.select = "off"
+            elif self.select == "on":
+                if not at_speed:
+                    self.select = "release"
+                    self.select_elapsed = 0
+            elif self.select == "release":
+                if not ack:
+                    self.select = "off"
+                elif self.select_timer():
+                    timed_out = True
+                    self.select = "off"
+        elif self.pll == "restore":
+            if not ack:
+                self.pll = "blocked"
+            elif self.select_timer():
+                timed_out = True
+                self.pll = "blocked"
+        elif self.pll == "blocked":
+            if not need:
+                self.pll = "off"
+
+        if timed_out:
+            pulses["clksel_timeout"] = 1
+            self.select_hold = True
+        elif not at_speed and not ack:
+            self.select_hold = False
+
+        for p, channel in enumerate(self.channels):
+            if channel.step((inputs["capture_req"] >> p) & 1, (inputs["capture_two"] >> p) & 1,
+                            (done >> p) & 1):
+                pulses["capture_timeout"] = 1
+        self.pulses = pulses
+
+    def outputs(self):
+        out = {
+            "pll_req": int(self.pll in ("locking", "locked", "restore")),
+            "pll_ready": int(self.pll == "locked"),
+            "clk_sel_req": int(self.pll == "locked" and self.select in ("request", "on")),
+            "clock_ready": int(self.pll == "locked" and self.select == "on"),
+        }
+        out.update({name: self.pulses[name] for name in ("lock_lost", "lock_timeout", "clksel_timeout")})
+        fault = 0
+        for bit, name in CLK_FAULTS.items():
+            fault |= self.pulses[name] << bit
+        out["fault_events"] = fault
+        for name in CAPTURE_SIGNALS + ["cap_two"]:
+            out[name] = sum(channel.outputs()[name] << p for p, channel in enumerate(self.channels))
+        return out
+
+
+def edges(trace, key, bit=None):
+    """Cycles at which a signal changes, with its new value."""
+    result = []
+    previous = None
+    for cycle, sample in enumerate(trace):
+        value = sample[key] if bit is None else (sample[key] >> bit) & 1
+        if previous is not None and value != previous:
+            result.append((cycle, value))
+        previous = value
+    return result
+
+
+def compare_edges(label, expected, observed):
+    assert len(expected) == len(observed), (
+        f"{label}: model has {len(expected)} edges, RTL {len(observed)}\n"
+        f"  model {expected[:12]}\n  rtl   {observed[:12]}")
+    for (model_cycle, model_value), (rtl_cycle, rtl_value) in zip(expected, observed):
+        assert model_value == rtl_value and rtl_cycle - model_cycle in LAG, (
+            f"{label}: model edge {model_value} at {model_cycle}, RTL {rtl_value} at {rtl_cycle}")
+
+
+class Bench:
+    """Drives the unit once per cycle from agents and keeps the input and output traces."""
+
+    def __init__(self, dut, lock_timeout=4, clksel_timeout=64):
+        self.dut = dut
+        self.lock_timeout = lock_timeout
+        self.clksel_timeout = clksel_timeout
+        self.inputs = {"rst_n": 0, "at_speed": 0, "osc_need": 0, "pll_lock": 0, "clk_sel_ack": 0,
+                       "capture_req": 0, "capture_two": 0, "cap_done": 0}
+        self.in_trace = []
+        self.out_trace = []
+        self.agents = []
+        self.cycle = 0
+        dut.i_config.value = pack_config(lock_timeout=lock_timeout, clksel_timeout=clksel_timeout)
+        self.drive()
+        Clock(dut.i_clk, 2500, unit="ps").start()
+
+    def drive(self):
+        dut = self.dut
+        dut.i_rst_n.value = self.inputs["rst_n"]
+        dut.i_at_speed.value = self.inputs["at_speed"]
+        dut.i_osc_pll_need.value = self.inputs["osc_need"]
+        dut.i_pll_lock.value = self.inputs["pll_lock"]
+        dut.i_clk_sel_ack.value = self.inputs["clk_sel_ack"]
+        dut.i_capture_req.value = self.inputs["capture_req"]
+        dut.i_capture_two.value = self.inputs["capture_two"]
+        dut.i_cap_done.value = self.inputs["cap_done"]
+
+    def sample(self):
+        dut = self.dut
+        return {
+            "pll_req": int(dut.o_pll_req.value),
+            "pll_ready": int(dut.o_pll_ready.value),
+            "clk_sel_req": int(dut.o_clk_sel_req.value),
+            "clock_ready": int(dut.o_clock_ready.value),
+            "lock_lost": int(dut.o_lock_lost.value),
+            "lock_timeout": int(dut.o_lock_timeout.value),
+            "clksel_timeout": int(dut.o_clksel_timeout.value),
+            "fault_events": int(dut.o_fault_events.value),
+            "cap_req": int(dut.o_cap_req.value),
+            "cap_two": int(dut.o_cap_two.value),
+            "capture_ack": int(dut.o_capture_ack.value),
+            "capture_busy": int(dut.o_capture_busy.value),
+            "capture_stuck": int(dut.o_capture_stuck.value),
+        }
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await RisingEdge(self.dut.i_clk)
+            await ReadOnly()
+            out = self.sample()
+            self.out_trace.append(out)
+            await FallingEdge(self.dut.i_clk)
+            for agent in self.agents:
+                agent.step(self, out)
+            self.drive()
+            self.in_trace.append(dict(self.inputs))
+            self.cycle += 1
+
+    async def reset(self, cycles=4):
+        # the change is driven at the next falling edge, so the trace stays exact
+        self.inputs["rst_n"] = 0
+        await self.run(cycles)
+        self.inputs["rst_n"] = 1
+
+    def set_bit(self, key, bit, value):
+        if value:
+            self.inputs[key] |= 1 << bit
+        else:
+            self.inputs[key] &= ~(1 << bit)
+
+    def check(self):
+        """Compare every output against the model run over the same input trace."""
+        model = ClockModel(self.lock_timeout, self.clksel_timeout)
+        expected = [model.outputs()]
+        for inputs in self.in_trace[:-1]:
+            model.step(inputs)
+            expected.append(model.outputs())
+        for name in PLL_SIGNALS:
+            compare_edges(name, edges(expected, name), edges(self.out_trace, name))
+        for bit, name in CLK_FAULTS.items():
+            compare_edges(f"fault {name}", edges(expected, "fault_events", bit),
+                          edges(self.out_trace, "fault_events", bit))
+        other = ~sum(1 << bit for bit in CLK_FAULTS)
+        assert all(out["fault_events"] & other == 0 for out in self.out_trace)
+        for p in range(NUM_PARTITIONS):
+            for name in CAPTURE_SIGNALS:
+                compare_edges(f"{name}[{p}]", edges(expected, name, p), edges(self.out_trace, name, p))
+            model_two = [(expected[c]["cap_two"] >> p) & 1 for c, _ in edges(expected, "cap_req", p)
+                         if (expected[c]["cap_req"] >> p) & 1]
+            rtl_two = [(self.out_trace[c]["cap_two"] >> p) & 1 for c, _ in
+                       edges(self.out_trace, "cap_req", p) if (self.out_trace[c]["cap_req"] >> p) & 1]
+            assert model_two == rtl_two, f"cap_two[{p}]: model {model_two}, RTL {rtl_two}"
+        self.check_invariants()
+
+    def check_invariants(self):
+        for cycle, out in enumerate(self.out_trace):
+            # the first sample follows a reset edge, later ones follow the traced inputs
+            in_reset = cycle == 0 or not self.in_trace[cycle - 1]["rst_n"]
+            if in_reset:
+                assert out["pll_req"] == 0 and out["cap_req"] == 0 and out["clk_sel_req"] == 0
+            assert not out["clock_ready"] or (out["pll_ready"] and out["clk_sel_req"]), cycle
+            assert not out["pll_ready"] or out["pll_req"], cycle
+            assert out["cap_req"] & out["capture_stuck"] == 0, cycle
+        # a request is raised only when the synchronized done is low
+        for p in range(NUM_PARTITIONS):
+            for cycle, value in edges(self.out_trace, "cap_req", p):
+                if value and cycle >= 1 + SYNC_STAGES:
+                    assert not (self.in_trace[cycle - 1 - SYNC_STAGES]["cap_done"] >> p) & 1, (p, cycle)
+
+    def count(self, name, bit=None):
+        return sum(1 for _, value in edges(self.out_trace, name, bit) if value == 1)
+
+
+class Pll:
+    """PLL that locks a fixed delay after its request, optionally chattering first."""
+
+    def __init__(self, delay=100, pattern=(), never=False):
+        self.delay = delay
+        self.pattern = list(pattern)
+        self.never = never
+        self.since = None
+        self.forced_low = False
+
+    def level(self):
+        if self.never or self.forced_low or self.since is None or self.since < self.delay:
+            return 0
+        t = self.since - self.delay
+        for level, length in self.pattern:
+            if t < length:
+                return level
+            t -= length
+        return 1
+
+    def step(self, bench, out):
+        if out["pll_req"]:
+            self.since = 0 if self.since is None else self.since + 1
+        else:
+            self.since = None
+            self.forced_low = False
+        bench.inputs["pll_lock"] = self.level()
+
+
+class ClockSelect:
+    """Clock-select acknowledge that follows the request, or never answers."""
+
+    def __init__(self, delay=12, never=False, pll=None, lose_lock_after=None):
+        self.delay = delay
+        self.never = never
+        self.stuck_high = False
+        self.pll = pll
+        self.lose_lock_after = lose_lock_after
+        self.history = deque([0] * delay)
+        self.raised_at = None
+
+    def step(self, bench, out):
+        self.history.append(out["clk_sel_req"])
+        level = self.history.popleft()
+        if self.never:
+            level = 0
+        if self.stuck_high:
+            level = 1
+        if level and not bench.inputs["clk_sel_ack"]:
+            self.raised_at = bench.cycle
+        if self.lose_lock_after is not None and self.raised_at is not None:
+            if bench.cycle - self.raised_at == self.lose_lock_after:
+                self.pll.forced_low = True
+                bench.inputs["pll_lock"] = 0
+        bench.inputs["clk_sel_ack"] = level
+
+
+class ClockController:
+    """Partition clock controller: raises done after the request, drops it after the drop."""
+
+    def __init__(self, partition, rise=(3, 9), fall=(2, 8), never=False, stuck_high=False):
+        self.partition = partition
+        self.rise = rise
+        self.fall = fall
+        self.never = never
+        self.stuck_high = stuck_high
+        self.wait = None
+        self.done = 0
+        self.captures = []
+
+    def step(self, bench, out):
+        request = (out["cap_req"] >> self.partition) & 1
+        if self.wait is not None:
+            self.wait -= 1
+            if self.wait == 0:
+                self.wait = None
+                if self.done:
+                    self.done = 0
+                else:
+                    self.done = 1
+                    self.captures.append((out["cap_two"] >> self.partition) & 1)
+        elif not self.done and request and not self.never:
+            self.wait = random.randint(*self.rise)
+        elif self.done and not request and not self.stuck_high:
+            self.wait = random.randint(*self.fall)
+        bench.set_bit("cap_done", self.partition, self.done)
+
+
+class Sequencer:
+    """LBIST side of a capture channel: holds the request until the acknowledge."""
+
+    def __init__(self, partition, captures, gap=(0, 20)):
+        self.partition = partition
+        self.remaining = captures
+        self.gap = gap
+        self.wait = random.randint(*gap)
+        self.requesting = False
+        self.acks = 0
+        self.requested = []
+
+    def step(self, bench, out):
+        ack = (out["capture_ack"] >> self.partition) & 1
+        if ack:
+            assert self.requesting, f"acknowledge without a request on {self.partition}"
+            self.requesting = False
+            self.acks += 1
+            self.wait = random.randint(*self.gap)
+        elif not self.requesting and self.remaining:
+            if self.wait == 0:
+                self.requesting = True
+                self.remaining -= 1
+                two = random.getrandbits(1)
+                self.requested.append(two)
+                bench.set_bit("capture_two", self.partition, two)
+            else:
+                self.wait -= 1
+        bench.set_bit("capture_req", self.partition, self.requesting)
+
+
+class Script:
+    """Input changes at fixed cycles after the reset."""
+
+    def __init__(self, events):
+        self.events = sorted(events, key=lambda event: event[0])
+
+    def step(self, bench, out):
+        while self.events and self.events[0][0] <= bench.cycle:
+            _, key, value = self.events.pop(0)
+            bench.inputs[key] = value
+
+
+async def start(dut, **config):
+    random.seed(cocotb.RANDOM_SEED)
+    bench = Bench(dut, **config)
+    await bench.reset()
+    return bench
+
+
+@cocotb.test()
+async def lock_qualify_switch_release(dut):
+    """An at-speed test requests the PLL, qualifies lock, switches and restores the clock."""
+    bench = await start(dut)
+    pll = Pll(delay=150)
+    bench.agents = [pll, ClockSelect(delay=12), Script([(20, "at_speed", 1 << 3),
+                                                         (1600, "at_speed", (1 << 3) | (1 << 9)),
+                                                         (1900, "at_speed", 1 << 9),
+                                                         (2300, "at_speed", 0)])]
+    await bench.run(2600)
+    bench.check()
+    assert bench.count("pll_ready") == 1 and bench.count("clock_ready") == 1
+    rise = edges(bench.out_trace, "pll_ready")[0][0]
+    request = edges(bench.out_trace, "pll_req")[0][0]
+    assert rise - request >= 150 + LOCK_STABLE_CYCLES
+    assert bench.out_trace[-1]["pll_req"] == 0 and bench.out_trace[-1]["clk_sel_req"] == 0
+
+
+@cocotb.test()
+async def lock_chatter_restarts_count(dut):
+    """Every drop of lock before 1,024 stable cycles restarts the count."""
+    bench = await start(dut, lock_timeout=8)
+    pattern = [(1, 1000), (0, 1), (1, 1023), (0, 3), (1, 500), (0, 1), (1, 20), (0, 2)]
+    bench.agents = [Pll(delay=40, pattern=pattern), ClockSelect(), Script([(10, "at_speed", 1)])]
+    await bench.run(4800)
+    bench.check()
+    request = edges(bench.out_trace, "pll_req")[0][0]
+    rise = edges(bench.out_trace, "pll_ready")[0][0]
+    settled = 40 + sum(length for _, length in pattern)
+    assert rise - request >= settled + LOCK_STABLE_CYCLES
+    assert bench.count("lock_lost") == 0 and bench.count("lock_timeout") == 0
+
+
+@cocotb.test()
+async def lock_timeout_blocks_until_requesters_drop(dut):
+    """A lock that never qualifies times out, and the request stays down until every requester drops."""
+    bench = await start(dut, lock_timeout=2)
+    pll = Pll(delay=10, pattern=[(1, 900), (0, 1)] * 4)
+    bench.agents = [pll, ClockSelect(),
+                    Script([(5, "at_speed", 1 << 7), (1500, "osc_need", 1), (3000, "at_speed", 0),
+                            (3200, "osc_need", 0), (3300, "osc_need", 1)])]
+    await bench.run(3250)
+    pll.pattern = []
+    await bench.run(2150)
+    bench.check()
+    assert bench.count("lock_timeout") == 1
+    timeout = edges(bench.out_trace, "lock_timeout")[0][0]
+    assert all(out["pll_req"] == 0 for out in bench.out_trace[timeout:3200])
+    assert bench.count("pll_req") == 2 and bench.count("pll_ready") == 1
+    assert bench.count("clk_sel_req") == 0
+
+
+@cocotb.test()
+async def lock_lost_after_switch(dut):
+    """Lock lost the cycle after the select acknowledge aborts and restores the clock."""
+    bench = await start(dut)
+    pll = Pll(delay=30)
+    bench.agents = [pll, ClockSelect(delay=9, pll=pll, lose_lock_after=1),
+                    Script([(5, "at_speed", 1 << 2), (2000, "at_speed", 0), (2100, "at_speed", 1 << 2)])]
+    await bench.run(3500)
+    bench.check()
+    assert bench.count("lock_lost") == 2
+    first = edges(bench.out_trace, "lock_lost")[0][0]
+    assert all(out["pll_req"] == 0 for out in bench.out_trace[first + 20:2000])
+    assert bench.count("clock_ready") == 2
+
+
+@cocotb.test()
+async def lock_lost_while_at_speed(dut):
+    """Lock lost in the middle of an at-speed test, with the oscillator also using the PLL."""
+    bench = await start(dut)
+    pll = Pll(delay=60, pattern=[(1, 1500), (0, 4)])
+    bench.agents = [pll, ClockSelect(delay=20),
+                    Script([(5, "at_speed", 1), (5, "osc_need", 1), (2000, "at_speed", 0),
+                            (2100, "osc_need", 0), (2200, "osc_need", 1)])]
+    await bench.run(2150)
+    pll.pattern = []
+    await bench.run(1850)
+    bench.check()
+    assert bench.count("lock_lost") == 1 and bench.count("clock_ready") == 1
+    assert bench.count("pll_ready") == 2
+
+
+@cocotb.test()
+async def clock_select_timeout(dut):
+    """An acknowledge that never comes times out, the select stays down until the testers leave."""
+    bench = await start(dut, clksel_timeout=200)
+    select = ClockSelect(never=True)
+    bench.agents = [Pll(delay=20), select,
+                    Script([(5, "at_speed", 1 << 12), (1800, "at_speed", (1 << 12) | (1 << 1)),
+                            (1900, "osc_need", 1), (2000, "at_speed", 0), (2050, "at_speed", 1)])]
+    await bench.run(2030)
+    select.never = False
+    await bench.run(900)
+    bench.check()
+    assert bench.count("clksel_timeout") == 1 and bench.count("clock_ready") == 1
+    assert bench.count("pll_req") == 1 and bench.count("lock_lost") == 0
+
+
+@cocotb.test()
+async def release_acknowledge_timeout(dut):
+    """An acknowledge that never falls times out on the release and holds off the next select."""
+    bench = await start(dut, clksel_timeout=100)
+    select = ClockSelect(delay=5)
+    bench.agents = [Pll(delay=20), select,
+                    Script([(5, "at_speed", 1), (1300, "at_speed", 0), (1500, "at_speed", 1),
+                            (1900, "at_speed", 0)])]
+    await bench.run(1250)
+    select.stuck_high = True
+    await bench.run(500)
+    select.stuck_high = False
+    await bench.run(800)
+    bench.check()
+    assert bench.count("clksel_timeout") == 1
+    assert bench.count("clock_ready") == 1
+
+
+@cocotb.test()
+async def oscillator_requester(dut):
+    """The oscillator unit gets the PLL without a clock switch, and shares it with an LBIST."""
+    bench = await start(dut)
+    bench.agents = [Pll(delay=80), ClockSelect(delay=7),
+                    Script([(10, "osc_need", 1), (1400, "at_speed", 1 << 15), (1700, "at_speed", 0),
+                            (1900, "osc_need", 0), (2000, "at_speed", 1 << 4), (3300, "osc_need", 1),
+                            (3400, "at_speed", 0), (3600, "osc_need", 0)])]
+    await bench.run(3800)
+    bench.check()
+    ready = edges(bench.out_trace, "pll_ready")[0][0]
+    assert all(out["clk_sel_req"] == 0 for out in bench.out_trace[:1400])
+    assert bench.out_trace[ready + 5]["pll_ready"] == 1
+    assert bench.count("pll_req") == 2 and bench.count("clock_ready") == 2
+    assert bench.out_trace[-1]["pll_req"] == 0
+
+
+@cocotb.test()
+async def capture_handshakes(dut):
+    """Four-phase captures on every channel, with late done levels and back-to-back requests."""
+    bench = await start(dut)
+    controllers = [ClockController(p, rise=(1, 12), fall=(1, 40)) for p in range(NUM_PARTITIONS)]
+    sequencers = [Sequencer(p, captures=12, gap=(0, 15)) for p in range(NUM_PARTITIONS)]
+    bench.agents = controllers + sequencers
+    await bench.run(2500)
+    bench.check()
+    for controller, sequencer in zip(controllers, sequencers):
+        assert sequencer.remaining == 0 and not sequencer.requesting
+        assert sequencer.acks == 12 == len(controller.captures)
+        assert controller.captures == sequencer.requested
+    assert bench.count("capture_stuck", 0) == 0
+
+
+@cocotb.test()
+async def capture_stuck_channels(dut):
+    """A channel that never sees done, and one whose done never falls, are stuck for good."""
+    bench = await start(dut)
+    controllers = [ClockController(p) for p in range(NUM_PARTITIONS)]
+    controllers[5].never = True
+    controllers[11].stuck_high = True
+    sequencers = [Sequencer(p, captures=3, gap=(0, 5)) for p in range(NUM_PARTITIONS)]
+    bench.agents = controllers + sequencers
+    await bench.run(4600)
+    controllers[5].never = False
+    controllers[11].stuck_high = False
+    await bench.run(600)
+    bench.check()
+    for p in (5, 11):
+        assert bench.count("capture_stuck", p) == 1 and bench.out_trace[-1]["cap_req"] >> p & 1 == 0
+        assert sequencers[p].requesting and sequencers[p].acks == 0
+    assert bench.count("fault_events", FAULT_CAPTURE_TIMEOUT) >= 1
+    for p in set(range(NUM_PARTITIONS)) - {5, 11}:
+        assert sequencers[p].acks == 3 and bench.count("capture_stuck", p) == 0
+
+
+@cocotb.test()
+async def reset_in_mid_operation(dut):
+    """A cold reset at speed and in mid capture drops every request at once."""
+    bench = await start(dut)
+    controllers = [ClockController(p, rise=(30, 40)) for p in range(NUM_PARTITIONS)]
+    sequencers = [Sequencer(p, captures=100, gap=(0, 3)) for p in range(NUM_PARTITIONS)]
+    bench.agents = [Pll(delay=10), ClockSelect(), Script([(3, "at_speed", 0xFFFF)])] + controllers + sequencers
+    await bench.run(1300)
+    assert bench.out_trace[-1]["clock_ready"] == 1
+    await bench.reset(3)
+    await bench.run(30)
+    bench.check()
+
+
+@cocotb.test()
+async def stale_done_after_reset(dut):
+    """A done level left high across a reset is waited out before the next request."""
+    bench = await start(dut)
+    controllers = [ClockController(p, rise=(2, 4), fall=(150, 150)) for p in range(NUM_PARTITIONS)]
+    sequencers = [Sequencer(p, captures=3, gap=(0, 0)) for p in range(NUM_PARTITIONS)]
+    bench.agents = controllers + sequencers
+    await bench.run(30)
+    assert bench.out_trace[-1]["cap_req"] == 0 and bench.in_trace[-1]["cap_done"] == 0xFFFF
+    await bench.reset(3)
+    await bench.run(900)
+    bench.check()
+    # the capture cut by the reset is repeated, so the controller sees one more
+    for controller, sequencer in zip(controllers, sequencers):
+        assert sequencer.acks == 3 and len(controller.captures) == 4

@@ -1,0 +1,694 @@
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+NUM_PARTITIONS = 16
+GLOBAL_RESET_CYCLES = 64
+TIMEOUT_UNIT = 1024
+SYNC_STAGES = 2
+ALL = (1 << NUM_PARTITIONS) - 1
+
+FAULT_QUIESCE_TIMEOUT = 12
+FAULT_QUIESCE_LOSS = 13
+
+POLICY_NONE, POLICY_ALWAYS, POLICY_ON_FAIL = 0, 1, 2
+
+CONFIG_FIELDS = [
+    ("budget", 12),
+    ("quiesce_debounce", 16),
+    ("quiesce_timeout", 16),
+    ("lock_timeout", 16),
+    ("clksel_timeout", 16),
+    ("reset_policy", 32),
+    ("fault_class", 34),
+    ("fault_irq_enable", 17),
+    ("session_irq_enable", 1),
+    ("queue_irq_enable", 1),
+    ("queue_threshold", 7),
+    ("fuse_program_enable", 1),
+]
+
+# A model output edge may trail or lead the RTL by this many cycles, because the contract
+# fixes the order of steps but not every register stage between them.
+LAG = range(-2, 3)
+
+PART_SIGNALS = ["part_rst_req", "clamp", "quiesce_req", "window_open", "quiesce_lost",
+                "quiesce_timeout"]
+GLOBAL_SIGNALS = ["global_rst_req", "release_done"]
+
+
+def pack_config(**values):
+    """Pack config_t, unused fields random so that the unit must ignore them."""
+    word = 0
+    for name, width in CONFIG_FIELDS:
+        value = values.get(name, random.getrandbits(width))
+        word = (word << width) | (value & ((1 << width) - 1))
+    return word
+
+
+def policies(**by_partition):
+    word = 0
+    for key, policy in by_partition.items():
+        word |= policy << (2 * int(key[1:]))
+    return word
+
+
+class PartitionModel:
+    """One partition: held in reset until the off-line session ends, windows, quiesce."""
+
+    RESET = {"held", "off_clamp", "off_close", "on_reset", "on_unclamp", "dead"}
+    CLAMP = {"off_clamp", "off_release", "off_open", "off_wait", "off_close", "on_clamp", "on_open",
+             "on_wait", "on_reset", "dead"}
+    QUIESCE = {"on_quiesce", "on_clamp", "on_open", "on_wait", "on_reset", "on_unclamp",
+               "on_release"}
+    OPEN = {"off_open", "on_open"}
+    CLOSED = {"held", "functional", "spent", "dead"}
+
+    def __init__(self, online_en, debounce, timeout):
+        self.online_en = online_en
+        self.debounce = max(debounce, 1)
+        self.timeout = timeout * TIMEOUT_UNIT
+        self.state = "held"
+        self.dead_quiesced = False
+        self.dead_reported = False
+        self.count = 0
+        self.elapsed = 0
+        self.lost = 0
+        self.timed_out = 0
+
+    def closed(self):
+        return self.state in self.CLOSED
+
+    def step(self, request, online, busy, stuck, ack, closing, releasing):
+        self.lost = 0
+        self.timed_out = 0
+        state = self.state
+        online_request = self.online_en and request and online and not closing
+
+        if state == "held":
+            if releasing:
+                state = "functional"
+            elif request and not online and not closing:
+                state = "off_clamp"
+        elif state == "off_clamp":
+            state = "off_release"
+        elif state == "off_release":
+            state = "off_open"
+        elif state == "off_open":
+            if closing:
+                state = "off_wait"
+        elif state in ("off_wait", "on_wait"):
+            if not busy:
+                if stuck:
+                    self.dead_quiesced = state == "on_wait"
+                    state = "dead"
+                else:
+                    state = "off_close" if state == "off_wait" else "on_reset"
+        elif state == "off_close":
+            state = "held"
+        elif state == "functional":
+            if online_request:
+                state = "on_quiesce"
+                self.count = 0
+                self.elapsed = 0
+        elif state == "on_quiesce":
+            if closing:
+                state = "functional"
+            else:
+                self.count = self.count + 1 if ack else 0
+                self.elapsed += 1
+                if self.count >= self.debounce:
+                    state = "on_clamp"
+                elif self.elapsed > self.timeout:
+                    self.timed_out = 1
+                    state = "spent"
+        elif state in ("on_clamp", "on_open"):
+            if not ack:
+                self.lost = 1
+                state = "on_wait"
+            elif closing:
+                state = "on_wait"
+            elif state == "on_clamp":
+                state = "on_open"
+        elif state == "on_reset":
+            state = "on_unclamp"
+        elif state == "on_unclamp":
+            state = "on_release"
+        elif state == "on_release":
+            state = "spent"
+        elif state == "spent":
+            if closing:
+                state = "functional"
+        elif state == "dead":
+            # a dead partition answers an on-line request as a quiesce timeout
+            if closing:
+                self.dead_reported = False
+            elif online_request and not self.dead_reported:
+                self.dead_reported = True
+                self.timed_out = 1
+        self.state = state
+
+    def outputs(self):
+        return {
+            "part_rst_req": int(self.state in self.RESET),
+            "clamp": int(self.state in self.CLAMP),
+            "quiesce_req": int(self.state in self.QUIESCE or (self.state == "dead" and self.dead_quiesced)),
+            "window_open": int(self.state in self.OPEN),
+            "quiesce_lost": self.lost,
+            "quiesce_timeout": self.timed_out,
+        }
+
+
+class PartModel:
+    """Session end hand-off: close every window, release, global reset, release done."""
+
+    def __init__(self, online_en, debounce, timeout, policy):
+        self.online_en = online_en
+        self.debounce = debounce
+        self.timeout = timeout
+        self.policy = policy
+        self.reset()
+
+    def reset(self):
+        self.phase = "run"
+        self.online_end = False
+        self.count = 0
+        self.pipe = deque([0] * SYNC_STAGES)
+        self.parts = [PartitionModel(self.online_en, self.debounce, self.timeout)
+                      for _ in range(NUM_PARTITIONS)]
+
+    def global_needed(self, tested, failed):
+        for p in range(NUM_PARTITIONS):
+            policy = (self.policy >> (2 * p)) & 3
+            if (tested >> p) & 1 and (policy == POLICY_ALWAYS or (policy == POLICY_ON_FAIL and (failed >> p) & 1)):
+                return True
+        return False
+
+    def step(self, inputs):
+        if not inputs["rst_n"]:
+            self.reset()
+            return
+        ack = self.pipe.popleft() if self.online_en else 0
+        self.pipe.append(inputs["quiesce_ack"])
+        online = bool(inputs["session_online"]) and self.online_en
+        closing = self.phase == "close"
+        releasing = self.phase == "release"
+        all_closed = all(part.closed() for part in self.parts)
+        for p, part in enumerate(self.parts):
+            part.step((inputs["window_request"] >> p) & 1, online, (inputs["busy"] >> p) & 1,
+                      (inputs["stuck"] >> p) & 1, (ack >> p) & 1, closing, releasing)
+
+        if self.phase == "run":
+            if inputs["session_end"]:
+                self.phase = "close"
+                self.online_end = online
+        elif self.phase == "close":
+            if all_closed:
+                self.phase = "done" if self.online_end else "release"
+        elif self.phase == "release":
+            if self.global_needed(inputs["tested"], inputs["failed"]):
+                self.phase = "global"
+                self.count = GLOBAL_RESET_CYCLES
+            else:
+                self.phase = "done"
+        elif self.phase == "global":
+            self.count -= 1
+            if self.count == 0:
+                self.phase = "done"
+        elif self.phase == "done":
+            self.phase = "run"
+
+    def outputs(self):
+        out = {name: sum(part.outputs()[name] << p for p, part in enumerate(self.parts))
+               for name in PART_SIGNALS}
+        out["global_rst_req"] = int(self.phase == "global")
+        out["release_done"] = int(self.phase == "done")
+        out["fault_events"] = (int(out["quiesce_timeout"] != 0) << FAULT_QUIESCE_TIMEOUT) | (
+            int(out["quiesce_lost"] != 0) << FAULT_QUIESCE_LOSS)
+        return out
+
+
+def edges(trace, key, bit=None):
+    """Cycles at which a signal changes, with its new value."""
+    result = []
+    previous = None
+    for cycle, sample in enumerate(trace):
+        value = sample[key] if bit is None else (sample[key] >> bit) & 1
+        if previous is not None and value != previous:
+            result.append((cycle, value))
+        previous = value
+    return result
+
+
+def compare_edges(label, expected, observed):
+    assert len(expected) == len(observed), (
+        f"{label}: model has {len(expected)} edges, RTL {len(observed)}\n"
+        f"  model {expected[:12]}\n  rtl   {observed[:12]}")
+    for (model_cycle, model_value), (rtl_cycle, rtl_value) in zip(expected, observed):
+        assert model_value == rtl_value and rtl_cycle - model_cycle in LAG, (
+            f"{label}: model edge {model_value} at {model_cycle}, RTL {rtl_value} at {rtl_cycle}")
+
+
+class Bench:
+    """Drives the unit once per cycle from agents and keeps the input and output traces."""
+
+    def __init__(self, dut, debounce=16, timeout=2, policy=0):
+        self.dut = dut
+        self.online_en = int(dut.ONLINE_EN.value)
+        self.debounce = debounce
+        self.timeout = timeout
+        self.policy = policy
+        self.inputs = {"rst_n": 0, "session_online": 0, "window_request": 0, "busy": 0, "stuck": 0,
+                       "session_end": 0, "failed": 0, "tested": 0, "quiesce_ack": 0}
+        self.in_trace = []
+        self.out_trace = []
+        self.agents = []
+        self.cycle = 0
+        dut.i_config.value = pack_config(quiesce_debounce=debounce, quiesce_timeout=timeout,
+                                         reset_policy=policy)
+        self.drive()
+        Clock(dut.i_clk, 2500, unit="ps").start()
+
+    def drive(self):
+        dut = self.dut
+        dut.i_rst_n.value = self.inputs["rst_n"]
+        dut.i_session_online.value = self.inputs["session_online"]
+        dut.i_window_request.value = self.inputs["window_request"]
+        dut.i_partition_busy.value = self.inputs["busy"]
+        dut.i_capture_stuck.value = self.inputs["stuck"]
+        dut.i_session_end.value = self.inputs["session_end"]
+        dut.i_partition_failed.value = self.inputs["failed"]
+        dut.i_partition_tested.value = self.inputs["tested"]
+        dut.i_quiesce_ack.value = self.inputs["quiesce_ack"]
+
+    def sample(self):
+        dut = self.dut
+        return {
+            "part_rst_req": int(dut.o_part_rst_req.value),
+            "clamp": int(dut.o_clamp.value),
+            "quiesce_req": int(dut.o_quiesce_req.value),
+            "window_open": int(dut.o_window_open.value),
+            "quiesce_lost": int(dut.o_quiesce_lost.value),
+            "quiesce_timeout": int(dut.o_quiesce_timeout.value),
+            "global_rst_req": int(dut.o_global_rst_req.value),
+            "release_done": int(dut.o_release_done.value),
+            "fault_events": int(dut.o_fault_events.value),
+        }
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await RisingEdge(self.dut.i_clk)
+            await ReadOnly()
+            out = self.sample()
+            self.out_trace.append(out)
+            await FallingEdge(self.dut.i_clk)
+            for agent in self.agents:
+                agent.step(self, out)
+            self.drive()
+            self.in_trace.append(dict(self.inputs))
+            self.cycle += 1
+
+    async def run_until(self, condition, limit):
+        for _ in range(limit):
+            await self.run(1)
+            if condition(self.out_trace[-1]):
+                return
+        raise AssertionError("condition not reached")
+
+    async def reset(self, cycles=4):
+        # the change is driven at the next falling edge, so the trace stays exact
+        self.inputs["rst_n"] = 0
+        await self.run(cycles)
+        self.inputs["rst_n"] = 1
+
+    def set_bit(self, key, bit, value):
+        if value:
+            self.inputs[key] |= 1 << bit
+        else:
+            self.inputs[key] &= ~(1 << bit)
+
+    def check(self):
+        """Compare every output against the model run over the same input trace."""
+        model = PartModel(self.online_en, self.debounce, self.timeout, self.policy)
+        expected = [model.outputs()]
+        for inputs in self.in_trace[:-1]:
+            model.step(inputs)
+            expected.append(model.outputs())
+        for name in GLOBAL_SIGNALS:
+            compare_edges(name, edges(expected, name), edges(self.out_trace, name))
+        for bit in (FAULT_QUIESCE_TIMEOUT, FAULT_QUIESCE_LOSS):
+            compare_edges(f"fault {bit}", edges(expected, "fault_events", bit),
+                          edges(self.out_trace, "fault_events", bit))
+        other = 0x1FFFF & ~((1 << FAULT_QUIESCE_TIMEOUT) | (1 << FAULT_QUIESCE_LOSS))
+        assert all(out["fault_events"] & other == 0 for out in self.out_trace)
+        for p in range(NUM_PARTITIONS):
+            for name in PART_SIGNALS:
+                compare_edges(f"{name}[{p}]", edges(expected, name, p), edges(self.out_trace, name, p))
+        self.check_invariants()
+
+    def check_invariants(self):
+        """Isolation order rules that hold cycle by cycle, whatever the latency."""
+        trace = self.out_trace
+        for cycle, out in enumerate(trace):
+            in_reset = cycle == 0 or not self.in_trace[cycle - 1]["rst_n"]
+            if in_reset:
+                assert out["part_rst_req"] == ALL and out["clamp"] == 0 and out["quiesce_req"] == 0
+                assert out["window_open"] == 0 and out["global_rst_req"] == 0
+            if not self.online_en:
+                assert out["quiesce_req"] == 0
+            assert out["window_open"] & ~out["clamp"] == 0, cycle
+            if in_reset:
+                continue
+            before = trace[cycle - 1]
+            for p in range(NUM_PARTITIONS):
+                def bit(sample, name):
+                    return (sample[name] >> p) & 1
+                if bit(out, "clamp") and not bit(before, "clamp"):
+                    assert bit(out, "part_rst_req") or bit(out, "quiesce_req"), (p, cycle)
+                if bit(before, "clamp") and not bit(out, "clamp"):
+                    assert bit(out, "part_rst_req"), (p, cycle)
+                if bit(before, "part_rst_req") and not bit(out, "part_rst_req") and bit(out, "clamp"):
+                    assert bit(before, "clamp"), (p, cycle)
+                if bit(before, "quiesce_req") and not bit(out, "quiesce_req"):
+                    assert not bit(out, "clamp") and not bit(out, "part_rst_req"), (p, cycle)
+                if bit(out, "window_open") and bit(out, "quiesce_req") and cycle > 1 + SYNC_STAGES:
+                    # an on-line window is open only on an acknowledge the unit has seen
+                    assert (self.in_trace[cycle - 1 - SYNC_STAGES]["quiesce_ack"] >> p) & 1, (p, cycle)
+
+    def released_at(self):
+        """First cycle at which a partition reset falls without its clamps (the release)."""
+        for cycle, out in enumerate(self.out_trace):
+            if ~out["part_rst_req"] & ~out["clamp"] & ALL:
+                return cycle
+        return None
+
+    def count(self, name, bit=None):
+        return sum(1 for _, value in edges(self.out_trace, name, bit) if value == 1)
+
+
+class Scheduler:
+    """Scheduler side: window requests, one test per open window, then the session end."""
+
+    def __init__(self, online, requests, test_length=(20, 60), failing=0, hold_busy=0,
+                 stuck=0, end_after=None):
+        self.online = online
+        self.requests = dict(requests)
+        self.test_length = test_length
+        self.failing = failing
+        self.hold_busy = hold_busy
+        self.stuck = stuck
+        self.end_after = end_after
+        self.remaining = {}
+        self.finished = set()
+        self.ended = False
+        self.released = False
+        self.started = None
+
+    def step(self, bench, out):
+        if self.started is None:
+            self.started = bench.cycle
+            bench.inputs["session_online"] = int(self.online)
+            bench.inputs["tested"] = 0
+            bench.inputs["failed"] = 0
+        elapsed = bench.cycle - self.started
+        bench.inputs["session_end"] = 0
+        if self.ended:
+            if out["release_done"]:
+                self.released = True
+                bench.inputs["window_request"] = 0
+                bench.inputs["busy"] = 0
+            return
+        for p, at in self.requests.items():
+            if elapsed >= at and p not in self.finished:
+                bench.set_bit("window_request", p, 1)
+        for p in list(self.requests):
+            is_open = (out["window_open"] >> p) & 1
+            if is_open and p not in self.remaining and p not in self.finished:
+                self.remaining[p] = random.randint(*self.test_length)
+                bench.set_bit("tested", p, 1)
+                bench.set_bit("busy", p, 1)
+                if (self.stuck >> p) & 1:
+                    bench.set_bit("stuck", p, 1)
+            if p in self.remaining:
+                self.remaining[p] -= 1
+                lost = (out["quiesce_lost"] >> p) & 1
+                if self.remaining[p] <= 0 or lost:
+                    del self.remaining[p]
+                    self.finished.add(p)
+                    bench.set_bit("busy", p, (self.hold_busy >> p) & 1)
+                    bench.set_bit("failed", p, ((self.failing >> p) & 1) or lost)
+            if (out["quiesce_timeout"] >> p) & 1:
+                self.finished.add(p)
+        done = all(p in self.finished for p in self.requests)
+        if done and (self.end_after is None or elapsed >= self.end_after):
+            bench.inputs["session_end"] = 1
+            self.ended = True
+
+
+class QuiescePort:
+    """Port logic: acknowledges the quiesce request after a delay, with optional faults."""
+
+    def __init__(self, partition, delay=20, never=False, chatter=(), drop_after=None):
+        self.partition = partition
+        self.delay = delay
+        self.never = never
+        self.chatter = list(chatter)
+        self.drop_after = drop_after
+        self.since = None
+
+    def step(self, bench, out):
+        request = (out["quiesce_req"] >> self.partition) & 1
+        self.since = (0 if self.since is None else self.since + 1) if request else None
+        level = 0
+        if self.since is not None and not self.never and self.since >= self.delay:
+            t = self.since - self.delay
+            level = 1
+            for chatter_level, length in self.chatter:
+                if t < length:
+                    level = chatter_level
+                    break
+                t -= length
+            if self.drop_after is not None and self.since - self.delay >= self.drop_after:
+                level = 0
+        bench.set_bit("quiesce_ack", self.partition, level)
+
+
+async def start(dut, **config):
+    random.seed(cocotb.RANDOM_SEED)
+    bench = Bench(dut, **config)
+    await bench.reset()
+    return bench
+
+
+async def offline_session(bench, scheduler, limit=3000):
+    bench.agents = [scheduler] + [agent for agent in bench.agents if not isinstance(agent, Scheduler)]
+    await bench.run_until(lambda out: scheduler.released, limit)
+    await bench.run(5)
+
+
+@cocotb.test()
+async def offline_session_with_global_reset(dut):
+    """Off-line windows open and close in order and a failed ON_FAIL partition asks for a global reset."""
+    policy = policies(p1=POLICY_NONE, p6=POLICY_ON_FAIL, p13=POLICY_NONE, p0=POLICY_ALWAYS)
+    bench = await start(dut, policy=policy)
+    scheduler = Scheduler(online=False, requests={1: 10, 6: 40, 13: 41}, failing=1 << 6)
+    await bench.run(30)
+    await offline_session(bench, scheduler)
+    await bench.run(200)
+    bench.check()
+    release = bench.released_at()
+    assert all(out["part_rst_req"] == ALL for out in bench.out_trace[:30])
+    assert bench.out_trace[release]["part_rst_req"] == 0
+    for out in bench.out_trace[:release]:
+        assert out["part_rst_req"] | out["clamp"] == ALL
+    assert bench.count("global_rst_req") == 1 and bench.count("release_done") == 1
+    start_cycle, end_cycle = [cycle for cycle, _ in edges(bench.out_trace, "global_rst_req")]
+    assert end_cycle - start_cycle == GLOBAL_RESET_CYCLES
+    done = edges(bench.out_trace, "release_done")[0][0]
+    assert start_cycle >= release and done >= end_cycle
+    assert all(out["part_rst_req"] == 0 for out in bench.out_trace[release:])
+    for p in (1, 6, 13):
+        assert bench.count("window_open", p) == 1
+
+
+@cocotb.test()
+async def offline_session_without_global_reset(dut):
+    """No global reset when the ON_FAIL partition passed and the ALWAYS partition was not tested."""
+    policy = policies(p2=POLICY_ON_FAIL, p9=POLICY_ALWAYS, p4=POLICY_NONE)
+    bench = await start(dut, policy=policy)
+    scheduler = Scheduler(online=False, requests={2: 5, 4: 5}, failing=1 << 4)
+    await offline_session(bench, scheduler)
+    bench.check()
+    assert bench.count("global_rst_req") == 0 and bench.count("release_done") == 1
+
+
+@cocotb.test()
+async def offline_close_waits_for_busy_and_stuck(dut):
+    """Closing waits for the partition to be idle, and a stuck capture keeps it in reset."""
+    bench = await start(dut, policy=policies(p8=POLICY_ALWAYS))
+    scheduler = Scheduler(online=False, requests={3: 5, 8: 5, 10: 5}, hold_busy=1 << 3, stuck=1 << 8)
+    bench.agents = [scheduler]
+    await bench.run_until(lambda out: scheduler.ended, 1000)
+    await bench.run(60)
+    assert (bench.out_trace[-1]["window_open"] >> 3) & 1 == 0
+    assert (bench.out_trace[-1]["part_rst_req"] >> 3) & 1 == 0 and bench.count("release_done") == 0
+    bench.set_bit("busy", 3, 0)
+    await bench.run_until(lambda out: scheduler.released, 300)
+    await bench.run(100)
+    bench.check()
+    last = bench.out_trace[-1]
+    assert (last["part_rst_req"] >> 8) & 1 and (last["clamp"] >> 8) & 1
+    assert last["part_rst_req"] == 1 << 8 and last["clamp"] == 1 << 8
+    assert bench.count("global_rst_req") == 1
+
+
+@cocotb.test()
+async def bypass_releases_at_once(dut):
+    """A session end with no window releases every partition together, without a global reset."""
+    bench = await start(dut, policy=policies(**{f"p{p}": POLICY_ALWAYS for p in range(NUM_PARTITIONS)}))
+    scheduler = Scheduler(online=False, requests={})
+    await offline_session(bench, scheduler, limit=50)
+    bench.check()
+    release = bench.released_at()
+    assert bench.out_trace[release]["part_rst_req"] == 0
+    assert bench.count("global_rst_req") == 0 and bench.count("release_done") == 1
+    assert bench.count("clamp", 0) == 0
+
+
+async def released(dut, **config):
+    bench = await start(dut, **config)
+    await offline_session(bench, Scheduler(online=False, requests={}), limit=50)
+    return bench
+
+
+@cocotb.test()
+async def online_window(dut):
+    """An on-line window quiesces, debounces, clamps and closes through reset without a global reset."""
+    bench = await released(dut, debounce=25, policy=policies(p7=POLICY_ALWAYS))
+    bench.agents = [QuiescePort(7, delay=40)]
+    await offline_session(bench, Scheduler(online=True, requests={7: 10}, test_length=(100, 100)))
+    bench.check()
+    assert bench.count("window_open", 7) == 1 and bench.count("quiesce_req", 7) == 1
+    assert bench.count("global_rst_req") == 0 and bench.count("release_done") == 2
+    request = [c for c, v in edges(bench.out_trace, "quiesce_req", 7) if v][0]
+    opened = [c for c, v in edges(bench.out_trace, "window_open", 7) if v][0]
+    assert opened - request >= 40 + 25
+    # close: reset, clamps off, reset released, quiesce dropped, one step a cycle
+    reset_on = [c for c, v in edges(bench.out_trace, "part_rst_req", 7) if v][-1]
+    clamp_off = [c for c, v in edges(bench.out_trace, "clamp", 7) if not v][-1]
+    reset_off = [c for c, v in edges(bench.out_trace, "part_rst_req", 7) if not v][-1]
+    quiesce_off = [c for c, v in edges(bench.out_trace, "quiesce_req", 7) if not v][-1]
+    assert clamp_off == reset_on + 1 and reset_off == clamp_off + 1 and quiesce_off == reset_off + 1
+
+
+@cocotb.test()
+async def online_debounce_chatter(dut):
+    """Every low acknowledge during the debounce restarts the count."""
+    bench = await released(dut, debounce=30)
+    chatter = [(1, 29), (0, 1), (1, 10), (0, 3), (1, 29), (0, 2)]
+    bench.agents = [QuiescePort(11, delay=5, chatter=chatter)]
+    await offline_session(bench, Scheduler(online=True, requests={11: 3}))
+    bench.check()
+    request = [c for c, v in edges(bench.out_trace, "quiesce_req", 11) if v][0]
+    clamp = [c for c, v in edges(bench.out_trace, "clamp", 11) if v][0]
+    assert clamp - request >= 5 + sum(length for _, length in chatter) + 30
+    assert bench.count("quiesce_timeout") == 0 and bench.count("quiesce_lost") == 0
+
+
+@cocotb.test()
+async def quiesce_timeout(dut):
+    """No acknowledge: timeout pulse and fault, request dropped, no retry in the session."""
+    bench = await released(dut, timeout=1)
+    port = QuiescePort(4, never=True)
+    bench.agents = [port, QuiescePort(5, delay=10)]
+    scheduler = Scheduler(online=True, requests={4: 2, 5: 2}, end_after=1500)
+    await offline_session(bench, scheduler)
+    bench.check()
+    assert bench.count("quiesce_timeout", 4) == 1 and bench.count("window_open", 4) == 0
+    assert bench.count("quiesce_req", 4) == 1 and bench.count("window_open", 5) == 1
+    request = [c for c, v in edges(bench.out_trace, "quiesce_req", 4) if v][0]
+    timeout = [c for c, v in edges(bench.out_trace, "quiesce_timeout", 4) if v][0]
+    assert TIMEOUT_UNIT <= timeout - request <= TIMEOUT_UNIT + 3
+    # a later session can quiesce the partition again
+    port.never = False
+    await offline_session(bench, Scheduler(online=True, requests={4: 2}))
+    bench.check()
+    assert bench.count("window_open", 4) == 1
+
+
+@cocotb.test()
+async def quiesce_loss(dut):
+    """An acknowledge lost while open pulses once and closes once the partition is idle."""
+    bench = await released(dut, debounce=8)
+    port = QuiescePort(9, delay=10, drop_after=40)
+    bench.agents = [port, QuiescePort(2, delay=12)]
+    scheduler = Scheduler(online=True, requests={9: 2, 2: 2}, test_length=(300, 300), hold_busy=1 << 9,
+                          end_after=600)
+    bench.agents.append(scheduler)
+    await bench.run_until(lambda out: (out["quiesce_lost"] >> 9) & 1, 500)
+    lost = bench.cycle
+    await bench.run(1)
+    assert (bench.out_trace[-1]["window_open"] >> 9) & 1 == 0
+    await bench.run(30)
+    assert (bench.out_trace[-1]["clamp"] >> 9) & 1 and (bench.out_trace[-1]["quiesce_req"] >> 9) & 1
+    port.drop_after = None
+    bench.set_bit("busy", 9, 0)
+    await bench.run_until(lambda out: scheduler.released, 1000)
+    await bench.run(10)
+    bench.check()
+    assert bench.count("quiesce_lost", 9) == 1 and bench.count("window_open", 9) == 1
+    assert bench.count("fault_events", FAULT_QUIESCE_LOSS) == 1
+    close = [c for c, v in edges(bench.out_trace, "part_rst_req", 9) if v][-1]
+    assert close > lost + 30
+    assert bench.out_trace[-1]["quiesce_req"] == 0 and bench.out_trace[-1]["clamp"] == 0
+
+
+@cocotb.test()
+async def quiesce_loss_with_stuck_capture(dut):
+    """A partition with a stuck capture stays in reset with clamps on after a loss."""
+    bench = await released(dut, debounce=4)
+    bench.agents = [QuiescePort(14, delay=6, drop_after=60)]
+    scheduler = Scheduler(online=True, requests={14: 1}, test_length=(100, 100), stuck=1 << 14)
+    await offline_session(bench, scheduler)
+    bench.check()
+    last = bench.out_trace[-1]
+    assert (last["part_rst_req"] >> 14) & 1 and (last["clamp"] >> 14) & 1
+    assert bench.count("quiesce_lost", 14) == 1
+    # a later on-line request for the dead partition ends as a quiesce timeout
+    await offline_session(bench, Scheduler(online=True, requests={14: 1}))
+    bench.check()
+    assert bench.count("quiesce_timeout", 14) == 1 and bench.count("window_open", 14) == 1
+
+
+@cocotb.test()
+async def reset_in_mid_online_window(dut):
+    """A cold reset with an on-line window open puts every partition back in reset at once."""
+    bench = await released(dut, debounce=4)
+    bench.agents = [QuiescePort(6, delay=5)]
+    scheduler = Scheduler(online=True, requests={6: 1}, test_length=(500, 500))
+    bench.agents.append(scheduler)
+    await bench.run_until(lambda out: (out["window_open"] >> 6) & 1, 200)
+    await bench.run(20)
+    await bench.reset(2)
+    bench.agents = [QuiescePort(6, delay=5)]
+    bench.inputs.update(window_request=0, busy=0, tested=0, failed=0, session_online=0)
+    await bench.run(50)
+    bench.check()
+    assert all(out["part_rst_req"] == ALL for out in bench.out_trace[-50:])
+    await offline_session(bench, Scheduler(online=False, requests={6: 3}))
+    bench.check()
+
+
+@cocotb.test()
+async def online_disabled(dut):
+    """Without ONLINE_EN the quiesce request stays low and the off-line flow is unchanged."""
+    bench = await released(dut, debounce=4, policy=policies(p3=POLICY_ALWAYS))
+    bench.agents = [QuiescePort(p, delay=3) for p in range(NUM_PARTITIONS)]
+    bench.inputs["window_request"] = 1 << 3
+    await offline_session(bench, Scheduler(online=True, requests={}, end_after=300))
+    bench.check()
+    assert all(out["quiesce_req"] == 0 and out["window_open"] == 0 for out in bench.out_trace)
+    assert bench.count("release_done") == 2 and bench.count("global_rst_req") == 0

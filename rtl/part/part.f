@@ -1,0 +1,2 @@
+rtl/part/mbst_part_channel.sv
+rtl/part/mbst_part.sv
