@@ -1,0 +1,728 @@
+"""cocotb tests of mbst_boot on its own, with cocotbext-axi's AxiRamRead as the flash."""
+
+import logging
+import os
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.handle import Immediate
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotbext.axi import AxiReadBus
+from cocotbext.axi.axi_channels import AxiARBus, AxiRBus
+from cocotbext.axi.axi_ram import AxiRamRead
+
+import boot_images as images
+import boot_model as model
+from boot_model import (
+    CAUSE_AXI_ERROR, CAUSE_HEADER_CRC, CAUSE_HEADER_FIELD, CAUSE_OFFLINE_COUNT, CAUSE_RANGE,
+    CAUSE_RECORD_CRC, CAUSE_RECORD_TYPE, CAUSE_WATCHDOG, KIND_LBIST, KIND_MBIST, KIND_TRACE, KIND_TRIM,
+    RECORD_BYTES, RECORD_MICROCODE, RECORD_RANGE_MASK, RECORD_SIGNATURES, RECORD_TRIM_TABLE,
+    RECORD_XMASK)
+
+CLOCK_PS = 2500
+FLASH_SIZE = 1 << 18
+BOOT_CYCLES = 20000
+SETTLE_CYCLES = 40
+PAGE_BYTES = 4096
+
+WRITE_PORTS = {
+    "sched": ("o_sched_write", "o_sched_write_index", "o_sched_write_desc"),
+    "sig": ("o_sig_write", "o_sig_write_addr", "o_sig_write_data"),
+    "ucode": ("o_ucode_write", "o_ucode_write_addr", "o_ucode_write_data"),
+    "xmask": ("o_xmask_write", "o_xmask_write_partition", "o_xmask_write_data"),
+    "range": ("o_range_write", "o_range_write_index", "o_range_write_data"),
+    "trim": ("o_trim_table_write", None, "o_trim_table_data"),
+}
+
+
+def build_from_env():
+    return model.Build(
+        online_en=os.environ.get("ONLINE_EN", "1") == "1",
+        repair_en=os.environ.get("REPAIR_EN", "1") == "1",
+        osc_en=os.environ.get("OSC_EN", "1") == "1",
+        flash_base=int(os.environ.get("FLASH_BASE", "0")),
+    )
+
+
+# flash binding to the unit's port names
+class FlashARBus(AxiARBus):
+    _signals = {
+        "arid": "o_arid",
+        "araddr": "o_araddr",
+        "arlen": "o_arlen",
+        "arsize": "o_arsize",
+        "arburst": "o_arburst",
+        "arvalid": "o_arvalid",
+        "arready": "i_arready",
+    }
+    _optional_signals = {"arlock": "o_arlock", "arcache": "o_arcache", "arprot": "o_arprot"}
+
+
+class FlashRBus(AxiRBus):
+    _signals = {"rid": "i_rid", "rdata": "i_rdata", "rlast": "i_rlast", "rvalid": "i_rvalid", "rready": "o_rready"}
+    _optional_signals = {"rresp": "i_rresp"}
+
+
+class FlashRam(AxiRamRead):
+    """Flash model; a read of an address in error_addresses answers SLVERR."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.error_addresses = set()
+
+    async def _read(self, address, length):
+        if address in self.error_addresses:
+            raise OSError(f"injected error at {address:#x}")
+        return await super()._read(address, length)
+
+
+class Observation:
+    def __init__(self):
+        self.writes = []
+        self.write_cycles = []
+        self.statuses = []
+        self.config_pulses = []
+        self.fault_pulses = []
+        self.bursts = []
+        self.beats = 0
+        self.errors = []
+        self.done_cycle = None
+        self.cycle = 0
+
+    @property
+    def status(self):
+        return model.unpack(model.STATUS_FIELDS, self.statuses[-1]) if self.statuses else None
+
+
+class Env:
+    def __init__(self, dut, use_ram=True):
+        self.dut = dut
+        self.build = build_from_env()
+        self.base = self.build.flash_base
+        self.rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")))
+        self.obs = Observation()
+        self.in_reset = True
+        dut.i_rst_n.value = Immediate(0)
+        dut.i_watchdog_expired.value = Immediate(0)
+        cocotb.start_soon(Clock(dut.i_clk, CLOCK_PS, unit="ps").start())
+        self.flash = None
+        logging.getLogger(f"cocotb.{dut._name}").setLevel(logging.WARNING)
+        if use_ram:
+            bus = AxiReadBus(FlashARBus(dut, None), FlashRBus(dut, None))
+            self.flash = FlashRam(bus, dut.i_clk, dut.i_rst_n, reset_active_level=False, size=FLASH_SIZE)
+        cocotb.start_soon(self._monitor())
+
+    # flash contents and reset
+
+    def load(self, units):
+        data = model.image(units)
+        self.flash.write(self.base, data + bytes(RECORD_BYTES * 2))
+        self.flash.error_addresses = set()
+
+    async def reset(self):
+        self.dut.i_rst_n.value = 0
+        self.dut.i_watchdog_expired.value = 0
+        await ClockCycles(self.dut.i_clk, 4)
+        self.obs = Observation()
+        self.dut.i_rst_n.value = 1
+
+    async def wait_done(self, limit=BOOT_CYCLES):
+        for _ in range(limit):
+            await RisingEdge(self.dut.i_clk)
+            if self.obs.done_cycle is not None:
+                break
+        assert self.obs.done_cycle is not None, f"boot not done after {limit} cycles"
+        await ClockCycles(self.dut.i_clk, SETTLE_CYCLES)
+        return self.obs
+
+    async def boot(self, units, errors=()):
+        self.load(units)
+        for address in errors:
+            self.flash.error_addresses.add(address)
+        await self.reset()
+        return await self.wait_done()
+
+    # cycle monitor
+
+    async def _monitor(self):
+        dut = self.dut
+        previous_ar = None
+        cycles_after_reset = 0
+        while True:
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            obs = self.obs
+            obs.cycle += 1
+            if not dut.i_rst_n.value:
+                cycles_after_reset = 0
+                previous_ar = None
+                continue
+            cycles_after_reset += 1
+
+            # read channel
+            if cycles_after_reset >= 2 and not dut.o_rready.value:
+                obs.errors.append(f"cycle {obs.cycle}: rready low after reset")
+            if dut.i_rvalid.value and dut.o_rready.value:
+                obs.beats += 1
+
+            # read address channel
+            arvalid = bool(dut.o_arvalid.value)
+            if previous_ar is not None and not arvalid:
+                obs.errors.append(f"cycle {obs.cycle}: arvalid dropped before arready")
+            if arvalid:
+                address = int(dut.o_araddr.value)
+                length = int(dut.o_arlen.value) + 1
+                fixed = (int(dut.o_arid.value), int(dut.o_arsize.value), int(dut.o_arburst.value),
+                         int(dut.o_arlock.value), int(dut.o_arcache.value), int(dut.o_arprot.value))
+                if fixed != (0, 3, 1, 0, 0, 0):
+                    obs.errors.append(f"cycle {obs.cycle}: ar id/size/burst/lock/cache/prot {fixed}")
+                if length > 16:
+                    obs.errors.append(f"cycle {obs.cycle}: burst of {length} beats")
+                if address % PAGE_BYTES + 8 * length > PAGE_BYTES:
+                    obs.errors.append(f"cycle {obs.cycle}: burst at {address:#x} of {length} crosses 4 KB")
+                if previous_ar is not None and previous_ar != (address, length):
+                    obs.errors.append(f"cycle {obs.cycle}: ar changed before arready")
+                if dut.i_arready.value:
+                    obs.bursts.append((address, length))
+                    previous_ar = None
+                else:
+                    previous_ar = (address, length)
+            else:
+                previous_ar = None
+
+            # table writes
+            strobes = 0
+            for kind, (strobe, address, data) in WRITE_PORTS.items():
+                if getattr(dut, strobe).value:
+                    strobes += 1
+                    index = int(getattr(dut, address).value) if address else 0
+                    obs.writes.append((kind, index, int(getattr(dut, data).value)))
+                    obs.write_cycles.append(obs.cycle)
+            if strobes > 1:
+                obs.errors.append(f"cycle {obs.cycle}: {strobes} table writes at once")
+
+            # status, configuration and fault
+            status = int(dut.o_boot_status.value)
+            obs.statuses.append(status)
+            if status & 1 and obs.done_cycle is None:
+                obs.done_cycle = obs.cycle
+            if dut.o_boot_config_valid.value:
+                obs.config_pulses.append((obs.cycle, int(dut.o_boot_config.value)))
+            faults = int(dut.o_fault_events.value)
+            if faults:
+                obs.fault_pulses.append((obs.cycle, faults))
+
+
+# checks
+
+
+def first_difference(seen, wanted):
+    for index, (a, b) in enumerate(zip(seen, wanted)):
+        if a != b:
+            return f"write {index}: seen {fmt(a)}, expected {fmt(b)}"
+    return f"{len(seen)} writes seen, {len(wanted)} expected"
+
+
+def fmt(write):
+    return f"({write[0]}, {write[1]}, {write[2]:#x})"
+
+
+def check_sequence(obs, expected_status, success, config=None):
+    """Status, configuration and fault timing around done."""
+    assert not obs.errors, "\n".join(obs.errors[:10])
+    done = obs.done_cycle
+    assert obs.status == expected_status, f"status {obs.status}, expected {expected_status}"
+
+    first_done = next(i for i, value in enumerate(obs.statuses) if value & 1)
+    assert all(value == 0 for value in obs.statuses[:first_done]), "status changed before done"
+    assert len(set(obs.statuses[first_done:])) == 1, "status changed after done"
+    assert all(cycle < done for cycle in obs.write_cycles), "table write at or after done"
+
+    if success:
+        assert len(obs.config_pulses) == 1, f"{len(obs.config_pulses)} configuration pulses"
+        cycle, value = obs.config_pulses[0]
+        assert cycle == done - 1, "configuration pulse not right before done"
+        assert model.unpack(model.CONFIG_FIELDS, value) == config, "configuration values"
+        assert not obs.fault_pulses, f"fault events on success: {obs.fault_pulses}"
+    else:
+        assert not obs.config_pulses, "configuration pulsed on a fallback"
+        assert obs.fault_pulses == [(done, 1 << model.FAULT_BOOT_FALLBACK)], \
+            f"fault events {obs.fault_pulses}, expected one fallback pulse at {done}"
+
+
+def check_outcome(obs, expected):
+    assert obs.writes == expected.writes, first_difference(obs.writes, expected.writes)
+    check_sequence(obs, expected.status, not expected.fallback, expected.config)
+
+
+def check_fetch_plan(obs, base, record_count):
+    """Header burst first, then contiguous record bursts as long as the page and image allow."""
+    assert obs.bursts[0] == (base, 4), f"header burst {obs.bursts[0]}"
+    address = base + RECORD_BYTES
+    end = address + RECORD_BYTES * record_count
+    for burst_address, length in obs.bursts[1:]:
+        assert burst_address == address, f"burst at {burst_address:#x}, expected {address:#x}"
+        wanted = min(16, (end - address) // 8, (PAGE_BYTES - address % PAGE_BYTES) // 8)
+        assert length == wanted, f"burst at {address:#x} of {length} beats, expected {wanted}"
+        address += 8 * length
+    assert address == end, "records not all fetched"
+
+
+def header_for(records, rng=None, **fields):
+    values = {}
+    if rng is not None:
+        values = {
+            "budget": rng.randrange(1 << 12),
+            "reset_policy": rng.randrange(1 << 32),
+            "lock_timeout": rng.randrange(1 << 16),
+            "clksel_timeout": rng.randrange(1 << 16),
+            "quiesce_debounce": rng.randrange(1 << 16),
+            "quiesce_timeout": rng.randrange(1 << 16),
+        }
+    values.update(fields)
+    return model.header(len(records), **values)
+
+
+async def boot_and_check(env, units, axi_error_unit=None, errors=(), expect_cause=None):
+    expected = model.expected(units, env.build, axi_error_unit)
+    if expect_cause is not None:
+        assert expected.status["cause"] == expect_cause, \
+            f"image does not test cause {expect_cause}: model gives {expected.status}"
+    obs = await env.boot(units, errors=errors)
+    check_outcome(obs, expected)
+    return obs, expected
+
+
+def sample_records(build):
+    """One legal record of every type the build takes, at limits where possible."""
+    records = [
+        model.test_record(KIND_LBIST, target=15, offline=1, weight=7, watchdog=1, seed=1 << 63,
+                          patterns=1 << 20, chain_length=512, interval_log=20, sig_base=255),
+        model.test_record(KIND_LBIST, target=0, offline=1, weight=1, watchdog=0xFFFF, seed=5,
+                          patterns=1000, chain_length=8, interval_log=6, sig_base=240),
+        model.test_record(KIND_LBIST, target=3, offline=1, weight=2, watchdog=3, seed=9, patterns=1,
+                          chain_length=1, interval_log=3, sig_base=0),
+        model.test_record(KIND_MBIST, target=7, offline=1, retry=1, weight=3, watchdog=10, program_start=31,
+                          builtin_program=0, first_macro=2, last_macro=2, address_bits=12, column_bits=12,
+                          fast_row=1, background=3, data_width=144, read_latency=3),
+        model.record(RECORD_SIGNATURES, 253, 3, (1 << 192) - 12345),
+        model.record(RECORD_MICROCODE, 24, 8, 0x123456_ABCDEF_0F0F0F_F0F0F0_000001_800000_7FFFFF_555555),
+        model.record(RECORD_XMASK, 15, 0, (1 << 191) | (1 << 127) | 0xDEAD),
+        model.record(RECORD_RANGE_MASK, 13, 3,
+                     model.range_entry(4, 4, 127, 15)
+                     | model.range_entry(9, 3, 0, 0, valid=0) << 64
+                     | model.range_entry(0, (1 << 24) - 1, 5, 6) << 128),
+    ]
+    if build.online_en:
+        records.append(model.test_record(KIND_MBIST, target=1, online=1, weight=0, watchdog=2,
+                                         builtin_program=1, address_bits=1, column_bits=0, data_width=1,
+                                         read_latency=1, repair_enable=int(build.repair_en)))
+    if build.osc_en:
+        records += [
+            model.test_record(KIND_TRIM, offline=1, weight=1, watchdog=4, target_count=1, window=256,
+                              reciprocal=0x1234, tolerance=7),
+            model.test_record(KIND_TRACE, offline=1, weight=1, watchdog=4, window=65536, samples=3,
+                              osc_low=3, osc_high=3, pll_low=0, pll_high=0xFFFFF),
+            model.record(RECORD_TRIM_TABLE, 0, 0, (1 << 128) - 3),
+        ]
+    return records
+
+
+# tests
+
+
+@cocotb.test()
+async def test_good_image(dut):
+    """Every record type of the build, written once each, then done with the header values."""
+    env = Env(dut)
+    records = sample_records(env.build)
+    units = [header_for(records, env.rng)] + records
+    obs, expected = await boot_and_check(env, units)
+    assert expected.status["valid"] == 1
+    check_fetch_plan(obs, env.base, len(records))
+
+    records = images.random_records(env.rng, env.build, 128)
+    units = [header_for(records, env.rng)] + records
+    obs, expected = await boot_and_check(env, units)
+    assert expected.status["valid"] == 1 and len(obs.writes) > 128
+    check_fetch_plan(obs, env.base, 128)
+
+    # records of eight writes arrive faster than they are written
+    records = [model.record(RECORD_MICROCODE, env.rng.randrange(25), 8, env.rng.randrange(1 << 192))
+               for _ in range(100)]
+    units = [header_for(records, env.rng)] + records
+    obs, expected = await boot_and_check(env, units)
+    assert len(obs.writes) == 800
+    check_fetch_plan(obs, env.base, len(records))
+
+    units = [header_for([], env.rng)]
+    obs, expected = await boot_and_check(env, units)
+    assert expected.status == model.status(valid=1, entries=0)
+    assert obs.writes == [] and len(obs.bursts) == 1
+
+
+@cocotb.test()
+async def test_flash_backpressure(dut):
+    """Random gaps on arready and rvalid change no write."""
+    env = Env(dut)
+
+    def gaps(probability):
+        while True:
+            yield env.rng.random() < probability
+
+    env.flash.ar_channel.set_pause_generator(gaps(0.6))
+    env.flash.r_channel.set_pause_generator(gaps(0.4))
+    records = images.random_records(env.rng, env.build, 100)
+    records[10:10] = sample_records(env.build)
+    records = records[:128]
+    units = [header_for(records, env.rng)] + records
+    obs, expected = await boot_and_check(env, units)
+    assert expected.status["valid"] == 1
+    check_fetch_plan(obs, env.base, len(records))
+
+
+@cocotb.test()
+async def test_header_crc(dut):
+    """A header with a bad CRC falls back, and its bypass flag is ignored."""
+    env = Env(dut)
+    records = sample_records(env.build)
+    head = header_for(records, env.rng, bypass=1)
+    for bit in (40, 48, 200, 224, 255):
+        units = [model.flip_bit(head, bit)] + records
+        obs, _ = await boot_and_check(env, units, expect_cause=CAUSE_HEADER_CRC)
+        assert obs.status["bypass"] == 0
+        assert len(obs.bursts) == 1, "records fetched after a bad header"
+
+
+@cocotb.test()
+async def test_header_fields(dut):
+    """Wrong magic or more than 128 records fall back with the field cause."""
+    env = Env(dut)
+    records = sample_records(env.build)
+    await boot_and_check(env, [header_for(records, magic=0x4D425355)] + records,
+                         expect_cause=CAUSE_HEADER_FIELD)
+    many = images.random_records(env.rng, env.build, 129)
+    await boot_and_check(env, [header_for(many)] + many, expect_cause=CAUSE_HEADER_FIELD)
+    await boot_and_check(env, [model.header(255)] + many, expect_cause=CAUSE_HEADER_FIELD)
+
+
+@cocotb.test()
+async def test_record_crc(dut):
+    """A flipped bit in any record field falls back after the records ahead of it are written."""
+    env = Env(dut)
+    for position, bit in ((0, 0), (6, 100), (11, 230), (3, 27)):
+        records = images.random_records(env.rng, env.build, 12)
+        records[position] = model.flip_bit(records[position], bit)
+        obs, _ = await boot_and_check(env, [header_for(records)] + records, expect_cause=CAUSE_RECORD_CRC)
+        assert obs.status["failed_record"] == position
+
+
+@cocotb.test()
+async def test_record_type(dut):
+    """Record types other than 1 to 6 fall back."""
+    env = Env(dut)
+    for position, kind in ((0, 0x00), (5, 0x07), (9, 0xFF)):
+        records = images.random_records(env.rng, env.build, 10)
+        records[position] = images.with_record_fields(records[position], kind=kind)
+        obs, _ = await boot_and_check(env, [header_for(records)] + records, expect_cause=CAUSE_RECORD_TYPE)
+        assert obs.status["failed_record"] == position
+
+
+async def range_case(env, bad, position=4, total=9, passes=False):
+    records = images.random_records(env.rng, env.build, total)
+    records[position] = bad
+    units = [header_for(records)] + records
+    obs, expected = await boot_and_check(env, units, expect_cause=None if passes else CAUSE_RANGE)
+    if passes:
+        assert expected.status["valid"] == 1
+    else:
+        assert obs.status["failed_record"] == position
+    return obs
+
+
+@cocotb.test()
+async def test_range_classes(dut):
+    """Each named range rule, with its passing boundary next to it."""
+    env = Env(dut)
+    lbist = dict(target=2, offline=1, weight=1, watchdog=1, seed=1, chain_length=8)
+
+    # partition beyond the build
+    await range_case(env, model.record(RECORD_XMASK, 16, 0, 1))
+    await range_case(env, model.record(RECORD_XMASK, 15, 0, 1), passes=True)
+
+    # pattern count
+    await range_case(env, model.test_record(KIND_LBIST, patterns=0, interval_log=0, sig_base=0, **lbist))
+    await range_case(env, model.test_record(KIND_LBIST, patterns=1, interval_log=0, sig_base=0, **lbist),
+                     passes=True)
+
+    # signatures past the RAM, the DR-3 case and its boundary
+    await range_case(env, model.test_record(KIND_LBIST, patterns=1000, interval_log=6, sig_base=250, **lbist))
+    await range_case(env, model.test_record(KIND_LBIST, patterns=1000, interval_log=6, sig_base=240, **lbist),
+                     passes=True)
+    await range_case(env, model.test_record(KIND_LBIST, patterns=1025, interval_log=2, sig_base=0, **lbist))
+    await range_case(env, model.test_record(KIND_LBIST, patterns=1024, interval_log=2, sig_base=0, **lbist),
+                     passes=True)
+
+    # interval below 8 shifts
+    short = dict(lbist, chain_length=1)
+    await range_case(env, model.test_record(KIND_LBIST, patterns=64, interval_log=2, sig_base=0, **short))
+    await range_case(env, model.test_record(KIND_LBIST, patterns=64, interval_log=3, sig_base=0, **short),
+                     passes=True)
+    short = dict(lbist, chain_length=7)
+    await range_case(env, model.test_record(KIND_LBIST, patterns=64, interval_log=0, sig_base=0, **short))
+
+    # kinds and options absent from a reduced build
+    trim = model.test_record(KIND_TRIM, offline=1, weight=1, watchdog=1, target_count=5, window=1024)
+    trace = model.test_record(KIND_TRACE, offline=1, weight=1, watchdog=1, window=1024, samples=3,
+                              osc_high=1, pll_high=1)
+    table = model.record(RECORD_TRIM_TABLE, 0, 0, 77)
+    online = model.test_record(KIND_MBIST, target=1, online=1, weight=1, watchdog=1, builtin_program=1,
+                               address_bits=4, data_width=8, read_latency=1)
+    repair = model.test_record(KIND_MBIST, target=1, offline=1, weight=1, watchdog=1, builtin_program=1,
+                               address_bits=4, data_width=8, read_latency=1, repair_enable=1)
+    for bad, built in ((trim, env.build.osc_en), (trace, env.build.osc_en), (table, env.build.osc_en),
+                       (online, env.build.online_en), (repair, env.build.repair_en)):
+        await range_case(env, bad, passes=built)
+
+    # every other rule, one at a time
+    for kind, faults in images.test_faults(env.build).items():
+        if kind in (KIND_TRIM, KIND_TRACE) and not env.build.osc_en:
+            continue
+        for change in faults:
+            good = images.random_test(env.rng, env.build)
+            while model.unpack(model.COMMON_FIELDS, model.fields_of(good)["payload"])["kind"] != kind:
+                good = images.random_test(env.rng, env.build)
+            await range_case(env, images.with_test_fields(good, **change))
+    for kind, change in images.data_faults(env.build):
+        good = images.random_data(env.rng, env.build)
+        while model.fields_of(good)["kind"] != kind:
+            good = images.random_data(env.rng, env.build)
+        await range_case(env, images.with_record_fields(good, **change))
+
+    # a bad range-mask entry counts only when it is written
+    entries = model.range_entry(0, 0, 0, 0) | model.range_entry(8, 7, 1, 1) << 64
+    await range_case(env, model.record(RECORD_RANGE_MASK, 0, 2, entries))
+    await range_case(env, model.record(RECORD_RANGE_MASK, 0, 1, entries), passes=True)
+
+
+@cocotb.test()
+async def test_offline_count(dut):
+    """64 off-line tests pass, the 65th falls back at its own record."""
+    env = Env(dut)
+    mbist = dict(builtin_program=1, address_bits=4, data_width=8, read_latency=1, weight=1, watchdog=1)
+
+    def offline_test(number):
+        return model.test_record(KIND_MBIST, target=number % 16, offline=1, **mbist)
+
+    records = [model.record(RECORD_XMASK, 0, 0, 1)] + [offline_test(n) for n in range(65)]
+    obs, _ = await boot_and_check(env, [header_for(records)] + records, expect_cause=CAUSE_OFFLINE_COUNT)
+    assert obs.status["failed_record"] == 65
+
+    records = [offline_test(n) for n in range(64)] + [model.record(RECORD_XMASK, 1, 0, 2)]
+    if env.build.online_en:
+        records += [model.test_record(KIND_MBIST, target=n % 16, online=1, **mbist) for n in range(30)]
+    obs, expected = await boot_and_check(env, [header_for(records)] + records)
+    assert expected.status["valid"] == 1
+    assert obs.status["entries"] == 64 + (30 if env.build.online_en else 0)
+
+
+@cocotb.test()
+async def test_axi_slverr(dut):
+    """SLVERR on any beat falls back, after the records completed before that beat."""
+    env = Env(dut)
+    records = images.random_records(env.rng, env.build, 20)
+    units = [header_for(records)] + records
+    for beat in (0, 3, 4 + 5 * 4 + 1, 4 + 19 * 4 + 3, 4 + 7 * 4):
+        unit = beat // 4
+        obs, _ = await boot_and_check(env, units, axi_error_unit=unit, errors=[env.base + 8 * beat],
+                                      expect_cause=CAUSE_AXI_ERROR)
+        assert obs.status["failed_record"] == 0
+
+    # a failing record ahead of the error keeps its own cause
+    broken = list(records)
+    broken[4] = images.with_record_fields(broken[4], kind=0x09)
+    units = [header_for(broken)] + broken
+    await boot_and_check(env, units, axi_error_unit=6, errors=[env.base + 8 * (6 * 4 + 2)],
+                         expect_cause=CAUSE_RECORD_TYPE)
+
+
+async def responder(env, units, bad):
+    """Minimal AXI read slave with a chosen RLAST or RID fault on one beat."""
+    dut = env.dut
+    data = model.image(units)
+    beats = deque()
+    dut.i_arready.value = 1
+    dut.i_rvalid.value = 0
+    dut.i_rlast.value = 0
+    dut.i_rresp.value = 0
+    dut.i_rid.value = 0
+    dut.i_rdata.value = 0
+    while True:
+        await RisingEdge(dut.i_clk)
+        if dut.o_arvalid.value and dut.i_arready.value:
+            address = int(dut.o_araddr.value)
+            length = int(dut.o_arlen.value) + 1
+            for n in range(length):
+                beats.append((address + 8 * n, n == length - 1))
+        if beats and not (dut.i_rvalid.value and not dut.o_rready.value):
+            address, last = beats.popleft()
+            offset = address - env.base
+            word = int.from_bytes(data[offset:offset + 8], "little") if offset + 8 <= len(data) else 0
+            kind = bad.get(offset // 8)
+            dut.i_rvalid.value = 1
+            dut.i_rdata.value = word
+            dut.i_rlast.value = int(not last) if kind == "rlast" else int(last)
+            dut.i_rid.value = 5 if kind == "rid" else 0
+        elif not beats:
+            dut.i_rvalid.value = 0
+
+
+@cocotb.test()
+async def test_rlast_and_rid(dut):
+    """A missing or early RLAST, or a foreign RID, is an AXI error."""
+    env = Env(dut, use_ram=False)
+    records = images.random_records(env.rng, env.build, 24)
+    units = [header_for(records)] + records
+    ends = {(address - env.base) // 8 + length - 1 for address, length in planned_bursts(env.base, len(records))}
+    # the last beat of a burst loses its RLAST, any other beat gains one
+    cases = [2, 3, 6, min(ends - {3}), max(ends), max(ends) - 1]
+    assert {beat in ends for beat in cases} == {True, False}
+    for beat in cases:
+        for kind in ("rlast", "rid"):
+            expected = model.expected(units, env.build, axi_error_unit=beat // 4)
+            assert expected.status["cause"] == CAUSE_AXI_ERROR
+            await env.reset()
+            task = cocotb.start_soon(responder(env, units, {beat: kind}))
+            obs = await env.wait_done()
+            task.cancel()
+            check_outcome(obs, expected)
+
+
+def planned_bursts(base, count):
+    bursts = [(base, 4)]
+    address = base + RECORD_BYTES
+    end = address + RECORD_BYTES * count
+    while address < end:
+        length = min(16, (end - address) // 8, (PAGE_BYTES - address % PAGE_BYTES) // 8)
+        bursts.append((address, length))
+        address += 8 * length
+    return bursts
+
+
+async def count_beats_then_pause(env, limit):
+    while env.obs.beats < limit:
+        await RisingEdge(env.dut.i_clk)
+    env.flash.r_channel.pause = True
+
+
+@cocotb.test()
+async def test_watchdog_stall(dut):
+    """A stalled flash and the watchdog: fallback, then late beats are dropped."""
+    env = Env(dut)
+    records = images.random_records(env.rng, env.build, 40)
+    units = [header_for(records, env.rng)] + records
+    good = model.expected(units, env.build)
+    assert good.status["valid"] == 1
+    fallback = model.fallback_schedule(env.build)
+
+    for stop_beats, channel in ((0, "r"), (0, "ar"), (4 + 4 * 9 + 2, "r"), (4 + 4 * 23, "r")):
+        env.load(units)
+        if channel == "r":
+            env.flash.r_channel.pause = stop_beats == 0
+        else:
+            env.flash.ar_channel.pause = True
+        await env.reset()
+        if channel == "r" and stop_beats:
+            pauser = cocotb.start_soon(count_beats_then_pause(env, stop_beats))
+        await ClockCycles(dut.i_clk, 400)
+        assert env.obs.done_cycle is None, "boot finished on a stalled flash"
+        beats = env.obs.beats
+        dut.i_watchdog_expired.value = 1
+        obs = await env.wait_done()
+
+        complete = max(0, (beats - 4) // 4)
+        prefix = [write for these in good.record_writes[:complete] for write in these]
+        expected = model.Outcome(prefix + fallback,
+                                 model.status(fallback=1, cause=CAUSE_WATCHDOG, entries=len(fallback)), None)
+        check_outcome(obs, expected)
+
+        # release the flash: the rest of the burst comes late and is dropped
+        writes = list(obs.writes)
+        env.flash.r_channel.pause = False
+        env.flash.ar_channel.pause = False
+        await ClockCycles(dut.i_clk, 300)
+        assert obs.writes == writes, "late beats were written"
+        assert obs.beats > beats, "late beats never arrived"
+        check_sequence(obs, expected.status, False)
+        dut.i_watchdog_expired.value = 0
+        if channel == "r" and stop_beats:
+            pauser.cancel()
+
+    # an expiry while the last records are still being written
+    slow = [model.record(RECORD_MICROCODE, 24, 8, env.rng.randrange(1 << 192)) for _ in range(12)]
+    slow_units = [header_for(slow, env.rng)] + slow
+    slow_good = model.expected(slow_units, env.build)
+    env.load(slow_units)
+    await env.reset()
+    while env.obs.beats < 4 * len(slow_units):
+        await RisingEdge(dut.i_clk)
+    await ClockCycles(dut.i_clk, 10)
+    assert env.obs.done_cycle is None and len(env.obs.writes) < len(slow_good.writes)
+    dut.i_watchdog_expired.value = 1
+    obs = await env.wait_done()
+    expected = model.Outcome(slow_good.writes + fallback,
+                             model.status(fallback=1, cause=CAUSE_WATCHDOG, entries=len(fallback)), None)
+    check_outcome(obs, expected)
+    dut.i_watchdog_expired.value = 0
+
+    # an expiry after a good boot changes nothing
+    obs = await env.boot(units)
+    dut.i_watchdog_expired.value = 1
+    await ClockCycles(dut.i_clk, 50)
+    check_outcome(obs, good)
+
+
+@cocotb.test()
+async def test_bypass(dut):
+    """Bypass only from a good header, and records are still fetched and checked."""
+    env = Env(dut)
+    records = sample_records(env.build)
+    head = header_for(records, env.rng, bypass=1)
+    obs, expected = await boot_and_check(env, [head] + records)
+    assert obs.status["bypass"] == 1 and obs.status["valid"] == 1
+    check_fetch_plan(obs, env.base, len(records))
+
+    obs, _ = await boot_and_check(env, [model.flip_bit(head, 60)] + records, expect_cause=CAUSE_HEADER_CRC)
+    assert obs.status["bypass"] == 0
+
+    broken = list(records)
+    broken[2] = model.flip_bit(broken[2], 77)
+    obs, _ = await boot_and_check(env, [head] + broken, expect_cause=CAUSE_RECORD_CRC)
+    assert obs.status["bypass"] == 0 and obs.status["failed_record"] == 2
+
+
+@cocotb.test()
+async def test_random_images(dut):
+    """Random legal images, half of them with one fault, against the model."""
+    env = Env(dut)
+    causes = set()
+    for _ in range(40):
+        count = env.rng.choice([0, 1, 2, 5, 17, 40, 64, 100, 128])
+        records = images.random_records(env.rng, env.build, count)
+        errors = []
+        axi_unit = None
+        if count and env.rng.random() < 0.5:
+            position = env.rng.randrange(count)
+            records[position] = images.break_record(env.rng, env.build, records[position])
+        elif count and env.rng.random() < 0.2:
+            beat = env.rng.randrange(4 * (count + 1))
+            axi_unit = beat // 4
+            errors = [env.base + 8 * beat]
+        units = [header_for(records, env.rng, bypass=env.rng.randrange(2))] + records
+        if env.rng.random() < 0.1:
+            units[0] = model.flip_bit(units[0], env.rng.randrange(256))
+        obs, expected = await boot_and_check(env, units, axi_error_unit=axi_unit, errors=errors)
+        causes.add(expected.status["cause"])
+    assert len(causes) >= 4, f"random images reached only causes {sorted(causes)}"

@@ -1,0 +1,481 @@
+module mbst_boot
+  import mbst_pkg::*;
+#(
+    parameter bit ONLINE_EN = 1'b1,
+    parameter bit REPAIR_EN = 1'b1,
+    parameter bit OSC_EN = 1'b1,
+    parameter logic [AXI_ADDR_W-1:0] FLASH_BASE = '0
+) (
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    output logic                                         o_arvalid,
+    input  logic                                         i_arready,
+    output logic         [                 AXI_ID_W-1:0] o_arid,
+    output logic         [               AXI_ADDR_W-1:0] o_araddr,
+    output logic         [                          7:0] o_arlen,
+    output logic         [                          2:0] o_arsize,
+    output logic         [                          1:0] o_arburst,
+    output logic                                         o_arlock,
+    output logic         [                          3:0] o_arcache,
+    output logic         [                          2:0] o_arprot,
+    input  logic                                         i_rvalid,
+    output logic                                         o_rready,
+    input  logic         [                 AXI_ID_W-1:0] i_rid,
+    input  logic         [               AXI_DATA_W-1:0] i_rdata,
+    input  logic         [                          1:0] i_rresp,
+    input  logic                                         i_rlast,
+    input  logic                                         i_watchdog_expired,
+    output logic                                         o_sched_write,
+    output logic         [                  ENTRY_W-1:0] o_sched_write_index,
+    output test_desc_t                                   o_sched_write_desc,
+    output logic                                         o_sig_write,
+    output logic         [               SIG_ADDR_W-1:0] o_sig_write_addr,
+    output logic         [                   MISR_W-1:0] o_sig_write_data,
+    output logic                                         o_ucode_write,
+    output logic         [             UCODE_ADDR_W-1:0] o_ucode_write_addr,
+    output march_instr_t                                 o_ucode_write_data,
+    output logic                                         o_xmask_write,
+    output logic         [                   PART_W-1:0] o_xmask_write_partition,
+    output logic         [               NUM_CHAINS-1:0] o_xmask_write_data,
+    output logic                                         o_range_write,
+    output logic         [              RANGE_IDX_W-1:0] o_range_write_index,
+    output range_entry_t                                 o_range_write_data,
+    output logic                                         o_trim_table_write,
+    output logic         [TRIM_TABLE_ENTRIES*TEMP_W-1:0] o_trim_table_data,
+    output boot_status_t                                 o_boot_status,
+    output logic                                         o_boot_config_valid,
+    output boot_config_t                                 o_boot_config,
+    output fault_vec_t                                   o_fault_events
+);
+
+  localparam int UNIT_W = 8 * RECORD_BYTES;
+  localparam int RECORD_SLOTS = 8;
+  localparam int FALLBACK_ENTRIES = NUM_GROUPS + (OSC_EN ? 1 : 0);
+  localparam int BEAT_INDEX_W = $clog2(RECORD_BEATS);
+
+  // boot states
+  localparam logic [2:0] STATE_HEADER = 3'd0;
+  localparam logic [2:0] STATE_RECORDS = 3'd1;
+  localparam logic [2:0] STATE_DRAIN = 3'd2;
+  localparam logic [2:0] STATE_CONFIG = 3'd3;
+  localparam logic [2:0] STATE_FALLBACK = 3'd4;
+  localparam logic [2:0] STATE_DONE = 3'd5;
+
+  logic [2:0] state_r;
+  logic       fetching;
+
+  assign fetching = (state_r == STATE_HEADER) || (state_r == STATE_RECORDS);
+
+  // read manager
+  logic                  records_start_r;
+  logic [           7:0] record_count_r;
+  logic                  record_pop;
+  logic                  beat_valid;
+  logic [AXI_DATA_W-1:0] beat_data;
+  logic                  beat_error;
+
+  mbst_boot_axi #(
+      .FLASH_BASE  (FLASH_BASE),
+      .RECORD_SLOTS(RECORD_SLOTS)
+  ) u_axi (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .o_arvalid      (o_arvalid),
+      .i_arready      (i_arready),
+      .o_arid         (o_arid),
+      .o_araddr       (o_araddr),
+      .o_arlen        (o_arlen),
+      .o_arsize       (o_arsize),
+      .o_arburst      (o_arburst),
+      .o_arlock       (o_arlock),
+      .o_arcache      (o_arcache),
+      .o_arprot       (o_arprot),
+      .i_rvalid       (i_rvalid),
+      .o_rready       (o_rready),
+      .i_rid          (i_rid),
+      .i_rdata        (i_rdata),
+      .i_rresp        (i_rresp),
+      .i_rlast        (i_rlast),
+      .i_enable       (fetching),
+      .i_records_start(records_start_r),
+      .i_record_count (record_count_r),
+      .i_record_pop   (record_pop),
+      .o_beat_valid   (beat_valid),
+      .o_beat_data    (beat_data),
+      .o_beat_error   (beat_error)
+  );
+
+  // unit assembly
+  // Beats are packed into 32-byte units. A complete unit stays in unit_r for
+  // at least four cycles, which covers the three cycles of crc and range
+  // checks before it is stored.
+  logic [BEAT_INDEX_W-1:0] beat_index_r;
+  logic [UNIT_W-AXI_DATA_W-1:0] assembly_r;
+  logic [UNIT_W-1:0] unit_r;
+  logic unit_valid_r;
+  logic beat_first;
+  logic beat_last;
+
+  assign beat_first = beat_index_r == '0;
+  assign beat_last  = beat_index_r == BEAT_INDEX_W'(RECORD_BEATS - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_index_r <= '0;
+      unit_valid_r <= 1'b0;
+    end else begin
+      unit_valid_r <= beat_valid && beat_last;
+      if (beat_valid) begin
+        beat_index_r <= beat_index_r + BEAT_INDEX_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_valid) begin
+      for (int beat = 0; beat < RECORD_BEATS - 1; beat++) begin
+        if (32'(beat_index_r) == beat) begin
+          assembly_r[beat*AXI_DATA_W+:AXI_DATA_W] <= beat_data;
+        end
+      end
+      if (beat_last) begin
+        unit_r <= {beat_data, assembly_r};
+      end
+    end
+  end
+
+  // crc and range checks
+  logic crc_valid;
+  logic crc_ok;
+  logic check_valid;
+  logic header_ok;
+  logic type_ok;
+  logic range_ok;
+  logic unit_test;
+  logic unit_offline;
+
+  mbst_boot_crc u_crc (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(beat_valid),
+      .i_first(beat_first),
+      .i_last (beat_last),
+      .i_data (beat_data),
+      .o_valid(crc_valid),
+      .o_ok   (crc_ok)
+  );
+
+  mbst_boot_check #(
+      .ONLINE_EN(ONLINE_EN),
+      .REPAIR_EN(REPAIR_EN),
+      .OSC_EN   (OSC_EN)
+  ) u_check (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (unit_valid_r),
+      .i_unit     (unit_r),
+      .o_valid    (check_valid),
+      .o_header_ok(header_ok),
+      .o_type_ok  (type_ok),
+      .o_range_ok (range_ok),
+      .o_test     (unit_test),
+      .o_offline  (unit_offline)
+  );
+
+  // An axi error is delayed as long as the unit checks, so a unit completed
+  // before the failing beat is still judged ahead of the error.
+  logic [2:0] beat_error_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_error_r <= '0;
+    end else begin
+      beat_error_r <= {beat_error_r[1:0], beat_valid && beat_error};
+    end
+  end
+
+  // unit decision
+  logic          [        7:0] records_left_r;
+  logic          [        7:0] record_index_r;
+  logic          [ENTRY_W-1:0] offline_tests_r;
+  logic                        failed_r;
+  boot_cause_e                 cause_r;
+  logic          [ENTRY_W-1:0] failed_record_r;
+  logic                        bypass_r;
+  boot_config_t                config_r;
+  flash_header_t               header;
+
+  logic                        fail;
+  boot_cause_e                 fail_cause;
+  logic                        header_pass;
+  logic                        record_pass;
+  logic                        last_record;
+
+  assign header = flash_header_t'(unit_r);
+  assign last_record = records_left_r == 8'd1;
+
+  // checked in mbst_boot_check
+  logic unused_header_fields;
+
+  assign unused_header_fields = ^{
+    header.crc, header.reserved_high, header.reserved_budget, header.reserved_flags, header.magic
+  };
+
+  always_comb begin
+    fail = 1'b0;
+    fail_cause = BOOT_CAUSE_NONE;
+    header_pass = 1'b0;
+    record_pass = 1'b0;
+
+    if (fetching) begin
+      if (beat_error_r[2]) begin
+        fail = 1'b1;
+        fail_cause = BOOT_CAUSE_AXI_ERROR;
+      end else if (check_valid && (state_r == STATE_HEADER)) begin
+        if (!crc_ok) begin
+          fail = 1'b1;
+          fail_cause = BOOT_CAUSE_HEADER_CRC;
+        end else if (!header_ok) begin
+          fail = 1'b1;
+          fail_cause = BOOT_CAUSE_HEADER_FIELD;
+        end else begin
+          header_pass = 1'b1;
+        end
+      end else if (check_valid) begin
+        if (!crc_ok) begin
+          fail = 1'b1;
+          fail_cause = BOOT_CAUSE_RECORD_CRC;
+        end else if (!type_ok) begin
+          fail = 1'b1;
+          fail_cause = BOOT_CAUSE_RECORD_TYPE;
+        end else if (!range_ok) begin
+          fail = 1'b1;
+          fail_cause = BOOT_CAUSE_RANGE;
+        end else if (unit_test && unit_offline && (32'(offline_tests_r) == MAX_OFFLINE_TESTS)) begin
+          fail = 1'b1;
+          fail_cause = BOOT_CAUSE_OFFLINE_COUNT;
+        end else begin
+          record_pass = 1'b1;
+        end
+      end
+    end
+
+    if (!fail && !failed_r && i_watchdog_expired && (fetching || (state_r == STATE_DRAIN))) begin
+      fail = 1'b1;
+      fail_cause = BOOT_CAUSE_WATCHDOG;
+    end
+  end
+
+  // record counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      records_left_r  <= '0;
+      record_index_r  <= '0;
+      offline_tests_r <= '0;
+      record_count_r  <= '0;
+      bypass_r        <= 1'b0;
+      records_start_r <= 1'b0;
+    end else begin
+      records_start_r <= header_pass && (header.record_count != '0);
+      if (header_pass) begin
+        records_left_r <= header.record_count;
+        record_count_r <= header.record_count;
+        bypass_r       <= header.bypass;
+      end
+      if (record_pass) begin
+        records_left_r <= records_left_r - 8'd1;
+        record_index_r <= record_index_r + 8'd1;
+        if (unit_test && unit_offline) begin
+          offline_tests_r <= offline_tests_r + ENTRY_W'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      config_r <= '0;
+    end else if (header_pass) begin
+      config_r.budget           <= header.budget;
+      config_r.reset_policy     <= header.reset_policy;
+      config_r.lock_timeout     <= header.lock_timeout;
+      config_r.clksel_timeout   <= header.clksel_timeout;
+      config_r.quiesce_debounce <= header.quiesce_debounce;
+      config_r.quiesce_timeout  <= header.quiesce_timeout;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      failed_r        <= 1'b0;
+      cause_r         <= BOOT_CAUSE_NONE;
+      failed_record_r <= '0;
+    end else if (fail && !failed_r) begin
+      failed_r <= 1'b1;
+      cause_r  <= fail_cause;
+      if ((fail_cause != BOOT_CAUSE_AXI_ERROR) && (fail_cause != BOOT_CAUSE_WATCHDOG)
+          && (state_r == STATE_RECORDS)) begin
+        failed_record_r <= record_index_r[ENTRY_W-1:0];
+      end
+    end
+  end
+
+  // table writes
+  logic writer_idle;
+  logic fallback_start;
+  logic fallback_done;
+  logic [ENTRY_W:0] tests_written;
+
+  assign fallback_start = (state_r == STATE_DRAIN) && writer_idle && failed_r;
+
+  mbst_boot_writer #(
+      .OSC_EN      (OSC_EN),
+      .RECORD_SLOTS(RECORD_SLOTS)
+  ) u_writer (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_push                 (record_pass),
+      .i_push_record          (unit_r[UNIT_W-CRC_W-1:0]),
+      .o_pop                  (record_pop),
+      .i_fallback_start       (fallback_start),
+      .o_fallback_done        (fallback_done),
+      .o_idle                 (writer_idle),
+      .o_tests_written        (tests_written),
+      .o_sched_write          (o_sched_write),
+      .o_sched_write_index    (o_sched_write_index),
+      .o_sched_write_desc     (o_sched_write_desc),
+      .o_sig_write            (o_sig_write),
+      .o_sig_write_addr       (o_sig_write_addr),
+      .o_sig_write_data       (o_sig_write_data),
+      .o_ucode_write          (o_ucode_write),
+      .o_ucode_write_addr     (o_ucode_write_addr),
+      .o_ucode_write_data     (o_ucode_write_data),
+      .o_xmask_write          (o_xmask_write),
+      .o_xmask_write_partition(o_xmask_write_partition),
+      .o_xmask_write_data     (o_xmask_write_data),
+      .o_range_write          (o_range_write),
+      .o_range_write_index    (o_range_write_index),
+      .o_range_write_data     (o_range_write_data),
+      .o_trim_table_write     (o_trim_table_write),
+      .o_trim_table_data      (o_trim_table_data)
+  );
+
+  // boot sequence
+  logic               config_valid_r;
+  boot_status_t       status_r;
+  fault_vec_t         fault_events_r;
+  logic         [2:0] state_nxt;
+
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      STATE_HEADER: begin
+        if (fail) begin
+          state_nxt = STATE_DRAIN;
+        end else if (header_pass) begin
+          state_nxt = (header.record_count == '0) ? STATE_DRAIN : STATE_RECORDS;
+        end
+      end
+      STATE_RECORDS: begin
+        if (fail || (record_pass && last_record)) begin
+          state_nxt = STATE_DRAIN;
+        end
+      end
+      STATE_DRAIN: begin
+        if (writer_idle && !fail) begin
+          state_nxt = failed_r ? STATE_FALLBACK : STATE_CONFIG;
+        end
+      end
+      STATE_CONFIG: state_nxt = STATE_DONE;
+      STATE_FALLBACK: begin
+        if (fallback_done) begin
+          state_nxt = STATE_DONE;
+        end
+      end
+      default: state_nxt = STATE_DONE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r        <= STATE_HEADER;
+      config_valid_r <= 1'b0;
+      status_r       <= '0;
+      fault_events_r <= '0;
+    end else begin
+      state_r        <= state_nxt;
+      config_valid_r <= (state_r == STATE_DRAIN) && (state_nxt == STATE_CONFIG);
+      fault_events_r <= '0;
+
+      // success: the configuration pulse comes a cycle before done
+      if (state_r == STATE_CONFIG) begin
+        status_r.done    <= 1'b1;
+        status_r.valid   <= 1'b1;
+        status_r.bypass  <= bypass_r;
+        status_r.entries <= tests_written;
+      end
+
+      if ((state_r == STATE_FALLBACK) && fallback_done) begin
+        status_r.done                       <= 1'b1;
+        status_r.fallback                   <= 1'b1;
+        status_r.cause                      <= cause_r;
+        status_r.failed_record              <= failed_record_r;
+        status_r.entries                    <= (ENTRY_W + 1)'(FALLBACK_ENTRIES);
+        fault_events_r[FAULT_BOOT_FALLBACK] <= 1'b1;
+      end
+    end
+  end
+
+  assign o_boot_status = status_r;
+  assign o_boot_config_valid = config_valid_r;
+  assign o_boot_config = config_r;
+  assign o_fault_events = fault_events_r;
+
+  // parameter checks
+  if (FLASH_BASE[$clog2(RECORD_BYTES)-1:0] != '0) begin : g_base_check
+    $error("mbst_boot: FLASH_BASE must be aligned to a record");
+  end
+
+`ifndef SYNTHESIS
+  logic any_write;
+
+  assign any_write = o_sched_write || o_sig_write || o_ucode_write || o_xmask_write
+      || o_range_write || o_trim_table_write;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) crc_valid == check_valid)
+  else $error("boot: crc and range checks out of step");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      unit_valid_r |=> !unit_valid_r ##1 !unit_valid_r ##1 !unit_valid_r)
+  else $error("boot: unit replaced before its checks ended");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) record_pass |-> !failed_r)
+  else $error("boot: record stored after a failure");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_boot_status.done |=> o_boot_status.done && $stable(
+      o_boot_status
+  ))
+  else $error("boot: status changed after done");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_boot_status.valid && o_boot_status.fallback))
+  else $error("boot: status both valid and fallback");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_boot_config_valid |-> !o_boot_status.done && !failed_r ##1 o_boot_status.done)
+  else $error("boot: configuration pulse out of order");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_boot_status.done |-> !any_write && !o_boot_config_valid)
+  else $error("boot: table write after done");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fault_events[FAULT_BOOT_FALLBACK] |-> o_boot_status.fallback
+          && !$past(
+      o_boot_status.fallback
+  ))
+  else $error("boot: fallback fault without the fallback status");
+`endif
+
+endmodule
