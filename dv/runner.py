@@ -1,0 +1,149 @@
+import os
+import re
+import sys
+import zlib
+from pathlib import Path
+
+from cocotb_tools import runner as cocotb_runner
+
+ROOT = Path(__file__).resolve().parent.parent
+BUILD_ROOT = ROOT / "build"
+TOP = "mbst_top"
+TOP_SOURCES = ("rtl/mbst.f",)
+MACRO_MODELS = tuple(sorted((ROOT / "rtl/common/asap7_models").glob("*.sv")))
+WAIVERS = ROOT / "rtl/lint/verilator.vlt"
+
+# top-level builds that CI tests, as parameter overrides of mbst_top
+BUILDS = {
+    "default": {},
+    "reduced": {"ONLINE_EN": 0, "REPAIR_EN": 0, "OSC_EN": 0},
+}
+
+JOBS = os.cpu_count() or 1
+
+# Uninitialized state and X assignments take random values from the seed,
+# so every test starts from a random initial state.
+VERILATOR_ARGS = [
+    "--assert",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+    "-CFLAGS",
+    "-O2",
+    "-j",
+    str(JOBS),
+]
+
+cocotb_runner.MAX_PARALLEL_BUILD_JOBS = JOBS
+
+# The Verilator makefile calls python3 with this interpreter's PYTHONPATH,
+# so the same interpreter must come first on PATH.
+os.environ["PATH"] = os.pathsep.join([str(Path(sys.executable).parent), os.environ["PATH"]])
+
+_builds = {}
+
+
+def expand(filelist):
+    """Sources and include folders of a .f list, relative to the repository root."""
+    words = []
+    for line in (ROOT / filelist).read_text().splitlines():
+        words += line.split("//")[0].split("#")[0].split()
+    files = []
+    includes = []
+    while words:
+        word = words.pop(0)
+        if word == "-f":
+            nested_files, nested_includes = expand(words.pop(0))
+            files += nested_files
+            includes += nested_includes
+        elif word.startswith("+incdir+"):
+            includes += [ROOT / folder for folder in word.split("+")[2:] if folder]
+        elif word.startswith(("-", "+")):
+            raise ValueError(f"{filelist}: option {word} is not supported here")
+        else:
+            files.append(ROOT / word)
+    return files, includes
+
+
+def build(toplevel=TOP, sources=TOP_SOURCES, parameters=None, defines=None, name=None):
+    """Build a toplevel once per session for each set of sources, parameters and defines."""
+    parameters = dict(parameters or {})
+    defines = dict(defines or {})
+    key = (toplevel, tuple(sources), tuple(sorted(parameters.items())), tuple(sorted(defines.items())))
+    if key in _builds:
+        if _builds[key] is None:
+            raise RuntimeError(f"the build of {toplevel} failed earlier in this session")
+        return _builds[key]
+    _builds[key] = None
+
+    files = []
+    includes = []
+    for source in sources:
+        if str(source).endswith(".f"):
+            listed_files, listed_includes = expand(source)
+            files += listed_files
+            includes += listed_includes
+        else:
+            files.append(ROOT / source)
+    missing = [str(file) for file in files if not file.is_file()]
+    if missing:
+        raise FileNotFoundError(f"missing sources: {' '.join(missing)}")
+
+    if name is None:
+        words = [toplevel] + [f"{parameter}{value}" for parameter, value in parameters.items()] + list(defines)
+        name = re.sub(r"[^\w.-]", "_", "-".join(words))
+    simulator = cocotb_runner.get_runner("verilator")
+    simulator.build(
+        sources=[cocotb_runner.VerilatorControlFile(WAIVERS)] + files,
+        includes=includes,
+        hdl_toplevel=toplevel,
+        parameters=parameters,
+        defines=defines,
+        build_args=VERILATOR_ARGS,
+        build_dir=BUILD_ROOT / name,
+    )
+    _builds[key] = simulator
+    return simulator
+
+
+def run(
+    modules,
+    toplevel=TOP,
+    sources=TOP_SOURCES,
+    parameters=None,
+    defines=None,
+    seed=None,
+    testcase=None,
+    env=None,
+    name=None,
+):
+    """Run cocotb test modules, given as .py paths or module names, on a shared build."""
+    if isinstance(modules, (str, Path)):
+        modules = [modules]
+    names = []
+    for module in modules:
+        path = Path(module)
+        if path.suffix == ".py":
+            # put the module's folder first, so that the simulator imports this file
+            folder = str(path.resolve().parent)
+            if folder in sys.path:
+                sys.path.remove(folder)
+            sys.path.insert(0, folder)
+            names.append(path.stem)
+        else:
+            names.append(str(module))
+
+    if seed is None:
+        seed = zlib.crc32(",".join(names).encode()) & 0x7FFFFFFF or 1
+
+    simulator = build(toplevel, sources, parameters, defines, name)
+    simulator.test(
+        test_module=names,
+        hdl_toplevel=toplevel,
+        testcase=testcase,
+        seed=seed,
+        extra_env=env or {},
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        test_dir=simulator.build_dir / names[0],
+    )

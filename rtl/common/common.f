@@ -1,0 +1,4 @@
+rtl/common/mbst_pkg.sv
+rtl/common/mbst_sync.sv
+rtl/common/mbst_ram_1p.sv
+rtl/common/mbst_ram_1r1w.sv

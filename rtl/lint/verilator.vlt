@@ -1,0 +1,7 @@
+`verilator_config
+
+// padding bits above WIDTH in the last macro column are never read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/mbst_ram_1*.sv" -match "*'rdata_padded'*"
+
+// the top-level size parameters take their defaults from the package constants of the same name
+lint_off -rule VARHIDDEN -file "*rtl/top/mbst_top.sv"

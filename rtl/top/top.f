@@ -1,0 +1,1 @@
+rtl/top/mbst_top.sv
