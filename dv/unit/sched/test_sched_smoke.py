@@ -1,0 +1,880 @@
+"""Smoke test of mbst_sched against Python stand-ins for the slots, the
+partitions and the result queue, with expected records from a small model of
+the scheduling rules."""
+
+import os
+import random
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import cocotb
+import pytest
+import runner
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+# build sizes and encodings from the package
+NUM_PARTITIONS = 16
+NUM_ENGINES = 8
+SLOT_ENGINE_BASE = 16
+SLOT_OSC = 24
+NUM_SLOTS = 25
+RQ_DEPTH = 64
+
+KIND_LBIST, KIND_MBIST, KIND_TRIM, KIND_TRACE = range(4)
+PASS, RETRIED, FAIL, TIMEOUT, SKIPPED = range(5)
+DONE_PASS, DONE_FAIL, DONE_ABORTED, DONE_SKIPPED = range(4)
+CAUSE_NONE = 0
+CAUSE_MISMATCH = 1
+CAUSE_WATCHDOG = 2
+CAUSE_LOCK_LOSS = 3
+CAUSE_LOCK_TIMEOUT = 4
+CAUSE_QUIESCE_TIMEOUT = 5
+CAUSE_QUIESCE_LOSS = 6
+CAUSE_TARGET_TIMED_OUT = 7
+CAUSE_OVER_BUDGET = 8
+CAUSE_TOLERANCE = 10
+CAUSE_LIMIT = 12
+CAUSE_CLKSEL_TIMEOUT = 13
+
+SESSION_OFFLINE, SESSION_IDLE, SESSION_ONLINE = 2, 3, 4
+
+FAULT_LBIST_FAIL, FAULT_LBIST_TIMEOUT = 0, 1
+FAULT_MBIST_FAIL, FAULT_MBIST_TIMEOUT = 2, 3
+FAULT_OSC_FAIL, FAULT_OSC_TIMEOUT = 4, 5
+FAULT_PARITY = 15
+
+DESC_W = 192
+DONE_W = 103
+
+# config_t fields, most significant first
+CONFIG_FIELDS = [
+    ("budget", 12),
+    ("quiesce_debounce", 16),
+    ("quiesce_timeout", 16),
+    ("lock_timeout", 16),
+    ("clksel_timeout", 16),
+    ("reset_policy", 32),
+    ("fault_class", 34),
+    ("fault_irq_enable", 17),
+    ("session_irq_enable", 1),
+    ("queue_irq_enable", 1),
+    ("queue_threshold", 7),
+    ("fuse_program_enable", 1),
+]
+
+OK = (DONE_PASS, CAUSE_NONE, 0)
+MISMATCH = (DONE_FAIL, CAUSE_MISMATCH, 0)
+
+# Runs that end through an abort: the stand-in raises the event a number of
+# cycles after the start and completes as aborted once the abort arrives.
+ABORT_EVENTS = {
+    "watchdog": (TIMEOUT, CAUSE_WATCHDOG),
+    "lock_lost": (FAIL, CAUSE_LOCK_LOSS),
+    "lock_timeout": (SKIPPED, CAUSE_LOCK_TIMEOUT),
+    "clksel_timeout": (FAIL, CAUSE_CLKSEL_TIMEOUT),
+    "quiesce_lost": (FAIL, CAUSE_QUIESCE_LOSS),
+}
+
+
+def pack_config(**values):
+    word = 0
+    for name, width in CONFIG_FIELDS:
+        word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
+    return word
+
+
+@dataclass
+class Entry:
+    kind: int
+    target: int
+    weight: int
+    offline: int = 1
+    online: int = 0
+    retry: int = 0
+    at_speed: int = 0
+    # run length in cycles, random when 0
+    cycles: int = 0
+    # outcome per run: (done status, cause, new_repair), or (abort event, delay)
+    runs: list = field(default_factory=lambda: [OK])
+
+    def desc(self, index):
+        common = (
+            self.kind
+            | (self.target << 2)
+            | (self.offline << 6)
+            | (self.online << 7)
+            | (self.retry << 8)
+            | (self.weight << 16)
+            | (0x0040 << 24)
+        )
+        # the seed carries the index so that the start payload can be checked
+        fields = (0x5EED_0000 + index) | (1 << 64) | (1 << 88) | (self.at_speed << 112)
+        return (fields << 64) | common
+
+    def partition_kind(self):
+        return self.kind in (KIND_LBIST, KIND_MBIST)
+
+    def target_key(self):
+        return self.target if self.partition_kind() else "osc"
+
+
+def detail_of(entry, run):
+    return (0xD0 << 80) | (entry << 8) | run
+
+
+def model_records(entries, budget, selected, quiesce=None, repair_en=True, osc_en=True):
+    """Records of one session. The schedules are built so that entries of one
+    target run in index order, which makes the outcome independent of timing.
+    quiesce is None, 'timeout' or 'loss' for the partition of an on-line
+    session."""
+    records = {}
+    timed_out = set()
+    lost = False
+    for index, entry in enumerate(entries):
+        if not selected(entry):
+            continue
+        target = entry.target if entry.partition_kind() else 0
+
+        def skip(cause, entry=entry, target=target):
+            return (entry.kind, target, SKIPPED, 0, cause, 0)
+
+        if not osc_en and not entry.partition_kind():
+            # a build without the oscillator unit skips its entries
+            records[index] = skip(CAUSE_NONE)
+            continue
+        if entry.target_key() in timed_out:
+            records[index] = skip(CAUSE_TARGET_TIMED_OUT)
+            continue
+        if quiesce == "timeout" and entry.partition_kind():
+            records[index] = skip(CAUSE_QUIESCE_TIMEOUT)
+            continue
+        if lost and entry.partition_kind():
+            records[index] = skip(CAUSE_QUIESCE_LOSS)
+            continue
+        if entry.weight > budget:
+            records[index] = skip(CAUSE_OVER_BUDGET)
+            continue
+
+        for run, outcome in enumerate(entry.runs):
+            if outcome[0] in ABORT_EVENTS:
+                status, cause = ABORT_EVENTS[outcome[0]]
+                detail = 0
+                retry = outcome[0] == "watchdog" and entry.retry
+            else:
+                done, cause, new_repair = outcome
+                status = {DONE_PASS: PASS, DONE_FAIL: FAIL, DONE_SKIPPED: SKIPPED}[done]
+                detail = detail_of(index, run)
+                retry = done == DONE_FAIL and (entry.retry or (new_repair and repair_en))
+            if run == 0 and retry:
+                continue
+            if status == PASS and run == 1:
+                status = RETRIED
+            if status == TIMEOUT:
+                timed_out.add(entry.target_key())
+            if outcome[0] == "quiesce_lost":
+                lost = True
+            records[index] = (entry.kind, target, status, run + 1, cause, detail)
+            break
+    return records
+
+
+def unpack_record(word):
+    return {
+        "entry": word & 0x7F,
+        "kind": (word >> 7) & 0x3,
+        "target": (word >> 9) & 0xF,
+        "status": (word >> 13) & 0x7,
+        "runs": (word >> 16) & 0x3,
+        "cause": (word >> 18) & 0xF,
+        "online": (word >> 22) & 0x1,
+        "reserved": (word >> 23) & 0x1FF,
+        "detail": word >> 32,
+    }
+
+
+class Slot:
+    def __init__(self, entry, run, outcome, cycles):
+        self.entry = entry
+        self.run = run
+        self.outcome = outcome
+        self.countdown = cycles
+        self.payload = None
+        self.aborted = False
+
+
+class Bench:
+    def __init__(self, dut, entries, budget, seed):
+        self.dut = dut
+        self.entries = entries
+        self.budget = budget
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.online = 0
+        self.repair_en = True
+        # slot stand-ins
+        self.slots = [None] * NUM_SLOTS
+        self.done_valid = 0
+        self.done_payload = [0] * NUM_SLOTS
+        self.finishing = None
+        # abort sources, pulses due at a cycle
+        self.events = []
+        # partition stand-ins
+        self.quiesce_mode = {}
+        self.request_age = [0] * NUM_PARTITIONS
+        self.window_open = 0
+        self.closing = 0
+        self.release_countdown = None
+        # result queue stand-in
+        self.rq_level = 0
+        self.pop_interval = None
+        self.records = []
+        # bookkeeping from the first start to the last completion of an entry
+        self.holding = {}
+        self.first_slot = {}
+        self.released_at = {}
+        self.retries = set()
+        self.dispatch_order = []
+        self.last_start_cycle = -10
+        self.session_ends = 0
+        self.session_dones = 0
+        self.faults = 0
+
+    def drive_idle(self):
+        dut = self.dut
+        dut.i_config.value = pack_config(budget=self.budget)
+        dut.i_online_cmd.value = 0
+        dut.i_sched_write.value = 0
+        dut.i_sched_write_index.value = 0
+        dut.i_sched_write_desc.value = 0
+        dut.i_boot_status.value = 0
+        dut.i_repair_ready.value = 0
+        dut.i_done_valid.value = 0
+        dut.i_done.value = 0
+        dut.i_watchdog_expired.value = 0
+        dut.i_lock_lost.value = 0
+        dut.i_lock_timeout.value = 0
+        dut.i_clksel_timeout.value = 0
+        dut.i_quiesce_lost.value = 0
+        dut.i_quiesce_timeout.value = 0
+        dut.i_window_open.value = 0
+        dut.i_release_done.value = 0
+        dut.i_rq_level.value = 0
+
+    def start_session_records(self, online):
+        self.records = []
+        self.dispatch_order = []
+        self.rq_level = 0
+        self.online = online
+
+    def retried(self, entry, run, outcome):
+        """Whether the run just completed is followed by a second run."""
+        if run == 1:
+            return False
+        item = self.entries[entry]
+        if outcome[0] in ABORT_EVENTS:
+            return outcome[0] == "watchdog" and bool(item.retry)
+        return outcome[0] == DONE_FAIL and bool(item.retry or (outcome[2] and self.repair_en))
+
+    def check_start(self, slot, start):
+        desc = start & ((1 << DESC_W) - 1)
+        online = (start >> DESC_W) & 1
+        run = (start >> (DESC_W + 1)) & 1
+        entry = (start >> (DESC_W + 2)) & 0x7F
+        item = self.entries[entry]
+        assert desc == item.desc(entry), f"entry {entry}: wrong descriptor"
+        assert online == self.online, f"entry {entry}: wrong online flag"
+        if run == 1:
+            assert entry in self.retries, f"entry {entry}: second run not asked for"
+            assert slot == self.first_slot[entry], f"entry {entry}: retry on another slot"
+            self.retries.discard(entry)
+        elif item.kind == KIND_LBIST:
+            assert slot == item.target, f"entry {entry}: LBIST on slot {slot}"
+        elif item.kind == KIND_MBIST:
+            # An engine stays bound to its entry between a failing run and the
+            # retry. The scheduler sees a release a cycle after the transfer and
+            # dispatches from a registered verdict, so an engine freed in the
+            # last three cycles may still look busy to it.
+            bound = set(self.first_slot[held] for held in self.holding)
+            recent = set(held for held, cycle in self.released_at.items() if self.cycle - cycle < 3)
+            assert slot not in bound, f"entry {entry}: engine {slot} is bound"
+            lower = range(SLOT_ENGINE_BASE, slot)
+            assert all(e in bound or e in recent for e in lower), (
+                f"entry {entry}: engine {slot} is not the lowest free engine"
+            )
+        else:
+            assert slot == SLOT_OSC, f"entry {entry}: oscillator test on slot {slot}"
+        if run == 0:
+            assert entry not in self.holding, f"entry {entry} started twice"
+            self.holding[entry] = item
+            self.first_slot[entry] = slot
+            self.dispatch_order.append(entry)
+
+        outcome = item.runs[run]
+        state = Slot(entry, run, outcome, item.cycles or self.rng.randint(2, 24))
+        if outcome[0] in ABORT_EVENTS:
+            # the run hangs until the scheduler aborts it
+            if outcome[0] != "quiesce_lost":
+                self.events.append((self.cycle + outcome[1], outcome[0], slot))
+            state.countdown = None
+        else:
+            status, cause, new_repair = outcome
+            state.payload = status | (cause << 2) | (new_repair << 6) | (detail_of(entry, run) << 7)
+        self.slots[slot] = state
+        if outcome[0] == "quiesce_lost":
+            self.events.append((self.cycle + outcome[1], "quiesce_lost", item.target))
+
+    def step(self):
+        """Called at each falling edge: sample the registered outputs and
+        drive the inputs for the coming rising edge."""
+        dut = self.dut
+        self.cycle += 1
+
+        # a completion that transferred at the last rising edge leaves its slot idle
+        if self.finishing is not None:
+            self.slots[self.finishing] = None
+            self.done_valid &= ~(1 << self.finishing)
+            self.finishing = None
+
+        # completions transfer at the coming rising edge when valid and ready
+        # are both high in this cycle
+        ready = int(dut.o_done_ready.value)
+        assert ready & (ready - 1) == 0, "o_done_ready is not one-hot"
+        assert ready & ~self.done_valid == 0, "o_done_ready without valid"
+        if ready:
+            slot = ready.bit_length() - 1
+            state = self.slots[slot]
+            self.finishing = slot
+            outcome = state.outcome
+            if state.aborted and outcome[0] not in ABORT_EVENTS:
+                outcome = ("aborted",)
+            if self.retried(state.entry, state.run, outcome):
+                self.retries.add(state.entry)
+            else:
+                del self.holding[state.entry]
+                self.released_at[slot] = self.cycle
+
+        # starts
+        start_valid = int(dut.o_start_valid.value)
+        if start_valid:
+            assert start_valid & (start_valid - 1) == 0, "o_start_valid is not one-hot"
+            assert self.cycle - self.last_start_cycle >= 2, "two starts in consecutive cycles"
+            self.last_start_cycle = self.cycle
+            slot = start_valid.bit_length() - 1
+            assert self.slots[slot] is None, f"start on busy slot {slot}"
+            self.check_start(slot, int(dut.o_start.value))
+
+        # budget and one test per partition
+        weight = sum(item.weight for item in self.holding.values())
+        assert weight <= self.budget, f"running weight {weight} over budget {self.budget}"
+        partitions = [item.target for item in self.holding.values() if item.partition_kind()]
+        assert len(partitions) == len(set(partitions)), f"partition shared: {partitions}"
+
+        # aborts end a run that has not completed yet
+        abort = int(dut.o_abort.value)
+        for slot, state in enumerate(self.slots):
+            if state is None or not abort >> slot & 1:
+                continue
+            if not self.done_valid >> slot & 1 and not state.aborted:
+                state.aborted = True
+                state.countdown = 2
+                state.payload = DONE_ABORTED
+
+        # slot stand-ins count down and then hold their completion
+        for slot, state in enumerate(self.slots):
+            if state is None or state.countdown is None or self.done_valid >> slot & 1:
+                continue
+            state.countdown -= 1
+            if state.countdown == 0:
+                self.done_valid |= 1 << slot
+                self.done_payload[slot] = state.payload
+        done = 0
+        for slot in range(NUM_SLOTS):
+            done |= self.done_payload[slot] << (slot * DONE_W)
+        dut.i_done.value = done
+        dut.i_done_valid.value = self.done_valid
+
+        # abort sources due in this cycle
+        watchdog = 0
+        lock = {"lock_lost": 0, "lock_timeout": 0, "clksel_timeout": 0}
+        quiesce_lost = 0
+        quiesce_timeout = 0
+        for event in [event for event in self.events if event[0] == self.cycle]:
+            self.events.remove(event)
+            _, name, where = event
+            if name == "watchdog":
+                watchdog |= 1 << where
+            elif name == "quiesce_lost":
+                quiesce_lost |= 1 << where
+                self.closing |= 1 << where
+            elif name == "quiesce_timeout":
+                quiesce_timeout |= 1 << where
+            else:
+                lock[name] = 1
+        dut.i_watchdog_expired.value = watchdog
+        dut.i_lock_lost.value = lock["lock_lost"]
+        dut.i_lock_timeout.value = lock["lock_timeout"]
+        dut.i_clksel_timeout.value = lock["clksel_timeout"]
+        dut.i_quiesce_lost.value = quiesce_lost
+        dut.i_quiesce_timeout.value = quiesce_timeout
+
+        # result queue, whose level counts a push or a pop from the next cycle
+        dut.i_rq_level.value = self.rq_level
+        if int(dut.o_push_valid.value):
+            assert self.rq_level < RQ_DEPTH, "push into a full queue"
+            record = unpack_record(int(dut.o_push_record.value))
+            if record["runs"] == 0:
+                self.dispatch_order.append(record["entry"])
+            elif record["entry"] in self.holding:
+                # a retry that was dropped ends without another completion
+                del self.holding[record["entry"]]
+                self.retries.discard(record["entry"])
+            self.records.append(record)
+            self.rq_level += 1
+        if self.pop_interval and self.cycle % self.pop_interval == 0 and self.rq_level:
+            self.rq_level -= 1
+
+        # partition stand-ins: a window opens a few cycles after its request,
+        # or times out, and a window that lost its quiesce closes once idle
+        request = int(dut.o_window_request.value)
+        busy = int(dut.o_partition_busy.value)
+        for partition in range(NUM_PARTITIONS):
+            if request >> partition & 1:
+                self.request_age[partition] += 1
+                if self.request_age[partition] == 4:
+                    if self.quiesce_mode.get(partition) == "timeout":
+                        self.events.append((self.cycle + 3, "quiesce_timeout", partition))
+                    else:
+                        self.window_open |= 1 << partition
+            else:
+                self.request_age[partition] = 0
+            if self.closing >> partition & 1 and not busy >> partition & 1:
+                self.window_open &= ~(1 << partition)
+        if int(dut.o_session_end.value):
+            self.session_ends += 1
+            assert busy == 0, "session end with a partition busy"
+            assert self.done_valid == 0, "session end with a completion waiting"
+            self.window_open = 0
+            self.closing = 0
+            self.release_countdown = 6
+        release_done = 0
+        if self.release_countdown is not None:
+            self.release_countdown -= 1
+            if self.release_countdown == 0:
+                release_done = 1
+                self.release_countdown = None
+        dut.i_window_open.value = self.window_open
+        dut.i_release_done.value = release_done
+
+        if int(dut.o_session_done.value):
+            self.session_dones += 1
+        self.faults |= int(dut.o_fault_events.value)
+
+    async def run_until(self, condition, limit):
+        for _ in range(limit):
+            await FallingEdge(self.dut.i_clk)
+            self.step()
+            if condition():
+                return
+        raise AssertionError("timed out waiting for the scheduler")
+
+    async def online_session(self, target, limit=4000):
+        self.start_session_records(online=1)
+        dones = self.session_dones
+        self.dut.i_online_cmd.value = 1 | (target << 1)
+        await FallingEdge(self.dut.i_clk)
+        self.step()
+        self.dut.i_online_cmd.value = 0
+        await self.run_until(lambda: self.session_dones == dones + 1, limit)
+        assert int(self.dut.o_session_target.value) == target
+        assert int(self.dut.o_session_state.value) == SESSION_IDLE
+
+
+def check_session(bench, expected, online, parity=False):
+    got = {}
+    for record in bench.records:
+        assert record["entry"] not in got, f"entry {record['entry']}: two records"
+        got[record["entry"]] = record
+    assert sorted(got) == sorted(expected), f"records for {sorted(got)}, expected {sorted(expected)}"
+    for entry, wanted in expected.items():
+        record = got[entry]
+        actual = tuple(record[name] for name in ("kind", "target", "status", "runs", "cause", "detail"))
+        assert actual == wanted, f"entry {entry}: record {actual}, expected {wanted}"
+        assert record["online"] == online, f"entry {entry}: online flag"
+        assert record["reserved"] == 0
+
+    # no entry is passed over more than four times
+    assert sorted(bench.dispatch_order) == sorted(expected)
+    for position, entry in enumerate(bench.dispatch_order):
+        passed = sum(1 for earlier in bench.dispatch_order[:position] if earlier > entry)
+        assert passed <= 4, f"entry {entry} passed over {passed} times"
+
+    # fault sources of the records
+    faults = 0
+    for kind, _, status, _, _, _ in expected.values():
+        base = {KIND_LBIST: FAULT_LBIST_FAIL, KIND_MBIST: FAULT_MBIST_FAIL}.get(kind, FAULT_OSC_FAIL)
+        if status == FAIL:
+            faults |= 1 << base
+        elif status == TIMEOUT:
+            faults |= 1 << (base + 1)
+    test_sources = 0x3F
+    assert bench.faults & test_sources == faults, f"faults {bench.faults:#x}, expected {faults:#x}"
+    assert bool(bench.faults & (1 << FAULT_PARITY)) == parity
+    bench.faults = 0
+
+
+def partition_status(entries, expected):
+    tested = 0
+    failed = 0
+    for index, (_, target, status, runs, _, _) in expected.items():
+        if entries[index].partition_kind() and runs:
+            tested |= 1 << target
+            if status in (FAIL, TIMEOUT):
+                failed |= 1 << target
+    return tested, failed
+
+
+async def start_bench(dut, entries, budget, seed):
+    bench = Bench(dut, entries, budget, seed)
+    bench.drive_idle()
+    dut.i_rst_n.value = 0
+    cocotb.start_soon(Clock(dut.i_clk, 2500, unit="ps").start(start_high=False))
+    for _ in range(4):
+        await RisingEdge(dut.i_clk)
+    await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+
+    # boot writes the schedule one entry a cycle, then reports done
+    for index, entry in enumerate(entries):
+        await FallingEdge(dut.i_clk)
+        dut.i_sched_write.value = 1
+        dut.i_sched_write_index.value = index
+        dut.i_sched_write_desc.value = entry.desc(index)
+    await FallingEdge(dut.i_clk)
+    dut.i_sched_write.value = 0
+    dut.i_boot_status.value = 1 | (1 << 1) | (len(entries) << 15)
+    for _ in range(5):
+        await FallingEdge(dut.i_clk)
+        assert int(dut.o_session_state.value) != SESSION_OFFLINE, "session before repair ready"
+    dut.i_repair_ready.value = 1
+    return bench
+
+
+async def offline_session(bench, limit=4000):
+    await bench.run_until(lambda: bench.session_dones == 1, limit)
+    assert int(bench.dut.o_session_state.value) == SESSION_IDLE
+    assert bench.session_ends == 1
+
+
+def offline(entry):
+    return entry.offline
+
+
+def online_for(target):
+    def selected(entry):
+        if not entry.online:
+            return False
+        if target == NUM_PARTITIONS:
+            return not entry.partition_kind()
+        return entry.partition_kind() and entry.target == target
+
+    return selected
+
+
+@cocotb.test()
+async def offline_then_online(dut):
+    """Off-line session over a short schedule, then an on-line session for
+    partition 4."""
+    budget = 10
+    entries = [
+        Entry(KIND_LBIST, 0, 4, cycles=60),
+        Entry(KIND_MBIST, 0, 2),
+        Entry(KIND_LBIST, 1, 4),
+        Entry(KIND_MBIST, 2, 5, runs=[MISMATCH]),
+        Entry(KIND_TRIM, 0, 2),
+        Entry(KIND_LBIST, 3, 12),
+        Entry(KIND_MBIST, 4, 1, offline=0, online=1),
+        Entry(KIND_LBIST, 5, 3, retry=1, runs=[MISMATCH, MISMATCH]),
+        Entry(KIND_MBIST, 6, 2, runs=[(DONE_FAIL, CAUSE_MISMATCH, 1), OK]),
+        Entry(KIND_TRACE, 0, 1, runs=[(DONE_FAIL, CAUSE_LIMIT, 0)]),
+        Entry(KIND_MBIST, 1, 3, retry=1, runs=[MISMATCH, OK]),
+        Entry(KIND_LBIST, 4, 2, online=1),
+        Entry(KIND_MBIST, 7, 3),
+        Entry(KIND_MBIST, 8, 3),
+        Entry(KIND_MBIST, 9, 3),
+        Entry(KIND_TRIM, 0, 1, runs=[(DONE_FAIL, CAUSE_TOLERANCE, 0)]),
+    ]
+    bench = await start_bench(dut, entries, budget, seed=7)
+
+    await offline_session(bench)
+    expected = model_records(entries, budget, offline)
+    check_session(bench, expected, online=0)
+    tested, failed = partition_status(entries, expected)
+    assert int(dut.o_partition_tested.value) == tested
+    assert int(dut.o_partition_failed.value) == failed
+
+    await bench.online_session(4)
+    expected = model_records(entries, budget, online_for(4))
+    check_session(bench, expected, online=1)
+    tested, failed = partition_status(entries, expected)
+    assert int(dut.o_partition_tested.value) == tested
+    assert int(dut.o_partition_failed.value) == failed
+
+
+@cocotb.test()
+async def random_outcomes(dut):
+    """Longer schedule with random kinds, weights and outcomes."""
+    rng = random.Random(11)
+    budget = 9
+    entries = []
+    for _ in range(48):
+        kind = rng.choice([KIND_LBIST, KIND_MBIST, KIND_MBIST, KIND_TRIM, KIND_TRACE])
+        target = rng.randrange(NUM_PARTITIONS) if kind in (KIND_LBIST, KIND_MBIST) else 0
+        runs = [rng.choice([OK, (DONE_FAIL, CAUSE_MISMATCH, rng.randint(0, 1))]) for _ in range(2)]
+        entries.append(
+            Entry(
+                kind,
+                target,
+                rng.randint(0, 11),
+                retry=rng.randint(0, 1),
+                runs=runs,
+                offline=int(rng.random() < 0.9),
+            )
+        )
+    bench = await start_bench(dut, entries, budget, seed=3)
+    await offline_session(bench, 20000)
+    check_session(bench, model_records(entries, budget, offline), online=0)
+
+
+@cocotb.test()
+async def aborts_and_timeouts(dut):
+    """Watchdog expiry with and without a retry, timed-out targets and a lock
+    loss."""
+    budget = 20
+    entries = [
+        Entry(KIND_LBIST, 0, 2, retry=1, runs=[("watchdog", 10), OK]),
+        Entry(KIND_MBIST, 2, 2, runs=[("watchdog", 8)]),
+        Entry(KIND_LBIST, 3, 2, retry=1, at_speed=1, runs=[("lock_lost", 6)]),
+        Entry(KIND_TRACE, 0, 1, runs=[("watchdog", 5)]),
+        Entry(KIND_LBIST, 2, 2),
+        Entry(KIND_TRIM, 0, 1),
+        Entry(KIND_MBIST, 5, 2, retry=1, runs=[("watchdog", 12), ("watchdog", 7)]),
+        Entry(KIND_LBIST, 5, 2),
+        Entry(KIND_MBIST, 6, 2, runs=[(DONE_SKIPPED, CAUSE_NONE, 0)]),
+        Entry(KIND_LBIST, 7, 2),
+    ]
+    bench = await start_bench(dut, entries, budget, seed=5)
+    await offline_session(bench)
+    expected = model_records(entries, budget, offline)
+    check_session(bench, expected, online=0)
+    tested, failed = partition_status(entries, expected)
+    assert int(dut.o_partition_tested.value) == tested
+    assert int(dut.o_partition_failed.value) == failed
+
+
+@cocotb.test()
+async def clock_events(dut):
+    """Lock timeout and clock-select timeout of at-speed LBIST. The budget
+    lets one test run at a time."""
+    budget = 2
+    entries = [
+        Entry(KIND_LBIST, 5, 2, at_speed=1, retry=1, runs=[("lock_timeout", 6)]),
+        Entry(KIND_LBIST, 6, 2, at_speed=1, retry=1, runs=[("clksel_timeout", 9)]),
+        Entry(KIND_LBIST, 7, 2, at_speed=1),
+        Entry(KIND_MBIST, 5, 2),
+    ]
+    bench = await start_bench(dut, entries, budget, seed=9)
+    await offline_session(bench)
+    check_session(bench, model_records(entries, budget, offline), online=0)
+
+
+@cocotb.test()
+async def online_quiesce(dut):
+    """On-line sessions whose quiesce times out or drops mid-test, then the
+    clock unit."""
+    budget = 8
+    entries = [
+        Entry(KIND_MBIST, 1, 1),
+        Entry(KIND_LBIST, 7, 2, offline=0, online=1),
+        Entry(KIND_MBIST, 7, 2, offline=0, online=1),
+        Entry(KIND_MBIST, 8, 2, offline=0, online=1, retry=1, runs=[("quiesce_lost", 6)]),
+        Entry(KIND_LBIST, 8, 2, offline=0, online=1),
+        Entry(KIND_TRIM, 0, 2, offline=0, online=1),
+        Entry(KIND_MBIST, 8, 2, offline=0, online=1),
+        Entry(KIND_TRACE, 0, 2, offline=0, online=1),
+    ]
+    bench = await start_bench(dut, entries, budget, seed=13)
+    await offline_session(bench)
+    check_session(bench, model_records(entries, budget, offline), online=0)
+
+    bench.quiesce_mode = {7: "timeout"}
+    await bench.online_session(7)
+    expected = model_records(entries, budget, online_for(7), quiesce="timeout")
+    check_session(bench, expected, online=1)
+    assert int(dut.o_partition_tested.value) == 0
+
+    bench.quiesce_mode = {}
+    await bench.online_session(8)
+    expected = model_records(entries, budget, online_for(8), quiesce="loss")
+    check_session(bench, expected, online=1)
+    tested, failed = partition_status(entries, expected)
+    assert int(dut.o_partition_tested.value) == tested
+    assert int(dut.o_partition_failed.value) == failed
+
+    await bench.online_session(NUM_PARTITIONS)
+    check_session(bench, model_records(entries, budget, online_for(NUM_PARTITIONS)), online=1)
+
+
+@cocotb.test()
+async def queue_backpressure(dut):
+    """An on-line session that finds the result queue nearly full waits for
+    firmware to pop records, skips included."""
+    budget = 8
+    entries = [Entry(KIND_MBIST, 1, 1)]
+    entries += [
+        Entry(kind, 9, weight, offline=0, online=1, cycles=3)
+        for kind, weight in [
+            (KIND_LBIST, 2),
+            (KIND_MBIST, 12),
+            (KIND_MBIST, 2),
+            (KIND_LBIST, 9),
+            (KIND_LBIST, 1),
+            (KIND_MBIST, 3),
+        ]
+    ]
+    bench = await start_bench(dut, entries, budget, seed=17)
+    await offline_session(bench)
+    check_session(bench, model_records(entries, budget, offline), online=0)
+
+    bench.start_session_records(online=1)
+    bench.rq_level = RQ_DEPTH - 2
+    bench.dut.i_rq_level.value = bench.rq_level
+    bench.pop_interval = 50
+    dones = bench.session_dones
+    bench.dut.i_online_cmd.value = 1 | (9 << 1)
+    await FallingEdge(dut.i_clk)
+    bench.step()
+    bench.dut.i_online_cmd.value = 0
+    # the two free reservations fill the queue, and every later record waits
+    # for a pop
+    await bench.run_until(lambda: bench.rq_level == RQ_DEPTH, 400)
+    await bench.run_until(lambda: bench.session_dones == dones + 1, 4000)
+    check_session(bench, model_records(entries, budget, online_for(9)), online=1)
+
+
+def flip_schedule_bit(dut, index, bit):
+    word = dut.u_ram.g_array.mem_r[index]
+    word.value = int(word.value) ^ (1 << bit)
+
+
+@cocotb.test()
+async def schedule_parity(dut):
+    """A schedule word with bad parity is dispatched as a skip. A retry whose
+    descriptor reads back with bad parity is dropped, and the entry ends with
+    the outcome of its first run and no detail."""
+    budget = 8
+    entries = [
+        Entry(KIND_MBIST, 1, 1),
+        Entry(KIND_LBIST, 2, 1),
+        Entry(KIND_MBIST, 3, 1, retry=1, cycles=40, runs=[MISMATCH, OK]),
+        Entry(KIND_LBIST, 4, 1),
+    ]
+    bench = await start_bench(dut, entries, budget, seed=19)
+    flip_schedule_bit(dut, 1, 150)
+    await bench.run_until(lambda: 2 in bench.holding, 200)
+    flip_schedule_bit(dut, 2, 100)
+    await offline_session(bench)
+    expected = model_records(entries, budget, offline)
+    expected[1] = (KIND_LBIST, 2, SKIPPED, 0, CAUSE_NONE, 0)
+    expected[2] = (KIND_MBIST, 3, FAIL, 1, CAUSE_MISMATCH, 0)
+    check_session(bench, expected, online=0, parity=True)
+    tested, failed = partition_status(entries, expected)
+    assert int(dut.o_partition_tested.value) == tested
+    assert int(dut.o_partition_failed.value) == failed
+
+
+@cocotb.test()
+async def window_parity(dut):
+    """A window entry whose flops lose their parity is dispatched as a skip."""
+    budget = 1
+    entries = [Entry(KIND_LBIST, partition, 1, cycles=40) for partition in range(6)]
+    bench = await start_bench(dut, entries, budget, seed=23)
+    await bench.run_until(lambda: 0 in bench.holding, 200)
+    for _ in range(4):
+        await FallingEdge(dut.i_clk)
+        bench.step()
+    # entries 1 to 4 wait in the window, entry 2 at position 1
+    window = dut.u_window.desc_r
+    window.value = int(window.value) ^ (1 << (DESC_W + 130))
+    await offline_session(bench)
+    expected = model_records(entries, budget, offline)
+    expected[2] = (KIND_LBIST, 2, SKIPPED, 0, CAUSE_NONE, 0)
+    check_session(bench, expected, online=0, parity=True)
+    assert bench.dispatch_order[:3] == [0, 2, 1]
+
+
+@cocotb.test()
+async def reduced_build(dut):
+    """Build without on-line mode, repair and oscillator unit: oscillator
+    entries are skipped, a new repair asks for no retry, and an on-line
+    command starts nothing."""
+    assert os.environ.get("SCHED_BUILD") == "reduced", "runs only on the reduced build"
+    budget = 6
+    entries = [
+        Entry(KIND_LBIST, 0, 2),
+        Entry(KIND_MBIST, 1, 2, runs=[(DONE_FAIL, CAUSE_MISMATCH, 1), OK]),
+        Entry(KIND_TRIM, 0, 1),
+        Entry(KIND_MBIST, 2, 2, retry=1, runs=[MISMATCH, OK]),
+        Entry(KIND_TRACE, 0, 9),
+        Entry(KIND_LBIST, 3, 2, online=1),
+    ]
+    bench = await start_bench(dut, entries, budget, seed=29)
+    bench.repair_en = False
+    await offline_session(bench)
+    expected = model_records(entries, budget, offline, repair_en=False, osc_en=False)
+    check_session(bench, expected, online=0)
+
+    bench.start_session_records(online=1)
+    dut.i_online_cmd.value = 1 | (3 << 1)
+    await FallingEdge(dut.i_clk)
+    bench.step()
+    dut.i_online_cmd.value = 0
+    for _ in range(40):
+        await FallingEdge(dut.i_clk)
+        bench.step()
+        assert int(dut.o_session_state.value) == SESSION_IDLE
+    assert not bench.records
+    assert int(dut.o_start_valid.value) == 0
+
+
+DEFAULT_TESTS = [
+    "offline_then_online",
+    "random_outcomes",
+    "aborts_and_timeouts",
+    "clock_events",
+    "online_quiesce",
+    "queue_backpressure",
+    "schedule_parity",
+    "window_parity",
+]
+
+SOURCES = ["rtl/common/mbst_pkg.sv", "rtl/common/mbst_ram_1p.sv", "rtl/sched/sched.f"]
+
+BUILDS = {
+    "default": ({}, DEFAULT_TESTS),
+    "reduced": ({"ONLINE_EN": 0, "REPAIR_EN": 0, "OSC_EN": 0}, ["reduced_build"]),
+}
+
+
+@pytest.mark.parametrize("build", sorted(BUILDS))
+def test_sched_smoke(build):
+    parameters, tests = BUILDS[build]
+    runner.run(
+        Path(__file__),
+        toplevel="mbst_sched",
+        sources=SOURCES,
+        parameters=parameters,
+        testcase=tests,
+        env={"SCHED_BUILD": build},
+        name=f"sched/smoke-{build}",
+    )
