@@ -410,6 +410,13 @@ In the off-line session every partition is already in reset. Opening raises
 open until the session ends, when the reset is asserted again and the clamps
 fall. After the session every partition is released together.
 
+A timeout or debounce count of 0 expires or qualifies at once. A
+partition whose capture channel is stuck stays in reset with its clamps on
+until the next cold reset. If it was on-line its quiesce request stays up,
+and a later on-line window request for it ends at once with the
+quiesce-timeout fault, so the scheduler never waits for a window that cannot
+open.
+
 A window never closes while a run on its partition is in progress. This
 covers a capture handshake that must finish and a soft-repair chain shift,
 which is never interrupted, so a partition is never returned to traffic with
@@ -452,7 +459,9 @@ Sessions
 
 After ``i_rst_n`` the fuse load and the boot fetch run together, and the
 soft-repair chains are loaded once the fuse load ends. The off-line session
-starts when all three are done, unless the flash header selected bypass. It
+starts when all three are done, unless the flash header selected bypass.
+Bypass also waits for the repair chains to be loaded before the partitions
+are released. It
 runs every stored entry marked off-line, in list order. When it ends, every
 partition is released from reset, the global reset request pulses for
 ``GLOBAL_RESET_CYCLES`` if a tested partition's policy asks for it, and the
@@ -492,6 +501,20 @@ repair. Aborts by lock loss, quiesce loss, lock timeout or clock-select
 timeout are not retried. A test that times out on its last run marks its
 partition, or the oscillator unit, as timed out, and every later entry of
 the session for that target ends as skipped.
+
+When one entry meets several reasons to be skipped, the record names the
+first of: schedule parity error (cause none), target timed out, quiesce
+timeout or loss, over budget. When several abort requests reach a slot in
+the same cycle, the cause recorded is the first of: quiesce loss, lock
+loss, clock-select timeout, lock timeout, watchdog. A slot that reports its
+own pass or fail in the cycle of an abort keeps its own status. No entry is
+dispatched in the cycle of a quiesce or lock event or in the cycle after
+it. While an at-speed LBIST aborted by a lock event is still ending, no
+other at-speed LBIST is started, because the PLL request must fall before
+it can rise again. A retry that cannot start (its descriptor reads back with
+bad parity, or its partition lost quiesce between the runs) ends the entry
+with one run and a zero detail, keeping the first run's status and cause in
+the first case and as fail with cause quiesce loss in the second.
 
 Every test watchdog starts when its run starts, is restarted for a retry,
 and expires ``watchdog`` times 1,024 cycles later unless the run has
