@@ -509,9 +509,11 @@ the same cycle, the cause recorded is the first of: quiesce loss, lock
 loss, clock-select timeout, lock timeout, watchdog. A slot that reports its
 own pass or fail in the cycle of an abort keeps its own status. No entry is
 dispatched in the cycle of a quiesce or lock event or in the cycle after
-it. While an at-speed LBIST aborted by a lock event is still ending, no
-other at-speed LBIST is started, because the PLL request must fall before
-it can rise again. A retry that cannot start (its descriptor reads back with
+it. After a lock loss, lock timeout or clock-select timeout, no at-speed
+LBIST is started until the records of every at-speed LBIST that the event
+aborted have been pushed, because the PLL request must fall before it can
+rise again. Younger entries of other kinds can be dispatched meanwhile,
+within the limit of four pass-overs. A retry that cannot start (its descriptor reads back with
 bad parity, or its partition lost quiesce between the runs) ends the entry
 with one run and a zero detail, keeping the first run's status and cause in
 the first case and as fail with cause quiesce loss in the second.
@@ -958,9 +960,11 @@ Header
      - CRC-32
      -
 
-Bypass takes effect only from a header whose CRC and fields are good. The
-records are then still fetched and checked, so that on-line sessions can use
-them, and only the off-line session is skipped.
+Bypass takes effect only from a header whose CRC and fields are good and
+an image whose records all pass their checks. The records are still fetched
+and checked, so that on-line sessions can use them, and only the off-line
+session is skipped. An image that fails any check selects the built-in
+schedule and never bypass.
 
 Records
 ~~~~~~~
@@ -1140,7 +1144,8 @@ Records are checked in the order they arrive: CRC, then type, then range.
 A record is written into its table only after its own checks pass, and the
 schedule counts as valid only after every record has passed. Any failure
 selects the built-in schedule and records the cause and the index of the
-failing record (0 for the header or an AXI error) in ``BOOT_STATUS``:
+failing record, counted from 0 in image order, in ``BOOT_STATUS`` (0 for
+the header, an AXI error or the boot watchdog):
 
 .. list-table::
    :header-rows: 1
@@ -1246,8 +1251,9 @@ failing read with row r and failing bits S is handled in this order:
 #. Bits covered by a spare column in use are dropped. A read whose row has
    a spare row allocated in this run is dropped.
 #. If nothing is left, the read is done.
-#. If the bits left plus the CAM entries of row r exceed the free columns,
-   row r must be repaired: it takes a free spare row and its CAM entries
+#. If the distinct bits of row r, those left in the read together with
+   those of its CAM entries, exceed the free columns, row r must be
+   repaired: it takes a free spare row and its CAM entries
    are deleted. With no free spare row the macro is unrepairable.
 #. Otherwise each bit b, in ascending order, is entered as (r, b) unless
    already present. A full CAM (eight entries) overflows and makes the
@@ -1257,8 +1263,8 @@ failing read with row r and failing bits S is handled in this order:
    unrepairable.
 
 When the macro ends, an exhaustive search covers the remaining entries.
-The candidate rows are the distinct CAM rows in the order they were first
-entered. For n from 0 up to the free spare rows, the n-row subsets are tried
+The candidate rows are the distinct CAM rows, ordered by their oldest
+entry still in the CAM. For n from 0 up to the free spare rows, the n-row subsets are tried
 in lexicographic order of their positions in that list. The first subset
 whose remaining entries have at most as many distinct bits as free columns
 wins, and those bits take columns in ascending order. If none fits, the

@@ -1,0 +1,134 @@
+from dataclasses import dataclass, field
+from itertools import combinations
+
+from . import records as rec
+
+# How step 3 counts a row's failing bits. "union" counts the distinct bits of the read and of the
+# row's CAM entries; "sum" adds the two counts as the text reads, which counts a bit that fails
+# again twice.
+ROW_COUNT_UNION = "union"
+ROW_COUNT_SUM = "sum"
+
+
+@dataclass
+class Analysis:
+    outcome: int
+    repair: rec.Repair
+    overflow: bool = False
+    must_rows: list = field(default_factory=list)
+    must_columns: list = field(default_factory=list)
+    chosen_rows: list = field(default_factory=list)
+    chosen_columns: list = field(default_factory=list)
+    cam_peak: int = 0
+
+
+def analyse(existing, reads, column_bits, cam_size=rec.CAM_ENTRIES, row_count=ROW_COUNT_UNION):
+    """Repair analysis of one macro: existing repair word, failing reads as (address, bits) in
+    arrival order. Returns the outcome and the new repair word."""
+    existing = existing.copy() if existing is not None else rec.Repair.empty()
+    free_rows = existing.rows.count(None)
+    free_columns = existing.columns.count(None)
+    columns_in_use = set(existing.used_columns())
+    must_rows = []
+    must_columns = []
+    cam = []
+    peak = 0
+
+    def unrepairable(overflow=False):
+        return Analysis(rec.REPAIR_UNREPAIRABLE, existing, overflow, must_rows, must_columns, cam_peak=peak)
+
+    for address, bits in reads:
+        row = address >> column_bits
+        left = [b for b in range(bits.bit_length()) if bits >> b & 1 and b not in columns_in_use]
+        if row in must_rows:
+            continue
+        if not left:
+            continue
+
+        row_bits = [b for r, b in cam if r == row]
+        if row_count == ROW_COUNT_SUM:
+            count = len(left) + len(row_bits)
+        else:
+            count = len(set(left) | set(row_bits))
+        if count > free_columns:
+            if free_rows == 0:
+                return unrepairable()
+            free_rows -= 1
+            must_rows.append(row)
+            cam = [(r, b) for r, b in cam if r != row]
+            continue
+
+        for b in left:
+            if (row, b) not in cam:
+                if len(cam) == cam_size:
+                    return unrepairable(overflow=True)
+                cam.append((row, b))
+                peak = max(peak, len(cam))
+            if sum(1 for _, c in cam if c == b) > free_rows:
+                if free_columns == 0:
+                    return unrepairable()
+                free_columns -= 1
+                must_columns.append(b)
+                columns_in_use.add(b)
+                cam = [(r, c) for r, c in cam if c != b]
+
+    candidates = []
+    for r, _ in cam:
+        if r not in candidates:
+            candidates.append(r)
+    chosen = None
+    for n in range(free_rows + 1):
+        for subset in combinations(range(len(candidates)), n):
+            rows = [candidates[i] for i in subset]
+            bits = sorted({b for r, b in cam if r not in rows})
+            if len(bits) <= free_columns:
+                chosen = (rows, bits)
+                break
+        if chosen is not None:
+            break
+    if chosen is None:
+        return unrepairable()
+
+    rows, bits = chosen
+    repair = existing.copy()
+    for row in must_rows + rows:
+        repair.rows[repair.rows.index(None)] = row
+    for bit in must_columns + bits:
+        repair.columns[repair.columns.index(None)] = bit
+    outcome = rec.REPAIR_REPAIRED if (must_rows or must_columns or rows or bits) else rec.REPAIR_NONE
+    return Analysis(outcome, repair, False, must_rows, must_columns, rows, bits, peak)
+
+
+def failing_pairs(reads, column_bits):
+    pairs = set()
+    for address, bits in reads:
+        row = address >> column_bits
+        for b in range(bits.bit_length()):
+            if bits >> b & 1:
+                pairs.add((row, b))
+    return pairs
+
+
+def brute_force(existing, reads, column_bits):
+    """Every assignment of at most the free spare rows and columns: the first (fewest spares)
+    that covers every failing (row, bit) pair not already covered by a spare column in use, or
+    None when there is none."""
+    existing = existing if existing is not None else rec.Repair.empty()
+    free_rows = existing.rows.count(None)
+    free_columns = existing.columns.count(None)
+    in_use = set(existing.used_columns())
+    pairs = {(r, b) for r, b in failing_pairs(reads, column_bits) if b not in in_use}
+    rows = sorted({r for r, _ in pairs})
+    for n in range(min(free_rows, len(rows)) + 1):
+        for chosen in combinations(rows, n):
+            bits = {b for r, b in pairs if r not in chosen}
+            if len(bits) <= free_columns:
+                return list(chosen), sorted(bits)
+    return None
+
+
+def covers(repair, reads, column_bits):
+    """Whether a repair word covers every failing pair."""
+    rows = set(repair.used_rows())
+    columns = set(repair.used_columns())
+    return all(r in rows or b in columns for r, b in failing_pairs(reads, column_bits))

@@ -1,0 +1,409 @@
+import random
+from dataclasses import dataclass, field
+
+from . import records as rec
+
+UP = False
+DOWN = True
+
+# march C-: up(w0), up(r0,w1), up(r1,w0), down(r0,w1), down(r1,w0), up(r0)
+MARCH_C_MINUS = (
+    (UP, ((0, 0),)),
+    (UP, ((1, 0), (0, 1))),
+    (UP, ((1, 1), (0, 0))),
+    (DOWN, ((1, 0), (0, 1))),
+    (DOWN, ((1, 1), (0, 0))),
+    (UP, ((1, 0),)),
+)
+
+
+def encode_program(elements):
+    """Microcode words of a program given as (down, ops) elements, ops as (is_read, inverted)."""
+    last = len(elements) - 1
+    return [rec.pack_instr(list(ops), down=down, end=i == last) for i, (down, ops) in enumerate(elements)]
+
+
+def decode_program(store, start):
+    """Elements from the start to the first instruction with its end flag.
+
+    A program without an end flag runs to the last instruction of the store."""
+    elements = []
+    for address in range(start, rec.UCODE_DEPTH):
+        instr = rec.unpack_instr(store.get(address, 0) if isinstance(store, dict) else store[address])
+        elements.append((instr["down"], tuple(instr["ops"])))
+        if instr["end"]:
+            break
+    return elements
+
+
+MARCH_C_MINUS_CODE = encode_program(MARCH_C_MINUS)
+
+
+def operations(elements):
+    return sum(len(ops) for _, ops in elements)
+
+
+def march_c_minus_budget(words):
+    return 10 * words + 32
+
+
+def address_sequence(address_bits, column_bits, fast_row, down=False):
+    words = 1 << address_bits
+    if fast_row:
+        rows = 1 << (address_bits - column_bits)
+        order = [(row << column_bits) | column for column in range(1 << column_bits) for row in range(rows)]
+    else:
+        order = list(range(words))
+    return order[::-1] if down else order
+
+
+def background_word(address, column_bits, background, data_width):
+    row = address >> column_bits
+    column = address & ((1 << column_bits) - 1)
+    word = 0
+    for bit in range(data_width):
+        if background == rec.BG_SOLID:
+            value = 0
+        elif background == rec.BG_CHECKERBOARD:
+            value = (row ^ column ^ bit) & 1
+        elif background == rec.BG_ROW_STRIPE:
+            value = row & 1
+        else:
+            value = (column ^ bit) & 1
+        word |= value << bit
+    return word
+
+
+# fault kinds
+STUCK_AT = "stuck_at"
+TRANSITION = "transition"
+COUPLING_INVERSION = "coupling_inversion"
+COUPLING_IDEMPOTENT = "coupling_idempotent"
+DECODER_OTHER = "decoder_other"
+DECODER_BOTH = "decoder_both"
+
+
+@dataclass(frozen=True)
+class Fault:
+    """A memory fault. Cells are (address, bit) of the main array.
+
+    stuck_at: cell, value. transition: cell, value 1 for a cell that cannot rise, 0 for one that
+    cannot fall. coupling: aggressor, cell (victim), rising (trigger), value (idempotent only).
+    decoder_other: address reaches the word of other instead of its own. decoder_both: address
+    reaches its own word and other's, and reads return the AND of both."""
+
+    kind: str
+    cell: tuple = None
+    value: int = 0
+    aggressor: tuple = None
+    rising: bool = True
+    address: int = None
+    other: int = None
+
+
+def stuck_at(address, bit, value):
+    return Fault(STUCK_AT, cell=(address, bit), value=value)
+
+
+def transition(address, bit, rising):
+    return Fault(TRANSITION, cell=(address, bit), value=1 if rising else 0)
+
+
+def coupling_inversion(aggressor, victim, rising=True):
+    return Fault(COUPLING_INVERSION, cell=victim, aggressor=aggressor, rising=rising)
+
+
+def coupling_idempotent(aggressor, victim, rising=True, value=1):
+    return Fault(COUPLING_IDEMPOTENT, cell=victim, aggressor=aggressor, rising=rising, value=value)
+
+
+def decoder_other(address, other):
+    return Fault(DECODER_OTHER, address=address, other=other)
+
+
+def decoder_both(address, other):
+    return Fault(DECODER_BOTH, address=address, other=other)
+
+
+class Macro:
+    """SRAM macro of 2^address_bits words of width bits with injectable faults and a collar
+    that applies a repair word. Spare cells are fault free; the main array is written on every
+    write and reads take replaced rows and bits from the spares."""
+
+    def __init__(self, address_bits, width=rec.MEM_DATA_WIDTH, column_bits=0, repair=None, seed=0):
+        self.address_bits = address_bits
+        self.words = 1 << address_bits
+        self.width = width
+        self.mask = (1 << width) - 1
+        self.column_bits = column_bits
+        rng = random.Random(seed)
+        self.main = [rng.getrandbits(width) for _ in range(self.words)]
+        self.spare_rows = [[0] * (1 << column_bits) for _ in range(rec.SPARE_ROWS)]
+        self.spare_columns = [[0] * self.words for _ in range(rec.SPARE_COLUMNS)]
+        self.repair = repair.copy() if repair is not None else rec.Repair.empty()
+        self.faults = []
+        self._index()
+
+    def inject(self, *faults):
+        self.faults.extend(faults)
+        self._index()
+
+    def apply_repair(self, repair):
+        self.repair = repair.copy()
+
+    def _index(self):
+        self.stuck = {}
+        self.transitions = {}
+        self.couplings = {}
+        self.decoder = {}
+        for fault in self.faults:
+            if fault.kind == STUCK_AT:
+                self.stuck[fault.cell] = fault.value
+            elif fault.kind == TRANSITION:
+                self.transitions[fault.cell] = fault.value
+            elif fault.kind in (COUPLING_INVERSION, COUPLING_IDEMPOTENT):
+                self.couplings.setdefault(fault.aggressor[0], []).append(fault)
+            elif fault.kind == DECODER_OTHER:
+                self.decoder[fault.address] = [fault.other]
+            else:
+                self.decoder[fault.address] = [fault.address, fault.other]
+        for (address, bit), value in self.stuck.items():
+            self.main[address] = (self.main[address] & ~(1 << bit)) | (value << bit)
+
+    def _store(self, address, data):
+        old = self.main[address]
+        new = data
+        for (cell_address, bit), rising in self.transitions.items():
+            if cell_address == address:
+                before = (old >> bit) & 1
+                after = (new >> bit) & 1
+                if rising and before == 0 and after == 1 or not rising and before == 1 and after == 0:
+                    new ^= 1 << bit
+        for (cell_address, bit), value in self.stuck.items():
+            if cell_address == address:
+                new = (new & ~(1 << bit)) | (value << bit)
+        self.main[address] = new
+        for fault in self.couplings.get(address, ()):
+            bit = fault.aggressor[1]
+            before = (old >> bit) & 1
+            after = (new >> bit) & 1
+            if before == after or (after == 1) != fault.rising:
+                continue
+            victim_address, victim_bit = fault.cell
+            if (victim_address, victim_bit) in self.stuck:
+                continue
+            if fault.kind == COUPLING_INVERSION:
+                self.main[victim_address] ^= 1 << victim_bit
+            else:
+                word = self.main[victim_address] & ~(1 << victim_bit)
+                self.main[victim_address] = word | (fault.value << victim_bit)
+
+    def _row_slot(self, address):
+        row = address >> self.column_bits
+        for slot, spare in enumerate(self.repair.rows):
+            if spare is not None and spare == row:
+                return slot
+        return None
+
+    def write(self, address, data):
+        data &= self.mask
+        for target in self.decoder.get(address, [address]):
+            self._store(target, data)
+        slot = self._row_slot(address)
+        if slot is not None:
+            self.spare_rows[slot][address & ((1 << self.column_bits) - 1)] = data
+        for j, bit in enumerate(self.repair.columns):
+            if bit is not None:
+                self.spare_columns[j][address] = (data >> bit) & 1
+
+    def read(self, address):
+        targets = self.decoder.get(address, [address])
+        data = self.mask
+        for target in targets:
+            data &= self.main[target]
+        slot = self._row_slot(address)
+        if slot is not None:
+            data = self.spare_rows[slot][address & ((1 << self.column_bits) - 1)]
+        for j, bit in enumerate(self.repair.columns):
+            if bit is not None:
+                data = (data & ~(1 << bit)) | (self.spare_columns[j][address] << bit)
+        return data
+
+
+@dataclass
+class MarchTest:
+    first_macro: int = 0
+    last_macro: int = 0
+    address_bits: int = 4
+    column_bits: int = 0
+    fast_row: bool = False
+    background: int = rec.BG_SOLID
+    data_width: int = rec.MEM_DATA_WIDTH
+    elements: tuple = MARCH_C_MINUS
+    read_latency: int = 1
+    repair_enable: bool = False
+
+    @classmethod
+    def from_desc(cls, desc, microcode=None):
+        f = rec.unpack_desc(desc)
+        elements = MARCH_C_MINUS if f["builtin"] else decode_program(microcode or {}, f["program_start"])
+        return cls(
+            first_macro=f["first_macro"],
+            last_macro=f["last_macro"],
+            address_bits=f["address_bits"],
+            column_bits=f["column_bits"],
+            fast_row=bool(f["fast_row"]),
+            background=f["background"],
+            data_width=f["data_width"],
+            elements=tuple(elements),
+            read_latency=f["read_latency"],
+            repair_enable=bool(f["repair_enable"]),
+        )
+
+
+@dataclass
+class FailingRead:
+    macro: int
+    address: int
+    bits: int
+
+    @property
+    def low_bit(self):
+        return (self.bits & -self.bits).bit_length() - 1
+
+    @property
+    def count(self):
+        return bin(self.bits).count("1")
+
+
+@dataclass
+class MarchRun:
+    failures: list = field(default_factory=list)
+    operations: int = 0
+
+    @property
+    def detected(self):
+        return bool(self.failures)
+
+    @property
+    def first(self):
+        return self.failures[0] if self.failures else None
+
+    def failures_of(self, macro):
+        return [(read.address, read.bits) for read in self.failures if read.macro == macro]
+
+
+def run_march(macros, test):
+    """Runs a march test over macros (a dict or list indexed by macro in group)."""
+    result = MarchRun()
+    width_mask = (1 << test.data_width) - 1
+    orders = {
+        down: address_sequence(test.address_bits, test.column_bits, test.fast_row, down) for down in (False, True)
+    }
+    backgrounds = [
+        background_word(address, test.column_bits, test.background, test.data_width)
+        for address in range(1 << test.address_bits)
+    ]
+    for number in range(test.first_macro, test.last_macro + 1):
+        macro = macros[number]
+        for down, ops in test.elements:
+            for address in orders[down]:
+                for is_read, inverted in ops:
+                    data = backgrounds[address] ^ (width_mask if inverted else 0)
+                    result.operations += 1
+                    if is_read:
+                        seen = macro.read(address) & width_mask
+                        if seen != data:
+                            result.failures.append(FailingRead(number, address, seen ^ data))
+                    else:
+                        macro.write(address, data)
+    return result
+
+
+def march_detail(run, repair_outcome=rec.REPAIR_DISABLED, cam_overflow=False):
+    first = run.first
+    if first is None:
+        return rec.pack_mbist_detail(repair=repair_outcome, cam_overflow=int(cam_overflow))
+    return rec.pack_mbist_detail(
+        macro=first.macro,
+        address=first.address,
+        low_bit=first.low_bit,
+        fail_bits=first.count,
+        repair=repair_outcome,
+        cam_overflow=int(cam_overflow),
+    )
+
+
+@dataclass
+class MbistRunResult:
+    status: int
+    cause: int
+    detail: int
+    new_repair: bool
+    run: MarchRun
+    outcomes: dict
+    repairs: dict
+
+
+def mbist_run(macros, test, repair_built=True):
+    """One run of an MBIST test with repair analysis per macro; the new repairs are applied to the
+    macros so that a second run sees them."""
+    from . import bira
+
+    run = run_march(macros, test)
+    outcomes = {}
+    repairs = {}
+    overflow = False
+    if test.repair_enable and repair_built:
+        for number in range(test.first_macro, test.last_macro + 1):
+            analysis = bira.analyse(macros[number].repair, run.failures_of(number), test.column_bits)
+            outcomes[number] = analysis
+            overflow |= analysis.overflow
+            if analysis.outcome == rec.REPAIR_REPAIRED:
+                repairs[number] = analysis.repair
+                macros[number].apply_repair(analysis.repair)
+        if any(a.outcome == rec.REPAIR_UNREPAIRABLE for a in outcomes.values()):
+            repair_outcome = rec.REPAIR_UNREPAIRABLE
+        elif repairs:
+            repair_outcome = rec.REPAIR_REPAIRED
+        else:
+            repair_outcome = rec.REPAIR_NONE
+    else:
+        repair_outcome = rec.REPAIR_DISABLED
+    if not run.detected:
+        status, cause = rec.DONE_PASS, rec.CAUSE_NONE
+    elif repair_outcome == rec.REPAIR_UNREPAIRABLE:
+        status, cause = rec.DONE_FAIL, rec.CAUSE_UNREPAIRABLE
+    else:
+        status, cause = rec.DONE_FAIL, rec.CAUSE_MISMATCH
+    detail = march_detail(run, repair_outcome, overflow)
+    return MbistRunResult(status, cause, detail, bool(repairs), run, outcomes, repairs)
+
+
+def mbist_test(macros, test, retry=False, repair_built=True, program_fuses=False, group=0):
+    """Both runs of an MBIST test: the record status, runs, cause and detail, and the fuse program
+    requests that follow a passing second run."""
+    first = mbist_run(macros, test, repair_built)
+    runs = [first]
+    failed = first.status != rec.DONE_PASS
+    if (failed and retry) or first.new_repair:
+        runs.append(mbist_run(macros, test, repair_built))
+    last = runs[-1]
+    if last.status == rec.DONE_PASS:
+        status = rec.STATUS_PASS if len(runs) == 1 else rec.STATUS_RETRIED
+    else:
+        status = rec.STATUS_FAIL
+    programs = []
+    if program_fuses and len(runs) == 2 and last.status == rec.DONE_PASS:
+        for number, repair in sorted(first.repairs.items()):
+            word = repair.copy()
+            word.macro = group * rec.GROUP_MACROS + number
+            programs.append(word.pack())
+    return {
+        "status": status,
+        "runs": len(runs),
+        "cause": last.cause,
+        "detail": last.detail,
+        "run_results": runs,
+        "fuse_programs": programs,
+    }

@@ -1,0 +1,613 @@
+from dataclasses import dataclass
+
+# build sizes
+NUM_PARTITIONS = 16
+NUM_CHAINS = 128
+MAX_CHAIN_LENGTH = 512
+NUM_GROUPS = 16
+GROUP_MACROS = 16
+NUM_ENGINES = 8
+MEM_ADDR_WIDTH = 12
+MEM_DATA_WIDTH = 144
+MAX_ENTRIES = 128
+MAX_OFFLINE_TESTS = 64
+RQ_DEPTH = 64
+SIG_DEPTH = 256
+UCODE_DEPTH = 32
+RANGE_ENTRIES = 16
+TRIM_TABLE_ENTRIES = 32
+SPARE_ROWS = 2
+SPARE_COLUMNS = 4
+CAM_ENTRIES = 8
+WDOG_UNIT_CYCLES = 1024
+MAX_PATTERNS = 1 << 20
+MIN_WINDOW = 256
+MAX_WINDOW = 65536
+CAPTURE_TIMEOUT_CYCLES = 4096
+LOCK_STABLE_CYCLES = 1024
+BOOT_WATCHDOG_CYCLES = 1 << 20
+GLOBAL_RESET_CYCLES = 64
+
+# execution slots
+SLOT_LBIST_BASE = 0
+SLOT_ENGINE_BASE = NUM_PARTITIONS
+SLOT_OSC = NUM_PARTITIONS + NUM_ENGINES
+NUM_SLOTS = SLOT_OSC + 1
+
+# key values
+FLASH_MAGIC = 0x4D425354
+KEY_FIRST = 0x4D425354
+KEY_SECOND = 0xB2BDACAB
+ID_VALUE = 0x4D420100
+
+# test kinds
+KIND_LBIST = 0
+KIND_MBIST = 1
+KIND_TRIM = 2
+KIND_TRACE = 3
+KIND_NAMES = ("lbist", "mbist", "trim", "trace")
+
+# march backgrounds
+BG_SOLID = 0
+BG_CHECKERBOARD = 1
+BG_ROW_STRIPE = 2
+BG_COLUMN_STRIPE = 3
+
+# reset policies and fault classes
+POLICY_NONE = 0
+POLICY_ALWAYS = 1
+POLICY_ON_FAIL = 2
+CLASS_NONE = 0
+CLASS_RECOVERABLE = 1
+CLASS_UNRECOVERABLE = 2
+
+# result status
+STATUS_PASS = 0
+STATUS_RETRIED = 1
+STATUS_FAIL = 2
+STATUS_TIMEOUT = 3
+STATUS_SKIPPED = 4
+STATUS_NAMES = ("pass", "retried", "fail", "timeout", "skipped")
+
+# result causes
+CAUSE_NONE = 0
+CAUSE_MISMATCH = 1
+CAUSE_WATCHDOG = 2
+CAUSE_LOCK_LOSS = 3
+CAUSE_LOCK_TIMEOUT = 4
+CAUSE_QUIESCE_TIMEOUT = 5
+CAUSE_QUIESCE_LOSS = 6
+CAUSE_TARGET_TIMED_OUT = 7
+CAUSE_OVER_BUDGET = 8
+CAUSE_UNREPAIRABLE = 9
+CAUSE_TOLERANCE = 10
+CAUSE_INVALID_WINDOW = 11
+CAUSE_LIMIT = 12
+CAUSE_CLKSEL_TIMEOUT = 13
+CAUSE_CAPTURE_TIMEOUT = 14
+
+# repair outcome of an MBIST record
+REPAIR_NONE = 0
+REPAIR_REPAIRED = 1
+REPAIR_UNREPAIRABLE = 2
+REPAIR_DISABLED = 3
+
+# slot completion status
+DONE_PASS = 0
+DONE_FAIL = 1
+DONE_ABORTED = 2
+DONE_SKIPPED = 3
+
+# fault sources
+FAULT_LBIST_FAIL = 0
+FAULT_LBIST_TIMEOUT = 1
+FAULT_MBIST_FAIL = 2
+FAULT_MBIST_TIMEOUT = 3
+FAULT_OSC_FAIL = 4
+FAULT_OSC_TIMEOUT = 5
+FAULT_BOOT_FALLBACK = 6
+FAULT_BOOT_WATCHDOG = 7
+FAULT_FUSE_CRC = 8
+FAULT_LOCK_TIMEOUT = 9
+FAULT_LOCK_LOSS = 10
+FAULT_CLKSEL_TIMEOUT = 11
+FAULT_QUIESCE_TIMEOUT = 12
+FAULT_QUIESCE_LOSS = 13
+FAULT_KEY_SEQUENCE = 14
+FAULT_PARITY = 15
+FAULT_CAPTURE_TIMEOUT = 16
+NUM_FAULT_SOURCES = 17
+
+# boot causes
+BOOT_CAUSE_NONE = 0
+BOOT_CAUSE_AXI_ERROR = 1
+BOOT_CAUSE_HEADER_CRC = 2
+BOOT_CAUSE_HEADER_FIELD = 3
+BOOT_CAUSE_RECORD_CRC = 4
+BOOT_CAUSE_RECORD_TYPE = 5
+BOOT_CAUSE_RANGE = 6
+BOOT_CAUSE_OFFLINE_COUNT = 7
+BOOT_CAUSE_WATCHDOG = 8
+
+# flash record types
+RECORD_TEST = 0x01
+RECORD_SIGNATURES = 0x02
+RECORD_MICROCODE = 0x03
+RECORD_XMASK = 0x04
+RECORD_RANGE_MASK = 0x05
+RECORD_TRIM_TABLE = 0x06
+RECORD_TYPES = (RECORD_TEST, RECORD_SIGNATURES, RECORD_MICROCODE, RECORD_XMASK, RECORD_RANGE_MASK, RECORD_TRIM_TABLE)
+
+# session states
+SESSION_RESET = 0
+SESSION_BOOT = 1
+SESSION_OFFLINE = 2
+SESSION_IDLE = 3
+SESSION_ONLINE = 4
+SESSION_CLOSING = 5
+ONLINE_TARGET_CLOCK = NUM_PARTITIONS
+
+# register map, byte addresses
+REG_ID = 0x000
+REG_KEY = 0x004
+REG_LOCK = 0x008
+REG_BOOT_STATUS = 0x00C
+REG_SESSION_STATUS = 0x010
+REG_SESSION_CTRL = 0x014
+REG_BUDGET = 0x018
+REG_RESET_POLICY = 0x01C
+REG_FAULT_STATUS = 0x020
+REG_FAULT_CLASS0 = 0x024
+REG_FAULT_CLASS1 = 0x028
+REG_FAULT_IRQ_EN = 0x02C
+REG_FAULT_INJECT = 0x030
+REG_EVENT_STATUS = 0x034
+REG_RQ_STATUS = 0x038
+REG_RQ_THRESHOLD = 0x03C
+REG_RQ_DATA0 = 0x040
+REG_RQ_DATA1 = 0x044
+REG_RQ_DATA2 = 0x048
+REG_RQ_DATA3 = 0x04C
+REG_RQ_POP = 0x050
+REG_PARITY_INJECT = 0x054
+REG_QUIESCE_CFG = 0x058
+REG_CLOCK_CFG = 0x05C
+REG_FUSE_CTRL = 0x060
+REG_FUSE_STATUS = 0x064
+REG_TRIM_STATUS = 0x068
+REG_BUILD = 0x06C
+
+# reset values; TRIM_STATUS resets to the fuse codes and BUILD depends on the build
+FAULT_CLASS0_RESET = sum(CLASS_RECOVERABLE << (2 * source) for source in range(15)) | (CLASS_UNRECOVERABLE << 30)
+REGISTER_RESET = {
+    REG_ID: ID_VALUE,
+    REG_LOCK: 1,
+    REG_BOOT_STATUS: 0,
+    REG_SESSION_STATUS: 0,
+    REG_BUDGET: 0xFFF,
+    REG_RESET_POLICY: 0,
+    REG_FAULT_STATUS: 0,
+    REG_FAULT_CLASS0: FAULT_CLASS0_RESET,
+    REG_FAULT_CLASS1: 0x1,
+    REG_FAULT_IRQ_EN: 0,
+    REG_EVENT_STATUS: 0,
+    REG_RQ_STATUS: 0x100,
+    REG_RQ_THRESHOLD: 0,
+    REG_RQ_DATA0: 0,
+    REG_RQ_DATA1: 0,
+    REG_RQ_DATA2: 0,
+    REG_RQ_DATA3: 0,
+    REG_QUIESCE_CFG: 0x00100010,
+    REG_CLOCK_CFG: 0x01000010,
+    REG_FUSE_CTRL: 0,
+    REG_FUSE_STATUS: 0,
+}
+WRITE_ONLY_REGISTERS = (REG_KEY, REG_SESSION_CTRL, REG_FAULT_INJECT, REG_RQ_POP, REG_PARITY_INJECT)
+
+
+@dataclass(frozen=True)
+class Build:
+    online_en: bool = True
+    repair_en: bool = True
+    osc_en: bool = True
+    partitions: int = NUM_PARTITIONS
+    groups: int = NUM_GROUPS
+    engines: int = NUM_ENGINES
+
+    def build_register(self):
+        return (
+            int(self.online_en)
+            | int(self.repair_en) << 1
+            | int(self.osc_en) << 2
+            | self.partitions << 8
+            | self.groups << 16
+            | self.engines << 24
+        )
+
+
+DEFAULT_BUILD = Build()
+REDUCED_BUILD = Build(online_en=False, repair_en=False, osc_en=False)
+
+
+class Layout:
+    """Named bit fields of a packed word, each as (name, lsb, width)."""
+
+    def __init__(self, width, fields):
+        self.width = width
+        self.fields = {name: (lsb, size) for name, lsb, size in fields}
+        used = 0
+        for name, (lsb, size) in self.fields.items():
+            mask = ((1 << size) - 1) << lsb
+            if lsb + size > width or used & mask:
+                raise ValueError(f"field {name} overlaps or lies outside the word")
+            used |= mask
+
+    def pack(self, word=0, **values):
+        for name, value in values.items():
+            word = self.set(word, name, value)
+        return word
+
+    def set(self, word, name, value):
+        lsb, size = self.fields[name]
+        value = int(value)
+        if not 0 <= value < 1 << size:
+            raise ValueError(f"{name}={value} does not fit in {size} bits")
+        return (word & ~(((1 << size) - 1) << lsb)) | (value << lsb)
+
+    def get(self, word, name):
+        lsb, size = self.fields[name]
+        return (word >> lsb) & ((1 << size) - 1)
+
+    def unpack(self, word):
+        return {name: self.get(word, name) for name in self.fields}
+
+    def unused_bits(self, word):
+        """Bits of the word outside every field."""
+        used = 0
+        for lsb, size in self.fields.values():
+            used |= ((1 << size) - 1) << lsb
+        return word & ~used & ((1 << self.width) - 1)
+
+
+# test descriptor, the 192-bit payload of a test record
+DESC_W = 192
+DESC_COMMON = [
+    ("kind", 0, 2),
+    ("target", 2, 4),
+    ("offline", 6, 1),
+    ("online", 7, 1),
+    ("retry", 8, 1),
+    ("weight", 16, 8),
+    ("watchdog", 24, 16),
+]
+LBIST_FIELDS = [
+    ("seed", 64, 64),
+    ("patterns", 128, 24),
+    ("chain_length", 152, 10),
+    ("interval_log", 162, 5),
+    ("sig_base", 167, 8),
+    ("two_pulses", 175, 1),
+    ("at_speed", 176, 1),
+]
+MBIST_FIELDS = [
+    ("program_start", 64, 5),
+    ("builtin", 69, 1),
+    ("first_macro", 70, 4),
+    ("last_macro", 74, 4),
+    ("address_bits", 78, 4),
+    ("column_bits", 82, 4),
+    ("fast_row", 86, 1),
+    ("background", 87, 2),
+    ("data_width", 89, 8),
+    ("read_latency", 97, 2),
+    ("repair_enable", 99, 1),
+]
+TRIM_FIELDS = [
+    ("target_count", 64, 20),
+    ("window", 84, 17),
+    ("reciprocal", 101, 16),
+    ("tolerance", 117, 12),
+]
+TRACE_FIELDS = [
+    ("osc_low", 64, 20),
+    ("osc_high", 84, 20),
+    ("pll_low", 104, 20),
+    ("pll_high", 124, 20),
+    ("window", 151, 17),
+    ("samples", 168, 8),
+]
+COMMON_LAYOUT = Layout(DESC_W, DESC_COMMON)
+KIND_LAYOUTS = {
+    KIND_LBIST: Layout(DESC_W, DESC_COMMON + LBIST_FIELDS),
+    KIND_MBIST: Layout(DESC_W, DESC_COMMON + MBIST_FIELDS),
+    KIND_TRIM: Layout(DESC_W, DESC_COMMON + TRIM_FIELDS),
+    KIND_TRACE: Layout(DESC_W, DESC_COMMON + TRACE_FIELDS),
+}
+
+
+def pack_desc(kind, **fields):
+    """A test descriptor; the window length of trim and trace is given in reference cycles."""
+    return KIND_LAYOUTS[kind].pack(kind=kind, **fields)
+
+
+def unpack_desc(word):
+    kind = COMMON_LAYOUT.get(word, "kind")
+    return KIND_LAYOUTS[kind].unpack(word)
+
+
+def desc_partition(fields):
+    """Partition of a descriptor's test, None for the oscillator kinds."""
+    return fields["target"] if fields["kind"] in (KIND_LBIST, KIND_MBIST) else None
+
+
+# flash header and records, 256 bits with byte i at bits [8i+7:8i]
+UNIT_BYTES = 32
+HEADER_LAYOUT = Layout(
+    256,
+    [
+        ("magic", 0, 32),
+        ("record_count", 32, 8),
+        ("bypass", 40, 1),
+        ("budget", 48, 12),
+        ("reset_policy", 64, 32),
+        ("lock_timeout", 96, 16),
+        ("clksel_timeout", 112, 16),
+        ("quiesce_debounce", 128, 16),
+        ("quiesce_timeout", 144, 16),
+        ("crc", 224, 32),
+    ],
+)
+RECORD_LAYOUT = Layout(
+    256,
+    [
+        ("type", 0, 8),
+        ("index", 8, 8),
+        ("count", 16, 8),
+        ("payload", 32, 192),
+        ("crc", 224, 32),
+    ],
+)
+
+RANGE_LAYOUT = Layout(
+    64,
+    [
+        ("first", 0, 24),
+        ("last", 24, 24),
+        ("chain", 48, 7),
+        ("partition", 55, 4),
+        ("valid", 63, 1),
+    ],
+)
+
+INSTR_W = 24
+INSTR_LAYOUT = Layout(
+    INSTR_W,
+    [
+        ("down", 0, 1),
+        ("last_op", 1, 3),
+        ("is_read", 4, 8),
+        ("inverted", 12, 8),
+        ("end", 20, 1),
+    ],
+)
+
+
+def pack_range(first, last, chain, partition, valid=1):
+    return RANGE_LAYOUT.pack(first=first, last=last, chain=chain, partition=partition, valid=valid)
+
+
+def unpack_range(word):
+    return RANGE_LAYOUT.unpack(word)
+
+
+def pack_instr(ops, down=False, end=False):
+    """ops is a list of (is_read, inverted) pairs, one to eight."""
+    if not 1 <= len(ops) <= 8:
+        raise ValueError("an element has one to eight operations")
+    is_read = sum(int(read) << i for i, (read, _) in enumerate(ops))
+    inverted = sum(int(inv) << i for i, (_, inv) in enumerate(ops))
+    return INSTR_LAYOUT.pack(down=int(down), last_op=len(ops) - 1, is_read=is_read, inverted=inverted, end=int(end))
+
+
+def unpack_instr(word):
+    fields = INSTR_LAYOUT.unpack(word)
+    ops = [((fields["is_read"] >> i) & 1, (fields["inverted"] >> i) & 1) for i in range(fields["last_op"] + 1)]
+    return {"down": bool(fields["down"]), "ops": ops, "end": bool(fields["end"])}
+
+
+# result record
+RECORD_W = 128
+DETAIL_LSB = 32
+RESULT_LAYOUT = Layout(
+    RECORD_W,
+    [
+        ("entry", 0, 7),
+        ("kind", 7, 2),
+        ("target", 9, 4),
+        ("status", 13, 3),
+        ("runs", 16, 2),
+        ("cause", 18, 4),
+        ("online", 22, 1),
+        ("reserved", 23, 9),
+        ("detail", 32, 96),
+    ],
+)
+LBIST_DETAIL = Layout(96, [("misr", 0, 64), ("interval", 64, 24)])
+MBIST_DETAIL = Layout(
+    96,
+    [
+        ("macro", 0, 4),
+        ("address", 4, 12),
+        ("low_bit", 16, 8),
+        ("fail_bits", 24, 8),
+        ("repair", 32, 2),
+        ("cam_overflow", 34, 1),
+    ],
+)
+OSC_DETAIL = Layout(96, [("coarse", 0, 5), ("fine", 5, 7), ("temp", 12, 4), ("count", 16, 20), ("windows", 36, 8)])
+DETAIL_LAYOUTS = {KIND_LBIST: LBIST_DETAIL, KIND_MBIST: MBIST_DETAIL, KIND_TRIM: OSC_DETAIL, KIND_TRACE: OSC_DETAIL}
+
+
+@dataclass(frozen=True)
+class ResultRecord:
+    entry: int
+    kind: int
+    target: int
+    status: int
+    runs: int
+    cause: int
+    online: int
+    detail: int = 0
+    reserved: int = 0
+
+    def pack(self):
+        return RESULT_LAYOUT.pack(
+            entry=self.entry,
+            kind=self.kind,
+            target=self.target,
+            status=self.status,
+            runs=self.runs,
+            cause=self.cause,
+            online=self.online,
+            reserved=self.reserved,
+            detail=self.detail,
+        )
+
+    @classmethod
+    def unpack(cls, word):
+        return cls(**RESULT_LAYOUT.unpack(word))
+
+    def words(self):
+        """The record as RQ_DATA0 to RQ_DATA3."""
+        word = self.pack()
+        return [(word >> (32 * i)) & 0xFFFFFFFF for i in range(4)]
+
+    def detail_fields(self):
+        return DETAIL_LAYOUTS[self.kind].unpack(self.detail)
+
+    def describe(self):
+        return (
+            f"entry {self.entry} {KIND_NAMES[self.kind]} target {self.target} "
+            f"{STATUS_NAMES[self.status] if self.status < 5 else self.status} runs {self.runs} "
+            f"cause {self.cause} online {self.online} detail {self.detail:#x}"
+        )
+
+
+def pack_lbist_detail(misr, interval):
+    return LBIST_DETAIL.pack(misr=misr, interval=interval)
+
+
+def pack_mbist_detail(macro=0, address=0, low_bit=0, fail_bits=0, repair=0, cam_overflow=0):
+    return MBIST_DETAIL.pack(
+        macro=macro, address=address, low_bit=low_bit, fail_bits=fail_bits, repair=repair, cam_overflow=cam_overflow
+    )
+
+
+def pack_osc_detail(coarse, fine, temp, count, windows):
+    return OSC_DETAIL.pack(coarse=coarse, fine=fine, temp=temp, count=count, windows=windows)
+
+
+# slot interface of the scheduler
+DONE_W = 103
+DONE_LAYOUT = Layout(DONE_W, [("status", 0, 2), ("cause", 2, 4), ("new_repair", 6, 1), ("detail", 7, 96)])
+START_W = DESC_W + 9
+START_LAYOUT = Layout(START_W, [("desc", 0, DESC_W), ("online", 192, 1), ("run", 193, 1), ("entry", 194, 7)])
+
+# repair and fuse words
+REPAIR_WORD_W = 128
+REPAIR_LAYOUT = Layout(
+    REPAIR_WORD_W,
+    [
+        ("row0", 0, 12),
+        ("row0_valid", 12, 1),
+        ("row1", 13, 12),
+        ("row1_valid", 25, 1),
+        ("col0", 26, 8),
+        ("col0_valid", 34, 1),
+        ("col1", 35, 8),
+        ("col1_valid", 43, 1),
+        ("col2", 44, 8),
+        ("col2_valid", 52, 1),
+        ("col3", 53, 8),
+        ("col3_valid", 61, 1),
+        ("macro", 64, 8),
+        ("crc", 96, 32),
+    ],
+)
+
+
+@dataclass
+class Repair:
+    """Spare slots of one macro: rows[i] and columns[j] are None when the slot is empty."""
+
+    rows: list
+    columns: list
+    macro: int = 0
+
+    @classmethod
+    def empty(cls, macro=0):
+        return cls([None] * SPARE_ROWS, [None] * SPARE_COLUMNS, macro)
+
+    def copy(self):
+        return Repair(list(self.rows), list(self.columns), self.macro)
+
+    def used_rows(self):
+        return [row for row in self.rows if row is not None]
+
+    def used_columns(self):
+        return [column for column in self.columns if column is not None]
+
+    def pack(self, crc=None):
+        """The 128-bit word; the CRC is computed with zlib unless given."""
+        import zlib
+
+        word = REPAIR_LAYOUT.pack(macro=self.macro)
+        for i, row in enumerate(self.rows):
+            if row is not None:
+                word = REPAIR_LAYOUT.pack(word, **{f"row{i}": row, f"row{i}_valid": 1})
+        for j, column in enumerate(self.columns):
+            if column is not None:
+                word = REPAIR_LAYOUT.pack(word, **{f"col{j}": column, f"col{j}_valid": 1})
+        if crc is None:
+            crc = zlib.crc32((word & ((1 << 96) - 1)).to_bytes(12, "little"))
+        return REPAIR_LAYOUT.set(word, "crc", crc)
+
+    @classmethod
+    def unpack(cls, word):
+        fields = REPAIR_LAYOUT.unpack(word)
+        rows = [fields[f"row{i}"] if fields[f"row{i}_valid"] else None for i in range(SPARE_ROWS)]
+        columns = [fields[f"col{j}"] if fields[f"col{j}_valid"] else None for j in range(SPARE_COLUMNS)]
+        return cls(rows, columns, fields["macro"])
+
+
+def repair_crc_ok(word):
+    import zlib
+
+    return zlib.crc32((word & ((1 << 96) - 1)).to_bytes(12, "little")) == REPAIR_LAYOUT.get(word, "crc")
+
+
+# registers with fields
+BOOT_STATUS_LAYOUT = Layout(
+    32,
+    [
+        ("done", 0, 1),
+        ("valid", 1, 1),
+        ("fallback", 2, 1),
+        ("bypass", 3, 1),
+        ("cause", 4, 4),
+        ("failed_record", 8, 7),
+        ("entries", 16, 8),
+    ],
+)
+SESSION_STATUS_LAYOUT = Layout(32, [("state", 0, 3), ("target", 4, 5)])
+SESSION_CTRL_LAYOUT = Layout(32, [("target", 0, 5), ("start", 8, 1)])
+RQ_STATUS_LAYOUT = Layout(32, [("level", 0, 7), ("empty", 8, 1), ("full", 9, 1)])
+QUIESCE_CFG_LAYOUT = Layout(32, [("debounce", 0, 16), ("timeout", 16, 16)])
+CLOCK_CFG_LAYOUT = Layout(32, [("lock_timeout", 0, 16), ("clksel_timeout", 16, 16)])
+FUSE_STATUS_LAYOUT = Layout(32, [("done", 0, 1), ("corrupt", 8, 8)])
+TRIM_STATUS_LAYOUT = Layout(32, [("coarse", 0, 5), ("fine", 5, 7), ("temp", 12, 4)])
+FAULT_STATUS_LAYOUT = Layout(32, [("sources", 0, 17), ("injected_rec", 30, 1), ("injected_unrec", 31, 1)])
+FAULT_IRQ_EN_LAYOUT = Layout(32, [("sources", 0, 17), ("session_done", 29, 1), ("queue", 30, 1)])
+
+# trim codes, as on the fuse port {temp, fine, coarse}
+TRIM_CODES_LAYOUT = Layout(16, [("coarse", 0, 5), ("fine", 5, 7), ("temp", 12, 4)])

@@ -1,0 +1,99 @@
+import random
+
+from model import bira
+from model import records as rec
+
+
+def random_case(rng):
+    column_bits = rng.choice((0, 1, 2))
+    existing = rec.Repair.empty()
+    for i in range(rng.randint(0, 1)):
+        existing.rows[i] = rng.randrange(64)
+    for j in range(rng.randint(0, 2)):
+        existing.columns[j] = rng.randrange(16)
+    rows = [rng.randrange(32) for _ in range(rng.randint(1, 5))]
+    pairs = {(rng.choice(rows), rng.randrange(16)) for _ in range(rng.randint(1, 10))}
+    words = {}
+    for row, bit in pairs:
+        address = row << column_bits | rng.randrange(1 << column_bits)
+        words[address] = words.get(address, 0) | 1 << bit
+    # a failing word is read a few times, as the read elements of a march do
+    reads = [(address, bits) for address, bits in words.items() for _ in range(rng.randint(1, 3))]
+    rng.shuffle(reads)
+    return existing, reads, column_bits
+
+
+def test_procedure_matches_brute_force():
+    rng = random.Random(7)
+    checked = repaired = 0
+    for _ in range(4000):
+        existing, reads, column_bits = random_case(rng)
+        analysis = bira.analyse(existing, reads, column_bits)
+        if analysis.overflow:
+            continue
+        checked += 1
+        solution = bira.brute_force(existing, reads, column_bits)
+        assert (analysis.outcome != rec.REPAIR_UNREPAIRABLE) == (solution is not None), (existing, reads)
+        if solution is None:
+            assert analysis.repair == existing
+            continue
+        repaired += analysis.outcome == rec.REPAIR_REPAIRED
+        repair = analysis.repair
+        assert bira.covers(repair, reads, column_bits)
+        # existing spares stay in their slots
+        for i, row in enumerate(existing.rows):
+            if row is not None:
+                assert repair.rows[i] == row
+        for j, column in enumerate(existing.columns):
+            if column is not None:
+                assert repair.columns[j] == column
+    assert checked > 3500 and repaired > 1500
+
+
+def test_must_repair_row_and_column():
+    # row 5 fails on five bits, more than the four columns, and bit 9 fails in three rows
+    reads = [(5, 0b11111), (1, 1 << 9), (2, 1 << 9), (3, 1 << 9)]
+    analysis = bira.analyse(rec.Repair.empty(), reads, 0)
+    assert analysis.must_rows == [5]
+    assert analysis.must_columns == [9]
+    assert analysis.repair.rows == [5, None] and analysis.repair.columns == [9, None, None, None]
+
+
+def test_exhaustive_search_order():
+    # one free column and rows 7, 3 and 8 in arrival order: no single row leaves at most one bit,
+    # and {7, 3} is the first pair in the search order
+    existing = rec.Repair([None, None], [1, 2, 3, None])
+    reads = [(7, 1 << 10), (3, 1 << 11), (8, 1 << 12)]
+    analysis = bira.analyse(existing, reads, 0)
+    assert analysis.must_rows == [] and analysis.must_columns == []
+    assert analysis.chosen_rows == [7, 3] and analysis.chosen_columns == [12]
+    assert analysis.repair.rows == [7, 3] and analysis.repair.columns == [1, 2, 3, 12]
+    # with no spare row used up, the empty subset comes first
+    analysis = bira.analyse(rec.Repair.empty(), [(7, 1 << 10), (3, 1 << 11)], 0)
+    assert analysis.chosen_rows == [] and analysis.repair.columns == [10, 11, None, None]
+
+
+def test_reads_in_repaired_rows_and_columns_are_dropped():
+    existing = rec.Repair([None, None], [4, None, None, None])
+    analysis = bira.analyse(existing, [(6, 1 << 4)], 1)
+    assert analysis.outcome == rec.REPAIR_NONE and analysis.repair == existing
+    reads = [(6 << 1, 0b11111), (6 << 1 | 1, 1 << 20)]
+    analysis = bira.analyse(rec.Repair.empty(), reads, 1)
+    assert analysis.must_rows == [6] and analysis.chosen_columns == []
+
+
+def test_cam_overflow():
+    reads = [(row, 1 << row) for row in range(9)]
+    analysis = bira.analyse(rec.Repair.empty(), reads, 0)
+    assert analysis.overflow and analysis.outcome == rec.REPAIR_UNREPAIRABLE
+    assert bira.brute_force(rec.Repair.empty(), reads, 0) is None
+    # a must-repair column keeps the CAM from filling
+    reads = [(row, 1) for row in range(9)]
+    analysis = bira.analyse(rec.Repair.empty(), reads, 0)
+    assert not analysis.overflow and analysis.must_columns == [0]
+
+
+def test_unrepairable_keeps_the_word():
+    existing = rec.Repair([100, 101], [None] * 4, macro=3)
+    analysis = bira.analyse(existing, [(0, 0b11111)], 0)
+    assert analysis.outcome == rec.REPAIR_UNREPAIRABLE and analysis.repair == existing

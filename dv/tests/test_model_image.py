@@ -1,0 +1,233 @@
+import random
+import zlib
+
+import pytest
+
+from model import image
+from model import records as rec
+from model.march import MARCH_C_MINUS_CODE
+
+
+def bitwise_crc32(data):
+    # reflected CRC-32 one bit at a time, as the boot unit folds it per beat
+    crc = 0xFFFFFFFF
+    for byte in data:
+        crc ^= byte
+        for _ in range(8):
+            crc = (crc >> 1) ^ (0xEDB88320 if crc & 1 else 0)
+    return crc ^ 0xFFFFFFFF
+
+
+def lbist_desc(**fields):
+    values = dict(target=2, offline=1, weight=3, watchdog=10, seed=0x1234, patterns=100, chain_length=16,
+                  interval_log=4, sig_base=0)
+    values.update(fields)
+    return rec.pack_desc(rec.KIND_LBIST, **values)
+
+
+def mbist_desc(**fields):
+    values = dict(target=1, offline=1, weight=2, watchdog=10, builtin=1, first_macro=0, last_macro=3,
+                  address_bits=6, column_bits=2, data_width=144, read_latency=2)
+    values.update(fields)
+    return rec.pack_desc(rec.KIND_MBIST, **values)
+
+
+def trim_desc(**fields):
+    values = dict(offline=1, weight=1, watchdog=10, target_count=1024, window=1024, reciprocal=4096, tolerance=5)
+    values.update(fields)
+    return rec.pack_desc(rec.KIND_TRIM, **values)
+
+
+def trace_desc(**fields):
+    values = dict(offline=1, weight=1, watchdog=10, window=1024, samples=3, osc_high=100, pll_high=100)
+    values.update(fields)
+    return rec.pack_desc(rec.KIND_TRACE, **values)
+
+
+def full_image(**head):
+    records = [
+        image.test_record(0, lbist_desc()),
+        image.test_record(1, mbist_desc()),
+        image.test_record(2, trim_desc(offline=0, online=1)),
+        image.test_record(3, trace_desc()),
+        *image.signature_records(0, list(range(1, 8))),
+        *image.microcode_records(4, MARCH_C_MINUS_CODE),
+        image.xmask_record(3, 1 << 127 | 5),
+        image.range_record(2, [rec.pack_range(0, 10, 7, 3), rec.pack_range(5, 5, 0, 15), 0]),
+        image.trim_table_record(list(range(16)) * 2),
+    ]
+    values = dict(budget=40, reset_policy=0x12345678, lock_timeout=7, clksel_timeout=8, quiesce_debounce=9,
+                  quiesce_timeout=10)
+    values.update(head)
+    return image.build_image(values, records)
+
+
+def test_unit_crcs_match_zlib_and_bitwise():
+    data = full_image()
+    assert len(data) % 32 == 0
+    for offset in range(0, len(data), 32):
+        unit = data[offset : offset + 32]
+        stored = int.from_bytes(unit[28:32], "little")
+        assert stored == zlib.crc32(unit[:28])
+        assert stored == bitwise_crc32(unit[:28])
+
+
+def test_fuse_word_crc():
+    rng = random.Random(3)
+    for _ in range(50):
+        word = image.fuse_word(rng.randrange(256), [rng.randrange(4096)], [rng.randrange(144), rng.randrange(144)])
+        body = (word & ((1 << 96) - 1)).to_bytes(12, "little")
+        assert word >> 96 == zlib.crc32(body) == bitwise_crc32(body)
+        assert rec.repair_crc_ok(word)
+        assert not rec.repair_crc_ok(image.corrupt_fuse_crc(word))
+
+
+def test_fuse_load():
+    good = image.fuse_word(17, [5], [9])
+    bad = image.corrupt_fuse_crc(image.fuse_word(18, [6], []))
+    repairs, corrupt = image.load_fuses([good, bad])
+    assert corrupt == 1
+    assert sorted(repairs) == [17]
+    assert repairs[17].rows == [5, None] and repairs[17].columns == [9, None, None, None]
+
+
+def test_good_image_loads_every_table():
+    result = image.boot(full_image())
+    assert result.valid and not result.fallback and not result.bypass
+    assert result.boot_status() == rec.BOOT_STATUS_LAYOUT.pack(done=1, valid=1, entries=4)
+    assert result.offline_entries() == [0, 1, 3]
+    assert result.online_entries(rec.ONLINE_TARGET_CLOCK) == [2]
+    assert result.signatures == {i: i + 1 for i in range(7)}
+    assert [result.microcode[4 + i] for i in range(6)] == MARCH_C_MINUS_CODE
+    assert result.xmasks == {3: 1 << 127 | 5}
+    assert rec.unpack_range(result.range_masks[2])["chain"] == 7
+    assert rec.unpack_range(result.range_masks[3])["partition"] == 15
+    assert result.range_masks[4] == 0
+    assert result.trim_table[17] == 1
+    assert result.config["budget"] == 40 and result.config["reset_policy"] == 0x12345678
+
+
+def expect(data, cause, index, build=rec.DEFAULT_BUILD, **strikes):
+    result = image.boot(data, build, **strikes)
+    assert (result.cause, result.failed_record) == (cause, index)
+    assert result.fallback
+    assert result.schedule == image.builtin_schedule(build)
+    assert result.config == image.RESET_CONFIG
+    status = rec.BOOT_STATUS_LAYOUT.unpack(result.boot_status())
+    assert status["fallback"] and not status["valid"] and status["cause"] == cause
+    return result
+
+
+def test_header_checks():
+    data = full_image()
+    expect(image.corrupt_crc(data, -1), rec.BOOT_CAUSE_HEADER_CRC, 0)
+    expect(image.set_field(data, -1, "header", "magic", 0x4D425355), rec.BOOT_CAUSE_HEADER_FIELD, 0)
+    expect(image.set_field(data, -1, "header", "record_count", 129), rec.BOOT_CAUSE_HEADER_FIELD, 0)
+    expect(data, rec.BOOT_CAUSE_AXI_ERROR, 0, axi_error_unit=5)
+    expect(data, rec.BOOT_CAUSE_WATCHDOG, 0, watchdog_unit=-1)
+
+
+def test_record_checks_in_arrival_order():
+    data = full_image()
+    expect(image.corrupt_crc(data, 6), rec.BOOT_CAUSE_RECORD_CRC, 6)
+    expect(image.set_field(data, 8, "record", "type", 0x07), rec.BOOT_CAUSE_RECORD_TYPE, 8)
+    # a CRC error comes before the type error of a later record, and before its own type error
+    both = image.corrupt_crc(image.set_field(data, 8, "record", "type", 0), 8)
+    expect(both, rec.BOOT_CAUSE_RECORD_CRC, 8)
+    earlier = image.set_field(image.set_field(data, 9, "record", "type", 0), 3, "record", "type", 0x10)
+    expect(earlier, rec.BOOT_CAUSE_RECORD_TYPE, 3)
+
+
+RANGE_CASES = [
+    (0, "watchdog", 0),
+    (0, "offline", 0),
+    (0, "seed", 0),
+    (0, "patterns", 0),
+    (0, "patterns", (1 << 20) + 1),
+    (0, "chain_length", 0),
+    (0, "chain_length", 513),
+    (0, "interval_log", 21),
+    (1, "first_macro", 4),
+    (1, "address_bits", 0),
+    (1, "address_bits", 13),
+    (1, "column_bits", 7),
+    (1, "data_width", 0),
+    (1, "data_width", 145),
+    (1, "read_latency", 0),
+    (2, "target_count", 0),
+    (2, "window", 255),
+    (2, "window", 65537),
+    (3, "samples", 2),
+    (3, "osc_low", 101),
+    (3, "pll_low", 101),
+]
+
+
+@pytest.mark.parametrize("index,name,value", RANGE_CASES)
+def test_descriptor_range(index, name, value):
+    expect(image.set_payload_field(full_image(), index, name, value), rec.BOOT_CAUSE_RANGE, index)
+
+
+def test_lbist_interval_rules():
+    # 2^k times L of at least 8, and every signature inside the RAM
+    assert image.desc_in_range(lbist_desc(interval_log=3, chain_length=1))
+    assert not image.desc_in_range(lbist_desc(interval_log=2, chain_length=1))
+    assert image.desc_in_range(lbist_desc(patterns=100, interval_log=0, sig_base=156))
+    assert not image.desc_in_range(lbist_desc(patterns=100, interval_log=0, sig_base=157))
+    assert image.desc_in_range(lbist_desc(patterns=17, interval_log=4, sig_base=254))
+    assert not image.desc_in_range(lbist_desc(patterns=17, interval_log=4, sig_base=255))
+
+
+def test_table_record_ranges():
+    cases = [
+        image.signature_record(254, [1, 2, 3]),
+        image.record(rec.RECORD_SIGNATURES, 0, 0, 0),
+        image.microcode_record(30, MARCH_C_MINUS_CODE[:3]),
+        image.record(rec.RECORD_MICROCODE, 0, 9, 0),
+        image.range_record(14, [0, 0, 0]),
+        image.range_record(0, [rec.pack_range(5, 4, 0, 0)]),
+    ]
+    for case in cases:
+        data = image.build_image({}, [image.test_record(0, lbist_desc()), case])
+        expect(data, rec.BOOT_CAUSE_RANGE, 1)
+    # an entry marked invalid is not checked
+    data = image.build_image({}, [image.range_record(0, [rec.RANGE_LAYOUT.pack(first=5, last=4)])])
+    assert image.boot(data).valid
+
+
+def test_options_of_the_reduced_build():
+    reduced = rec.REDUCED_BUILD
+    expect(full_image(), rec.BOOT_CAUSE_RANGE, 2, reduced)
+    data = image.build_image({}, [image.test_record(0, mbist_desc(repair_enable=1))])
+    expect(data, rec.BOOT_CAUSE_RANGE, 0, reduced)
+    assert image.boot(data).valid
+    data = image.build_image({}, [image.trim_table_record([0] * 32)])
+    expect(data, rec.BOOT_CAUSE_RANGE, 0, reduced)
+    assert len(image.builtin_schedule(reduced)) == 16
+
+
+def test_offline_count():
+    records = [image.test_record(i, mbist_desc(target=i % 16)) for i in range(64)]
+    assert image.boot(image.build_image({}, records)).valid
+    records.insert(10, image.test_record(10, mbist_desc(offline=0, online=1)))
+    assert image.boot(image.build_image({}, records)).valid
+    records.append(image.test_record(65, mbist_desc()))
+    expect(image.build_image({}, records), rec.BOOT_CAUSE_OFFLINE_COUNT, 65)
+
+
+def test_bypass_and_builtin_schedule():
+    result = image.boot(full_image(bypass=1))
+    assert result.bypass and result.offline_entries() == []
+    schedule = image.builtin_schedule()
+    assert len(schedule) == 17
+    for group, desc in enumerate(schedule[:16]):
+        f = rec.unpack_desc(desc)
+        assert (f["kind"], f["target"], f["offline"], f["online"], f["weight"], f["watchdog"]) == (1, group, 1, 0, 1,
+                                                                                                 0xFFFF)
+        assert (f["builtin"], f["first_macro"], f["last_macro"], f["address_bits"], f["column_bits"]) == (1, 0, 15,
+                                                                                                         12, 2)
+        assert (f["fast_row"], f["background"], f["data_width"], f["read_latency"], f["repair_enable"]) == (0, 0,
+                                                                                                           144, 1, 0)
+    f = rec.unpack_desc(schedule[16])
+    assert (f["kind"], f["window"], f["samples"], f["osc_high"], f["pll_high"]) == (3, 1024, 3, 0xFFFFF, 0xFFFFF)
+    assert all(image.desc_in_range(desc) for desc in schedule)

@@ -1,0 +1,160 @@
+import random
+
+import pytest
+
+from model import march
+from model import records as rec
+
+
+def macro(address_bits=5, column_bits=2, seed=0, width=rec.MEM_DATA_WIDTH):
+    return march.Macro(address_bits, width=width, column_bits=column_bits, seed=seed)
+
+
+def march_test(**fields):
+    values = dict(address_bits=5, column_bits=2, data_width=rec.MEM_DATA_WIDTH)
+    values.update(fields)
+    return march.MarchTest(**values)
+
+
+def test_march_c_minus_code():
+    assert march.decode_program(march.MARCH_C_MINUS_CODE, 0) == list(march.MARCH_C_MINUS)
+    store = {5 + i: word for i, word in enumerate(march.MARCH_C_MINUS_CODE)}
+    assert march.decode_program(store, 5) == list(march.MARCH_C_MINUS)
+    assert march.operations(march.MARCH_C_MINUS) == 10
+
+
+def test_cycle_budget():
+    assert march.operations(march.MARCH_C_MINUS) * 4096 <= march.march_c_minus_budget(4096) == 40992
+    run = march.run_march({0: macro(address_bits=8)}, march_test(address_bits=8))
+    assert run.operations == 10 * 256 and not run.detected
+
+
+def test_address_sequences():
+    assert march.address_sequence(3, 1, fast_row=False) == list(range(8))
+    assert march.address_sequence(3, 1, fast_row=True) == [0, 2, 4, 6, 1, 3, 5, 7]
+    assert march.address_sequence(3, 1, fast_row=True, down=True) == [7, 5, 3, 1, 6, 4, 2, 0]
+    assert march.address_sequence(2, 0, fast_row=True) == [0, 1, 2, 3]
+
+
+def test_backgrounds():
+    # row 1, column 2 of a macro with two column bits is address 6
+    assert march.background_word(6, 2, rec.BG_SOLID, 8) == 0
+    assert march.background_word(6, 2, rec.BG_CHECKERBOARD, 8) == 0b01010101
+    assert march.background_word(5, 2, rec.BG_CHECKERBOARD, 8) == 0b10101010
+    assert march.background_word(6, 2, rec.BG_ROW_STRIPE, 8) == 0xFF
+    assert march.background_word(2, 2, rec.BG_ROW_STRIPE, 8) == 0
+    assert march.background_word(6, 2, rec.BG_COLUMN_STRIPE, 8) == 0b10101010
+
+
+def cells(rng, words, width):
+    first = (rng.randrange(words), rng.randrange(width))
+    while True:
+        second = (rng.randrange(words), rng.randrange(width))
+        if second[0] != first[0]:
+            return first, second
+
+
+def fault_set(rng, words, width):
+    a, b = cells(rng, words, width)
+    address, other = a[0], b[0]
+    return [
+        march.stuck_at(*a, 0),
+        march.stuck_at(*a, 1),
+        march.transition(*a, rising=True),
+        march.transition(*a, rising=False),
+        march.coupling_inversion(a, b, rising=True),
+        march.coupling_inversion(a, b, rising=False),
+        march.coupling_idempotent(a, b, rising=True, value=0),
+        march.coupling_idempotent(a, b, rising=True, value=1),
+        march.coupling_idempotent(a, b, rising=False, value=0),
+        march.coupling_idempotent(a, b, rising=False, value=1),
+        march.decoder_other(address, other),
+        march.decoder_both(address, other),
+    ]
+
+
+@pytest.mark.parametrize("background", range(4))
+@pytest.mark.parametrize("fast_row", [False, True])
+def test_march_c_minus_detects_every_fault_kind(background, fast_row):
+    rng = random.Random(background * 2 + fast_row)
+    test = march_test(background=background, fast_row=fast_row)
+    for _ in range(4):
+        for fault in fault_set(rng, 32, rec.MEM_DATA_WIDTH):
+            memory = macro(seed=rng.getrandbits(16))
+            memory.inject(fault)
+            run = march.run_march({0: memory}, test)
+            assert run.detected, fault
+
+
+def test_first_failing_read():
+    memory = macro()
+    memory.inject(march.stuck_at(9, 7, 1), march.stuck_at(9, 100, 1))
+    run = march.run_march({0: macro(), 1: memory}, march_test(first_macro=0, last_macro=1))
+    first = run.first
+    assert (first.macro, first.address, first.low_bit, first.count) == (1, 9, 7, 2)
+    detail = rec.MBIST_DETAIL.unpack(march.march_detail(run))
+    assert (detail["macro"], detail["address"], detail["low_bit"], detail["fail_bits"]) == (1, 9, 7, 2)
+    # a stuck-at-1 cell fails the r0 reads of elements 2, 4 and 6
+    assert run.failures_of(1) == [(9, 1 << 7 | 1 << 100)] * 3
+
+
+def test_bits_above_the_width_are_not_compared():
+    memory = macro()
+    memory.inject(march.stuck_at(3, 20, 1))
+    assert not march.run_march({0: memory}, march_test(data_width=20)).detected
+    assert march.run_march({0: memory}, march_test(data_width=21)).detected
+
+
+def test_spares_hide_faults():
+    memory = macro()
+    memory.inject(march.stuck_at(9, 7, 1), march.stuck_at(20, 33, 0))
+    assert march.run_march({0: memory}, march_test()).detected
+    memory.apply_repair(rec.Repair([9 >> 2, None], [33, None, None, None]))
+    assert not march.run_march({0: memory}, march_test()).detected
+
+
+def test_custom_program_and_missed_faults():
+    # a write-only program detects nothing, and up(w0), up(r0) misses a stuck-at-0
+    write_only = march.encode_program([(False, ((0, 0), (0, 1)))])
+    memory = macro()
+    memory.inject(march.stuck_at(3, 3, 1))
+    test = march_test(elements=tuple(march.decode_program(write_only, 0)))
+    assert not march.run_march({0: memory}, test).detected
+    short = tuple(march.decode_program(march.encode_program([(False, ((0, 0),)), (False, ((1, 0),))]), 0))
+    memory = macro()
+    memory.inject(march.stuck_at(3, 3, 0))
+    assert not march.run_march({0: memory}, march_test(elements=short)).detected
+
+
+def test_mbist_with_repair_retries_and_programs():
+    memories = {0: macro(), 1: macro()}
+    memories[1].inject(march.stuck_at(9, 7, 1), march.stuck_at(21, 50, 0))
+    test = march_test(first_macro=0, last_macro=1, repair_enable=True)
+    outcome = march.mbist_test(memories, test, program_fuses=True, group=3)
+    assert outcome["status"] == rec.STATUS_RETRIED and outcome["runs"] == 2
+    first, second = outcome["run_results"]
+    assert first.status == rec.DONE_FAIL and first.new_repair
+    assert second.status == rec.DONE_PASS and not second.new_repair
+    assert len(outcome["fuse_programs"]) == 1
+    word = outcome["fuse_programs"][0]
+    assert rec.repair_crc_ok(word)
+    assert rec.Repair.unpack(word).macro == 3 * 16 + 1
+
+
+def test_mbist_unrepairable():
+    memories = {0: macro()}
+    for row in range(3):
+        for bit in range(5):
+            memories[0].inject(march.stuck_at(row << 2, bit, 1))
+    outcome = march.mbist_test(memories, march_test(repair_enable=True), retry=True)
+    assert outcome["status"] == rec.STATUS_FAIL and outcome["cause"] == rec.CAUSE_UNREPAIRABLE
+    assert rec.MBIST_DETAIL.unpack(outcome["detail"])["repair"] == rec.REPAIR_UNREPAIRABLE
+    assert outcome["fuse_programs"] == []
+
+
+def test_mbist_without_repair():
+    memories = {0: macro()}
+    memories[0].inject(march.stuck_at(1, 1, 1))
+    outcome = march.mbist_test(memories, march_test())
+    assert (outcome["status"], outcome["runs"], outcome["cause"]) == (rec.STATUS_FAIL, 1, rec.CAUSE_MISMATCH)
+    assert rec.MBIST_DETAIL.unpack(outcome["detail"])["repair"] == rec.REPAIR_DISABLED

@@ -1,0 +1,105 @@
+import random
+
+import pytest
+
+from model import records as rec
+
+
+def random_fields(rng, layout):
+    return {name: rng.getrandbits(size) for name, (_, size) in layout.fields.items()}
+
+
+@pytest.mark.parametrize(
+    "layout",
+    [
+        rec.HEADER_LAYOUT,
+        rec.RECORD_LAYOUT,
+        rec.RANGE_LAYOUT,
+        rec.INSTR_LAYOUT,
+        rec.RESULT_LAYOUT,
+        rec.LBIST_DETAIL,
+        rec.MBIST_DETAIL,
+        rec.OSC_DETAIL,
+        rec.DONE_LAYOUT,
+        rec.START_LAYOUT,
+        rec.REPAIR_LAYOUT,
+        rec.BOOT_STATUS_LAYOUT,
+        *rec.KIND_LAYOUTS.values(),
+    ],
+)
+def test_round_trip(layout):
+    rng = random.Random(layout.width)
+    for _ in range(200):
+        fields = random_fields(rng, layout)
+        word = layout.pack(**fields)
+        assert word < 1 << layout.width
+        assert layout.unpack(word) == fields
+
+
+def test_descriptor_bits():
+    # one field at a time lands on the bits of the descriptor tables
+    assert rec.pack_desc(rec.KIND_MBIST, target=0xF) == 0xF << 2 | 1
+    assert rec.pack_desc(rec.KIND_LBIST, weight=0xFF) == 0xFF << 16
+    assert rec.pack_desc(rec.KIND_LBIST, watchdog=0xFFFF) == 0xFFFF << 24
+    assert rec.pack_desc(rec.KIND_LBIST, at_speed=1) == 1 << 176
+    assert rec.pack_desc(rec.KIND_LBIST, two_pulses=1) == 1 << 175
+    assert rec.pack_desc(rec.KIND_LBIST, sig_base=0xFF) == 0xFF << 167
+    assert rec.pack_desc(rec.KIND_LBIST, chain_length=512) == 512 << 152
+    assert rec.pack_desc(rec.KIND_MBIST, repair_enable=1) == 1 << 99 | 1
+    assert rec.pack_desc(rec.KIND_MBIST, data_width=144) == 144 << 89 | 1
+    assert rec.pack_desc(rec.KIND_TRIM, tolerance=0xFFF) == 0xFFF << 117 | 2
+    assert rec.pack_desc(rec.KIND_TRACE, samples=0xFF) == 0xFF << 168 | 3
+    assert rec.pack_desc(rec.KIND_TRACE, window=65536) == 65536 << 151 | 3
+
+
+def test_result_record_fields():
+    record = rec.ResultRecord(entry=0x55, kind=3, target=0xA, status=4, runs=2, cause=0xE, online=1,
+                              detail=(1 << 96) - 1)
+    word = record.pack()
+    assert word & 0x7F == 0x55
+    assert word >> 7 & 3 == 3
+    assert word >> 9 & 0xF == 0xA
+    assert word >> 13 & 7 == 4
+    assert word >> 16 & 3 == 2
+    assert word >> 18 & 0xF == 0xE
+    assert word >> 22 & 1 == 1
+    assert word >> 23 & 0x1FF == 0
+    assert word >> 32 == (1 << 96) - 1
+    assert rec.ResultRecord.unpack(word) == record
+    assert rec.ResultRecord.unpack(word).words()[1] == 0xFFFFFFFF
+
+
+def test_detail_fields():
+    assert rec.pack_lbist_detail(misr=1 << 63, interval=1) == 1 << 63 | 1 << 64
+    detail = rec.pack_mbist_detail(macro=15, address=0xFFF, low_bit=143, fail_bits=144, repair=3, cam_overflow=1)
+    assert detail == 15 | 0xFFF << 4 | 143 << 16 | 144 << 24 | 3 << 32 | 1 << 34
+    assert rec.pack_osc_detail(31, 127, 15, 0xFFFFF, 30) == 31 | 127 << 5 | 15 << 12 | 0xFFFFF << 16 | 30 << 36
+
+
+def test_repair_word():
+    repair = rec.Repair([0xABC, None], [None, 143, 0, None], macro=0x5A)
+    word = repair.pack()
+    assert word & 0x1FFF == 0x1ABC
+    assert word >> 13 & 0x1FFF == 0
+    assert word >> 26 & 0x1FF == 0
+    assert word >> 35 & 0x1FF == 0x100 | 143
+    assert word >> 44 & 0x1FF == 0x100
+    assert word >> 64 & 0xFF == 0x5A
+    assert rec.repair_crc_ok(word)
+    assert not rec.repair_crc_ok(word ^ 1 << 70)
+    assert rec.Repair.unpack(word) == repair
+
+
+def test_instruction():
+    word = rec.pack_instr([(0, 1), (1, 0), (1, 1)], down=True, end=True)
+    assert word == 1 | 2 << 1 | 0b110 << 4 | 0b101 << 12 | 1 << 20
+    assert rec.unpack_instr(word) == {"down": True, "ops": [(0, 1), (1, 0), (1, 1)], "end": True}
+
+
+def test_register_constants():
+    assert rec.FAULT_CLASS0_RESET == 0x95555555
+    assert rec.REGISTER_RESET[rec.REG_QUIESCE_CFG] == 0x00100010
+    assert rec.DEFAULT_BUILD.build_register() == 0x08101007
+    assert rec.REDUCED_BUILD.build_register() == 0x08101000
+    assert rec.KEY_FIRST == rec.FLASH_MAGIC == int.from_bytes(b"MBST", "big")
+    assert rec.KEY_SECOND == rec.KEY_FIRST ^ 0xFFFFFFFF

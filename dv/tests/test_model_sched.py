@@ -1,0 +1,230 @@
+from model import records as rec
+from model.sched import Cycle, SchedModel, session_entries
+
+ALL_OPEN = (1 << rec.NUM_PARTITIONS) - 1
+
+
+def lbist(target, weight=1, retry=0, **fields):
+    return rec.pack_desc(rec.KIND_LBIST, target=target, offline=1, weight=weight, retry=retry, watchdog=1, **fields)
+
+
+def mbist(target, weight=1, retry=0):
+    return rec.pack_desc(rec.KIND_MBIST, target=target, offline=1, weight=weight, retry=retry, watchdog=1)
+
+
+def start(schedule, entry, slot, run=0):
+    return {"start_valid": 1 << slot, "start": rec.START_LAYOUT.pack(desc=schedule[entry], entry=entry, run=run)}
+
+
+def done(slot, status=rec.DONE_PASS, cause=0, detail=0, new_repair=0):
+    word = rec.DONE_LAYOUT.pack(status=status, cause=cause, detail=detail, new_repair=new_repair)
+    return {"done_valid": 1 << slot, "done_ready": 1 << slot, "done": {slot: word}}
+
+
+def push(record, **extra):
+    return {"push_valid": 1, "push_record": record.pack(), **extra}
+
+
+def record(schedule, entry, status, runs, cause=0, detail=0):
+    fields = rec.unpack_desc(schedule[entry])
+    return rec.ResultRecord(entry=entry, kind=fields["kind"], target=fields["target"], status=status, runs=runs,
+                            cause=cause, online=0, detail=detail)
+
+
+def events(status):
+    source = {rec.STATUS_FAIL: 0, rec.STATUS_TIMEOUT: 1}.get(status)
+    return {} if source is None else {"fault_events": 1 << source}
+
+
+def run(schedule, budget, steps, length=None, level=0, window_open=ALL_OPEN, **options):
+    """Feeds a trace to a model; steps maps a cycle to its port values. The queue level follows
+    the pushes and pops."""
+    model = SchedModel(schedule, session_entries(schedule), budget, queue_level=level, **options)
+    length = length or max(steps) + 2
+    for t in range(length):
+        values = dict(steps.get(t, {}))
+        merged = {}
+        for key, value in values.items():
+            merged[key] = value
+        view = Cycle(cycle=t, window_open=window_open, rq_level=level, partition_busy=ALL_OPEN, **merged)
+        model.step(view)
+        level += view.push_valid - view.pop
+    return model
+
+
+def combine(*parts):
+    merged = {}
+    for part in parts:
+        for key, value in part.items():
+            if key == "done":
+                merged.setdefault("done", {}).update(value)
+            elif key in merged and isinstance(value, int):
+                merged[key] |= value
+            else:
+                merged[key] = value
+    return merged
+
+
+def two_tests():
+    return [lbist(0, weight=2), lbist(1, weight=2)]
+
+
+def legal_steps(schedule):
+    return {
+        2: start(schedule, 0, 0),
+        4: start(schedule, 1, 1),
+        9: done(0, detail=5),
+        10: done(1, status=rec.DONE_FAIL, cause=rec.CAUSE_MISMATCH, detail=6),
+        11: combine(push(record(schedule, 0, rec.STATUS_PASS, 1, detail=5)), {"session_end": 0}),
+        12: combine(push(record(schedule, 1, rec.STATUS_FAIL, 1, rec.CAUSE_MISMATCH, 6)), events(rec.STATUS_FAIL)),
+        14: {"session_end": 1},
+    }
+
+
+def test_legal_trace_passes():
+    schedule = two_tests()
+    model = run(schedule, 4, legal_steps(schedule))
+    assert model.finish() == []
+    assert model.partition_summary() == (0b11, 0b10)
+
+
+def test_wrong_record_fields_are_caught():
+    schedule = two_tests()
+    steps = legal_steps(schedule)
+    steps[12] = combine(push(record(schedule, 1, rec.STATUS_FAIL, 1, rec.CAUSE_WATCHDOG, 6)),
+                        events(rec.STATUS_FAIL))
+    errors = run(schedule, 4, steps).finish()
+    assert any("record mismatch" in error for error in errors)
+
+
+def test_missing_fault_event_is_caught():
+    schedule = two_tests()
+    steps = legal_steps(schedule)
+    steps[12] = push(record(schedule, 1, rec.STATUS_FAIL, 1, rec.CAUSE_MISMATCH, 6))
+    errors = run(schedule, 4, steps).finish()
+    assert any("fault events" in error for error in errors)
+
+
+def test_budget_and_exclusion():
+    schedule = [lbist(0, weight=3), mbist(0, weight=1), lbist(2, weight=2)]
+    steps = {2: start(schedule, 0, 0), 4: start(schedule, 2, 2)}
+    errors = run(schedule, 4, steps).finish()
+    assert any("exceeds budget" in error for error in errors)
+    steps = {2: start(schedule, 0, 0), 4: start(schedule, 1, rec.SLOT_ENGINE_BASE)}
+    errors = run(schedule, 4, steps).finish()
+    assert any("partition 0 runs a test" in error for error in errors)
+
+
+def test_oldest_eligible_goes_first():
+    schedule = two_tests()
+    steps = {
+        8: start(schedule, 1, 1),
+        12: start(schedule, 0, 0),
+        16: done(1),
+        17: combine(done(0), push(record(schedule, 1, rec.STATUS_PASS, 1))),
+        18: push(record(schedule, 0, rec.STATUS_PASS, 1)),
+        20: {"session_end": 1},
+    }
+    errors = run(schedule, 4, steps).finish()
+    assert any("entry 0 should have gone" in error for error in errors)
+    # with the window of partition 0 closed until cycle 7 the same order is legal
+    model = SchedModel(schedule, session_entries(schedule), 4)
+    level = 0
+    for t in range(22):
+        view = Cycle(cycle=t, window_open=0b10 if t < 7 else 0b11, rq_level=level, partition_busy=3,
+                     **steps.get(t, {}))
+        model.step(view)
+        level += view.push_valid
+    assert model.finish() == []
+
+
+def test_fairness_count():
+    # entry 0 needs more than the budget left while five younger tests go ahead of it
+    schedule = [lbist(0, weight=3)] + [lbist(p, weight=1) for p in range(1, 7)]
+    steps = {1: start(schedule, 6, 6)}
+    for i, entry in enumerate(range(1, 6)):
+        steps[3 + 2 * i] = start(schedule, entry, entry)
+    errors = run(schedule, 6, steps, length=20).finish()
+    assert any("entry 0 passed over by 6 younger entries" in error for error in errors)
+    assert any("entry 6 (start at 1) dispatched while 6 older entries waited" in error for error in errors)
+
+
+def test_expiry_after_completion_is_no_timeout():
+    schedule = [lbist(0, weight=1)]
+    steps = {
+        2: start(schedule, 0, 0),
+        10: {"done_valid": 1, "done": {0: rec.DONE_LAYOUT.pack(status=rec.DONE_PASS, detail=9)}},
+        12: {"done_valid": 1, "done": {0: rec.DONE_LAYOUT.pack(status=rec.DONE_PASS, detail=9)}, "watchdog": 1},
+        14: done(0, detail=9),
+        16: push(record(schedule, 0, rec.STATUS_PASS, 1, detail=9)),
+        18: {"session_end": 1},
+    }
+    assert run(schedule, 4, steps).finish() == []
+    steps[16] = combine(push(record(schedule, 0, rec.STATUS_TIMEOUT, 1, rec.CAUSE_WATCHDOG, 9)),
+                        events(rec.STATUS_TIMEOUT))
+    errors = run(schedule, 4, steps).finish()
+    assert any("record mismatch" in error for error in errors)
+
+
+def test_timeout_marks_the_partition():
+    schedule = [lbist(0, weight=1), mbist(0, weight=1)]
+    aborted = rec.DONE_LAYOUT.pack(status=rec.DONE_ABORTED, detail=3)
+    steps = {
+        2: start(schedule, 0, 0),
+        10: {"watchdog": 1},
+        11: {"abort": 1},
+        14: {"done_valid": 1, "done_ready": 1, "done": {0: aborted}},
+        16: combine(push(record(schedule, 0, rec.STATUS_TIMEOUT, 1, rec.CAUSE_WATCHDOG, 3)),
+                    events(rec.STATUS_TIMEOUT)),
+        19: push(record(schedule, 1, rec.STATUS_SKIPPED, 0, rec.CAUSE_TARGET_TIMED_OUT)),
+        22: {"session_end": 1},
+    }
+    assert run(schedule, 4, steps).finish() == []
+    steps[19] = start(schedule, 1, rec.SLOT_ENGINE_BASE)
+    errors = run(schedule, 4, steps, length=30).finish()
+    assert any("must be skipped" in error for error in errors)
+
+
+def test_retry_runs_on_the_same_slot():
+    schedule = [lbist(0, weight=1, retry=1)]
+    steps = {
+        2: start(schedule, 0, 0),
+        8: done(0, status=rec.DONE_FAIL, cause=rec.CAUSE_MISMATCH, detail=1),
+        12: start(schedule, 0, 0, run=1),
+        18: done(0, detail=2),
+        20: push(record(schedule, 0, rec.STATUS_RETRIED, 2, detail=2)),
+        22: {"session_end": 1},
+    }
+    assert run(schedule, 4, steps).finish() == []
+    steps[12] = start(schedule, 0, 1, run=1)
+    errors = run(schedule, 4, steps).finish()
+    assert any("second run on slot 1 not asked for" in error for error in errors)
+
+
+def test_reservations():
+    schedule = [lbist(0, weight=9), lbist(1, weight=1)]
+    over_budget = record(schedule, 0, rec.STATUS_SKIPPED, 0, rec.CAUSE_OVER_BUDGET)
+    steps = {3: start(schedule, 1, 1), 10: push(over_budget)}
+    errors = run(schedule, 4, steps, level=64).finish()
+    assert any("entry 1 started without a free queue reservation" in error for error in errors)
+    assert any("entry 0 skipped without a free queue reservation" in error for error in errors)
+    assert any("push of entry 0 into a full queue" in error for error in errors)
+    assert any("skipped for its weight while tests were running" in error for error in errors)
+    steps = {3: push(over_budget), 6: start(schedule, 1, 1)}
+    assert not [error for error in run(schedule, 4, steps, level=62).finish() if "reservation" in error]
+
+
+def test_completions_in_round_robin_order():
+    schedule = [lbist(0), lbist(1), lbist(2)]
+    word = rec.DONE_LAYOUT.pack(status=rec.DONE_PASS)
+    steps = {
+        2: start(schedule, 0, 0),
+        4: start(schedule, 1, 1),
+        6: start(schedule, 2, 2),
+        9: {"done_valid": 0b111, "done": {0: word, 1: word, 2: word}},
+        10: {"done_valid": 0b111, "done_ready": 0b001, "done": {0: word, 1: word, 2: word}},
+        11: {"done_valid": 0b110, "done_ready": 0b100, "done": {1: word, 2: word}},
+        12: {"done_valid": 0b010, "done_ready": 0b010, "done": {1: word}},
+    }
+    errors = run(schedule, 4, steps).finish()
+    assert any("taken before slot 1" in error for error in errors)

@@ -1,0 +1,94 @@
+import random
+
+from model import records as rec
+from model import trim
+
+
+def test_noiseless_oscillator_reaches_the_target():
+    rng = random.Random(1)
+    for _ in range(200):
+        oscillator = trim.Oscillator(
+            base=rng.uniform(400, 800),
+            coarse_step=rng.uniform(25, 45),
+            fine_step=rng.uniform(0.8, 1.5),
+            temp_step=rng.uniform(2, 4),
+            temp_offset=rng.uniform(-20, 20),
+        )
+        target = rng.randint(900, 1300)
+        table = oscillator.table()
+        # the fuse code lies near the table code, so the temperature step stays within the fine range
+        fuse_temp = min(15, max(0, table[0] + rng.randint(-2, 2)))
+        result = trim.run_trim(oscillator, target, oscillator.reciprocal(), 2, table, fuse_temp)
+        assert result.passed, result
+        assert result.windows == trim.TRIM_WINDOWS == 30
+        assert abs(result.median - target) <= 2
+        assert result.temp == table[result.coarse]
+        assert result.median == oscillator(result.coarse, result.fine, result.temp)
+
+
+def test_coarse_search_keeps_bits_at_or_below_target():
+    oscillator = trim.Oscillator(base=600, coarse_step=40, fine_step=1)
+    seen = []
+
+    def count(coarse, fine, temp):
+        seen.append((coarse, fine, temp))
+        return oscillator(coarse, fine, temp)
+
+    result = trim.run_trim(count, 1000, 4096, 1, [8] * 32, 5)
+    # 600 + 40 c - 18 <= 1000 for c at most 10: the search keeps 8 and 2
+    coarse_trials = [entry[0] for entry in seen[:15:3]]
+    assert coarse_trials == [16, 8, 12, 10, 11]
+    assert all(entry[1:] == (64, 5) for entry in seen[:15])
+    assert result.coarse == 10 and result.temp == 8
+    assert result.passed and result.median == 1000
+
+
+def test_fine_move_rounds_and_clamps():
+    assert trim.fine_move(1000, 990, 4096) == 10
+    assert trim.fine_move(1000, 1010, 4096) == -10
+    assert trim.fine_move(1000, 999, 2048) == 1
+    assert trim.fine_move(1000, 1001, 2048) == 0
+    oscillator = trim.Oscillator(base=100, coarse_step=1, fine_step=1)
+    result = trim.run_trim(oscillator, 5000, 4096, 5, [8] * 32, 8)
+    assert result.fine == 127 and not result.passed and result.cause == rec.CAUSE_TOLERANCE
+
+
+def test_invalid_window_ends_the_trim():
+    calls = []
+
+    def count(coarse, fine, temp):
+        calls.append(coarse)
+        return None if len(calls) == 17 else 1000
+
+    result = trim.run_trim(count, 1000, 4096, 3, [2] * 32, 1)
+    assert not result.passed and result.cause == rec.CAUSE_INVALID_WINDOW
+    assert result.windows == 17
+    assert result.temp == 2
+
+
+def test_noisy_trim_meets_the_target():
+    # 1,024 counts per window, noise of 3 counts and 2% outliers; 95% of 40 runs within 0.5%
+    good = 0
+    for seed in range(40):
+        rng = random.Random(seed)
+        oscillator = trim.Oscillator(
+            base=rng.uniform(500, 700),
+            coarse_step=rng.uniform(30, 40),
+            fine_step=1.0,
+            temp_offset=rng.uniform(-10, 10),
+            noise=3,
+            outlier_rate=0.02,
+            seed=seed,
+        )
+        target = 1024
+        result = trim.run_trim(oscillator, target, oscillator.reciprocal(), 5, oscillator.table(), 8)
+        error = abs(oscillator.ideal(result.coarse, result.fine, result.temp) - target)
+        if result.windows <= 32 and error <= 0.005 * target:
+            good += 1
+    assert good >= 38
+
+
+def test_detail():
+    result = trim.TrimResult(True, 0, 17, 70, 9, 1023, 30)
+    assert rec.OSC_DETAIL.unpack(result.detail()) == {"coarse": 17, "fine": 70, "temp": 9, "count": 1023,
+                                                      "windows": 30}
