@@ -1208,11 +1208,18 @@ absorbed into a 64-bit MISR on Q(x) = x^64 + x^4 + x^3 + x + 1:
 accumulates over the whole test, so after inputs v_0 to v_n-1 it holds the
 GF(2) remainder of the sum of v_i x^(n-1-i) modulo Q.
 
-Interval i ends when the response of pattern min((i+1) 2^k, N) has been
+Each channel holds two prefetched signatures, the current interval's and
+the next one's, because a partial last interval can be a single response
+and only a full interval is long enough to cover the worst round-robin
+wait. Interval i ends when the response of pattern min((i+1) 2^k, N) has been
 absorbed, so the last interval may be partial and always ends after the
 final unload. At the end of each interval the MISR is compared with
 signature base + i. The first mismatch ends the test as failed, with that
-interval's index and the MISR value in the record.
+interval's index and the MISR value in the record. After the final unload
+scan enable stays high until the test ends. A verdict that arrives in the
+cycle of an abort wins over the abort, and a mismatch found while a capture
+is in flight is kept over a later abort or capture timeout. An aborted run
+and a capture timeout leave the LBIST detail at zero.
 
 MBIST
 -----
@@ -1237,7 +1244,12 @@ An engine tests macros first to last of its group one after another, one
 operation per cycle, and a fault-free March C- of a 4,096-word macro takes
 at most 10N + 32 cycles from the start of the run to its completion. The
 record names the first failing read: macro, address, lowest failing bit and
-number of failing bits.
+number of failing bits. A stored program without an end flag ends after
+instruction 31. A parity error in the microcode store raises the parity
+fault and fails the test with cause mismatch. An aborted march run finishes
+its reads in flight, lets the repair logic close the run (including a chain
+shift for a repair allocated earlier in the run), and keeps its first
+failing read in the record.
 
 Repair
 ------
@@ -1270,8 +1282,8 @@ whose remaining entries have at most as many distinct bits as free columns
 wins, and those bits take columns in ascending order. If none fits, the
 macro is unrepairable. The new repair word keeps the existing spares and
 fills empty row slots, lowest first, with the must-repair rows and then the
-chosen rows, and empty column slots with the must-repair columns and then
-the chosen columns in ascending bit order. An unrepairable macro keeps its
+chosen rows, and empty column slots, lowest first, with all new columns
+(must-repair and chosen together) in ascending bit order. An unrepairable macro keeps its
 repair word unchanged. The CAM is cleared at the start of every macro.
 
 A new repair updates the repair RAM and is shifted into the group's chain

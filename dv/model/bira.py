@@ -93,7 +93,7 @@ def analyse(existing, reads, column_bits, cam_size=rec.CAM_ENTRIES, row_count=RO
     repair = existing.copy()
     for row in must_rows + rows:
         repair.rows[repair.rows.index(None)] = row
-    for bit in must_columns + bits:
+    for bit in sorted(must_columns + bits):
         repair.columns[repair.columns.index(None)] = bit
     outcome = rec.REPAIR_REPAIRED if (must_rows or must_columns or rows or bits) else rec.REPAIR_NONE
     return Analysis(outcome, repair, False, must_rows, must_columns, rows, bits, peak)

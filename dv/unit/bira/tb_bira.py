@@ -1,0 +1,693 @@
+"""cocotb tests of mbst_bira, with a collar chain model and a fuse controller."""
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from bira_model import (
+    FAIL_MACRO_END,
+    FAIL_RUN_END,
+    FAIL_WORD,
+    GROUP_MACROS,
+    REPAIR_DISABLED,
+    REPAIR_NONE,
+    REPAIR_REPAIRED,
+    REPAIR_UNREPAIRABLE,
+    REPAIR_W,
+    Repair,
+    chain_words,
+    crc_of,
+    fuse_word,
+    repair_macro,
+)
+
+NUM_GROUPS = 16
+NUM_ENGINES = 8
+CHAIN_BITS = GROUP_MACROS * REPAIR_W
+FUSE_W = 128
+FAIL_W = 163
+RESPONSE_W = 4
+FAULT_FUSE_CRC = 8
+FAULT_PARITY = 15
+REPAIR_EN = int(os.environ.get("BIRA_REPAIR_EN", "1"))
+
+
+def pack(fields):
+    word = 0
+    position = 0
+    for value, width in fields:
+        assert 0 <= value < (1 << width)
+        word |= value << position
+        position += width
+    return word
+
+
+def start_word(group, run=0, repair_enable=1, column_bits=2, address_bits=12):
+    mbist = pack(
+        [
+            (0, 5),
+            (1, 1),
+            (0, 4),
+            (15, 4),
+            (address_bits, 4),
+            (column_bits, 4),
+            (0, 1),
+            (0, 2),
+            (144, 8),
+            (1, 2),
+            (repair_enable, 1),
+        ]
+    )
+    common = pack([(1, 2), (group, 4), (1, 1), (0, 1), (0, 1), (0, 7), (1, 8), (0xFFFF, 16)])
+    return ((mbist << 64) | common) | (run << 193)
+
+
+def fail_entry(kind, macro=0, address=0, bits=0, run_passed=0):
+    return pack([(kind, 2), (run_passed, 1), (macro, 4), (address, 12), (bits, 144)])
+
+
+def config_word(fuse_program_enable):
+    # fuse_program_enable is the lowest bit of config_t
+    return int(fuse_program_enable)
+
+
+class Bench:
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.fuse_words = []
+        self.fuse_done = False
+        self.fuse_gap = 0.3
+        self.fuse_accepted = []
+        self.fail_queues = {engine: [] for engine in range(NUM_ENGINES)}
+        self.fail_taken = {engine: [] for engine in range(NUM_ENGINES)}
+        self.responses = {engine: [] for engine in range(NUM_ENGINES)}
+        self.start_queue = []
+        self.chain = [0] * NUM_GROUPS
+        self.strobes = [0] * NUM_GROUPS
+        self.last_strobe = [None] * NUM_GROUPS
+        self.active = [0] * NUM_GROUPS
+        self.updates = [[] for _ in range(NUM_GROUPS)]
+        self.errors = []
+        self.fault_events = []
+        self.program_ready_probability = 0.5
+        self.programs = []
+        self.fuse_program_enable = 0
+        self.watchdog_cycle = None
+        self.reset_request = 0
+        self.reset_low = False
+        self.check_idle = False
+        self.release_cycle = None
+        self.fuse_index = 0
+
+    async def reset(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.i_clk, 2500, unit="ps").start())
+        dut.i_rst_n.value = 0
+        dut.i_config.value = 0
+        dut.i_start_valid.value = 0
+        dut.i_start.value = 0
+        dut.i_fail_valid.value = 0
+        dut.i_fail.value = 0
+        dut.i_fuse_valid.value = 0
+        dut.i_fuse_data.value = 0
+        dut.i_fuse_done.value = 0
+        dut.i_boot_watchdog_expired.value = 0
+        dut.i_fuse_prog_ready.value = 0
+        for _ in range(5):
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            self.check_idle_in_reset()
+        await RisingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        cocotb.start_soon(self.run())
+
+    def check_idle_in_reset(self):
+        dut = self.dut
+        if int(dut.o_fuse_ready.value) or int(dut.o_rep_shift.value) or int(dut.o_fuse_prog_valid.value):
+            self.errors.append("port active during reset")
+
+    async def run(self):
+        dut = self.dut
+        fuse_valid = False
+        current = {engine: None for engine in range(NUM_ENGINES)}
+        next_start = 0
+        while True:
+            await RisingEdge(dut.i_clk)
+            self.cycle += 1
+            cycle = self.cycle
+
+            # reset in mid-run: the fuse controller starts over with it
+            self.check_idle = self.reset_low
+            if self.reset_request:
+                dut.i_rst_n.value = 0
+                self.reset_low = True
+                self.reset_request -= 1
+                fuse_valid = False
+                self.fuse_index = 0
+                current = {engine: None for engine in range(NUM_ENGINES)}
+                # only a reset cuts a chain shift short; the next one starts over
+                self.strobes = [0] * NUM_GROUPS
+            elif self.reset_low:
+                dut.i_rst_n.value = 1
+                self.reset_low = False
+                self.release_cycle = cycle
+
+            # fuse controller: hold a word until it is taken
+            if not fuse_valid and self.fuse_index < len(self.fuse_words) and self.rng.random() >= self.fuse_gap:
+                fuse_valid = True
+            dut.i_fuse_valid.value = int(fuse_valid)
+            if fuse_valid:
+                dut.i_fuse_data.value = self.fuse_words[self.fuse_index]
+            dut.i_fuse_done.value = int(self.fuse_done and self.fuse_index >= len(self.fuse_words) and not self.reset_low)
+            dut.i_boot_watchdog_expired.value = int(self.watchdog_cycle is not None and cycle >= self.watchdog_cycle)
+            dut.i_config.value = config_word(self.fuse_program_enable)
+
+            # starts
+            start_valid = 0
+            if self.start_queue and cycle >= next_start:
+                engine, word = self.start_queue.pop(0)
+                dut.i_start.value = word
+                start_valid = 1 << engine
+                next_start = cycle + 2
+            dut.i_start_valid.value = start_valid
+
+            # fail streams, each entry held until taken
+            valid = 0
+            bus = 0
+            for engine in range(NUM_ENGINES):
+                if current[engine] is None and self.fail_queues[engine]:
+                    current[engine] = self.fail_queues[engine].pop(0)
+                if current[engine] is not None:
+                    valid |= 1 << engine
+                    bus |= current[engine] << (engine * FAIL_W)
+            dut.i_fail_valid.value = valid
+            dut.i_fail.value = bus
+            program_ready = int(self.rng.random() < self.program_ready_probability)
+            dut.i_fuse_prog_ready.value = program_ready
+
+            await ReadOnly()
+
+            # fuse handshake
+            if self.check_idle and (
+                int(dut.o_fuse_ready.value)
+                or int(dut.o_rep_shift.value)
+                or int(dut.o_rep_update.value)
+                or int(dut.o_fail_ready.value)
+                or int(dut.o_repair_valid.value)
+                or int(dut.o_repair_ready.value)
+                or int(dut.o_fuse_prog_valid.value)
+            ):
+                self.errors.append(f"cycle {cycle}: output active in reset")
+            if fuse_valid and int(dut.o_fuse_ready.value):
+                self.fuse_accepted.append((cycle, self.fuse_words[self.fuse_index]))
+                self.fuse_index += 1
+                fuse_valid = False
+
+            # fail handshakes
+            ready = int(dut.o_fail_ready.value)
+            for engine in range(NUM_ENGINES):
+                if current[engine] is not None and (ready >> engine) & 1:
+                    self.fail_taken[engine].append((cycle, current[engine]))
+                    current[engine] = None
+
+            # responses
+            response_valid = int(dut.o_repair_valid.value)
+            if response_valid:
+                bus = int(dut.o_repair.value)
+                for engine in range(NUM_ENGINES):
+                    if (response_valid >> engine) & 1:
+                        payload = (bus >> (engine * RESPONSE_W)) & 0xF
+                        self.responses[engine].append(
+                            {
+                                "cycle": cycle,
+                                "outcome": payload & 3,
+                                "cam_overflow": (payload >> 2) & 1,
+                                "new_repair": (payload >> 3) & 1,
+                            }
+                        )
+
+            # collar chains
+            shift = int(dut.o_rep_shift.value)
+            update = int(dut.o_rep_update.value)
+            if shift or update:
+                data = int(dut.o_rep_data.value)
+                for group in range(NUM_GROUPS):
+                    if (shift >> group) & 1:
+                        bit = (data >> group) & 1
+                        self.chain[group] = (self.chain[group] >> 1) | (bit << (CHAIN_BITS - 1))
+                        if self.strobes[group] and self.last_strobe[group] != cycle - 1:
+                            self.errors.append(f"cycle {cycle}: chain {group} shift interrupted")
+                        self.strobes[group] += 1
+                        self.last_strobe[group] = cycle
+                    if (update >> group) & 1:
+                        if self.strobes[group] != CHAIN_BITS or self.last_strobe[group] != cycle - 1:
+                            self.errors.append(f"cycle {cycle}: chain {group} update after {self.strobes[group]} strobes")
+                        self.active[group] = self.chain[group]
+                        self.updates[group].append(cycle)
+                        self.strobes[group] = 0
+
+            # program requests
+            if int(dut.o_fuse_prog_valid.value) and program_ready:
+                self.programs.append((cycle, int(dut.o_fuse_prog_data.value)))
+
+            events = int(dut.o_fault_events.value)
+            if events:
+                self.fault_events.append((cycle, events))
+
+    # helpers
+    def collar_words(self, group):
+        return chain_words(self.active[group])
+
+    async def wait_for(self, condition, limit=100_000, what="condition"):
+        for _ in range(limit):
+            if condition():
+                return
+            await RisingEdge(self.dut.i_clk)
+        raise AssertionError(f"timeout waiting for {what}")
+
+    async def load_fuses(self, words, watchdog_cycle=None):
+        self.fuse_words = list(words)
+        self.fuse_done = True
+        self.watchdog_cycle = watchdog_cycle
+        await self.wait_for(lambda: int(self.dut.o_repair_ready.value), what="repair ready")
+
+    def start(self, engine, word):
+        self.start_queue.append((engine, word))
+
+    async def run_test(self, engine, group, macros, run=0, column_bits=2, repair_enable=1):
+        """Sends one run as a march engine would: the failing reads of each
+        macro, a macro end, then the run end. macros maps macro to a list of
+        (address, bits). Returns the macro end and run end responses."""
+        self.start(engine, start_word(group, run, repair_enable, column_bits))
+        await self.wait_for(lambda: not self.start_queue, what="start")
+        await RisingEdge(self.dut.i_clk)
+        answers = {}
+        any_fail = False
+        for macro in sorted(macros):
+            for address, bits in macros[macro]:
+                self.fail_queues[engine].append(fail_entry(FAIL_WORD, macro, address, bits))
+                any_fail = True
+            before = len(self.responses[engine])
+            self.fail_queues[engine].append(fail_entry(FAIL_MACRO_END, macro))
+            await self.wait_for(lambda: len(self.responses[engine]) > before, what=f"macro {macro} end")
+            answers[macro] = self.responses[engine][-1]
+        before = len(self.responses[engine])
+        self.fail_queues[engine].append(fail_entry(FAIL_RUN_END, run_passed=int(not any_fail)))
+        await self.wait_for(lambda: len(self.responses[engine]) > before, limit=200_000, what="run end")
+        return answers, self.responses[engine][-1]
+
+
+def random_repair(rng, rows=None, columns=None):
+    repair = Repair()
+    rows = rng.randint(0, 2) if rows is None else rows
+    columns = rng.randint(0, 4) if columns is None else columns
+    for slot in rng.sample(range(2), rows):
+        repair.rows[slot] = rng.randrange(1 << 10)
+    for slot in rng.sample(range(4), columns):
+        repair.columns[slot] = rng.randrange(144)
+    return repair
+
+
+def random_fault_words(rng, column_bits, existing):
+    """Failing reads of one macro: scattered cells, a failing row or a failing
+    column now and then, visited in address order and repeated as a march
+    would read them in several elements. Half of the sets draw from few rows
+    and bits, so that several allocations fit and the order decides."""
+    cells = set()
+    narrow = rng.random() < 0.5
+    rows = rng.sample(range(16), 5) if narrow else list(range(16))
+    bits = rng.sample(range(144), 4) if narrow else list(range(144))
+    for _ in range(rng.randint(1, 7)):
+        cells.add((rng.choice(rows), rng.choice(bits)))
+    if not narrow and rng.random() < 0.3:
+        row = rng.randrange(16)
+        for bit in rng.sample(range(144), rng.randint(5, 20)):
+            cells.add((row, bit))
+    if not narrow and rng.random() < 0.3:
+        bit = rng.randrange(144)
+        for row in rng.sample(range(16), rng.randint(3, 8)):
+            cells.add((row, bit))
+    if existing.columns[0] is not None and rng.random() < 0.5:
+        cells.add((rng.randrange(16), existing.columns[0]))
+    words = {}
+    for row, bit in cells:
+        address = (row << column_bits) | rng.randrange(1 << column_bits)
+        words[address] = words.get(address, 0) | (1 << bit)
+    ordered = sorted(words.items())
+    if rng.random() < 0.5:
+        rng.shuffle(ordered)
+    passes = rng.randint(1, 3)
+    return ordered * passes
+
+
+def row_bits(words, column_bits):
+    return [(address >> column_bits, {b for b in range(144) if (bits >> b) & 1}) for address, bits in words]
+
+
+async def new_bench(dut, seed=1):
+    bench = Bench(dut, seed=seed)
+    await bench.reset()
+    return bench
+
+
+def assert_clean(bench):
+    assert not bench.errors, bench.errors[:5]
+
+
+if REPAIR_EN:
+
+    @cocotb.test()
+    async def fuse_load_and_boot_shift(dut):
+        """Good and corrupt fuse words, then every chain shifted with the stored words."""
+        bench = await new_bench(dut, seed=11)
+        rng = bench.rng
+        stored = {}
+        words = []
+        for macro_id in rng.sample(range(256), 40):
+            repair = random_repair(rng)
+            words.append(fuse_word(macro_id, repair, reserved_high=rng.getrandbits(24)))
+            stored[macro_id] = repair.encode()
+        corrupt = []
+        for macro_id in rng.sample(sorted(set(range(256)) - set(stored)), 5):
+            word = fuse_word(macro_id, random_repair(rng, 1, 1))
+            word ^= 1 << rng.choice([rng.randrange(96), 96 + rng.randrange(32)])
+            corrupt.append(word)
+        words += corrupt
+        rng.shuffle(words)
+        assert int(dut.o_fuse_load_done.value) == 0
+        await bench.load_fuses(words)
+
+        assert len(bench.fuse_accepted) == len(words)
+        assert int(dut.o_fuse_bad_count.value) == len(corrupt)
+        crc_events = [c for c, e in bench.fault_events if (e >> FAULT_FUSE_CRC) & 1]
+        assert len(crc_events) == len(corrupt)
+        assert not [c for c, e in bench.fault_events if (e >> FAULT_PARITY) & 1]
+        assert int(dut.o_fuse_load_done.value) == 1
+        assert int(dut.o_fuse_ready.value) == 0
+        for group in range(NUM_GROUPS):
+            assert len(bench.updates[group]) == 1, f"group {group}: {len(bench.updates[group])} updates"
+            expected = [stored.get(group * GROUP_MACROS + macro, 0) for macro in range(GROUP_MACROS)]
+            assert bench.collar_words(group) == expected, f"group {group}: chain content differs"
+        assert_clean(bench)
+
+    @cocotb.test()
+    async def reset_during_boot_shift(dut):
+        """A reset in mid chain shift; the load and the shift start over after it."""
+        bench = await new_bench(dut, seed=20)
+        bench.fuse_gap = 0.0
+        words = {m: random_repair(bench.rng) for m in bench.rng.sample(range(256), 20)}
+        bench.fuse_words = [fuse_word(m, r) for m, r in words.items()]
+        bench.fuse_done = True
+        await bench.wait_for(lambda: bench.strobes[3] > 500, what="boot shift")
+        bench.reset_request = 3
+        await bench.wait_for(lambda: bench.release_cycle is not None and not bench.reset_low, what="reset")
+        await bench.wait_for(lambda: int(dut.o_repair_ready.value), what="repair ready")
+        first = [cycle for cycle, _ in bench.fuse_accepted if cycle >= bench.release_cycle]
+        # the word is offered in the first cycle after reset and taken as
+        # soon as the registered ready rises, one cycle later
+        assert first and first[0] == bench.release_cycle + 1, "first fuse word after reset taken late"
+        for group in range(NUM_GROUPS):
+            assert len(bench.updates[group]) == 1
+            expected = [words.get(group * GROUP_MACROS + m, Repair()).encode() for m in range(GROUP_MACROS)]
+            assert bench.collar_words(group) == expected, f"group {group}"
+        assert_clean(bench)
+
+    @cocotb.test()
+    async def boot_watchdog_ends_load(dut):
+        """A watchdog expiry refuses the remaining words and the chains still load."""
+        bench = await new_bench(dut, seed=12)
+        bench.fuse_gap = 0.0
+        words = [fuse_word(macro_id, random_repair(bench.rng, 1, 2)) for macro_id in range(30)]
+        bench.fuse_done = False
+        bench.fuse_words = words
+        await bench.wait_for(lambda: len(bench.fuse_accepted) >= 10, what="ten words")
+        bench.watchdog_cycle = bench.cycle + 1
+        await bench.wait_for(lambda: int(dut.o_repair_ready.value), what="repair ready")
+        taken = len(bench.fuse_accepted)
+        assert taken < len(words)
+        for _ in range(20):
+            await RisingEdge(dut.i_clk)
+        assert len(bench.fuse_accepted) == taken, "word taken after the watchdog expiry"
+        expected = {m: Repair.decode(w & ((1 << 62) - 1)).encode() for m, w in enumerate(words[:taken])}
+        assert bench.collar_words(0) == [expected.get(m, 0) for m in range(16)]
+        assert bench.collar_words(1) == [expected.get(16 + m, 0) for m in range(16)]
+        assert_clean(bench)
+
+    @cocotb.test()
+    async def allocation_against_model(dut):
+        """Random fault sets without CAM overflow, against the exhaustive allocator."""
+        bench = await new_bench(dut, seed=int(os.environ.get("BIRA_SEED", "5")))
+        rng = bench.rng
+        ram = {}
+        words = []
+        for macro_id in range(256):
+            if rng.random() < 0.6:
+                repair = random_repair(rng)
+                words.append(fuse_word(macro_id, repair))
+                ram[macro_id] = repair
+        await bench.load_fuses(words)
+
+        checked = 0
+        outcomes = {}
+        for trial in range(40):
+            engine = rng.randrange(NUM_ENGINES)
+            group = rng.randrange(NUM_GROUPS)
+            column_bits = rng.randint(0, 4)
+            macros = {}
+            expected = {}
+            for macro in sorted(rng.sample(range(GROUP_MACROS), rng.randint(1, 4))):
+                macro_id = group * GROUP_MACROS + macro
+                existing = ram.get(macro_id, Repair())
+                for _ in range(20):
+                    fault_words = random_fault_words(rng, column_bits, existing)
+                    result = repair_macro(existing, row_bits(fault_words, column_bits))
+                    if not result.overflow:
+                        break
+                else:
+                    continue
+                macros[macro] = fault_words
+                expected[macro] = result
+            answers, run_end = await bench.run_test(engine, group, macros, column_bits=column_bits)
+            for macro, result in expected.items():
+                answer = answers[macro]
+                assert answer["outcome"] == result.outcome, (
+                    f"trial {trial} group {group} macro {macro}: outcome {answer['outcome']}, model {result.outcome}"
+                )
+                assert answer["new_repair"] == int(result.new)
+                assert answer["cam_overflow"] == 0
+                outcomes[result.outcome] = outcomes.get(result.outcome, 0) + 1
+                if result.new:
+                    ram[group * GROUP_MACROS + macro] = result.repair
+                checked += 1
+            any_new = any(result.new for result in expected.values())
+            any_unrepairable = any(r.outcome == REPAIR_UNREPAIRABLE for r in expected.values())
+            expected_outcome = (
+                REPAIR_UNREPAIRABLE if any_unrepairable else REPAIR_REPAIRED if any_new else REPAIR_NONE
+            )
+            assert run_end["outcome"] == expected_outcome, f"trial {trial}: run end {run_end}"
+            assert run_end["new_repair"] == int(any_new)
+            if any_new:
+                collar = bench.collar_words(group)
+                for macro in range(GROUP_MACROS):
+                    model = ram.get(group * GROUP_MACROS + macro, Repair()).encode()
+                    assert collar[macro] == model, (
+                        f"trial {trial} group {group} macro {macro}: collar {Repair.decode(collar[macro])}, "
+                        f"model {Repair.decode(model)}"
+                    )
+        dut._log.info("%d macros checked, outcomes %s", checked, outcomes)
+        assert outcomes.get(REPAIR_REPAIRED, 0) >= 10 and outcomes.get(REPAIR_UNREPAIRABLE, 0) >= 1
+        assert_clean(bench)
+
+    @cocotb.test()
+    async def overflow_on_fuse_repaired_macro(dut):
+        """A CAM overflow on a macro repaired by fuse leaves its word unchanged."""
+        bench = await new_bench(dut, seed=13)
+        group, engine = 6, 3
+        fused = Repair(rows=[40, None], columns=[None, 7, None, None])
+        await bench.load_fuses([fuse_word(group * GROUP_MACROS + 2, fused)])
+        assert bench.collar_words(group)[2] == fused.encode()
+
+        column_bits = 1
+        # nine distinct cells, three rows of three bits, no bit twice
+        overflow_words = [((row << column_bits), (1 << (10 + 3 * row)) | (1 << (11 + 3 * row)) | (1 << (12 + 3 * row)))
+                          for row in range(3)]
+        overflow_words.append(((3 << column_bits), 1 << 50))
+        result = repair_macro(fused, row_bits(overflow_words, column_bits))
+        assert result.overflow and result.outcome == REPAIR_UNREPAIRABLE
+        other = [((5 << column_bits) | 1, 1 << 99)]
+        other_result = repair_macro(Repair(), row_bits(other, column_bits))
+        assert other_result.outcome == REPAIR_REPAIRED
+
+        answers, run_end = await bench.run_test(engine, group, {2: overflow_words, 9: other}, column_bits=column_bits)
+        assert answers[2]["outcome"] == REPAIR_UNREPAIRABLE and answers[2]["cam_overflow"] == 1
+        assert answers[9]["outcome"] == REPAIR_REPAIRED
+        assert run_end == {**run_end, "outcome": REPAIR_UNREPAIRABLE, "cam_overflow": 1, "new_repair": 1}
+        collar = bench.collar_words(group)
+        assert collar[2] == fused.encode(), "overflowed macro lost its fuse repair"
+        assert collar[9] == other_result.repair.encode()
+        assert_clean(bench)
+
+    @cocotb.test()
+    async def enumeration_order(dut):
+        """Cases where the enumeration order and the row list order decide."""
+        bench = await new_bench(dut, seed=18)
+        group, engine, column_bits = 10, 1, 0
+        p_bit, q_bit = 30, 31
+        # two free rows and one free column: pairs are tried in lexicographic
+        # order, so rows 0 and 3 of the list win over rows 1 and 2
+        pair_case = Repair(columns=[100, 101, None, 102])
+        pair_words = [(20, 1 << p_bit), (21, 1 << q_bit), (22, 1 << q_bit), (23, 1 << p_bit)]
+        # one free row and two free columns: the must-repair column deletes
+        # the first entry, so row 7 leads the list and is taken
+        order_case = Repair(rows=[None, 500], columns=[None, 110, 111, None])
+        order_words = [(5, 1 << 1), (7, 1 << 2), (5, 1 << 3), (9, 1 << 1)]
+        # one free row, one free column: the first row that fits is taken
+        single_case = Repair(rows=[600, None], columns=[120, None, 121, 122])
+        single_words = [(40, 1 << 9), (41, 1 << 8)]
+        cases = {4: (pair_case, pair_words), 5: (order_case, order_words), 6: (single_case, single_words)}
+        await bench.load_fuses([fuse_word(group * GROUP_MACROS + m, r) for m, (r, _) in cases.items()])
+        expected = {
+            4: Repair(rows=[20, 23], columns=[100, 101, q_bit, 102]),
+            5: Repair(rows=[7, 500], columns=[1, 110, 111, 3]),
+            6: Repair(rows=[600, 40], columns=[120, 8, 121, 122]),
+        }
+        for macro, (existing, words) in cases.items():
+            result = repair_macro(existing, row_bits(words, column_bits))
+            assert result.repair == expected[macro], f"model disagrees on macro {macro}: {result.repair}"
+        answers, run_end = await bench.run_test(
+            engine, group, {m: w for m, (_, w) in cases.items()}, column_bits=column_bits
+        )
+        assert all(answer["outcome"] == REPAIR_REPAIRED for answer in answers.values())
+        collar = bench.collar_words(group)
+        for macro, repair in expected.items():
+            assert collar[macro] == repair.encode(), f"macro {macro}: {Repair.decode(collar[macro])}"
+        assert_clean(bench)
+
+    @cocotb.test()
+    async def corrupt_stored_word(dut):
+        """A repair RAM word with a bad CRC raises the parity fault and reads as no repair."""
+        bench = await new_bench(dut, seed=19)
+        group = 2
+        kept = Repair(rows=[33, None], columns=[None, None, 12, None])
+        hit = Repair(rows=[None, 70], columns=[5, None, None, None])
+        await bench.load_fuses(
+            [fuse_word(group * GROUP_MACROS + 4, kept), fuse_word(group * GROUP_MACROS + 5, hit)]
+        )
+        assert bench.collar_words(group)[5] == hit.encode()
+        ram = dut.g_repair.u_repair_ram.g_array.mem_r
+        index = group * GROUP_MACROS + 5
+        ram[index].value = int(ram[index].value) ^ (1 << 40)
+        faults = {6: [((3 << 2), 1 << 60)]}
+        _, run_end = await bench.run_test(0, group, faults)
+        assert run_end["new_repair"] == 1
+        collar = bench.collar_words(group)
+        assert collar[5] == 0 and collar[4] == kept.encode()
+        assert collar[6] == repair_macro(Repair(), row_bits(faults[6], 2)).repair.encode()
+        parity = [c for c, e in bench.fault_events if (e >> FAULT_PARITY) & 1]
+        assert len(parity) == 1, bench.fault_events
+        assert_clean(bench)
+
+    async def repaired_run(bench, engine, group, program_enable, second_run_fails=False):
+        bench.fuse_program_enable = program_enable
+        column_bits = 2
+        faults = {
+            3: [((7 << column_bits), 1 << 20)],
+            12: [((1 << column_bits) | 2, (1 << 5) | (1 << 6) | (1 << 7) | (1 << 8) | (1 << 9))],
+        }
+        answers, run_end = await bench.run_test(engine, group, faults, run=0, column_bits=column_bits)
+        assert run_end["new_repair"] == 1 and run_end["outcome"] == REPAIR_REPAIRED
+        for _ in range(50):
+            await RisingEdge(bench.dut.i_clk)
+        assert not bench.programs, "program request before the verifying run"
+        second = {3: [((9 << column_bits), 1 << 77)]} if second_run_fails else {}
+        _, run_end = await bench.run_test(engine, group, second, run=1, column_bits=column_bits)
+        assert run_end["outcome"] == REPAIR_REPAIRED
+        expected = {}
+        for macro, words in faults.items():
+            expected[group * GROUP_MACROS + macro] = repair_macro(Repair(), row_bits(words, column_bits)).repair
+        return expected
+
+    @cocotb.test()
+    async def fuse_program_after_second_run(dut):
+        """Program requests only after a passing second run, with the full word."""
+        bench = await new_bench(dut, seed=14)
+        await bench.load_fuses([])
+        group, engine = 4, 5
+        expected = await repaired_run(bench, engine, group, program_enable=1)
+        await bench.wait_for(lambda: len(bench.programs) >= 2, what="program requests")
+        for _ in range(100):
+            await RisingEdge(dut.i_clk)
+        assert len(bench.programs) == 2
+        for (_, word), macro_id in zip(bench.programs, sorted(expected)):
+            assert (word >> 64) & 0xFF == macro_id
+            assert word >> 96 == crc_of(word), "program word CRC"
+            assert word & ((1 << 62) - 1) == expected[macro_id].encode()
+            assert (word >> 62) & 3 == 0 and (word >> 72) & 0xFFFFFF == 0
+
+        # a failing second run discards the requests
+        bench.programs.clear()
+        await repaired_run(bench, engine, 7, program_enable=1, second_run_fails=True)
+        # programming disabled
+        await repaired_run(bench, 2, 8, program_enable=0)
+        # a first run that is never verified, then a new test on the engine
+        bench.fuse_program_enable = 1
+        faults = {0: [((3 << 2), 1 << 1)]}
+        await bench.run_test(6, 9, faults, run=0)
+        await bench.run_test(6, 9, {}, run=0)
+        for _ in range(200):
+            await RisingEdge(dut.i_clk)
+        assert not bench.programs, f"unexpected program requests {bench.programs}"
+        assert_clean(bench)
+
+    @cocotb.test()
+    async def repair_not_enabled(dut):
+        """A test without repair gets none or disabled answers and no chain shift."""
+        bench = await new_bench(dut, seed=15)
+        await bench.load_fuses([])
+        updates = [len(u) for u in bench.updates]
+        answers, run_end = await bench.run_test(1, 3, {0: [(5, 1 << 3)], 1: []}, repair_enable=0)
+        assert answers[0]["outcome"] == REPAIR_DISABLED and answers[1]["outcome"] == REPAIR_NONE
+        assert run_end["outcome"] == REPAIR_DISABLED and run_end["new_repair"] == 0
+        _, run_end = await bench.run_test(1, 3, {0: []}, repair_enable=0)
+        assert run_end["outcome"] == REPAIR_NONE
+        assert [len(u) for u in bench.updates] == updates
+        assert_clean(bench)
+
+    @cocotb.test()
+    async def empty_answers_are_fast(dut):
+        """Macro and run ends without failing reads are answered two cycles after they are taken."""
+        bench = await new_bench(dut, seed=16)
+        await bench.load_fuses([])
+        await bench.run_test(0, 0, {0: [], 1: []})
+        taken = [cycle for cycle, entry in bench.fail_taken[0]]
+        answered = [response["cycle"] for response in bench.responses[0]]
+        assert [a - t for t, a in zip(taken, answered)] == [2, 2, 2]
+        assert_clean(bench)
+
+else:
+
+    @cocotb.test()
+    async def repair_not_built(dut):
+        """Without the repair logic every end entry is answered at once."""
+        bench = await new_bench(dut, seed=17)
+        await RisingEdge(dut.i_clk)
+        await ReadOnly()
+        assert int(dut.o_fuse_load_done.value) == 1 and int(dut.o_repair_ready.value) == 1
+        assert int(dut.o_fuse_ready.value) == 0
+        bench.fuse_words = [fuse_word(1, Repair())]
+        bench.fuse_done = True
+        answers, run_end = await bench.run_test(2, 5, {0: [(1, 1)], 1: []})
+        assert answers[0]["outcome"] == REPAIR_DISABLED and answers[1]["outcome"] == REPAIR_NONE
+        assert run_end["outcome"] == REPAIR_DISABLED
+        _, run_end = await bench.run_test(2, 5, {})
+        assert run_end["outcome"] == REPAIR_NONE
+        taken = [cycle for cycle, entry in bench.fail_taken[2]]
+        assert all(cycle + 1 in [r["cycle"] for r in bench.responses[2]] for cycle in taken[1:2])
+        assert not bench.fuse_accepted and not bench.programs
+        assert sum(len(u) for u in bench.updates) == 0 and not bench.fault_events
+        assert_clean(bench)

@@ -1,0 +1,602 @@
+"""cocotb tests of mbst_march, run through mbst_march_tb."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from march_model import (
+    BG_CHECKERBOARD,
+    BG_COLUMN_STRIPE,
+    BG_ROW_STRIPE,
+    BG_SOLID,
+    CAUSE_MISMATCH,
+    CAUSE_NONE,
+    CAUSE_UNREPAIRABLE,
+    DETAIL_FIELDS,
+    DONE_ABORTED,
+    DONE_FAIL,
+    DONE_FIELDS,
+    DONE_PASS,
+    FAIL_FIELDS,
+    FAIL_MACRO_END,
+    FAIL_RUN_END,
+    FAIL_WORD,
+    FAULT_PARITY,
+    MARCH_C_MINUS,
+    MEM_ADDR_WIDTH,
+    MEM_DATA_WIDTH,
+    NUM_ENGINES,
+    NUM_GROUPS,
+    REPAIR_NONE,
+    REPAIR_REPAIRED,
+    REPAIR_UNREPAIRABLE,
+    RESPONSE_FIELDS,
+    MarchTest,
+    SramModel,
+    StuckAt,
+    decode_program,
+    element,
+    expected_fails,
+    operations,
+)
+
+FAIL_W = FAIL_FIELDS.width
+DONE_W = DONE_FIELDS.width
+RESPONSE_W = RESPONSE_FIELDS.width
+INSTR_W = 24
+
+
+def field_of(bus, index, width):
+    return (bus >> (index * width)) & ((1 << width) - 1)
+
+
+def bits_of(mask):
+    index = 0
+    while mask:
+        if mask & 1:
+            yield index
+        mask >>= 1
+        index += 1
+
+
+class Bench:
+    """Clocked testbench: collar models, fail stream answers and monitors.
+
+    One coroutine drives every input right after the clock edge and samples
+    every output in the read-only phase of the same cycle, so cycle numbers
+    are exact and nothing races.
+    """
+
+    def __init__(self, dut, use_model=True, ready_probability=1.0, seed=1):
+        self.dut = dut
+        self.use_model = use_model
+        self.ready_probability = ready_probability
+        self.rng = random.Random(seed)
+        self.sram = SramModel()
+        self.latency = [1] * NUM_GROUPS
+        self.cycle = 0
+        self.rdata = 0
+        self.rdata_driven = -1
+        self.pending_reads = {}
+        self.strobes = {group: [] for group in range(NUM_GROUPS)}
+        self.fails = {engine: [] for engine in range(NUM_ENGINES)}
+        self.done = {engine: [] for engine in range(NUM_ENGINES)}
+        self.start_cycle = {}
+        self.start_queue = []
+        self.abort_cycles = {}
+        self.responses = {}
+        self.answer = {engine: self.default_answer for engine in range(NUM_ENGINES)}
+        self.response_delay = (1, 1)
+        self.fault_events = []
+        self.errors = []
+        self.test_previous = 0
+        self.reset_request = 0
+        self.reset_low = False
+        self.check_idle = False
+        self.release_cycle = None
+        self.last_read_due = [0] * NUM_GROUPS
+
+    @staticmethod
+    def default_answer(entry):
+        return RESPONSE_FIELDS.pack(outcome=REPAIR_NONE)
+
+    async def reset(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.i_clk, 2500, unit="ps").start())
+        dut.i_rst_n.value = 0
+        dut.i_use_model.value = int(self.use_model)
+        dut.i_start_valid.value = 0
+        dut.i_start.value = 0
+        dut.i_abort.value = 0
+        dut.i_done_ready.value = 0
+        dut.i_ucode_write.value = 0
+        dut.i_ucode_write_addr.value = 0
+        dut.i_ucode_write_data.value = 0
+        dut.i_mem_rdata.value = 0
+        dut.i_model_fail_ready.value = 0
+        dut.i_model_repair_valid.value = 0
+        dut.i_model_repair.value = 0
+        for _ in range(5):
+            await RisingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        cocotb.start_soon(self.run())
+
+    async def write_program(self, start, program):
+        """Loads elements at start through the microcode write port."""
+        dut = self.dut
+        store = {}
+        for offset, elem in enumerate(program):
+            await RisingEdge(dut.i_clk)
+            word = elem.encode()
+            store[start + offset] = word
+            dut.i_ucode_write.value = 1
+            dut.i_ucode_write_addr.value = start + offset
+            dut.i_ucode_write_data.value = word
+        await RisingEdge(dut.i_clk)
+        dut.i_ucode_write.value = 0
+        return store
+
+    async def reset_pulse(self, cycles):
+        """Holds reset for some cycles while the run loop keeps going; queued
+        starts go out in the first cycle after it."""
+        self.reset_request = cycles
+        while self.reset_request or self.reset_low:
+            await RisingEdge(self.dut.i_clk)
+
+    def start(self, engine, test):
+        self.start_queue.append((engine, test))
+
+    def abort(self, engine, cycle):
+        self.abort_cycles.setdefault(cycle, set()).add(engine)
+
+    async def wait_done(self, engine, count=1, limit=200_000):
+        for _ in range(limit):
+            if len(self.done[engine]) >= count:
+                return self.done[engine][count - 1]
+            await RisingEdge(self.dut.i_clk)
+        raise AssertionError(f"engine {engine} did not complete within {limit} cycles")
+
+    async def run(self):
+        dut = self.dut
+        next_start = 0
+        while True:
+            await RisingEdge(dut.i_clk)
+            self.cycle += 1
+            cycle = self.cycle
+
+            # read data due in this cycle
+            for group, value in self.pending_reads.pop(cycle, []):
+                shift = group * MEM_DATA_WIDTH
+                self.rdata = (self.rdata & ~(((1 << MEM_DATA_WIDTH) - 1) << shift)) | (value << shift)
+            if self.rdata != self.rdata_driven:
+                dut.i_mem_rdata.value = self.rdata
+                self.rdata_driven = self.rdata
+
+            # reset in mid-run; outputs must be idle in every cycle after a
+            # cycle with reset low
+            self.check_idle = self.reset_low
+            if self.reset_request:
+                dut.i_rst_n.value = 0
+                self.reset_low = True
+                self.reset_request -= 1
+            elif self.reset_low:
+                dut.i_rst_n.value = 1
+                self.reset_low = False
+                self.release_cycle = cycle
+                self.pending_reads.clear()
+                self.responses.clear()
+                self.last_read_due = [0] * NUM_GROUPS
+
+            # starts, at most one every second cycle
+            start_valid = 0
+            if self.start_queue and cycle >= next_start and not self.reset_low:
+                engine, test = self.start_queue.pop(0)
+                dut.i_start.value = test.start_word()
+                start_valid = 1 << engine
+                self.start_cycle[engine] = cycle
+                next_start = cycle + 2
+            dut.i_start_valid.value = start_valid
+            abort = 0
+            for engine in self.abort_cycles.pop(cycle, set()):
+                abort |= 1 << engine
+            dut.i_abort.value = abort
+            dut.i_done_ready.value = (1 << NUM_ENGINES) - 1
+
+            # testbench answers on the fail stream
+            ready = 0
+            for engine in range(NUM_ENGINES):
+                if self.rng.random() < self.ready_probability:
+                    ready |= 1 << engine
+            dut.i_model_fail_ready.value = ready
+            response_valid = 0
+            response_bus = 0
+            for engine, payload in self.responses.pop(cycle, []):
+                response_valid |= 1 << engine
+                response_bus |= payload << (engine * RESPONSE_W)
+            dut.i_model_repair_valid.value = response_valid
+            dut.i_model_repair.value = response_bus
+
+            await ReadOnly()
+            self.sample(cycle)
+
+    def sample(self, cycle):
+        dut = self.dut
+        test = int(dut.o_mem_test.value)
+        en = int(dut.o_mem_en.value)
+        if self.check_idle and (test or en or int(dut.o_fail_valid.value) or int(dut.o_done_valid.value)):
+            self.errors.append(f"cycle {cycle}: output active in reset")
+        # test mode rises at least a cycle before the first strobe and falls
+        # only after the last read data has returned
+        for group in bits_of(en & ~self.test_previous):
+            self.errors.append(f"cycle {cycle}: group {group} strobed without test mode the cycle before")
+        for group in bits_of(self.test_previous & ~test):
+            if self.last_read_due[group] >= cycle and not self.check_idle:
+                self.errors.append(f"cycle {cycle}: group {group} left test mode before its last read data")
+        self.test_previous = test
+        if en:
+            we = int(dut.o_mem_we.value)
+            sel = int(dut.o_mem_sel.value)
+            addr = int(dut.o_mem_addr.value)
+            wdata = int(dut.o_mem_wdata.value) if we & en else 0
+            for group in bits_of(en):
+                if not (test >> group) & 1:
+                    self.errors.append(f"cycle {cycle}: strobe on group {group} outside test mode")
+                macro = field_of(sel, group, 4)
+                address = field_of(addr, group, MEM_ADDR_WIDTH)
+                if (we >> group) & 1:
+                    data = field_of(wdata, group, MEM_DATA_WIDTH)
+                    self.sram.write(group, macro, address, data)
+                    self.strobes[group].append((cycle, macro, False, address, data))
+                else:
+                    value = self.sram.read(group, macro, address)
+                    due = cycle + self.latency[group]
+                    self.last_read_due[group] = due
+                    self.pending_reads.setdefault(due, []).append((group, value))
+                    self.strobes[group].append((cycle, macro, True, address, None))
+
+        valid = int(dut.o_fail_valid.value)
+        ready = int(dut.o_fail_ready.value)
+        taken = valid & ready
+        if taken:
+            bus = int(dut.o_fail.value)
+            for engine in bits_of(taken):
+                entry = FAIL_FIELDS.unpack(field_of(bus, engine, FAIL_W))
+                self.fails[engine].append((cycle, entry))
+                if self.use_model and entry["kind"] != FAIL_WORD:
+                    delay = self.rng.randint(*self.response_delay)
+                    payload = self.answer[engine](entry)
+                    self.responses.setdefault(cycle + delay, []).append((engine, payload))
+
+        done_valid = int(dut.o_done_valid.value)
+        if done_valid:
+            bus = int(dut.o_done.value)
+            for engine in bits_of(done_valid):
+                done = DONE_FIELDS.unpack(field_of(bus, engine, DONE_W))
+                done["detail"] = DETAIL_FIELDS.unpack(done["detail"])
+                done["cycle"] = cycle
+                self.done[engine].append(done)
+
+        events = int(dut.o_fault_events.value)
+        if events:
+            self.fault_events.append((cycle, events))
+
+    # checks
+    def check_operations(self, group, test, program, since=0):
+        expected = operations(test, program)
+        seen = [s for s in self.strobes[group] if s[0] >= since]
+        assert len(seen) == len(expected), f"group {group}: {len(seen)} strobes, model {len(expected)}"
+        for index, ((cycle, macro, is_read, address, data), (m_macro, m_read, m_address, m_data)) in enumerate(
+            zip(seen, expected)
+        ):
+            assert (macro, is_read, address) == (m_macro, m_read, m_address), (
+                f"group {group} op {index} cycle {cycle}: got macro {macro} read {is_read} "
+                f"address {address:#x}, model macro {m_macro} read {m_read} address {m_address:#x}"
+            )
+            if not is_read:
+                assert data == m_data, f"group {group} op {index}: write data {data:#x}, model {m_data:#x}"
+        return seen
+
+    def check_fail_stream(self, engine, test, program, faults, run_passed):
+        expected = expected_fails(test, program, faults)
+        entries = [entry for _, entry in self.fails[engine]]
+        words = [(e["macro"], e["address"], e["bits"]) for e in entries if e["kind"] == FAIL_WORD]
+        assert len(words) == len(expected), f"engine {engine}: {len(words)} fail words, model {len(expected)}"
+        assert words == expected, f"engine {engine}: fail words differ from the model"
+        # one macro end per macro, after its words, and one run end last
+        macros = list(range(test.first_macro, test.last_macro + 1))
+        ends = [e["macro"] for e in entries if e["kind"] == FAIL_MACRO_END]
+        assert ends == macros, f"engine {engine}: macro ends {ends}, expected {macros}"
+        current = test.first_macro
+        for entry in entries[:-1]:
+            assert entry["kind"] != FAIL_RUN_END
+            if entry["kind"] == FAIL_WORD:
+                assert entry["macro"] == current
+            elif entry["kind"] == FAIL_MACRO_END:
+                current += 1
+        assert entries[-1]["kind"] == FAIL_RUN_END
+        assert entries[-1]["run_passed"] == int(run_passed)
+        return expected
+
+
+async def new_bench(dut, **kwargs):
+    bench = Bench(dut, **kwargs)
+    await bench.reset()
+    return bench
+
+
+@cocotb.test()
+@cocotb.parametrize(latency=[1, 2, 3])
+async def march_c_cycle_budget(dut, latency):
+    """March C- on a 4,096-word macro, with the repair unit answering."""
+    bench = await new_bench(dut, use_model=False)
+    for _ in range(5000):
+        await RisingEdge(dut.i_clk)
+        if int(dut.o_repair_ready.value):
+            break
+    assert int(dut.o_repair_ready.value), "repair unit never became ready"
+
+    group, engine = 5, 2
+    test = MarchTest(group=group, address_bits=12, column_bits=2, read_latency=latency, repair_enable=1)
+    bench.latency[group] = latency
+    bench.start(engine, test)
+    done = await bench.wait_done(engine)
+
+    words = 1 << test.address_bits
+    seen = bench.check_operations(group, test, MARCH_C_MINUS)
+    span = seen[-1][0] - seen[0][0] + 1
+    cycles = done["cycle"] - bench.start_cycle[engine]
+    dut._log.info(
+        "latency %d: %d cycles from start to completion, budget %d, first strobe after %d",
+        latency,
+        cycles,
+        10 * words + 32,
+        seen[0][0] - bench.start_cycle[engine],
+    )
+    assert span == 10 * words, f"operations not back to back: span {span}"
+    assert cycles <= 10 * words + 32, f"{cycles} cycles exceed 10N + 32"
+    assert (done["status"], done["cause"]) == (DONE_PASS, CAUSE_NONE)
+    assert done["detail"]["repair"] == REPAIR_NONE
+    assert not bench.errors, bench.errors[:5]
+
+
+BACKGROUND_CASES = [
+    # group, background, fast_row, address_bits, column_bits, data_width, latency, first, last
+    (0, BG_SOLID, 0, 6, 2, 144, 1, 0, 1),
+    (3, BG_SOLID, 1, 6, 3, 17, 2, 2, 2),
+    (4, BG_CHECKERBOARD, 0, 5, 1, 144, 3, 0, 0),
+    (7, BG_CHECKERBOARD, 1, 6, 2, 100, 1, 14, 15),
+    (9, BG_ROW_STRIPE, 0, 5, 0, 144, 2, 5, 5),
+    (10, BG_ROW_STRIPE, 1, 6, 4, 1, 3, 1, 2),
+    (12, BG_COLUMN_STRIPE, 0, 6, 3, 143, 1, 3, 3),
+    (15, BG_COLUMN_STRIPE, 1, 5, 5, 72, 2, 0, 1),
+]
+
+CUSTOM_PROGRAM = [
+    element("down", "w1", "w0", "r0"),
+    element("up", "r0", "w1", "r1", "w0", "w1"),
+    element("down", "r1", "r1", "w0", "r0", "w1", "w0", "w1", "r1"),
+    element("up", "r1", "w0"),
+    element("down", "r0", end=True),
+    element("up", "w1"),
+]
+
+
+@cocotb.test()
+@cocotb.parametrize(builtin=[True, False])
+async def backgrounds_and_orders(dut, builtin):
+    """Every background and both address orders, eight engines at once."""
+    bench = await new_bench(dut, ready_probability=0.7)
+    bench.response_delay = (1, 4)
+    start = 7
+    program = MARCH_C_MINUS
+    if not builtin:
+        store = await bench.write_program(start, CUSTOM_PROGRAM)
+        program = decode_program(store, start)
+        assert len(program) == 5
+    tests = {}
+    for engine, case in enumerate(BACKGROUND_CASES):
+        group, bg, fast_row, a_bits, c_bits, width, latency, first, last = case
+        test = MarchTest(
+            group=group,
+            background=bg,
+            fast_row=fast_row,
+            address_bits=a_bits,
+            column_bits=c_bits,
+            data_width=width,
+            read_latency=latency,
+            first_macro=first,
+            last_macro=last,
+            builtin_program=int(builtin),
+            program_start=start,
+        )
+        bench.latency[group] = latency
+        tests[engine] = test
+        bench.start(engine, test)
+    for engine, test in tests.items():
+        done = await bench.wait_done(engine)
+        bench.check_operations(test.group, test, program)
+        bench.check_fail_stream(engine, test, program, [], run_passed=True)
+        assert (done["status"], done["cause"]) == (DONE_PASS, CAUSE_NONE), done
+    assert not bench.errors, bench.errors[:5]
+    assert not bench.fault_events
+
+
+@cocotb.test()
+async def stuck_column_latency3(dut):
+    """Every read fails while the fail stream is slow: no fail word is lost."""
+    bench = await new_bench(dut, ready_probability=0.2, seed=7)
+    bench.response_delay = (1, 6)
+    group, engine = 11, 6
+    faults = [StuckAt(group, macro, 37, 0) for macro in (3, 4)] + [
+        StuckAt(group, macro, 90, 1) for macro in (3, 4)
+    ]
+    bench.sram.faults = list(faults)
+    test = MarchTest(group=group, address_bits=9, column_bits=3, read_latency=3, first_macro=3, last_macro=4)
+    bench.latency[group] = 3
+    bench.start(engine, test)
+    done = await bench.wait_done(engine, limit=400_000)
+    bench.check_operations(group, test, MARCH_C_MINUS)
+    expected = bench.check_fail_stream(engine, test, MARCH_C_MINUS, faults, run_passed=False)
+    reads = sum(1 for op in operations(test, MARCH_C_MINUS) if op[1])
+    assert len(expected) == reads, "fault set does not fail every read"
+    first = expected[0]
+    detail = done["detail"]
+    assert (done["status"], done["cause"]) == (DONE_FAIL, CAUSE_MISMATCH)
+    assert (detail["macro"], detail["address"]) == first[:2]
+    assert detail["low_bit"] == min(bits_of(first[2]))
+    assert detail["fail_bits"] == bin(first[2]).count("1")
+    assert not bench.errors, bench.errors[:5]
+
+
+@cocotb.test()
+async def stuck_column_full_macro(dut):
+    """A 4,096-word macro at latency 3 where every read fails, stream always ready."""
+    bench = await new_bench(dut, ready_probability=1.0, seed=3)
+    group, engine = 1, 7
+    faults = [StuckAt(group, 0, 5, 1), StuckAt(group, 0, 140, 0)]
+    bench.sram.faults = list(faults)
+    test = MarchTest(group=group, address_bits=12, column_bits=2, read_latency=3)
+    bench.latency[group] = 3
+    bench.start(engine, test)
+    done = await bench.wait_done(engine)
+    seen = bench.check_operations(group, test, MARCH_C_MINUS)
+    bench.check_fail_stream(engine, test, MARCH_C_MINUS, faults, run_passed=False)
+    words = 1 << test.address_bits
+    assert seen[-1][0] - seen[0][0] + 1 == 10 * words, "fail stream stalled the march"
+    assert done["status"] == DONE_FAIL
+    assert not bench.errors, bench.errors[:5]
+
+
+@cocotb.test()
+async def repair_outcome_and_cause(dut):
+    """The run end answer sets the cause, the repair field and new_repair."""
+    bench = await new_bench(dut)
+    group = 2
+    test = MarchTest(group=group, address_bits=4, column_bits=1, first_macro=0, last_macro=1)
+    bench.sram.faults = [StuckAt(group, 1, 12, 1, address=9)]
+
+    def unrepairable(entry):
+        if entry["kind"] == FAIL_RUN_END:
+            return RESPONSE_FIELDS.pack(outcome=REPAIR_UNREPAIRABLE, cam_overflow=1)
+        return RESPONSE_FIELDS.pack(outcome=REPAIR_NONE)
+
+    def repaired(entry):
+        return RESPONSE_FIELDS.pack(outcome=REPAIR_REPAIRED, new_repair=int(entry["kind"] == FAIL_RUN_END))
+
+    bench.answer[0] = unrepairable
+    bench.start(0, test)
+    done = await bench.wait_done(0)
+    assert (done["status"], done["cause"]) == (DONE_FAIL, CAUSE_UNREPAIRABLE)
+    assert done["detail"]["repair"] == REPAIR_UNREPAIRABLE and done["detail"]["cam_overflow"] == 1
+    assert (done["detail"]["macro"], done["detail"]["address"], done["detail"]["low_bit"]) == (1, 9, 12)
+    assert done["detail"]["fail_bits"] == 1
+
+    # the same engine again, as a second run would be started
+    bench.answer[0] = repaired
+    bench.start(0, MarchTest(group=group, address_bits=4, column_bits=1, first_macro=0, last_macro=1, run=1))
+    done = await bench.wait_done(0, count=2)
+    assert (done["status"], done["cause"], done["new_repair"]) == (DONE_FAIL, CAUSE_MISMATCH, 1)
+    assert done["detail"]["repair"] == REPAIR_REPAIRED
+
+    # a passing run keeps the answer in its record
+    bench.answer[0] = lambda entry: RESPONSE_FIELDS.pack(outcome=REPAIR_REPAIRED)
+    bench.sram.faults = []
+    bench.start(0, MarchTest(group=group, address_bits=4, column_bits=1))
+    done = await bench.wait_done(0, count=3)
+    assert (done["status"], done["cause"], done["new_repair"]) == (DONE_PASS, CAUSE_NONE, 0)
+    assert done["detail"]["repair"] == REPAIR_REPAIRED
+    assert (done["detail"]["macro"], done["detail"]["address"], done["detail"]["fail_bits"]) == (0, 0, 0)
+    assert not bench.errors, bench.errors[:5]
+
+
+@cocotb.test()
+async def abort_mid_run(dut):
+    """An abort ends the run with a failed run end and releases the group."""
+    bench = await new_bench(dut, ready_probability=0.5)
+    group, engine = 8, 3
+    test = MarchTest(group=group, address_bits=8, column_bits=2, read_latency=2, first_macro=0, last_macro=3)
+    bench.latency[group] = 2
+    bench.start(engine, test)
+    for _ in range(3000):
+        await RisingEdge(dut.i_clk)
+    abort_cycle = bench.cycle + 1
+    bench.abort(engine, abort_cycle)
+    done = await bench.wait_done(engine, limit=2000)
+    assert (done["status"], done["cause"]) == (DONE_ABORTED, CAUSE_NONE)
+    assert done["cycle"] - abort_cycle < 100, "abort took too long"
+    entries = [entry for _, entry in bench.fails[engine]]
+    assert entries[-1]["kind"] == FAIL_RUN_END and entries[-1]["run_passed"] == 0
+    last_strobe = bench.strobes[group][-1][0]
+    assert last_strobe <= abort_cycle + 4, "strobes after the abort"
+    for _ in range(10):
+        await RisingEdge(dut.i_clk)
+    assert not (int(dut.o_mem_test.value) >> group) & 1, "group still in test mode"
+
+    # the engine runs again after the abort
+    strobes_before = len(bench.strobes[group])
+    bench.start(engine, MarchTest(group=group, address_bits=3, column_bits=1, read_latency=2))
+    done = await bench.wait_done(engine, count=2)
+    assert done["status"] == DONE_PASS
+    assert len(bench.strobes[group]) - strobes_before == 10 * 8
+    # an abort after completion is ignored
+    bench.abort(engine, bench.cycle + 2)
+    for _ in range(10):
+        await RisingEdge(dut.i_clk)
+    assert len(bench.done[engine]) == 2
+    assert not bench.errors, bench.errors[:5]
+
+
+@cocotb.test()
+async def microcode_parity_error(dut):
+    """A stored instruction with bad parity fails the test that reads it."""
+    bench = await new_bench(dut)
+    start = 20
+    program = [element("up", "w0"), element("up", "r0"), element("down", "r0", end=True)]
+    await bench.write_program(start, program)
+    await RisingEdge(dut.i_clk)
+    # flip one data bit of the second instruction in the store
+    store = dut.u_march.store_r
+    value = int(store.value)
+    store.value = value ^ (1 << ((start + 1) * (INSTR_W + 1) + 1))
+    await RisingEdge(dut.i_clk)
+    group = 6
+    test = MarchTest(group=group, address_bits=3, column_bits=1, builtin_program=0, program_start=start)
+    bench.start(4, test)
+    done = await bench.wait_done(4)
+    assert (done["status"], done["cause"]) == (DONE_FAIL, CAUSE_MISMATCH)
+    parity = [cycle for cycle, events in bench.fault_events if (events >> FAULT_PARITY) & 1]
+    assert len(parity) == 1, bench.fault_events
+    # only the first element ran
+    assert [s[2] for s in bench.strobes[group]] == [False] * 8
+    entries = [entry for _, entry in bench.fails[4]]
+    assert [e["kind"] for e in entries] == [FAIL_RUN_END] and entries[0]["run_passed"] == 0
+    assert not bench.errors, bench.errors[:5]
+
+
+@cocotb.test()
+async def reset_mid_run(dut):
+    """A reset in mid-run idles every port, and a start in the first cycle after it runs."""
+    bench = await new_bench(dut, ready_probability=0.6)
+    group, engine = 13, 0
+    test = MarchTest(group=group, address_bits=8, column_bits=2, read_latency=3, first_macro=0, last_macro=2)
+    bench.latency[group] = 3
+    bench.sram.faults = [StuckAt(group, 1, 3, 1)]
+    bench.start(engine, test)
+    for _ in range(4000):
+        await RisingEdge(dut.i_clk)
+    assert not bench.done[engine]
+    fails_before = len(bench.fails[engine])
+    assert fails_before > 0
+    since = bench.cycle + 6
+    short = MarchTest(group=group, address_bits=5, column_bits=1, read_latency=3)
+    bench.start(engine, short)
+    await bench.reset_pulse(4)
+    assert bench.start_cycle[engine] == bench.release_cycle, "start not in the first cycle after reset"
+    done = await bench.wait_done(engine)
+    assert (done["status"], done["cause"]) == (DONE_PASS, CAUSE_NONE)
+    bench.check_operations(group, short, MARCH_C_MINUS, since=since)
+    entries = [entry for cycle, entry in bench.fails[engine] if cycle >= bench.release_cycle]
+    assert [e["kind"] for e in entries] == [FAIL_MACRO_END, FAIL_RUN_END]
+    assert not bench.errors, bench.errors[:5]

@@ -1,0 +1,5 @@
+rtl/march/mbst_march_fifo.sv
+rtl/march/mbst_march_compare.sv
+rtl/march/mbst_march_engine.sv
+rtl/march/mbst_march_xbar.sv
+rtl/march/mbst_march.sv

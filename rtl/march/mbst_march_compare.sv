@@ -1,0 +1,176 @@
+module mbst_march_compare #(
+    parameter int MEM_ADDR_WIDTH = mbst_pkg::MEM_ADDR_WIDTH,
+    parameter int MEM_DATA_WIDTH = mbst_pkg::MEM_DATA_WIDTH
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // test setup
+    input logic [1:0] i_latency,
+    input logic i_alternate,
+    input logic [MEM_DATA_WIDTH-1:0] i_mask,
+
+    // issued operation, engine output stage
+    input logic i_issue_read,
+    input logic i_issue_invert,
+    input logic [mbst_pkg::MACRO_W-1:0] i_issue_macro,
+    input logic [MEM_ADDR_WIDTH-1:0] i_issue_address,
+
+    // read data, crossbar return stage
+    input logic [MEM_DATA_WIDTH-1:0] i_rdata,
+
+    // compare stage
+    output logic o_retire,
+    output logic o_push,
+    output mbst_pkg::fail_entry_t o_push_entry,
+
+    // fail encoding stage
+    output logic o_fail_valid,
+    output logic [mbst_pkg::MACRO_W-1:0] o_fail_macro,
+    output logic [MEM_ADDR_WIDTH-1:0] o_fail_address,
+    output logic [mbst_pkg::BIT_W-1:0] o_fail_low_bit,
+    output logic [mbst_pkg::BIT_COUNT_W-1:0] o_fail_count
+);
+
+  import mbst_pkg::*;
+
+  // The read data of an operation issued in cycle c is in i_rdata in cycle
+  // c + latency + 2: one cycle for each crossbar stage plus the collar.
+  localparam int DELAY = 5;
+
+  // masks of the bit positions whose index has bit k set
+  function automatic logic [BIT_W-1:0][MEM_DATA_WIDTH-1:0] index_masks();
+    logic [BIT_W-1:0][MEM_DATA_WIDTH-1:0] masks;
+    for (int k = 0; k < BIT_W; k++) begin
+      for (int bit_index = 0; bit_index < MEM_DATA_WIDTH; bit_index++) begin
+        masks[k][bit_index] = ((bit_index >> k) & 1) == 1;
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam logic [BIT_W-1:0][MEM_DATA_WIDTH-1:0] INDEX_MASKS = index_masks();
+  localparam logic [MEM_DATA_WIDTH-1:0] ODD_BITS = INDEX_MASKS[0];
+
+  // lowest set bit: parallel prefix OR, then the one-hot position encoded
+  function automatic logic [BIT_W-1:0] lowest_set(input logic [MEM_DATA_WIDTH-1:0] bits);
+    logic [MEM_DATA_WIDTH-1:0] prefix;
+    logic [MEM_DATA_WIDTH-1:0] onehot;
+    logic [BIT_W-1:0] index;
+    prefix = bits;
+    for (int shift = 1; shift < MEM_DATA_WIDTH; shift = shift * 2) begin
+      prefix = prefix | (prefix << shift);
+    end
+    onehot = bits & ~(prefix << 1);
+    for (int k = 0; k < BIT_W; k++) begin
+      index[k] = |(onehot & INDEX_MASKS[k]);
+    end
+    return index;
+  endfunction
+
+  typedef struct packed {
+    logic read;
+    logic invert;
+    logic [MACRO_W-1:0] macro;
+    logic [MEM_ADDR_WIDTH-1:0] address;
+  } pending_t;
+
+  pending_t delay_r[DELAY];
+  pending_t tap;
+  logic [MEM_DATA_WIDTH-1:0] expected;
+  logic compare_valid_r;
+  logic [MEM_DATA_WIDTH-1:0] compare_bits_r;
+  logic [MACRO_W-1:0] compare_macro_r;
+  logic [MEM_ADDR_WIDTH-1:0] compare_address_r;
+  logic compare_fail;
+  logic [BIT_W-1:0] low_bit;
+  logic [BIT_COUNT_W-1:0] bit_count;
+  logic encode_valid_r;
+  logic [MACRO_W-1:0] encode_macro_r;
+  logic [MEM_ADDR_WIDTH-1:0] encode_address_r;
+  logic [BIT_W-1:0] encode_low_bit_r;
+  logic [BIT_COUNT_W-1:0] encode_count_r;
+
+  // delay line
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < DELAY; stage++) begin
+        delay_r[stage].read <= 1'b0;
+      end
+    end else begin
+      delay_r[0].read <= i_issue_read;
+      for (int stage = 1; stage < DELAY; stage++) begin
+        delay_r[stage].read <= delay_r[stage-1].read;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    delay_r[0].invert  <= i_issue_invert;
+    delay_r[0].macro   <= i_issue_macro;
+    delay_r[0].address <= i_issue_address;
+    for (int stage = 1; stage < DELAY; stage++) begin
+      delay_r[stage].invert  <= delay_r[stage-1].invert;
+      delay_r[stage].macro   <= delay_r[stage-1].macro;
+      delay_r[stage].address <= delay_r[stage-1].address;
+    end
+  end
+
+  assign tap = delay_r[{1'b0, i_latency}+3'd1];
+
+  // expected data
+  assign expected = (ODD_BITS & {MEM_DATA_WIDTH{i_alternate}}) ^ {MEM_DATA_WIDTH{tap.invert}};
+
+  // compare stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      compare_valid_r <= 1'b0;
+    end else begin
+      compare_valid_r <= tap.read;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    compare_bits_r <= (i_rdata ^ expected) & i_mask;
+    compare_macro_r <= tap.macro;
+    compare_address_r <= tap.address;
+  end
+
+  assign compare_fail = |compare_bits_r;
+  assign o_retire = compare_valid_r;
+  assign o_push = compare_valid_r && compare_fail;
+
+  always_comb begin
+    o_push_entry = '0;
+    o_push_entry.kind = FAIL_WORD;
+    o_push_entry.macro = compare_macro_r;
+    o_push_entry.address = compare_address_r;
+    o_push_entry.bits = compare_bits_r;
+  end
+
+  // fail encoding
+  assign low_bit   = lowest_set(compare_bits_r);
+  assign bit_count = BIT_COUNT_W'($countones(compare_bits_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      encode_valid_r <= 1'b0;
+    end else begin
+      encode_valid_r <= o_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    encode_macro_r   <= compare_macro_r;
+    encode_address_r <= compare_address_r;
+    encode_low_bit_r <= low_bit;
+    encode_count_r   <= bit_count;
+  end
+
+  assign o_fail_valid   = encode_valid_r;
+  assign o_fail_macro   = encode_macro_r;
+  assign o_fail_address = encode_address_r;
+  assign o_fail_low_bit = encode_low_bit_r;
+  assign o_fail_count   = encode_count_r;
+
+endmodule

@@ -1,0 +1,381 @@
+module mbst_prpg_channel #(
+    parameter int NUM_CHAINS = mbst_pkg::NUM_CHAINS,
+    parameter int MAX_CHAIN_LENGTH = mbst_pkg::MAX_CHAIN_LENGTH
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // slot
+    input logic i_start_valid,
+    input mbst_pkg::lbist_fields_t i_test,
+    input logic i_abort,
+    output logic o_done_valid,
+    input logic i_done_ready,
+    output mbst_pkg::slot_done_t o_done,
+
+    // scan partition
+    output logic [NUM_CHAINS-1:0] o_scan_in,
+    output logic o_scan_en,
+    output logic o_shift,
+
+    // response channel
+    output logic o_absorb,
+    output logic o_response_end,
+    output logic o_channel_stop,
+    input logic i_resp_fail,
+    input logic i_resp_pass,
+    input mbst_pkg::lbist_detail_t i_resp_result,
+
+    // capture channel and clock
+    output logic o_capture_req,
+    output logic o_capture_two,
+    input  logic i_capture_ack,
+    input  logic i_capture_busy,
+    input  logic i_capture_stuck,
+    output logic o_at_speed,
+    input  logic i_clock_ready
+);
+
+  import mbst_pkg::*;
+  import mbst_phase_pkg::*;
+
+  localparam logic [PRPG_W-1:0] PRPG_FEEDBACK = 64'hB000_0000_0000_0001;
+  localparam int STROBE_PERIOD = 4;
+  localparam int PHASE_W = $clog2(STROBE_PERIOD);
+
+  typedef enum logic [2:0] {
+    SEQ_IDLE    = 3'd0,
+    SEQ_SHIFT   = 3'd1,
+    SEQ_CAPTURE = 3'd2,
+    SEQ_VERDICT = 3'd3,
+    SEQ_DONE    = 3'd4
+  } seq_state_e;
+
+  seq_state_e state_r;
+  seq_state_e state_nxt;
+  logic [PRPG_W-1:0] prpg_r;
+  logic [PRPG_W-1:0] prpg_nxt;
+  logic [PRPG_W-1:0] prpg_step;
+  logic [NUM_CHAINS-1:0] phase_out;
+  logic [NUM_CHAINS-1:0] scan_in_r;
+  logic [NUM_CHAINS-1:0] scan_in_nxt;
+  logic shift_r;
+  logic shift_nxt;
+  logic absorb_r;
+  logic absorb_nxt;
+  logic last_strobe_r;
+  logic last_strobe_nxt;
+  logic response_end_r;
+  logic channel_stop_r;
+  logic channel_stop_nxt;
+  logic scan_en_r;
+  logic scan_en_nxt;
+  logic capture_req_r;
+  logic capture_req_nxt;
+  logic two_pulses_r;
+  logic two_pulses_nxt;
+  logic at_speed_r;
+  logic at_speed_nxt;
+  logic [PHASE_W-1:0] phase_r;
+  logic [PHASE_W-1:0] phase_nxt;
+  logic [CHAIN_LEN_W-1:0] chain_length_r;
+  logic [CHAIN_LEN_W-1:0] chain_length_nxt;
+  logic [CHAIN_LEN_W-1:0] bits_left_r;
+  logic [CHAIN_LEN_W-1:0] bits_left_nxt;
+  logic [PATTERN_W-1:0] patterns_left_r;
+  logic [PATTERN_W-1:0] patterns_left_nxt;
+  logic absorb_pass_r;
+  logic absorb_pass_nxt;
+  logic unload_r;
+  logic unload_nxt;
+  logic stop_pending_r;
+  logic stop_pending_nxt;
+  logic done_valid_r;
+  logic done_valid_nxt;
+  slot_done_t done_r;
+  slot_done_t done_nxt;
+  logic finish;
+  logic strobe;
+  slot_done_t verdict_fail;
+  slot_done_t verdict_pass;
+  slot_done_t verdict_aborted;
+  slot_done_t verdict_stuck;
+  logic unused_test;
+
+  // the response channel reads the signature fields
+  assign unused_test = ^{i_test.reserved, i_test.sig_base, i_test.interval_log};
+
+  // prpg and phase shifter
+  assign prpg_step   = {prpg_r[PRPG_W-2:0], 1'b0} ^ (prpg_r[PRPG_W-1] ? PRPG_FEEDBACK : '0);
+
+  for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_phase
+    assign phase_out[c] = ^(prpg_r & PHASE_TAPS[c]);
+  end
+
+  // completion payloads
+  always_comb begin
+    verdict_fail = '0;
+    verdict_fail.status = DONE_FAIL;
+    verdict_fail.cause = CAUSE_MISMATCH;
+    verdict_fail.detail = i_resp_result;
+
+    verdict_pass = '0;
+    verdict_pass.status = DONE_PASS;
+    verdict_pass.cause = CAUSE_NONE;
+    verdict_pass.detail = i_resp_result;
+
+    verdict_aborted = '0;
+    verdict_aborted.status = DONE_ABORTED;
+    verdict_aborted.cause = CAUSE_NONE;
+
+    verdict_stuck = '0;
+    verdict_stuck.status = DONE_FAIL;
+    verdict_stuck.cause = CAUSE_CAPTURE_TIMEOUT;
+  end
+
+  // sequencer
+  always_comb begin
+    state_nxt = state_r;
+    prpg_nxt = prpg_r;
+    scan_in_nxt = scan_in_r;
+    last_strobe_nxt = 1'b0;
+    scan_en_nxt = scan_en_r;
+    capture_req_nxt = capture_req_r;
+    two_pulses_nxt = two_pulses_r;
+    at_speed_nxt = at_speed_r;
+    phase_nxt = phase_r;
+    chain_length_nxt = chain_length_r;
+    bits_left_nxt = bits_left_r;
+    patterns_left_nxt = patterns_left_r;
+    absorb_pass_nxt = absorb_pass_r;
+    unload_nxt = unload_r;
+    stop_pending_nxt = stop_pending_r;
+    done_valid_nxt = done_valid_r;
+    done_nxt = done_r;
+    finish = 1'b0;
+    strobe = 1'b0;
+
+    case (state_r)
+      SEQ_IDLE: begin
+        if (i_start_valid) begin
+          prpg_nxt = i_test.seed;
+          chain_length_nxt = i_test.chain_length;
+          bits_left_nxt = i_test.chain_length;
+          patterns_left_nxt = i_test.patterns;
+          two_pulses_nxt = i_test.two_pulses;
+          at_speed_nxt = i_test.at_speed;
+          phase_nxt = '0;
+          absorb_pass_nxt = 1'b0;
+          unload_nxt = 1'b0;
+          stop_pending_nxt = 1'b0;
+          scan_en_nxt = 1'b1;
+          done_nxt = '0;
+          state_nxt = SEQ_SHIFT;
+        end
+      end
+
+      SEQ_SHIFT: begin
+        if (i_resp_fail) begin
+          done_nxt = verdict_fail;
+          finish   = 1'b1;
+        end else if (i_abort) begin
+          done_nxt = verdict_aborted;
+          finish   = 1'b1;
+        end else if (phase_r == '0) begin
+          strobe = 1'b1;
+          phase_nxt = PHASE_W'(STROBE_PERIOD - 1);
+          bits_left_nxt = bits_left_r - 1'b1;
+          last_strobe_nxt = bits_left_r == CHAIN_LEN_W'(1);
+          if (bits_left_r == CHAIN_LEN_W'(1)) begin
+            state_nxt = unload_r ? SEQ_VERDICT : SEQ_CAPTURE;
+          end
+        end else begin
+          phase_nxt = phase_r - 1'b1;
+        end
+      end
+
+      SEQ_CAPTURE: begin
+        if (!capture_req_r) begin
+          // scan enable falls after the last strobe, together with the request
+          scan_en_nxt = 1'b0;
+          if (i_resp_fail) begin
+            done_nxt = verdict_fail;
+            finish   = 1'b1;
+          end else if (i_abort) begin
+            done_nxt = verdict_aborted;
+            finish   = 1'b1;
+          end else if (i_capture_stuck) begin
+            done_nxt = verdict_stuck;
+            finish   = 1'b1;
+          end else if (!i_capture_busy && (!at_speed_r || i_clock_ready)) begin
+            capture_req_nxt = 1'b1;
+          end
+        end else begin
+          // a request in flight is held until the channel acknowledges or gives up
+          if (i_resp_fail) begin
+            done_nxt = verdict_fail;
+            stop_pending_nxt = 1'b1;
+          end else if (i_abort && !stop_pending_r) begin
+            done_nxt = verdict_aborted;
+            stop_pending_nxt = 1'b1;
+          end
+
+          if (i_capture_ack) begin
+            capture_req_nxt   = 1'b0;
+            patterns_left_nxt = patterns_left_r - 1'b1;
+            if (stop_pending_nxt) begin
+              finish = 1'b1;
+            end else begin
+              scan_en_nxt = 1'b1;
+              phase_nxt = '0;
+              bits_left_nxt = chain_length_r;
+              absorb_pass_nxt = 1'b1;
+              unload_nxt = patterns_left_r == PATTERN_W'(1);
+              state_nxt = SEQ_SHIFT;
+            end
+          end else if (i_capture_stuck) begin
+            capture_req_nxt = 1'b0;
+            if (done_nxt.status != DONE_FAIL) begin
+              done_nxt = verdict_stuck;
+            end
+            finish = 1'b1;
+          end
+        end
+      end
+
+      SEQ_VERDICT: begin
+        if (i_resp_fail) begin
+          done_nxt = verdict_fail;
+          finish   = 1'b1;
+        end else if (i_resp_pass) begin
+          done_nxt = verdict_pass;
+          finish   = 1'b1;
+        end else if (i_abort) begin
+          done_nxt = verdict_aborted;
+          finish   = 1'b1;
+        end
+      end
+
+      SEQ_DONE: begin
+        if (i_done_ready) begin
+          done_valid_nxt = 1'b0;
+          state_nxt = SEQ_IDLE;
+        end
+      end
+
+      default: begin
+        state_nxt = SEQ_IDLE;
+      end
+    endcase
+
+    if (strobe) begin
+      scan_in_nxt = phase_out;
+      prpg_nxt = prpg_step;
+    end
+
+    if (finish) begin
+      scan_en_nxt = 1'b0;
+      at_speed_nxt = 1'b0;
+      done_valid_nxt = 1'b1;
+      state_nxt = SEQ_DONE;
+    end
+
+    shift_nxt = strobe;
+    absorb_nxt = strobe && absorb_pass_r;
+    channel_stop_nxt = finish;
+  end
+
+  // control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= SEQ_IDLE;
+      shift_r <= 1'b0;
+      absorb_r <= 1'b0;
+      last_strobe_r <= 1'b0;
+      response_end_r <= 1'b0;
+      channel_stop_r <= 1'b0;
+      scan_en_r <= 1'b0;
+      capture_req_r <= 1'b0;
+      two_pulses_r <= 1'b0;
+      at_speed_r <= 1'b0;
+      phase_r <= '0;
+      chain_length_r <= '0;
+      bits_left_r <= '0;
+      patterns_left_r <= '0;
+      absorb_pass_r <= 1'b0;
+      unload_r <= 1'b0;
+      stop_pending_r <= 1'b0;
+      done_valid_r <= 1'b0;
+      done_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      shift_r <= shift_nxt;
+      absorb_r <= absorb_nxt;
+      last_strobe_r <= last_strobe_nxt;
+      response_end_r <= absorb_r && last_strobe_r;
+      channel_stop_r <= channel_stop_nxt;
+      scan_en_r <= scan_en_nxt;
+      capture_req_r <= capture_req_nxt;
+      two_pulses_r <= two_pulses_nxt;
+      at_speed_r <= at_speed_nxt;
+      phase_r <= phase_nxt;
+      chain_length_r <= chain_length_nxt;
+      bits_left_r <= bits_left_nxt;
+      patterns_left_r <= patterns_left_nxt;
+      absorb_pass_r <= absorb_pass_nxt;
+      unload_r <= unload_nxt;
+      stop_pending_r <= stop_pending_nxt;
+      done_valid_r <= done_valid_nxt;
+      done_r <= done_nxt;
+    end
+  end
+
+  // prpg state and scan-in data
+  always_ff @(posedge i_clk) begin
+    prpg_r <= prpg_nxt;
+    scan_in_r <= scan_in_nxt;
+  end
+
+  assign o_scan_in = scan_in_r;
+  assign o_scan_en = scan_en_r;
+  assign o_shift = shift_r;
+  assign o_absorb = absorb_r;
+  assign o_response_end = response_end_r;
+  assign o_channel_stop = channel_stop_r;
+  assign o_capture_req = capture_req_r;
+  assign o_capture_two = capture_req_r && two_pulses_r;
+  assign o_at_speed = at_speed_r;
+  assign o_done_valid = done_valid_r;
+  assign o_done = done_r;
+
+`ifndef SYNTHESIS
+  default clocking assert_clock @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // start and completion
+  assert property (i_start_valid |-> state_r == SEQ_IDLE);
+  assert property (i_start_valid |-> i_test.seed != '0);
+  assert property (i_start_valid |-> i_test.patterns != '0);
+  assert property (i_start_valid |-> i_test.chain_length != '0);
+  assert property (i_start_valid |-> 32'(i_test.chain_length) <= MAX_CHAIN_LENGTH);
+  assert property (o_done_valid && !i_done_ready |=> o_done_valid && $stable(o_done));
+  assert property (o_done_valid |-> o_done.status != DONE_SKIPPED);
+
+  // scan strobes
+  assert property (o_shift |=> !o_shift ##1 !o_shift ##1 !o_shift);
+  assert property (o_shift |-> o_scan_en);
+  assert property (o_absorb |-> o_shift);
+  assert property (!o_scan_en |-> !o_shift);
+
+  // capture handshake
+  assert property (o_capture_req |-> !o_scan_en);
+  assert property (o_capture_req && !i_capture_ack && !i_capture_stuck |=> o_capture_req);
+  assert property (i_capture_ack |-> o_capture_req);
+  assert property ($rose(o_capture_req) && at_speed_r |-> $past(i_clock_ready));
+
+  // a pass arrives only after the final unload, or in the cycle after an abort
+  assert property (i_resp_pass |-> state_r inside {SEQ_VERDICT, SEQ_DONE});
+`endif
+
+endmodule
