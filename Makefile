@@ -36,6 +36,7 @@ lint:
 	$(VERILATOR_LINT) $(addprefix -G,$(REDUCED))
 	$(SLANG_LINT)
 	$(SLANG_LINT) $(addprefix -G ,$(REDUCED))
+	gcc -std=c99 -Wall -Wextra -Werror -pedantic -fsyntax-only -x c sw/mbst_regs.h
 
 elab:
 	$(call need,yosys)

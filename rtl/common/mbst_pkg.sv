@@ -12,7 +12,6 @@ package mbst_pkg;
   localparam int MEM_DATA_WIDTH = 144;
 
   localparam int PART_W = $clog2(NUM_PARTITIONS);
-  localparam int GROUP_W = $clog2(NUM_GROUPS);
   localparam int MACRO_W = $clog2(GROUP_MACROS);
   localparam int MACRO_ID_W = $clog2(NUM_MACROS);
   localparam int ENGINE_W = $clog2(NUM_ENGINES);
