@@ -49,6 +49,17 @@ test:
 	@test -x $(VENV)/bin/pytest || { echo "error: $(VENV) is not set up, run make setup" >&2; exit 1; }
 	$(VENV)/bin/pytest dv $(if $(TESTS),-k '$(TESTS)')
 
+# one-line RTL faults from dv/mutants/mutants.csv, of the units in MUTANT_UNITS (all if empty)
+MUTANT_UNITS ?=
+
+.PHONY: mutants
+
+mutants:
+	$(call need,verilator)
+	$(call need,rsync)
+	@test -x $(VENV)/bin/python || { echo "error: $(VENV) is not set up, run make setup" >&2; exit 1; }
+	$(VENV)/bin/python scripts/mutants.py run $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+
 clean:
 	rm -rf build
 	find dv -name __pycache__ -prune -exec rm -rf {} +

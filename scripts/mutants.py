@@ -1,0 +1,444 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants into dv/mutants/mutants.csv, or run them on copies of the repository."""
+
+import argparse
+import csv
+import hashlib
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import tempfile
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv/mutants/mutants.csv"
+WORK = ROOT / "build/mutants"
+NOTICE = "# deliberate test bugs: each row is applied to a copy of the RTL, never to the product"
+COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status"]
+SEED = "mirach-bist mutants"
+GENERATED = {"rtl/prpg/mbst_phase_pkg.sv"}
+
+# the unit test that must fail for each unit's mutants
+TESTS = {
+    "bira": "dv/unit/bira/test_bira.py",
+    "boot": "dv/unit/boot/test_boot.py",
+    "clk": "dv/unit/clk/test_clk.py",
+    "fault": "dv/unit/fault/test_fault.py",
+    "march": "dv/unit/march/test_march.py",
+    "osc": "dv/unit/osc/test_osc.py",
+    "part": "dv/unit/part/test_part.py",
+    "prpg": "dv/unit/prpg/test_prpg.py::test_prpg",
+    "regs": "dv/unit/regs/test_regs.py",
+    "resp": "dv/unit/resp/test_resp.py::test_resp",
+    "sched": "dv/unit/sched_model/test_sched_model.py dv/unit/sched/test_sched_smoke.py",
+}
+
+# Fixed operator list. A binary operator only matches after an operand, so
+# reduction and unary forms are left alone.
+OPERAND = r"(?<=[\w)\]}])(\s*)"
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("lt-to-le", r"(?<![<])<(?![<=])", "<="),
+    ("le-to-lt", r"(?<![<])<=", "<"),
+    ("gt-to-ge", r"(?<![>=-])>(?![>=])", ">="),
+    ("ge-to-gt", r"(?<![>])>=", ">"),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("bitand-to-bitor", OPERAND + r"&(?![&=])", r"\1|"),
+    ("bitor-to-bitand", OPERAND + r"\|(?![|=])", r"\1&"),
+    ("xor-to-or", OPERAND + r"\^(?![~=])", r"\1|"),
+    ("plus-to-minus", OPERAND + r"\+(?![+:=])", r"\1-"),
+    ("minus-to-plus", OPERAND + r"-(?![-:>=])", r"\1+"),
+    ("shl-to-shr", r"(?<![<])<<(?![<=])", ">>"),
+    ("shr-to-shl", r"(?<![>])>>(?![>=])", "<<"),
+    ("drop-not", r"!(?=[\w(])", ""),
+    ("drop-invert", r"~(?=[\w(])", ""),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("fill-zero-to-one", r"(?<!\w)'0(?!\w)", "'1"),
+    ("fill-one-to-zero", r"(?<!\w)'1(?!\w)", "'0"),
+]
+
+CONTROL_STEMS = re.compile("|".join("""
+    state valid ready handshake busy done start stop enable count timer timeout expire running
+    pending active grant stall full empty level ptr tail wait abort retry last first finish idle
+    fire clear push pop accept respond select prescale left remaining limit want free credit owner
+    phase window session index addr strobe update shift pulse event commit release issue access
+    hit bypass inflight fetch discard settle delay taken close need slot stored mode policy rst
+    write mapped debounce holdoff used written blocked skip switch sample moved clamp open unload
+    absorb reserv weight pick cancel dispatch lost dead round turn
+""".split()))
+CONTROL_WORDS = set("""
+    en sel we re run end op pc row col tests load loaded loading arm armed hold lock locked ack
+    req request head key cnt
+""".split())
+HANDSHAKE_WORDS = set("""
+    state valid ready req grant ack push pop empty full busy issue access accept start done ptr
+    pointer count timer enable en expired timeout
+""".split())
+DECLARATION = re.compile(
+    r"\s*(logic|bit|int|integer|localparam|parameter|genvar|typedef|wire|reg|input|output|inout|"
+    r"import|function|[\w:]*_[te])\b"
+)
+SELECT = r"\s*\[(?:[^\[\]]|\[[^\[\]]*\])*\]"
+LVALUE = r"(\{[^}]*\}|[A-Za-z_][\w.]*(?:" + SELECT + r")*(?:\.\w+(?:" + SELECT + r")*)*)"
+ASSIGNMENT = re.compile(r"(\s*(assign\s+)?)" + LVALUE + r"\s*(<=|=)(?!=)")
+CASE_LABEL = re.compile(r"\s*([\w']+(\s*,\s*[\w']+)*)\s*:(?!:)\s*(?=\S)")
+CONDITION = re.compile(r"\s*(end\s+)?(else\s+)?(if|unique\s+case|priority\s+case|case)\s*\(")
+CONTINUES = ("&&", "||", "&", "|", "^", "+", "-", "?", "(", ",", "=", "<", ">", "!", "~", "{")
+
+
+# candidate lines
+def unit_files():
+    for listing in sorted(ROOT.glob("rtl/*/*.f")):
+        unit = listing.parent.name
+        if unit in ("common", "top", "lint") or listing.stem != unit:
+            continue
+        if unit not in TESTS:
+            sys.exit(f"error: no test named for unit {unit}")
+        for name in listing.read_text().split():
+            if name not in GENERATED:
+                yield unit, name
+
+
+def words(text):
+    return set(re.split(r"\W+|_", text.lower()))
+
+
+def code_of(text):
+    return text.split("//")[0].rstrip()
+
+
+def masked(text):
+    """The text with range selects and cast widths blanked, so their operators never mutate."""
+    return re.sub(r"\[[^\[\]]*:[^\[\]]*\]|\([^()]*\)(?=')", lambda match: " " * len(match.group()), text)
+
+
+def sites(text, start):
+    """Every (operator, begin, end, replacement) in the expression part of a line."""
+    found = []
+    view = masked(text)
+    for name, pattern, replacement in OPERATORS:
+        for match in re.compile(pattern).finditer(view, start):
+            found.append((name, match.start(), match.end(), match.expand(replacement)))
+
+    # a condition that closes on its own line can be negated whole
+    condition = re.search(r"\bif\s*\(", text)
+    if condition:
+        depth = 0
+        for position in range(condition.end() - 1, len(text)):
+            depth += {"(": 1, ")": -1}.get(text[position], 0)
+            if depth == 0:
+                inner = text[condition.end():position]
+                found.append(("negate-if", condition.end(), position, f"!({inner})"))
+                break
+    return found
+
+
+def mutate(text, site):
+    _, begin, end, replacement = site
+    return text[:begin] + replacement + text[end:]
+
+
+def candidates(unit, name):
+    lines = (ROOT / name).read_text().splitlines()
+    stripped = [line.strip() for line in lines]
+    counters = set(re.findall(r"(\w+?)(?:_r|_nxt)?(?:\[\w+\])?\s*<?=\s*\1(?:_r|_nxt)?(?:\[\w+\])?\s*[-+]",
+                              "\n".join(stripped)))
+    header = False
+    typedef = False
+    assertions = False
+    depth = 0
+    previous = ";"
+    head = ""
+    for number, line in enumerate(lines, 1):
+        code = code_of(line)
+        text = code.strip()
+        if not text:
+            continue
+        opened = depth
+        depth += text.count("(") + text.count("{") - text.count(")") - text.count("}")
+        continuation = opened > 0 or previous.endswith(CONTINUES)
+        previous = text
+        if not continuation:
+            head = text
+
+        # skipped regions
+        if text.startswith("`ifndef SYNTHESIS"):
+            assertions = True
+        if assertions:
+            assertions = not text.startswith("`endif")
+            continue
+        if re.match(r"module\b", text):
+            header = True
+        if header:
+            header = not re.search(r"\)\s*;$", text)
+            continue
+        if text.startswith("typedef"):
+            typedef = True
+        if typedef:
+            typedef = not text.endswith(";")
+            continue
+        if DECLARATION.match(head) or head.startswith(("for", "always", "assert")) or text.startswith("."):
+            continue
+        if re.match(r"\w+\s+(#\s*\(|\w+\s*\()", head) or re.search(r"begin\s*:\s*g_", text):
+            continue
+        if re.match(r"if\s*\(\s*!\s*i_rst_n\s*\)", text) or re.match(r"(assign\s+)?unused", head):
+            continue
+        if stripped.count(line.strip()) != 1:
+            continue
+
+        # expression part: the right-hand side of an assignment, or the whole line
+        start = 0
+        if not continuation and not CONDITION.match(code):
+            label = CASE_LABEL.match(code)
+            offset = label.end() if label else 0
+            assignment = ASSIGNMENT.match(code[offset:])
+            if assignment:
+                start = offset + assignment.end()
+        found = sites(code, start)
+        if not found:
+            continue
+
+        # kind: conditions, handshakes, state, counters and enables are control
+        target = ASSIGNMENT.match(CASE_LABEL.sub("", head, count=1))
+        control = CONDITION.match(head) or "?" in code or HANDSHAKE_WORDS & words(code[start:])
+        assigned = re.sub(SELECT, "", target.group(3)) if target else ""
+        if assigned and (CONTROL_STEMS.search(assigned.lower()) or CONTROL_WORDS & words(assigned)
+                         or re.sub(r"_r$|_nxt$", "", assigned) in counters):
+            control = True
+        kind = "control" if control else "datapath"
+        yield {"unit": unit, "file": name, "line": number, "kind": kind, "old": line.strip(),
+               "new": [(mutate(code, site) + line[len(code):]).strip() for site in found],
+               "operators": [site[0] for site in found]}
+
+
+# seeded shuffles
+def shuf(items, count, key):
+    """The first count of items in the order of shuf, seeded from SEED and key."""
+    stream = hashlib.shake_256(f"{SEED}/{key}".encode()).digest(1 << 16)
+    with tempfile.NamedTemporaryFile() as source:
+        source.write(stream)
+        source.flush()
+        result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source.name}"],
+                                input="".join(f"{item}\n" for item in items), text=True,
+                                capture_output=True, check=True)
+    return result.stdout.splitlines()
+
+
+def shares(weights, total, floor):
+    """Largest-remainder split of total in proportion to weights, with floor rows each."""
+    room = {key: weight - floor for key, weight in weights.items()}
+    spare = total - floor * len(weights)
+    ideal = {key: spare * room[key] / sum(room.values()) for key in weights}
+    quota = {key: floor + int(ideal[key]) for key in weights}
+    for key in sorted(weights, key=lambda key: int(ideal[key]) - ideal[key])[:total - sum(quota.values())]:
+        quota[key] += 1
+    return quota
+
+
+def split(per_unit, pool, half):
+    """Control rows per unit, near its own control share, so that they total half."""
+    sizes = {unit: (len(pool.get((unit, "control"), [])), len(pool.get((unit, "datapath"), [])))
+             for unit in per_unit}
+    ideal = {unit: per_unit[unit] * control / (control + datapath)
+             for unit, (control, datapath) in sizes.items()}
+    low = {unit: max(0, per_unit[unit] - sizes[unit][1]) for unit in per_unit}
+    high = {unit: min(per_unit[unit], sizes[unit][0]) for unit in per_unit}
+    chosen = {unit: min(max(int(ideal[unit]), low[unit]), high[unit]) for unit in per_unit}
+    while sum(chosen.values()) < half:
+        unit = max((unit for unit in per_unit if chosen[unit] < high[unit]),
+                   key=lambda unit: ideal[unit] - chosen[unit])
+        chosen[unit] += 1
+    while sum(chosen.values()) > half:
+        unit = min((unit for unit in per_unit if chosen[unit] > low[unit]),
+                   key=lambda unit: ideal[unit] - chosen[unit])
+        chosen[unit] -= 1
+    return chosen
+
+
+def draw(arguments):
+    rows = read_table() if TABLE.exists() else []
+    if rows and not arguments.add:
+        sys.exit(f"error: {TABLE.relative_to(ROOT)} exists, and later draws only add rows (--add)")
+    count = arguments.add or 30
+    tag = f"add{len(rows)}" if rows else "first"
+    taken = {(row["file"], row["old"]) for row in rows}
+
+    pool = {}
+    for unit, name in unit_files():
+        for candidate in candidates(unit, name):
+            if (candidate["file"], candidate["old"]) not in taken:
+                pool.setdefault((unit, candidate["kind"]), []).append(candidate)
+    units = sorted({unit for unit, _ in pool})
+    for unit in units:
+        print(f"{unit:6} {len(pool.get((unit, 'control'), [])):4} control "
+              f"{len(pool.get((unit, 'datapath'), [])):4} datapath candidates")
+
+    # per unit in proportion to its candidates, then half of them control
+    sizes = {unit: len(pool.get((unit, "control"), [])) + len(pool.get((unit, "datapath"), []))
+             for unit in units}
+    per_unit = shares(sizes, count, 1 if count >= len(units) else 0)
+    control = split(per_unit, pool, count // 2)
+
+    drawn = []
+    for unit in units:
+        for kind, number in (("control", control[unit]), ("datapath", per_unit[unit] - control[unit])):
+            entries = {f"{c['file']}:{c['line']}": c for c in pool.get((unit, kind), [])}
+            for key in shuf(sorted(entries), number, f"{tag}/{unit}/{kind}"):
+                drawn.append(entries[key])
+
+    for candidate in drawn:
+        key = f"{candidate['file']}:{candidate['line']}"
+        labels = [f"{index}" for index in range(len(candidate["new"]))]
+        pick = int(shuf(labels, 1, f"{tag}/{key}/operator")[0])
+        rows.append({
+            "id": f"m{len(rows) + 1:02}",
+            "unit": candidate["unit"],
+            "file": candidate["file"],
+            "line": candidate["line"],
+            "kind": candidate["kind"],
+            "operator": candidate["operators"][pick],
+            "old": candidate["old"],
+            "new": candidate["new"][pick],
+            "test": TESTS[candidate["unit"]],
+            "status": "",
+        })
+    write_table(rows)
+    print(f"{len(drawn)} rows drawn into {TABLE.relative_to(ROOT)}")
+
+
+# table
+def read_table():
+    with TABLE.open(newline="") as table:
+        return list(csv.DictReader(line for line in table if not line.startswith("#")))
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w", newline="") as table:
+        table.write(NOTICE + "\n")
+        writer = csv.DictWriter(table, COLUMNS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+# runs
+BUILD_ERROR = re.compile(r"%Error: (Exiting due to|Cannot continue|Internal Error)|make(\[\d+\])?: \*\*\*|"
+                         r"failed earlier in this session")
+
+
+def copy_tree(folder):
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    subprocess.run(["rsync", "-a", "--exclude=/build", "--exclude=/.venv", "--exclude=/.git",
+                    "--exclude=__pycache__", f"{ROOT}/", f"{folder}/"], check=True)
+
+
+def pytest(folder, tests, timeout):
+    """Run tests in a copy: passed, failed, no build, error or timeout."""
+    log = folder / "pytest.log"
+    with log.open("w") as output:
+        process = subprocess.Popen([sys.executable, "-m", "pytest", "-q", *tests.split()], cwd=folder,
+                                   stdout=output, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            code = process.wait(timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+    shutil.rmtree(folder / "build", ignore_errors=True)
+
+    # A failed build is never a kill, so the log is checked for one first.
+    if code is None:
+        return "timeout"
+    if code == 0:
+        return "passed"
+    if BUILD_ERROR.search(log.read_text(errors="replace")):
+        return "no build"
+    return "failed" if code == 1 else f"error {code}"
+
+
+def baseline(tests, timeout):
+    folder = WORK / "clean" / re.sub(r"\W+", "_", tests)
+    copy_tree(folder)
+    result = pytest(folder, tests, timeout)
+    print(f"clean  {tests}: {result}", flush=True)
+    return result
+
+
+def mutant(row, timeout, clean):
+    if row["status"].startswith(("equivalent", "waived")):
+        status = row["status"].split(":")[0]
+    elif clean[row["test"]] != "passed":
+        status = "untested"
+    else:
+        folder = WORK / row["id"]
+        copy_tree(folder)
+        source = folder / row["file"]
+        lines = source.read_text().split("\n")
+        found = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(found) != 1:
+            status = "line gone"
+        else:
+            line = lines[found[0]]
+            lines[found[0]] = line[:len(line) - len(line.lstrip())] + row["new"]
+            source.write_text("\n".join(lines))
+            result = pytest(folder, row["test"], timeout)
+            status = {"passed": "survived", "failed": "killed"}.get(result, result)
+    print(f"{row['id']:6} {row['unit']:6} {row['kind']:8} {row['operator']:16} {status}", flush=True)
+    return status
+
+
+def run(arguments):
+    table = read_table()
+    rows = [row for row in table if not arguments.units or row["unit"] in arguments.units]
+    missing = set(arguments.units or []) - {row["unit"] for row in rows}
+    if missing:
+        sys.exit(f"error: no rows for {' '.join(sorted(missing))}")
+    if sum(row["status"].startswith("waived") for row in table) > 2:
+        sys.exit("error: more than two rows are waived")
+    jobs = arguments.jobs or max(1, (os.cpu_count() or 2) // 2)
+
+    # Each test must pass on the clean copy, or a failure would count as a kill.
+    with ThreadPoolExecutor(jobs) as pool:
+        tests = sorted({row["test"] for row in rows})
+        clean = dict(zip(tests, pool.map(lambda tests: baseline(tests, arguments.timeout), tests)))
+        statuses = list(pool.map(lambda row: mutant(row, arguments.timeout, clean), rows))
+
+    counts = {status: statuses.count(status) for status in statuses}
+    summary = f"{counts.pop('killed', 0)} killed, {counts.pop('survived', 0)} survived, " \
+              f"{counts.pop('no build', 0)} no build"
+    print(", ".join([summary] + [f"{number} {status}" for status, number in sorted(counts.items())]))
+
+    if arguments.record:
+        for row, status in zip(rows, statuses):
+            if not row["status"].startswith(("equivalent", "waived")):
+                row["status"] = status
+        write_table(table)
+
+    # Anything but a kill, an equivalence proof or a waiver needs attention.
+    sys.exit(any(status not in ("killed", "equivalent", "waived") for status in statuses))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_command = commands.add_parser("draw", help="draw the lines and their faults into the table")
+    draw_command.add_argument("--add", type=int, default=0, help="rows to add to an existing table")
+    run_command = commands.add_parser("run", help="apply each row to a copy and run its test")
+    run_command.add_argument("--units", nargs="+", help="units whose rows run (default all)")
+    run_command.add_argument("--jobs", type=int, default=0, help="rows in parallel (default half the cores)")
+    run_command.add_argument("--timeout", type=float, default=900, help="wall-clock seconds per test run")
+    run_command.add_argument("--record", action="store_true", help="write each status into the table")
+    arguments = parser.parse_args()
+    {"draw": draw, "run": run}[arguments.command](arguments)
+
+
+if __name__ == "__main__":
+    main()
