@@ -1,0 +1,94 @@
+# Mirach-BIST
+
+Mirach-BIST is the in-system self-test subsystem of a 144-lane PCIe switch.
+It tests the whole chip at every cold reset from a schedule stored in boot
+flash, and on command tests one partition or the clock unit while the rest
+of the switch carries traffic. It is written in SystemVerilog for 400 MHz on
+ASAP7 and verified with cocotb on Verilator against a Python reference model.
+
+```
+             APB4 (firmware)                      AXI4 read (boot flash)
+                   |                                      |
+             +-----------+   config, status     +-----------+
+             | mbst_regs |<-------------------->| mbst_boot |--- tables ---+
+             +-----------+   result queue       +-----------+              |
+                   ^                                  | schedule           |
+                   | records                          v                    |
+             +-----------+  watchdogs, faults   +------------+             |
+  faults <---| mbst_fault|<-------------------->| mbst_sched |             |
+  irq          +-----------+                    +------------+             |
+                         start / abort / completion |  windows             |
+        +-----------------+-------------+-----------+---------+            |
+        v                 v             v                     v            |
+  +-----------+    +-----------+   +-----------+       +-----------+       |
+  | mbst_prpg |--->| mbst_resp |   | mbst_march|<----->| mbst_bira |<-fuses|
+  | 16 LBIST  |    | 16 MISR   |<--+ 8 engines |  fail | CAM, spare|       |
+  +-----------+    +-----------+   +-----------+       +-----------+       |
+     |  scan, capture     ^  scan-out   | collars            | repair chains
+     v                    |             v                    v
+  +-----------+    +-----------+   16 memory groups (256 macros)
+  | mbst_clk  |    | mbst_part |   +-----------+
+  | PLL, caps |    | windows   |   | mbst_osc  |  ref / osc / pll domains,
+  +-----------+    +-----------+   | trim,trace|  trim codes
+   16 scan partitions               +-----------+
+```
+
+## Features
+
+- Logic BIST over 16 partitions of up to 128 chains by 512 flops: 64-bit
+  PRPG and generated phase shifter per partition, X-mask and pattern-range
+  masks, 128-to-64 compactor, 64-bit MISR, interval signatures with a
+  partial last interval.
+- March memory BIST over 16 groups of 16 macros (up to 4,096 x 144): eight
+  engines, 32-instruction microcode store plus a built-in March C-, fast-row
+  and fast-column orders, four backgrounds, read latency 1 to 3.
+- Built-in redundancy analysis: 8-entry fault CAM per engine, must-repair
+  rules, exhaustive allocation of 2 spare rows and 4 spare columns,
+  CRC-protected repair words, soft repair from fuses at boot, fuse program
+  requests after a verifying run.
+- Oscillator trim (coarse binary search, temperature table, fine search by
+  reciprocal multiply, tolerance check) and trace, counted in their own clock
+  domains against the PCIe reference clock.
+- Power-budgeted scheduler with a four-entry lookahead, exclusion rules,
+  retry once, skip after timeout, off-line, on-line and bypass sessions, and
+  exactly one record per test in a 64-entry result queue.
+- Key-protected APB registers with parity, fault classes and injection,
+  boot and per-test watchdogs.
+- Build options: `ONLINE_EN`, `REPAIR_EN` and `OSC_EN` (all set by default;
+  the reduced build clears all three).
+
+## Layout
+
+| Path | Contents |
+|---|---|
+| `rtl/` | one folder per unit, `rtl/common` (package, RAM and synchronizer wrappers), `rtl/mbst.f` |
+| `dv/` | cocotb tests (`dv/unit`, `dv/tests`), environment (`dv/env`), reference model (`dv/model`) |
+| `doc/` | interface specification, architecture, design review |
+| `sw/mbst_regs.h` | register header for firmware |
+| `syn/` | elaboration script, synthesis and layout configuration |
+| `scripts/` | phase-shifter table generator and tool scripts |
+
+## Running
+
+```
+make setup            # Python venv with the pinned test packages
+make lint elab test   # the CI set, default and reduced builds
+```
+
+`.ci/run` installs the system packages and runs `make setup` followed by
+`make lint elab test`. `make test TESTS=expr` runs a subset.
+
+## Measured results
+
+Each figure names the target that measured it. Nothing here was measured
+by a run that is not listed.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| March C- on 4,096 words, read latency 1 / 2 / 3 | at most 10N + 32 | 10N + 16 / 17 / 18 | `make test` (dv/unit/march) |
+| LBIST per-pattern overhead | at most 4 cycles | within 4 (printed by the test) | `make test` (dv/unit/prpg) |
+| Trim within ±0.5% in at most 32 windows, 40 seeded runs, 1,024 counts, ±3 noise, 2% outliers | at least 95% | 39 of 40, 30 windows each | `make test` (dv/unit/osc) |
+
+## Known issues
+
+See `KNOWN_ISSUES.md`.
