@@ -6,6 +6,7 @@ VENV := .venv
 TOP := mbst_top
 FILELIST := rtl/mbst.f
 TESTS ?=
+TEST_JOBS ?= $(shell nproc)
 
 # reduced build, with the on-line mode, repair logic and oscillator unit left out
 REDUCED := ONLINE_EN=0 REPAIR_EN=0 OSC_EN=0
@@ -47,7 +48,7 @@ elab:
 test:
 	$(call need,verilator)
 	@test -x $(VENV)/bin/pytest || { echo "error: $(VENV) is not set up, run make setup" >&2; exit 1; }
-	$(VENV)/bin/pytest dv $(if $(TESTS),-k '$(TESTS)')
+	$(VENV)/bin/pytest -n $(TEST_JOBS) --dist loadgroup dv $(if $(TESTS),-k '$(TESTS)')
 
 # one-line RTL faults from dv/mutants/mutants.csv, of the units in MUTANT_UNITS (all if empty)
 MUTANT_UNITS ?=
@@ -60,6 +61,93 @@ mutants:
 	@test -x $(VENV)/bin/python || { echo "error: $(VENV) is not set up, run make setup" >&2; exit 1; }
 	$(VENV)/bin/python scripts/mutants.py run $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
+# SymbiYosys proofs and the Verilator runs of the same properties
+.PHONY: formal
+formal:
+	$(call need,sby)
+	$(call need,verilator)
+	formal/run.sh
+
 clean:
 	rm -rf build
 	find dv -name __pycache__ -prune -exec rm -rf {} +
+
+# synthesis, layout and scan fault coverage
+# These need OpenROAD-flow-scripts in FLOW_HOME (ASAP7 platform) and run
+# outside the per-landing CI.
+ASAP7 = $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB = $(ASAP7)/lib/NLDM
+UNITS := regs boot sched fault part clk prpg resp march bira osc
+MACROS := fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram_256x64 fakeram_256x128 \
+	fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+corner_libs = $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_$(1)_nldm_211120.lib.gz \
+	$(ASAP7_LIB)/asap7sc7p5t_INVBUF_RVT_$(1)_nldm_220122.lib.gz \
+	$(ASAP7_LIB)/asap7sc7p5t_OA_RVT_$(1)_nldm_211120.lib.gz \
+	$(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_$(1)_nldm_211120.lib.gz \
+	$(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_$(1)_nldm_220123.lib
+MACRO_LIBS = $(foreach macro,$(MACROS),$(ASAP7_LIB)/$(macro).lib)
+SYN_BUILD := build/syn
+SYN_JOBS ?= $(shell nproc)
+RTL := $(shell find rtl -name '*.sv' -o -name '*.f')
+PNR_UNITS ?= $(UNITS)
+PNR_BUILD := $(SYN_BUILD)/pnr
+
+need_flow = $(if $(wildcard $(ASAP7)/config.mk),,$(error FLOW_HOME does not point to OpenROAD-flow-scripts with the asap7 platform))
+
+export SYN_OUT := $(SYN_BUILD)
+export SYN_LIBS = $(call corner_libs,SS)
+export SYN_MACRO_LIBS = $(MACRO_LIBS)
+export SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+export SYN_DRIVER_CELL := BUFx2_ASAP7_75t_R
+export SYN_LOAD := 3.898
+export SYN_PERIOD := 2500
+export SYN_TIEHI := TIEHIx1_ASAP7_75t_R H
+export SYN_TIELO := TIELOx1_ASAP7_75t_R L
+
+.PHONY: synth pnr fault-coverage
+
+# The units are mapped in parallel, one Yosys run each, then joined into one
+# netlist of mbst_top for timing.
+synth:
+	$(call need,yosys)
+	$(call need,sta)
+	$(call need_flow)
+	mkdir -p $(SYN_BUILD)
+	start=$$(date +%s); \
+	$(MAKE) --no-print-directory -j $(SYN_JOBS) $(foreach unit,$(UNITS) top,$(SYN_BUILD)/$(unit).v); \
+	echo "synthesis took $$(( $$(date +%s) - start )) s"
+	cat $(foreach unit,$(UNITS) top,$(SYN_BUILD)/$(unit).v) > $(SYN_BUILD)/mbst_top.v
+	@echo "unit         cells    flops     area_um2"
+	@cat $(foreach unit,$(UNITS),$(SYN_BUILD)/$(unit).summary) | tee $(SYN_BUILD)/summary.txt
+	@awk '{cells += $$2; flops += $$3; area += $$4} END {printf "%-8s %9d %8d %12.1f\n", "total", cells, flops, area}' \
+		$(SYN_BUILD)/summary.txt
+	STA_OUT=$(SYN_BUILD) STA_NETLIST=$(SYN_BUILD)/mbst_top.v STA_LIBS="$(SYN_LIBS) $(MACRO_LIBS)" \
+		sta -no_init -exit syn/sta.tcl 2>&1 | grep -v 'Warning 1212' | tee $(SYN_BUILD)/sta.log
+
+$(SYN_BUILD)/%.v: $(RTL) syn/synth.tcl
+	SYN_UNIT=$* TMPDIR=/tmp nice yosys -q -l $(SYN_BUILD)/$*.log -c syn/synth.tcl \
+		|| { tail -n 30 $(SYN_BUILD)/$*.log; exit 1; }
+
+# Each unit is laid out on its own from a snapshot of rtl/ and syn/, so edits
+# made while a layout runs do not reach it.
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+pnr-%:
+	$(call need,yosys)
+	$(call need,openroad)
+	$(call need_flow)
+	rm -rf $(PNR_BUILD)/$*
+	mkdir -p $(PNR_BUILD)/$*/src
+	cp -r rtl syn $(PNR_BUILD)/$*/src
+	nice $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(PNR_BUILD)/$*/src/syn/config.mk) \
+		MBST_SRC=$(abspath $(PNR_BUILD)/$*/src) UNIT=$* WORK_HOME=$(abspath $(PNR_BUILD)/$*) \
+		NUM_CORES=$$(nproc) > $(PNR_BUILD)/$*/flow.log 2>&1 \
+		|| { tail -n 30 $(PNR_BUILD)/$*/flow.log; exit 1; }
+	PNR_RESULTS=$(PNR_BUILD)/$*/results/asap7/mbst_$*/base PNR_REPORTS=$(PNR_BUILD)/$*/reports/asap7/mbst_$*/base \
+		PNR_WC_LIBS="$(call corner_libs,SS) $(MACRO_LIBS)" PNR_BC_LIBS="$(call corner_libs,FF) $(MACRO_LIBS)" \
+		openroad -exit -no_init syn/pnr_check.tcl 2>&1 | grep -v 'STA-1212' | tee $(PNR_BUILD)/$*/check.log
+
+fault-coverage:
+	$(call need,yosys)
+	@test -x $(VENV)/bin/python || { echo "error: $(VENV) is not set up, run make setup" >&2; exit 1; }
+	$(VENV)/bin/python scripts/fault_coverage.py

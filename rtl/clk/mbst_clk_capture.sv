@@ -48,6 +48,8 @@ module mbst_clk_capture #(
   assign timer_expired = timer_r == TIMER_LAST;
 
   // handshake sequencing
+  // The timeout is checked ahead of done, so a done that moves in the last
+  // timer cycle cannot carry the timer past its only compare value.
   always_comb begin
     state_nxt = state_r;
     case (state_r)
@@ -58,24 +60,24 @@ module mbst_clk_capture #(
         end
       end
       CAP_WAIT_LOW: begin
-        if (!i_cap_done) begin
-          state_nxt = CAP_REQUEST;
-        end else if (timer_expired) begin
+        if (timer_expired) begin
           state_nxt = CAP_STUCK;
+        end else if (!i_cap_done) begin
+          state_nxt = CAP_REQUEST;
         end
       end
       CAP_REQUEST: begin
-        if (i_cap_done) begin
-          state_nxt = CAP_DROP;
-        end else if (timer_expired) begin
+        if (timer_expired) begin
           state_nxt = CAP_STUCK;
+        end else if (i_cap_done) begin
+          state_nxt = CAP_DROP;
         end
       end
       CAP_DROP: begin
-        if (!i_cap_done) begin
-          state_nxt = CAP_ACK;
-        end else if (timer_expired) begin
+        if (timer_expired) begin
           state_nxt = CAP_STUCK;
+        end else if (!i_cap_done) begin
+          state_nxt = CAP_ACK;
         end
       end
       CAP_ACK:   state_nxt = CAP_IDLE;

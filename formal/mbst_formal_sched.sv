@@ -1,0 +1,342 @@
+module mbst_formal_sched
+  import mbst_pkg::*;
+#(
+    parameter bit ONLINE_EN = 1'b1,
+    parameter bit REPAIR_EN = 1'b1,
+    parameter bit OSC_EN = 1'b1
+) (
+    input logic                              i_clk,
+    input logic                              i_rst_n,
+    input config_t                           i_config,
+    input online_cmd_t                       i_online_cmd,
+    input logic                              i_sched_write,
+    input logic         [       ENTRY_W-1:0] i_sched_write_index,
+    input test_desc_t                        i_sched_write_desc,
+    input boot_status_t                      i_boot_status,
+    input logic                              i_repair_ready,
+    input logic         [     NUM_SLOTS-1:0] i_done_valid,
+    input slot_done_t   [     NUM_SLOTS-1:0] i_done,
+    input logic         [     NUM_SLOTS-1:0] i_watchdog_expired,
+    input logic                              i_lock_lost,
+    input logic                              i_lock_timeout,
+    input logic                              i_clksel_timeout,
+    input logic         [NUM_PARTITIONS-1:0] i_quiesce_lost,
+    input logic         [NUM_PARTITIONS-1:0] i_quiesce_timeout,
+    input logic         [NUM_PARTITIONS-1:0] i_window_open,
+    input logic                              i_release_done,
+    input logic                              i_pop,
+    input logic         [    RQ_LEVEL_W-1:0] i_initial_level
+);
+
+  localparam int SUM_W = BUDGET_W + 1;
+  localparam int TAKEN_W = SLOT_W + 1;
+  localparam int RECORD_W = $bits(result_record_t);
+  localparam logic [RQ_LEVEL_W-1:0] DEPTH = RQ_LEVEL_W'(RQ_DEPTH);
+
+  logic           [      NUM_SLOTS-1:0] start_valid;
+  slot_start_t                          start;
+  logic           [      NUM_SLOTS-1:0] abort;
+  logic           [      NUM_SLOTS-1:0] done_ready;
+  logic           [ NUM_PARTITIONS-1:0] window_request;
+  logic           [ NUM_PARTITIONS-1:0] partition_busy;
+  logic                                 session_online;
+  logic                                 session_end;
+  logic           [ NUM_PARTITIONS-1:0] partition_failed;
+  logic           [ NUM_PARTITIONS-1:0] partition_tested;
+  logic                                 push_valid;
+  result_record_t                       push_record;
+  logic           [     RQ_LEVEL_W-1:0] rq_level;
+  session_state_e                       session_state;
+  logic           [ONLINE_TARGET_W-1:0] session_target;
+  logic                                 session_done;
+  fault_vec_t                           fault_events;
+
+  mbst_sched #(
+      .ONLINE_EN(ONLINE_EN),
+      .REPAIR_EN(REPAIR_EN),
+      .OSC_EN   (OSC_EN)
+  ) u_dut (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_config           (i_config),
+      .i_online_cmd       (i_online_cmd),
+      .i_sched_write      (i_sched_write),
+      .i_sched_write_index(i_sched_write_index),
+      .i_sched_write_desc (i_sched_write_desc),
+      .i_boot_status      (i_boot_status),
+      .i_repair_ready     (i_repair_ready),
+      .o_start_valid      (start_valid),
+      .o_start            (start),
+      .o_abort            (abort),
+      .i_done_valid       (i_done_valid),
+      .o_done_ready       (done_ready),
+      .i_done             (i_done),
+      .i_watchdog_expired (i_watchdog_expired),
+      .i_lock_lost        (i_lock_lost),
+      .i_lock_timeout     (i_lock_timeout),
+      .i_clksel_timeout   (i_clksel_timeout),
+      .i_quiesce_lost     (i_quiesce_lost),
+      .i_quiesce_timeout  (i_quiesce_timeout),
+      .o_window_request   (window_request),
+      .i_window_open      (i_window_open),
+      .o_partition_busy   (partition_busy),
+      .o_session_online   (session_online),
+      .o_session_end      (session_end),
+      .o_partition_failed (partition_failed),
+      .o_partition_tested (partition_tested),
+      .i_release_done     (i_release_done),
+      .o_push_valid       (push_valid),
+      .o_push_record      (push_record),
+      .i_rq_level         (rq_level),
+      .o_session_state    (session_state),
+      .o_session_target   (session_target),
+      .o_session_done     (session_done),
+      .o_fault_events     (fault_events)
+  );
+
+
+  // result queue level
+  // The queue may hold records of an earlier session, so it starts at any level.
+  logic [RQ_LEVEL_W-1:0] level_r;
+  logic                  pop_taken;
+
+  assign pop_taken = i_pop && level_r != '0;
+  assign rq_level  = level_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      level_r <= i_initial_level;
+    end else begin
+      level_r <= level_r + RQ_LEVEL_W'(push_valid) - RQ_LEVEL_W'(pop_taken);
+    end
+  end
+
+  // slots in use
+  // A slot is taken by the start of a first run and given back by the record
+  // of its entry, so a failed first run keeps it through the retry. The sums
+  // are kept as running totals, updated at each start and record.
+  logic                                    checking_r;
+  logic [     NUM_SLOTS-1:0]               taken_r;
+  logic [     NUM_SLOTS-1:0][ ENTRY_W-1:0] taken_entry_r;
+  logic [     NUM_SLOTS-1:0][WEIGHT_W-1:0] taken_weight_r;
+  logic [     NUM_SLOTS-1:0][  PART_W-1:0] taken_target_r;
+  logic [     NUM_SLOTS-1:0]               running_r;
+  logic [     NUM_SLOTS-1:0]               record_match;
+  logic [NUM_PARTITIONS-1:0]               lbist_taken_r;
+  logic [NUM_PARTITIONS-1:0]               group_taken_r;
+  logic [         SUM_W-1:0]               weight_r;
+  logic [       TAKEN_W-1:0]               count_r;
+  logic                                    first_start;
+  logic                                    start_partition;
+  logic                                    start_engine;
+  logic                                    record_taken;
+  logic [        SLOT_W-1:0]               record_slot;
+  logic                                    record_engine;
+  logic                                    record_lbist;
+  logic [         SUM_W-1:0]               weight_nxt;
+  logic [       TAKEN_W-1:0]               count_nxt;
+
+  // signals the properties do not use, some read by the environment or the testbench
+  logic                                    unused_signals;
+
+  assign unused_signals = ^{
+    start.online,
+    abort,
+    window_request,
+    partition_busy,
+    session_online,
+    session_end,
+    partition_failed,
+    partition_tested,
+    push_record[RECORD_W-1:ENTRY_W],
+    session_state,
+    session_target,
+    session_done,
+    fault_events,
+    running_r
+  };
+
+  assign first_start = |start_valid && !start.run;
+  assign start_engine = start.desc.common.kind == KIND_MBIST;
+  assign start_partition = start.desc.common.kind == KIND_LBIST || start_engine;
+
+  always_comb begin
+    record_slot = '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (record_match[slot]) begin
+        record_slot = SLOT_W'(slot);
+      end
+    end
+  end
+
+  assign record_taken = |record_match;
+  assign record_lbist = record_slot < SLOT_W'(SLOT_ENGINE_BASE);
+  assign record_engine = !record_lbist && record_slot < SLOT_W'(SLOT_OSC);
+
+  assign weight_nxt = weight_r + (first_start ? SUM_W'(start.desc.common.weight) : '0) -
+      (record_taken ? SUM_W'(taken_weight_r[record_slot]) : '0);
+  assign count_nxt = count_r + TAKEN_W'(first_start) - TAKEN_W'(record_taken);
+
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
+    assign record_match[slot] = push_valid && taken_r[slot] &&
+        push_record.entry == taken_entry_r[slot];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        taken_r[slot]   <= 1'b0;
+        running_r[slot] <= 1'b0;
+      end else begin
+        if (start_valid[slot] && !start.run) begin
+          taken_r[slot] <= 1'b1;
+        end else if (record_match[slot]) begin
+          taken_r[slot] <= 1'b0;
+        end
+        if (start_valid[slot]) begin
+          running_r[slot] <= 1'b1;
+        end else if (i_done_valid[slot] && done_ready[slot]) begin
+          running_r[slot] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (start_valid[slot] && !start.run) begin
+        taken_entry_r[slot]  <= start.entry;
+        taken_weight_r[slot] <= start.desc.common.weight;
+        taken_target_r[slot] <= start.desc.common.target;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checking_r    <= 1'b0;
+      weight_r      <= '0;
+      count_r       <= '0;
+      lbist_taken_r <= '0;
+      group_taken_r <= '0;
+    end else begin
+      checking_r <= 1'b1;
+      weight_r   <= weight_nxt;
+      count_r    <= count_nxt;
+      if (record_taken && record_lbist) begin
+        lbist_taken_r[taken_target_r[record_slot]] <= 1'b0;
+      end
+      if (record_taken && record_engine) begin
+        group_taken_r[taken_target_r[record_slot]] <= 1'b0;
+      end
+      if (first_start && start_partition && !start_engine) begin
+        lbist_taken_r[start.desc.common.target] <= 1'b1;
+      end
+      if (first_start && start_engine) begin
+        group_taken_r[start.desc.common.target] <= 1'b1;
+      end
+    end
+  end
+
+  // immediate properties for the check
+  always_comb begin
+    if (checking_r && i_rst_n) begin
+      // running weights within the budget
+      weight_within_budget : assert (weight_r <= SUM_W'(i_config.budget));
+
+      // one test per partition, so never LBIST of p with MBIST of group p
+      one_test_per_partition :
+      assert (!(first_start && start_partition &&
+                (lbist_taken_r[start.desc.common.target] ||
+                 group_taken_r[start.desc.common.target])));
+      lbist_apart_from_mbist : assert (!(|(lbist_taken_r & group_taken_r)));
+
+      // every dispatch holds a result reservation, so no push meets a full queue
+      push_not_full : assert (!(push_valid && level_r >= DEPTH));
+      reservations_fit :
+      assert ((RQ_LEVEL_W + 1)'(level_r) + (RQ_LEVEL_W + 1)'(count_r) <=
+              (RQ_LEVEL_W + 1)'(RQ_DEPTH));
+    end
+  end
+
+`ifdef FORMAL
+  logic initial_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    initial_r <= 1'b0;
+  end
+
+  // previous cycle of the environment inputs
+  config_t                      config_r;
+  boot_status_t                 boot_status_r;
+  logic                         repair_ready_r;
+  logic         [NUM_SLOTS-1:0] done_valid_r;
+  logic         [NUM_SLOTS-1:0] done_ready_r;
+  slot_done_t   [NUM_SLOTS-1:0] done_r;
+
+  always_ff @(posedge i_clk) begin
+    config_r       <= i_config;
+    boot_status_r  <= i_boot_status;
+    repair_ready_r <= i_repair_ready;
+    done_valid_r   <= i_done_valid;
+    done_ready_r   <= done_ready;
+    done_r         <= i_done;
+  end
+
+  // environment
+  // Reset comes first and is not repeated. The schedule RAM starts with any
+  // content, so boot writes nothing. The budget changes only at boot and in
+  // the idle state. A slot completes only a run it was started on and holds the
+  // completion until it is taken. The watchdog runs only on a started slot.
+  always_comb begin
+    if (initial_r) begin
+      assume (!i_rst_n);
+      assume (i_initial_level <= DEPTH);
+    end else begin
+      assume (i_rst_n);
+      assume (i_boot_status == boot_status_r);
+      assume (i_repair_ready == repair_ready_r);
+      if (session_state != SESSION_RESET && session_state != SESSION_BOOT &&
+          session_state != SESSION_IDLE) begin
+        assume (i_config == config_r);
+      end
+    end
+    assume (!i_sched_write);
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (i_done_valid[slot] || i_watchdog_expired[slot]) begin
+        assume (running_r[slot]);
+      end
+      if (!initial_r && done_valid_r[slot] && !done_ready_r[slot]) begin
+        assume (i_done_valid[slot] && i_done[slot] == done_r[slot]);
+      end
+    end
+  end
+
+  // reachability
+  always_comb begin
+    if (checking_r && i_rst_n) begin
+      cover (count_r == TAKEN_W'(3));
+      cover (count_r > TAKEN_W'(1) && weight_r == SUM_W'(i_config.budget));
+      cover (push_valid && level_r == DEPTH - RQ_LEVEL_W'(1));
+      cover (|start_valid && start.run);
+    end
+  end
+`else
+  // the same properties as concurrent assertions, for simulation
+  default clocking sample_clock @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n || !checking_r);
+
+  // budget, exclusion and reservations
+  weight_within_budget_a :
+  assert property (weight_r <= SUM_W'(i_config.budget));
+  one_test_per_partition_a :
+  assert property (first_start && start_partition |->
+                   !lbist_taken_r[start.desc.common.target] &&
+                   !group_taken_r[start.desc.common.target]);
+  lbist_apart_from_mbist_a :
+  assert property ((lbist_taken_r & group_taken_r) == '0);
+  push_not_full_a :
+  assert property (push_valid |-> level_r < DEPTH);
+  reservations_fit_a :
+  assert property ((RQ_LEVEL_W + 1)'(level_r) + (RQ_LEVEL_W + 1)'(count_r) <=
+                   (RQ_LEVEL_W + 1)'(RQ_DEPTH));
+`endif
+
+endmodule

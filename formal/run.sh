@@ -1,0 +1,90 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+build=$root/build/formal
+jobs=${NUM_CORES:-$(nproc)}
+export TMPDIR=/tmp
+
+for tool in sby yosys yosys-smtbmc yices-smt2 verilator; do
+  command -v "$tool" > /dev/null || { echo "error: $tool is not on PATH" >&2; exit 1; }
+done
+
+mkdir -p "$build"
+summary=$build/summary.txt
+: > "$summary"
+failed=0
+start_all=$(date +%s)
+
+# proofs
+# sby returns non-zero for a failed, unknown or timed-out task, and every
+# task leaves its status word in its own work folder.
+cd "$root/formal"
+for config in *.sby; do
+  name=${config%.sby}
+  tasks=$(sby --dumptasks "$config")
+  for task in $tasks; do
+    rm -rf "${build:?}/${name}_$task"
+  done
+  sby -f -j "$jobs" --prefix "$build/$name" "$config" > "$build/$name.log" 2>&1 || true
+  for task in $tasks; do
+    status_file=$build/${name}_$task/status
+    if [[ -f $status_file ]]; then
+      read -r status _ seconds < "$status_file"
+    else
+      status=ERROR
+      seconds=0
+    fi
+    printf '%-8s %-14s %-26s %5ss\n' "$status" "$name" "$task" "$seconds" | tee -a "$summary"
+    [[ $status == PASS ]] || failed=1
+  done
+done
+
+# the same properties in Verilator
+# Each harness runs under a random testbench, with the parameters of its proof
+# tasks. The free queue environment breaks the queue's own checks on its
+# environment on purpose, so that run leaves the unit's assertion block out.
+pkg=$root/rtl/common/mbst_pkg.sv
+sched_rtl=(
+  "$root/rtl/common/mbst_ram_1p.sv" "$root/rtl/sched/mbst_sched_window.sv"
+  "$root/rtl/sched/mbst_sched_eval.sv" "$root/rtl/sched/mbst_sched_slots.sv"
+  "$root/rtl/sched/mbst_sched_record.sv" "$root/rtl/sched/mbst_sched.sv"
+)
+simulations=(
+  "result_queue contract|mbst_formal_result_queue_tb||$root/rtl/common/mbst_ram_1r1w.sv $root/rtl/regs/mbst_result_queue.sv"
+  "result_queue free|mbst_formal_result_queue_tb|-GCONTRACT_ENV=0 +define+SYNTHESIS|$root/rtl/common/mbst_ram_1r1w.sv $root/rtl/regs/mbst_result_queue.sv"
+  "slot_watchdog|mbst_formal_slot_watchdog_tb||$root/rtl/fault/mbst_slot_watchdog.sv"
+  "clk_capture safety|mbst_formal_clk_capture_tb|-GCHECK_TIMEOUT=0|$root/rtl/clk/mbst_clk_capture.sv"
+  "clk_capture timeout|mbst_formal_clk_capture_tb||$root/rtl/clk/mbst_clk_capture.sv"
+  "clk_capture progress|mbst_formal_clk_capture_tb|-GTIMEOUT_CYCLES=9 -GDONE_BEHAVES=1 -GDONE_DELAY=3|$root/rtl/clk/mbst_clk_capture.sv"
+  "part_channel online|mbst_formal_part_channel_tb||$root/rtl/part/mbst_part_channel.sv"
+  "part_channel offline|mbst_formal_part_channel_tb|-GONLINE_EN=0|$root/rtl/part/mbst_part_channel.sv"
+  "sched_eval|mbst_formal_sched_eval_tb||$root/rtl/sched/mbst_sched_eval.sv"
+  "sched|mbst_formal_sched_tb||${sched_rtl[*]}"
+)
+for entry in "${simulations[@]}"; do
+  IFS='|' read -r label top options sources <<< "$entry"
+  harness=${top%_tb}
+  work=$build/sim/${label// /_}
+  log=$work.log
+  mkdir -p "$work"
+  begin=$(date +%s)
+  status=PASS
+  # shellcheck disable=SC2086
+  if ! verilator --binary --assert --timing -Wall -Wno-UNUSEDPARAM -j "$jobs" $options \
+      --top-module "$top" --Mdir "$work" -o sim \
+      "$pkg" $sources "$root/formal/$harness.sv" "$root/formal/$top.sv" > "$log" 2>&1; then
+    status=ERROR
+  elif ! "$work/sim" +verilator+seed+1 >> "$log" 2>&1; then
+    status=FAIL
+  fi
+  printf '%-8s %-14s %-26s %5ss\n' "$status" "verilator" "$label" "$(($(date +%s) - begin))" \
+    | tee -a "$summary"
+  [[ $status == PASS ]] || failed=1
+done
+
+echo "total $(($(date +%s) - start_all))s" | tee -a "$summary"
+if [[ $failed != 0 ]]; then
+  echo "error: a formal task or its simulation did not pass, see $build" >&2
+  exit 1
+fi
