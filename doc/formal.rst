@@ -130,7 +130,7 @@ from reset.
      - ``mbst_clk_capture``
      - smtbmc, Yices
      - unbounded
-     - **fail**
+     - pass
    * - ``stuck_not_early``, ``stuck_event_before_stuck``, ``stuck_kept``,
        ``stuck_quiet``
      - never stuck before the timeout, the fault event one cycle before,
@@ -268,13 +268,14 @@ budget exactly at cycle 11 and three tests in progress at cycle 13. The
 first start of a second run needs 16 cycles, so retries lie beyond the bound
 and are covered by the random testbench only.
 
-Open failure
-------------
+Defect found by the proofs
+--------------------------
 
-``stuck_at_timeout`` fails on ``mbst_clk_capture``. A transition of the
-handshake in the cycle in which the timer reaches its last count takes
-priority over the timeout, and the timer then runs past the only value it is
-compared with.
+``stuck_at_timeout`` failed on the first version of ``mbst_clk_capture``. A
+transition of the handshake in the cycle in which the timer reached its last
+count took priority over the timeout, and the timer then ran past the only
+value it was compared with. The timeout is now checked ahead of done in every
+handshake state, and the property passes.
 
 .. list-table::
    :header-rows: 1
@@ -292,16 +293,14 @@ compared with.
    * - Expected
      - ``o_capture_stuck`` high and ``o_cap_req`` low ``TIMEOUT_CYCLES`` + 1
        cycles after the request.
-   * - Seen
+   * - Seen before the fix
      - The channel moves to its drop state and waits for done to fall. It
        gives up only when its timer has wrapped back to the last count,
        2^w cycles late for a w-bit timer: 8 cycles in the proof and 8,192
        at the built size.
 
-The proof trace is ``build/formal/clk_capture_timeout/engine_0/trace.vcd``.
-Checking the timeout before the done input in the wait, request and drop
-states makes every capture task pass, with the progress proof at a timeout of
-9 cycles against a handshake of at most 9.
+After the fix every capture task passes, with the progress proof at a
+timeout of 9 cycles against a handshake of at most 9.
 
 Not covered
 -----------
