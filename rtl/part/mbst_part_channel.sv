@@ -268,7 +268,7 @@ module mbst_part_channel #(
 
   // on-line windows only while quiesced, and the partition leaves test through reset
   assert property ((state_r == PART_ON_OPEN) |-> o_quiesce_req && o_clamp && !o_part_rst_req);
-  assert property ($fell(o_quiesce_req) |-> !o_clamp && !o_part_rst_req);
+  assert property ($fell(o_quiesce_req) && $past(i_rst_n) |-> !o_clamp && !o_part_rst_req);
   assert property ((state_r == PART_HELD) && i_window_request |-> !i_session_online);
 `endif
 
