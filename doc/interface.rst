@@ -643,14 +643,18 @@ Detail, bits relative to bit 32 of the record:
      - lowest failing bit and number of failing bits of that word
    * - MBIST
      - 33:32, 34
-     - repair outcome (0 none, 1 repaired, 2 unrepairable, 3 repair not
-       enabled or not built), CAM overflow
+     - repair outcome, CAM overflow
    * - trim, trace
      - 4:0, 11:5, 15:12
      - final coarse, fine and temperature codes
    * - trim, trace
      - 35:16, 43:36
      - final median count and windows used
+
+The MBIST repair outcome is 2 (unrepairable) when a macro of the last run
+could not be repaired, otherwise 1 (repaired) when either run allocated a
+new repair, otherwise 3 when the run failed with repair not enabled in the
+record or not built, and otherwise 0 (none).
 
 Completions meeting
 ~~~~~~~~~~~~~~~~~~~

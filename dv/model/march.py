@@ -368,8 +368,10 @@ def mbist_run(macros, test, repair_built=True):
             repair_outcome = rec.REPAIR_REPAIRED
         else:
             repair_outcome = rec.REPAIR_NONE
-    else:
+    elif run.detected:
         repair_outcome = rec.REPAIR_DISABLED
+    else:
+        repair_outcome = rec.REPAIR_NONE
     if not run.detected:
         status, cause = rec.DONE_PASS, rec.CAUSE_NONE
     elif repair_outcome == rec.REPAIR_UNREPAIRABLE:
@@ -393,6 +395,10 @@ def mbist_test(macros, test, retry=False, repair_built=True, program_fuses=False
         status = rec.STATUS_PASS if len(runs) == 1 else rec.STATUS_RETRIED
     else:
         status = rec.STATUS_FAIL
+    detail = last.detail
+    # a repair allocated by the first run is reported even when the second run found nothing
+    if len(runs) == 2 and first.new_repair and (detail >> 32) & 3 == rec.REPAIR_NONE:
+        detail = (detail & ~(3 << 32)) | (rec.REPAIR_REPAIRED << 32)
     programs = []
     if program_fuses and len(runs) == 2 and last.status == rec.DONE_PASS:
         for number, repair in sorted(first.repairs.items()):
@@ -403,7 +409,7 @@ def mbist_test(macros, test, retry=False, repair_built=True, program_fuses=False
         "status": status,
         "runs": len(runs),
         "cause": last.cause,
-        "detail": last.detail,
+        "detail": detail,
         "run_results": runs,
         "fuse_programs": programs,
     }

@@ -1,0 +1,259 @@
+import logging
+import random
+
+from cocotb.handle import Immediate
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+from model import records as rec
+
+from .apb import Apb
+from .clocks import Oscillator, Pll
+from .flash import Flash
+from .fuse import FuseController
+from .lines import LineMonitor
+from .memory import MemoryBank
+from .scan import ScanBank
+
+CORE_PERIOD_PS = 2_500
+REF_PERIOD_PS = 10_000
+PLL_OBS_PERIOD_PS = 4_000
+ALL_PARTITIONS = (1 << rec.NUM_PARTITIONS) - 1
+
+# inputs at their idle values before the first clock edge
+IDLE_INPUTS = (
+    "i_psel",
+    "i_penable",
+    "i_pwrite",
+    "i_paddr",
+    "i_pwdata",
+    "i_pstrb",
+    "i_pprot",
+    "i_arready",
+    "i_rvalid",
+    "i_rid",
+    "i_rdata",
+    "i_rresp",
+    "i_rlast",
+    "i_scan_out",
+    "i_cap_done",
+    "i_quiesce_ack",
+    "i_mem_rdata",
+    "i_pll_lock",
+    "i_clk_sel_ack",
+    "i_fuse_valid",
+    "i_fuse_data",
+    "i_fuse_done",
+    "i_fuse_prog_ready",
+)
+
+RESETS = {
+    "core": ("i_rst_n", "i_clk"),
+    "ref": ("i_ref_rst_n", "i_ref_clk"),
+    "osc": ("i_osc_rst_n", "i_osc_clk"),
+    "pll": ("i_pll_obs_rst_n", "i_pll_obs_clk"),
+}
+
+
+class Sample:
+    """Outputs of one core cycle, read once at the falling edge."""
+
+    __slots__ = (
+        "cycle",
+        "in_reset",
+        "part_rst",
+        "clamp",
+        "scan_en",
+        "shift",
+        "cap_req",
+        "quiesce_req",
+        "mem_en",
+        "rep_shift",
+        "rep_update",
+    )
+
+
+class Bench:
+    """Top-level testbench of mbst_top: clocks, resets, bus agents, partition and memory models,
+    and the protocol checks that run in every cycle."""
+
+    def __init__(self, dut, seed=1, build=rec.DEFAULT_BUILD):
+        self.dut = dut
+        # Written before the first evaluation: a random clock of 1 at time 0 would be seen as
+        # an edge, and the assertions would be checked against the random state before reset.
+        for clock, reset in (("i_clk", "i_rst_n"), ("i_ref_clk", "i_ref_rst_n"),
+                             ("i_osc_clk", "i_osc_rst_n"), ("i_pll_obs_clk", "i_pll_obs_rst_n")):
+            getattr(dut, clock).value = Immediate(0)
+            getattr(dut, reset).value = Immediate(0)
+        self.seed = seed
+        self.rng = random.Random(seed)
+        self.build = build
+        self.log = logging.getLogger("cocotb.bench")
+        self.cycle = 0
+        self.errors = []
+        self.core_in_reset = True
+        self.cycles_out_of_reset = 0
+        self.part_rst_history = [(0, ALL_PARTITIONS)]
+        self.online_mask = 0
+        self.sample = None
+        self.clocks = {}
+
+        self.apb = Apb(self)
+        self.flash = Flash(self)
+        self.fuses = FuseController(self)
+        self.scan = ScanBank(self)
+        self.memory = MemoryBank(self)
+        self.pll = Pll(self)
+        self.osc = Oscillator(self)
+        self.lines = LineMonitor(self)
+
+    # errors found by the checks, reported together at the end of a test
+    def error(self, message):
+        if len(self.errors) < 200:
+            self.log.error("cycle %d: %s", self.cycle, message)
+        self.errors.append(f"cycle {self.cycle}: {message}")
+
+    def check(self):
+        assert not self.errors, f"{len(self.errors)} check failures, first: " + "; ".join(self.errors[:5])
+
+    def start_task(self, coroutine):
+        return cocotb.start_soon(coroutine)
+
+    async def power_on(self, fuse_trim=0, reset_cycles=8):
+        """Cold start of the testbench: every reset asserted, clocks started, then released."""
+        dut = self.dut
+        for name in ("i_clk", "i_ref_clk", "i_osc_clk", "i_pll_obs_clk") + tuple(r for r, _ in RESETS.values()):
+            getattr(dut, name).value = 0
+        for name in IDLE_INPUTS:
+            getattr(dut, name).value = 0
+        dut.i_fuse_trim.value = fuse_trim
+        await Timer(1, "ns")
+
+        self.clocks["core"] = Clock(dut.i_clk, CORE_PERIOD_PS, unit="ps")
+        self.clocks["ref"] = Clock(dut.i_ref_clk, REF_PERIOD_PS, unit="ps")
+        self.clocks["pll"] = Clock(dut.i_pll_obs_clk, PLL_OBS_PERIOD_PS, unit="ps")
+        for clock in self.clocks.values():
+            clock.start(start_high=False)
+        self.osc.start()
+
+        self.apb.start()
+        self.flash.start()
+        self.fuses.start()
+        self.pll.start()
+        self.lines.start()
+        self.start_task(self._core_loop())
+
+        await self.cycles(reset_cycles)
+        await self.release_all()
+
+    async def release_all(self):
+        for domain in ("ref", "osc", "pll"):
+            reset, clock = RESETS[domain]
+            await RisingEdge(getattr(self.dut, clock))
+            getattr(self.dut, reset).value = 1
+        await RisingEdge(self.dut.i_clk)
+        self._set_core_reset(1)
+
+    def _set_core_reset(self, value):
+        self.dut.i_rst_n.value = value
+        self.core_in_reset = not value
+        if value:
+            self.fuses.on_reset_release()
+
+    async def core_reset(self, cycles=4):
+        """Pulse i_rst_n alone; returns at the rising edge that ends the reset."""
+        await RisingEdge(self.dut.i_clk)
+        self._set_core_reset(0)
+        for _ in range(cycles):
+            await RisingEdge(self.dut.i_clk)
+        self._set_core_reset(1)
+
+    async def assert_core_reset(self):
+        await RisingEdge(self.dut.i_clk)
+        self._set_core_reset(0)
+
+    async def domain_reset(self, domain, cycles=4):
+        """Pulse the reset of the ref, osc or pll domain alone, for cycles of its own clock."""
+        reset, clock = RESETS[domain]
+        clock = getattr(self.dut, clock)
+        await RisingEdge(clock)
+        getattr(self.dut, reset).value = 0
+        for _ in range(cycles):
+            await RisingEdge(clock)
+        getattr(self.dut, reset).value = 1
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.i_clk)
+
+    async def until(self, predicate, limit, what):
+        """Wait, sampling at falling edges, until predicate() holds; fail after limit cycles."""
+        for waited in range(limit):
+            await FallingEdge(self.dut.i_clk)
+            if predicate():
+                return waited
+        raise AssertionError(f"{what} not seen within {limit} cycles (cycle {self.cycle})")
+
+    async def _core_loop(self):
+        dut = self.dut
+        previous_reset = True
+        while True:
+            await RisingEdge(dut.i_clk)
+            self.cycle += 1
+            self.scan.drive()
+            self.memory.drive()
+
+            await FallingEdge(dut.i_clk)
+            sample = Sample()
+            sample.cycle = self.cycle
+            sample.in_reset = self.core_in_reset
+            sample.part_rst = dut.o_part_rst_req.value.to_unsigned()
+            sample.clamp = dut.o_clamp.value.to_unsigned()
+            sample.scan_en = dut.o_scan_en.value.to_unsigned()
+            sample.shift = dut.o_shift.value.to_unsigned()
+            sample.cap_req = dut.o_cap_req.value.to_unsigned()
+            sample.quiesce_req = dut.o_quiesce_req.value.to_unsigned()
+            sample.mem_en = dut.o_mem_en.value.to_unsigned()
+            sample.rep_shift = dut.o_rep_shift.value.to_unsigned()
+            sample.rep_update = dut.o_rep_update.value.to_unsigned()
+            self.sample = sample
+            if sample.part_rst != self.part_rst_history[-1][1]:
+                self.part_rst_history.append((sample.cycle, sample.part_rst))
+
+            # a synchronous reset shows at the outputs from the second cycle
+            if sample.in_reset and previous_reset:
+                self._check_in_reset(sample)
+            if sample.in_reset:
+                self.cycles_out_of_reset = 0
+            else:
+                self.cycles_out_of_reset += 1
+                if 2 <= self.cycles_out_of_reset <= 64 and int(dut.o_rready.value) != 1:
+                    self.error("o_rready low after reset ended")
+            previous_reset = sample.in_reset
+
+            self.scan.sample(sample)
+            self.memory.sample(sample)
+
+    def _check_in_reset(self, sample):
+        dut = self.dut
+        quiet = {
+            "o_pready": int(dut.o_pready.value),
+            "o_arvalid": int(dut.o_arvalid.value),
+            "o_rready": int(dut.o_rready.value),
+            "o_fuse_ready": int(dut.o_fuse_ready.value),
+            "o_mem_en": sample.mem_en,
+            "o_shift": sample.shift,
+            "o_rep_shift": sample.rep_shift,
+            "o_rep_update": sample.rep_update,
+            "o_scan_en": sample.scan_en,
+            "o_cap_req": sample.cap_req,
+            "o_clamp": sample.clamp,
+            "o_quiesce_req": sample.quiesce_req,
+        }
+        for name, value in quiet.items():
+            if value:
+                self.error(f"{name} = {value:#x} while i_rst_n is low")
+        if sample.part_rst != ALL_PARTITIONS:
+            self.error(f"o_part_rst_req = {sample.part_rst:#06x} while i_rst_n is low")
