@@ -21,7 +21,7 @@ yosys_elab = TMPDIR=/tmp yosys -q -l build/elab_$(1).log -p '$(YOSYS_READ) $(2);
 
 need = $(if $(shell command -v $(1)),,$(error $(1) is not on PATH))
 
-.PHONY: all setup lint elab test clean
+.PHONY: all setup lint elab test test-slow clean
 
 all: lint elab test
 
@@ -48,7 +48,7 @@ elab:
 test:
 	$(call need,verilator)
 	@test -x $(VENV)/bin/pytest || { echo "error: $(VENV) is not set up, run make setup" >&2; exit 1; }
-	$(VENV)/bin/pytest -n $(TEST_JOBS) --dist loadgroup dv $(if $(TESTS),-k '$(TESTS)')
+	$(VENV)/bin/pytest -n $(TEST_JOBS) dv $(if $(TESTS),-k '$(TESTS)')
 
 # one-line RTL faults from dv/mutants/mutants.csv, of the units in MUTANT_UNITS (all if empty)
 MUTANT_UNITS ?=
@@ -67,6 +67,11 @@ formal:
 	$(call need,sby)
 	$(call need,verilator)
 	formal/run.sh
+
+# the long top-level tests (the fallback March C- of 16 groups and the second-review cases)
+test-slow:
+	@test -x $(VENV)/bin/pytest || { echo "error: $(VENV) is not set up, run make setup" >&2; exit 1; }
+	$(VENV)/bin/pytest -n $(TEST_JOBS) --slow dv/tests -m slow
 
 clean:
 	rm -rf build
@@ -94,15 +99,9 @@ PNR_BUILD := $(SYN_BUILD)/pnr
 
 need_flow = $(if $(wildcard $(ASAP7)/config.mk),,$(error FLOW_HOME does not point to OpenROAD-flow-scripts with the asap7 platform))
 
-export SYN_OUT := $(SYN_BUILD)
-export SYN_LIBS = $(call corner_libs,SS)
-export SYN_MACRO_LIBS = $(MACRO_LIBS)
-export SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-export SYN_DRIVER_CELL := BUFx2_ASAP7_75t_R
-export SYN_LOAD := 3.898
-export SYN_PERIOD := 2500
-export SYN_TIEHI := TIEHIx1_ASAP7_75t_R H
-export SYN_TIELO := TIELOx1_ASAP7_75t_R L
+SYN_ENV = SYN_OUT=$(SYN_BUILD) SYN_LIBS="$(call corner_libs,SS)" SYN_MACRO_LIBS="$(MACRO_LIBS)" \
+	SYN_DONT_USE='*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*' SYN_DRIVER_CELL=BUFx2_ASAP7_75t_R SYN_LOAD=3.898 \
+	SYN_PERIOD=2500 SYN_TIEHI='TIEHIx1_ASAP7_75t_R H' SYN_TIELO='TIELOx1_ASAP7_75t_R L'
 
 .PHONY: synth pnr fault-coverage
 
@@ -121,11 +120,11 @@ synth:
 	@cat $(foreach unit,$(UNITS),$(SYN_BUILD)/$(unit).summary) | tee $(SYN_BUILD)/summary.txt
 	@awk '{cells += $$2; flops += $$3; area += $$4} END {printf "%-8s %9d %8d %12.1f\n", "total", cells, flops, area}' \
 		$(SYN_BUILD)/summary.txt
-	STA_OUT=$(SYN_BUILD) STA_NETLIST=$(SYN_BUILD)/mbst_top.v STA_LIBS="$(SYN_LIBS) $(MACRO_LIBS)" \
+	STA_OUT=$(SYN_BUILD) STA_NETLIST=$(SYN_BUILD)/mbst_top.v STA_LIBS="$(call corner_libs,SS) $(MACRO_LIBS)" \
 		sta -no_init -exit syn/sta.tcl 2>&1 | grep -v 'Warning 1212' | tee $(SYN_BUILD)/sta.log
 
 $(SYN_BUILD)/%.v: $(RTL) syn/synth.tcl
-	SYN_UNIT=$* TMPDIR=/tmp nice yosys -q -l $(SYN_BUILD)/$*.log -c syn/synth.tcl \
+	$(SYN_ENV) SYN_UNIT=$* TMPDIR=/tmp nice yosys -q -l $(SYN_BUILD)/$*.log -c syn/synth.tcl \
 		|| { tail -n 30 $(SYN_BUILD)/$*.log; exit 1; }
 
 # Each unit is laid out on its own from a snapshot of rtl/ and syn/, so edits
@@ -139,13 +138,13 @@ pnr-%:
 	rm -rf $(PNR_BUILD)/$*
 	mkdir -p $(PNR_BUILD)/$*/src
 	cp -r rtl syn $(PNR_BUILD)/$*/src
-	nice $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(PNR_BUILD)/$*/src/syn/config.mk) \
+	TMPDIR=/tmp nice $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(PNR_BUILD)/$*/src/syn/config.mk) \
 		MBST_SRC=$(abspath $(PNR_BUILD)/$*/src) UNIT=$* WORK_HOME=$(abspath $(PNR_BUILD)/$*) \
 		NUM_CORES=$$(nproc) > $(PNR_BUILD)/$*/flow.log 2>&1 \
 		|| { tail -n 30 $(PNR_BUILD)/$*/flow.log; exit 1; }
 	PNR_RESULTS=$(PNR_BUILD)/$*/results/asap7/mbst_$*/base PNR_REPORTS=$(PNR_BUILD)/$*/reports/asap7/mbst_$*/base \
 		PNR_WC_LIBS="$(call corner_libs,SS) $(MACRO_LIBS)" PNR_BC_LIBS="$(call corner_libs,FF) $(MACRO_LIBS)" \
-		openroad -exit -no_init syn/pnr_check.tcl 2>&1 | grep -v 'STA-1212' | tee $(PNR_BUILD)/$*/check.log
+		openroad -exit -no_init $(PNR_BUILD)/$*/src/syn/pnr_check.tcl 2>&1 | grep -v 'STA-1212' | tee $(PNR_BUILD)/$*/check.log
 
 fault-coverage:
 	$(call need,yosys)

@@ -3,9 +3,8 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part
 in it. Each row gives a failing case they showed, its severity, the fix taken
-into the design, and the test or run that covers it. A row whose covering
-test does not exist yet says so, and the case is then also listed in
-``KNOWN_ISSUES.md``.
+into the design, and the test or run that covers it. Tests are named as module and cocotb test,
+and a row whose test fails is also listed in ``KNOWN_ISSUES.md``.
 
 First review
 ------------
@@ -27,7 +26,7 @@ First review
      - Every record carries a CRC-32 and all are checked before the schedule
        is valid. The built-in schedule uses a constant March C- program of
        its own.
-     - not yet written
+     - ``top_fallback.fallback_fails_faulty_group`` (run by ``make test-slow``), ``top_boot.boot_checks_select_fallback``, ``tb_boot.test_record_crc``
    * - DR-2
      - A retried LBIST finished in time but waited behind other completions,
        and its watchdog expired meanwhile, giving two records or a timeout
@@ -35,7 +34,7 @@ First review
      - high
      - The slot is the only source of a run's end. Expiry is an abort
        request, and the watchdog stops when the slot raises completion.
-     - not yet written
+     - ``tb_sched_model.dr2_expiry_behind_completions``, ``top_review.completions_meet_watchdog`` (``make test-slow``)
    * - DR-3
      - With N not a multiple of 2^k the last patterns were never compared,
        N below 2^k compared nothing, and a signature base near the end read
@@ -44,7 +43,7 @@ First review
      - The last interval is partial and compared after the final unload.
        The range check requires N of at least 1 and every signature inside
        the RAM.
-     - not yet written
+     - ``tb_resp.fault_in_partial_last_interval``, ``top_boot.partial_intervals_and_signature_end``, ``tb_boot.test_range_classes``
    * - DR-4
      - A core reset alone reran the off-line session on partitions that
        carried traffic.
@@ -52,7 +51,7 @@ First review
      - A core reset is a cold restart. Every partition is held in reset from
        its first cycle until the off-line session ends, except while its own
        window is open.
-     - not yet written
+     - ``top_reset.core_reset_mid_session``, ``top_reset.core_reset_idle_first_access``, formal ``part_channel``
    * - DR-5
      - The temperature code came after the last measurement, a comparison
        search set only three fine bits, and the tolerance check made 35
@@ -61,53 +60,53 @@ First review
      - Temperature is applied after the coarse search, the fine code moves
        by the count error times a programmed reciprocal, and the third
        median is the tolerance check, 30 windows in all.
-     - not yet written
+     - ``tb_osc.trim_target_run``, ``tb_osc.temperature_code``
    * - DR-6
      - At read latency 3 a four-deep fail queue overflowed on a stuck
        column and fail words were lost.
      - high
      - The fail queue holds at least 12 entries and a read is issued only
        while the free entries exceed the reads in flight.
-     - not yet written
+     - ``tb_march.stuck_column_latency3``, ``tb_march.march_c_cycle_budget``, the fail-queue assertion
    * - DR-7
      - Skips pushed records without a reservation and met a full queue.
      - high
      - A skip passes the same evaluation as a start and takes a
        reservation.
-     - not yet written
+     - ``tb_sched_model.dr7_queue_not_drained``
    * - DR-8
      - An off-line list of more than 64 tests waited forever for a
        reservation before firmware could read results.
      - medium
      - More than 64 off-line tests fail the range check. The queue level
        raises an interrupt for on-line sessions.
-     - not yet written
+     - ``tb_boot.test_offline_count``, ``top_boot.boot_checks_select_fallback``, ``top_regs.queue_full_online_session``
    * - DR-9
      - One signature port for 16 channels with intervals of 12 to 16 cycles
        compared stale signatures.
      - medium
      - An interval must be at least 32 cycles. A compare waits for its
        signature, and an assertion checks that it never has to.
-     - not yet written
+     - ``top_review.all_partitions_shortest_interval`` (``make test-slow``), ``tb_resp.compare_waits_for_signature``
    * - DR-10
      - Fuse repair in the collars was cleared by the partition's scan and
        resets and never reloaded.
      - high
      - The collar repair registers are outside the scan chains and are
        cleared only by power-on reset, stated as an integration rule.
-     - not yet written
+     - ``top_review.fuse_repair_survives_resets`` (``make test-slow``)
    * - DR-11
      - The built-in schedule held an oscillator trace in builds without the
        oscillator unit.
      - low
      - The trace entry is present only with ``OSC_EN``.
-     - not yet written
+     - ``top_reduced.reduced_main_path``
    * - DR-12
      - A counter domain reset looked like a counter wrap.
      - medium
      - Each counter domain sends a running flag, and a window with the flag
        low at either end is invalid.
-     - not yet written
+     - ``tb_osc.osc_reset``, ``tb_osc.pll_reset``, ``top_reset.osc_reset_in_window``, ``top_reset.pll_reset_in_window``
 
 Second review
 -------------
@@ -129,7 +128,7 @@ Second review
      - A chain shift is never interrupted and the collars apply a chain only
        at its update pulse. A window closes only when no run on its
        partition is in progress.
-     - not yet written
+     - ``top_review.quiesce_loss_during_repair_shift`` (``make test-slow``), which fails on the record detail and is listed in ``KNOWN_ISSUES.md``
    * - SR-2
      - A new repair was sent to the fuses before the second run had verified
        it, so a defective spare could be programmed for good.
@@ -137,14 +136,14 @@ Second review
      - A fuse program request is held until the second run passes, dropped
        when it fails or is aborted, and never made for a repair allocated in
        the second run.
-     - not yet written
+     - ``top_review.fuse_program_after_verified_repair`` (``make test-slow``), ``tb_bira`` fuse program cases
    * - SR-3
      - Trace measures the PLL but only LBIST requested it, so the fallback
        trace failed on a good chip.
      - high
      - The oscillator unit is a second PLL requester, and PLL windows start
        only after lock is qualified.
-     - not yet written
+     - ``top_review.fallback_trace_requests_pll`` (``make test-slow``), ``tb_clk`` oscillator requester case
    * - SR-4
      - An abort during capture dropped the request early, so a late capture
        corrupted the retry or a partition was released in capture.
@@ -152,10 +151,10 @@ Second review
      - An aborted run completes its capture handshake. A handshake that does
        not end within 4,096 cycles is reported and keeps the partition in
        reset.
-     - not yet written
+     - ``top_review.abort_in_late_capture_delays_retry``, ``top_review.capture_done_never_comes`` (``make test-slow``), ``top_corner.watchdog_in_last_capture_of_retry``, formal ``clk_capture``
    * - SR-5
      - An aborted trim left the oscillator on a trial code.
      - medium
      - Any trim that does not pass, watchdog aborts and invalid windows
        included, returns the trim outputs to the fuse codes.
-     - not yet written
+     - ``top_review.aborted_trim_returns_fuse_codes`` (``make test-slow``), ``tb_osc.abort_mid_trim``

@@ -1,11 +1,14 @@
 import pytest
 
 
-def pytest_collection_modifyitems(items):
-    # top-level tests of one build share a worker, so each build is compiled once
-    for item in items:
-        if item.path.name.startswith("test_top_"):
-            build = "default"
-            if hasattr(item, "callspec"):
-                build = item.callspec.params.get("build", build)
-            item.add_marker(pytest.mark.xdist_group(f"top_{build}"))
+def pytest_addoption(parser):
+    parser.addoption("--slow", action="store_true", help="also run the tests marked slow")
+
+
+def pytest_configure(config):
+    config.addinivalue_line("markers", "slow: long top-level test, run by make test-slow")
+
+
+def pytest_itemcollected(item):
+    if "slow" in item.keywords and not item.config.getoption("--slow"):
+        item.add_marker(pytest.mark.skip(reason="slow: run by make test-slow"))

@@ -1,3 +1,4 @@
+import fcntl
 import os
 import re
 import sys
@@ -94,15 +95,21 @@ def build(toplevel=TOP, sources=TOP_SOURCES, parameters=None, defines=None, name
         words = [toplevel] + [f"{parameter}{value}" for parameter, value in parameters.items()] + list(defines)
         name = re.sub(r"[^\w.-]", "_", "-".join(words))
     simulator = cocotb_runner.get_runner("verilator")
-    simulator.build(
-        sources=[cocotb_runner.VerilatorControlFile(WAIVERS)] + files,
-        includes=includes,
-        hdl_toplevel=toplevel,
-        parameters=parameters,
-        defines=defines,
-        build_args=VERILATOR_ARGS,
-        build_dir=BUILD_ROOT / name,
-    )
+    # Parallel test workers share build folders, so one builds while the others wait and
+    # then find the build up to date.
+    lock_path = BUILD_ROOT / f"{name}.lock"
+    lock_path.parent.mkdir(parents=True, exist_ok=True)
+    with open(lock_path, "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        simulator.build(
+            sources=[cocotb_runner.VerilatorControlFile(WAIVERS)] + files,
+            includes=includes,
+            hdl_toplevel=toplevel,
+            parameters=parameters,
+            defines=defines,
+            build_args=VERILATOR_ARGS,
+            build_dir=BUILD_ROOT / name,
+        )
     _builds[key] = simulator
     return simulator
 
