@@ -6,6 +6,9 @@
 # exists only with ONLINE_EN = 1, the build proved here.
 # Run from the repository root: eqy -f -j 8 -d build/eqy/m19 formal/eqy/m19_part_channel.eqy
 
+# The simulated reset cycle writes each version's reset state back as its
+# initial state, so the proof covers every input sequence from reset on.
+# Registers without a reset keep no initial value.
 [gold]
 read_slang -DSYNTHESIS --top mbst_part_channel rtl/common/mbst_pkg.sv rtl/part/mbst_part_channel.sv
 prep -top mbst_part_channel
@@ -36,6 +39,10 @@ gate-nomatch state_nxt
 use sat
 depth 1
 
+# Every register of the channel has a reset, so the simulated reset gives
+# them all a defined start, and the proof runs without x modelling, which
+# would slow the property search down past any useful time.
 [strategy pdr]
 use sby
 engine abc pdr
+xprop off

@@ -72,11 +72,14 @@ ASAP7 and verified with cocotb on Verilator against a Python reference model.
 
 ```
 make setup            # Python venv with the pinned test packages
-make lint elab test   # the CI set, default and reduced builds
+make lint elab test   # lint, elaboration and tests of the default and reduced builds
+make mutants MUTANT_UNITS="boot clk fault march osc part prpg regs"
 ```
 
 `.ci/run` installs the system packages and runs `make setup` followed by
-`make lint elab test`. `make test TESTS=expr` runs a subset.
+the two commands above. `make test TESTS=expr` runs a subset, and
+`make test-slow` runs the long top-level tests that CI leaves out. `make
+formal`, `make synth`, `make pnr` and `make fault-coverage` run outside CI.
 
 ## Measured results
 
