@@ -14,3 +14,4 @@ yet built, or a weakness found by review, with its reason.
 - Repair throughput: the fault CAM takes 3 + (failing bits) cycles per failing word plus its handshake, so a heavily failing macro stalls the march engine. Fault-free marches are not affected.
 - Trace mode is built and tested at unit level and by the fallback trace at the top, but has no reference-model prediction; the top-level expectation of a trace is written in the environment.
 - Top-level simulation speed is about 1,000 to 3,000 cycles per second, which limits how many full-size macros the top-level tests can march.
+- Mutants outside CI: the rows of `mbst_bira` (m01 survived), `mbst_resp` (m26 hung the resp unit test until the wall-clock limit, which is no kill, because that testbench has no cycle watchdog) and `mbst_sched` (m29 survived) need a new test or an equivalence proof before those units' shares join CI. The other units' rows are killed or proved equivalent by eqy (m04, m13, m19, m24, configs in `formal/eqy/`), and CI does not rerun the eqy proofs.
