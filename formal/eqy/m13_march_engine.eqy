@@ -5,6 +5,9 @@
 # difference stays in the idle state. The engine is proved behind the slot
 # rule of the interface (a start only while the slot is idle), which the
 # harness mbst_eqy_march_slot applies to the slot ports of both versions.
+# Without that rule the mutant is visible, because a start in mid-run clears
+# the detail of the running test. The engine's other inputs are left free,
+# which covers whatever the rest of the unit drives on them.
 # Run from the repository root: eqy -f -j 8 -d build/eqy/m13 formal/eqy/m13_march_engine.eqy
 
 # The simulated reset cycle writes each version's reset state back as its

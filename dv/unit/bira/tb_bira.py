@@ -279,7 +279,7 @@ class Bench:
     def start(self, engine, word):
         self.start_queue.append((engine, word))
 
-    async def run_test(self, engine, group, macros, run=0, column_bits=2, repair_enable=1):
+    async def run_test(self, engine, group, macros, run=0, column_bits=2, repair_enable=1, limit=100_000):
         """Sends one run as a march engine would: the failing reads of each
         macro, a macro end, then the run end. macros maps macro to a list of
         (address, bits). Returns the macro end and run end responses."""
@@ -294,11 +294,13 @@ class Bench:
                 any_fail = True
             before = len(self.responses[engine])
             self.fail_queues[engine].append(fail_entry(FAIL_MACRO_END, macro))
-            await self.wait_for(lambda: len(self.responses[engine]) > before, what=f"macro {macro} end")
+            await self.wait_for(
+                lambda: len(self.responses[engine]) > before, limit, what=f"engine {engine} macro {macro} end"
+            )
             answers[macro] = self.responses[engine][-1]
         before = len(self.responses[engine])
         self.fail_queues[engine].append(fail_entry(FAIL_RUN_END, run_passed=int(not any_fail)))
-        await self.wait_for(lambda: len(self.responses[engine]) > before, limit=200_000, what="run end")
+        await self.wait_for(lambda: len(self.responses[engine]) > before, 2 * limit, what=f"engine {engine} run end")
         return answers, self.responses[engine][-1]
 
 
@@ -349,6 +351,25 @@ def row_bits(words, column_bits):
     return [(address >> column_bits, {b for b in range(144) if (bits >> b) & 1}) for address, bits in words]
 
 
+def draw_faults(rng, ram, group, column_bits):
+    """Failing reads for one to four macros of a group, each set redrawn until
+    it fits the CAM, with the model's result per macro."""
+    macros = {}
+    expected = {}
+    for macro in sorted(rng.sample(range(GROUP_MACROS), rng.randint(1, 4))):
+        existing = ram.get(group * GROUP_MACROS + macro, Repair())
+        for _ in range(20):
+            fault_words = random_fault_words(rng, column_bits, existing)
+            result = repair_macro(existing, row_bits(fault_words, column_bits))
+            if not result.overflow:
+                break
+        else:
+            continue
+        macros[macro] = fault_words
+        expected[macro] = result
+    return macros, expected
+
+
 async def new_bench(dut, seed=1):
     bench = Bench(dut, seed=seed)
     await bench.reset()
@@ -357,6 +378,34 @@ async def new_bench(dut, seed=1):
 
 def assert_clean(bench):
     assert not bench.errors, bench.errors[:5]
+
+
+def check_run(bench, label, group, expected, answers, run_end, ram, outcomes):
+    """Macro end and run end answers against the model results, then the
+    collar words once a new repair was shifted in. ram takes the new repairs."""
+    for macro, result in expected.items():
+        answer = answers[macro]
+        assert answer["outcome"] == result.outcome, (
+            f"{label} group {group} macro {macro}: outcome {answer['outcome']}, model {result.outcome}"
+        )
+        assert answer["new_repair"] == int(result.new)
+        assert answer["cam_overflow"] == 0
+        outcomes[result.outcome] = outcomes.get(result.outcome, 0) + 1
+        if result.new:
+            ram[group * GROUP_MACROS + macro] = result.repair
+    any_new = any(result.new for result in expected.values())
+    any_unrepairable = any(result.outcome == REPAIR_UNREPAIRABLE for result in expected.values())
+    expected_outcome = REPAIR_UNREPAIRABLE if any_unrepairable else REPAIR_REPAIRED if any_new else REPAIR_NONE
+    assert run_end["outcome"] == expected_outcome, f"{label}: run end {run_end}"
+    assert run_end["new_repair"] == int(any_new)
+    if any_new:
+        collar = bench.collar_words(group)
+        for macro in range(GROUP_MACROS):
+            model = ram.get(group * GROUP_MACROS + macro, Repair()).encode()
+            assert collar[macro] == model, (
+                f"{label} group {group} macro {macro}: collar {Repair.decode(collar[macro])}, "
+                f"model {Repair.decode(model)}"
+            )
 
 
 if REPAIR_EN:
@@ -458,49 +507,52 @@ if REPAIR_EN:
             engine = rng.randrange(NUM_ENGINES)
             group = rng.randrange(NUM_GROUPS)
             column_bits = rng.randint(0, 4)
-            macros = {}
-            expected = {}
-            for macro in sorted(rng.sample(range(GROUP_MACROS), rng.randint(1, 4))):
-                macro_id = group * GROUP_MACROS + macro
-                existing = ram.get(macro_id, Repair())
-                for _ in range(20):
-                    fault_words = random_fault_words(rng, column_bits, existing)
-                    result = repair_macro(existing, row_bits(fault_words, column_bits))
-                    if not result.overflow:
-                        break
-                else:
-                    continue
-                macros[macro] = fault_words
-                expected[macro] = result
+            macros, expected = draw_faults(rng, ram, group, column_bits)
             answers, run_end = await bench.run_test(engine, group, macros, column_bits=column_bits)
-            for macro, result in expected.items():
-                answer = answers[macro]
-                assert answer["outcome"] == result.outcome, (
-                    f"trial {trial} group {group} macro {macro}: outcome {answer['outcome']}, model {result.outcome}"
-                )
-                assert answer["new_repair"] == int(result.new)
-                assert answer["cam_overflow"] == 0
-                outcomes[result.outcome] = outcomes.get(result.outcome, 0) + 1
-                if result.new:
-                    ram[group * GROUP_MACROS + macro] = result.repair
-                checked += 1
-            any_new = any(result.new for result in expected.values())
-            any_unrepairable = any(r.outcome == REPAIR_UNREPAIRABLE for r in expected.values())
-            expected_outcome = (
-                REPAIR_UNREPAIRABLE if any_unrepairable else REPAIR_REPAIRED if any_new else REPAIR_NONE
-            )
-            assert run_end["outcome"] == expected_outcome, f"trial {trial}: run end {run_end}"
-            assert run_end["new_repair"] == int(any_new)
-            if any_new:
-                collar = bench.collar_words(group)
-                for macro in range(GROUP_MACROS):
-                    model = ram.get(group * GROUP_MACROS + macro, Repair()).encode()
-                    assert collar[macro] == model, (
-                        f"trial {trial} group {group} macro {macro}: collar {Repair.decode(collar[macro])}, "
-                        f"model {Repair.decode(model)}"
-                    )
+            check_run(bench, f"trial {trial}", group, expected, answers, run_end, ram, outcomes)
+            checked += len(expected)
         dut._log.info("%d macros checked, outcomes %s", checked, outcomes)
         assert outcomes.get(REPAIR_REPAIRED, 0) >= 10 and outcomes.get(REPAIR_UNREPAIRABLE, 0) >= 1
+        assert_clean(bench)
+
+    @cocotb.test()
+    async def engines_share_the_repair_ram(dut):
+        """Eight engines take their first failing read in the same cycle, so
+        their repair word loads meet at the repair RAM and all but one wait for
+        the port. Every engine still answers as the model does."""
+        bench = await new_bench(dut, seed=21)
+        rng = bench.rng
+        groups = rng.sample(range(NUM_GROUPS), NUM_ENGINES)
+        ram = {}
+        words = []
+        for group in groups:
+            for macro in rng.sample(range(GROUP_MACROS), 6):
+                repair = random_repair(rng)
+                words.append(fuse_word(group * GROUP_MACROS + macro, repair))
+                ram[group * GROUP_MACROS + macro] = repair
+        await bench.load_fuses(words)
+
+        plans = []
+        for engine, group in enumerate(groups):
+            column_bits = rng.randint(0, 4)
+            macros, expected = draw_faults(rng, ram, group, column_bits)
+            assert macros and macros[min(macros)], f"engine {engine}: no failing read to start with"
+            plans.append((engine, group, column_bits, macros, expected))
+        # An engine that stalls at the repair RAM port never answers, and the
+        # cycle limit of its macro end fails the test.
+        runs = [
+            cocotb.start_soon(bench.run_test(engine, group, macros, column_bits=column_bits, limit=20_000))
+            for engine, group, column_bits, macros, _ in plans
+        ]
+        results = [await run for run in runs]
+
+        first_taken = {bench.fail_taken[engine][0][0] for engine in range(NUM_ENGINES)}
+        assert len(first_taken) == 1, f"first failing reads taken in cycles {sorted(first_taken)}"
+        outcomes = {}
+        for (engine, group, _, _, expected), (answers, run_end) in zip(plans, results):
+            check_run(bench, f"engine {engine}", group, expected, answers, run_end, ram, outcomes)
+        dut._log.info("outcomes %s", outcomes)
+        assert outcomes.get(REPAIR_REPAIRED, 0) >= 4
         assert_clean(bench)
 
     @cocotb.test()

@@ -17,6 +17,8 @@ from lbist_model import (DETAIL_W, MISR_DEGREES, NUM_CHAINS, ResponseModel,  # n
 MISR_POLY = galois.Poly.Degrees(MISR_DEGREES)
 STROBE_PERIOD = 4
 SPARE_ADDRESS = 255
+# a test still running after this many cycles has lost a verdict
+CYCLE_LIMIT = 50_000
 
 
 def value(signal):
@@ -149,6 +151,7 @@ class Bench:
         dut = self.dut
         await FallingEdge(dut.i_clk)
         self.cycle += 1
+        assert self.cycle <= CYCLE_LIMIT, f"no end after {CYCLE_LIMIT} cycles"
         fail = value(dut.o_resp_fail)
         passed = value(dut.o_resp_pass)
         results = value(dut.o_resp_result)

@@ -582,6 +582,30 @@ def online_for(target):
 
 
 @cocotb.test()
+async def quiet_after_reset(dut):
+    """From the first clock edge out of a cold reset until boot is done, the
+    scheduler raises no fault event and starts, aborts or records nothing."""
+    bench = Bench(dut, [], budget=4, seed=31)
+    bench.drive_idle()
+    dut.i_rst_n.value = 0
+    cocotb.start_soon(Clock(dut.i_clk, 2500, unit="ps").start(start_high=False))
+    for _ in range(4):
+        await RisingEdge(dut.i_clk)
+    await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+
+    # the outputs read here are the ones taken at the first edge out of reset
+    outputs = ("o_fault_events", "o_start_valid", "o_abort", "o_push_valid", "o_session_end",
+               "o_session_done", "o_window_request", "o_partition_busy")
+    for cycle in range(40):
+        active = {name: int(getattr(dut, name).value) for name in outputs}
+        active = {name: value for name, value in active.items() if value}
+        assert not active, f"cycle {cycle} after reset: {active}"
+        assert int(dut.o_session_state.value) != SESSION_OFFLINE, f"cycle {cycle} after reset: session"
+        await FallingEdge(dut.i_clk)
+
+
+@cocotb.test()
 async def offline_then_online(dut):
     """Off-line session over a short schedule, then an on-line session for
     partition 4."""
@@ -848,6 +872,7 @@ async def reduced_build(dut):
 
 
 DEFAULT_TESTS = [
+    "quiet_after_reset",
     "offline_then_online",
     "random_outcomes",
     "aborts_and_timeouts",
@@ -862,7 +887,7 @@ SOURCES = ["rtl/common/mbst_pkg.sv", "rtl/common/mbst_ram_1p.sv", "rtl/sched/sch
 
 BUILDS = {
     "default": ({}, DEFAULT_TESTS),
-    "reduced": ({"ONLINE_EN": 0, "REPAIR_EN": 0, "OSC_EN": 0}, ["reduced_build"]),
+    "reduced": ({"ONLINE_EN": 0, "REPAIR_EN": 0, "OSC_EN": 0}, ["quiet_after_reset", "reduced_build"]),
 }
 
 
