@@ -1,0 +1,43 @@
+# OpenROAD-flow-scripts design configuration, used by make pnr with
+# MBST_SRC set to a snapshot of the repository and UNIT to one unit folder.
+
+export PLATFORM = asap7
+export DESIGN_NICKNAME = mbst_$(UNIT)
+export DESIGN_NAME = mbst_$(UNIT)
+
+UNIT_FILES = $(shell cat $(MBST_SRC)/rtl/common/common.f $(MBST_SRC)/rtl/$(UNIT)/$(UNIT).f)
+export VERILOG_FILES = $(addprefix $(MBST_SRC)/,$(UNIT_FILES))
+export VERILOG_DEFINES = -D MBST_ASAP7_MACROS
+export SDC_FILE = $(MBST_SRC)/syn/constraint.sdc
+
+# Units past 40,000 cells are laid out at reduced sizes.
+PARAMS_resp = NUM_PARTITIONS 2
+PARAMS_march = NUM_GROUPS 4 NUM_ENGINES 2 MEM_DATA_WIDTH 72
+PARAMS_bira = NUM_GROUPS 4 NUM_ENGINES 2
+export VERILOG_TOP_PARAMS = $(PARAMS_$(UNIT))
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+export ABC_CLOCK_PERIOD_IN_PS = 2500
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros of the wrappers
+MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram_256x64 fakeram_256x128 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# floorplan
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55

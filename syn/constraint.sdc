@@ -1,0 +1,91 @@
+# Times are in picoseconds, the unit of the ASAP7 libraries. The file also
+# constrains a single unit taken as the top, so every port lookup tolerates
+# ports that the current top does not have.
+
+set clock_ports {i_clk i_ref_clk i_osc_clk i_pll_obs_clk}
+
+# clocks
+proc add_clock {name port period} {
+  set pin [get_ports -quiet $port]
+  if {[llength $pin] > 0} {
+    create_clock -name $name -period $period $pin
+  }
+}
+
+add_clock core i_clk 2500
+add_clock ref i_ref_clk 10000
+add_clock pll i_pll_obs_clk 2500
+
+# The RC oscillator is nominally 25 MHz and runs faster at the fast corner and
+# at the top trim codes. Its domain holds only the Gray-coded counter, which
+# needs about a tenth of this period, so 40 ns leaves room for any trim.
+add_clock osc i_osc_clk 40000
+
+# port delays
+# The maximum delays leave 70% of the cycle to the block. The minimum input
+# delay is the clock-to-output time of a flop next to the port, and the
+# minimum output delay of zero means the receiver's hold time is covered by
+# its own wire.
+proc port_delays {clock ports max_in min_in max_out min_out} {
+  if {[llength [get_clocks -quiet $clock]] == 0} {
+    return
+  }
+  set inputs {}
+  set outputs {}
+  foreach port [get_ports -quiet $ports] {
+    set name [get_full_name $port]
+    if {[lsearch -exact $::clock_ports $name] >= 0} {
+      continue
+    }
+    if {[get_property $port direction] == "input"} {
+      lappend inputs $port
+    } else {
+      lappend outputs $port
+    }
+  }
+  if {[llength $inputs] > 0} {
+    set_input_delay -clock $clock -max $max_in $inputs
+    set_input_delay -clock $clock -min $min_in $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -clock $clock -max $max_out $outputs
+    set_output_delay -clock $clock -min $min_out $outputs
+  }
+}
+
+set counter_resets {i_ref_rst_n i_osc_rst_n i_pll_obs_rst_n}
+set core_ports {}
+foreach port [get_ports *] {
+  if {[lsearch -exact $counter_resets [get_full_name $port]] < 0} {
+    lappend core_ports $port
+  }
+}
+
+port_delays core $core_ports 750 50 750 0
+port_delays ref i_ref_rst_n 3000 50 3000 0
+port_delays osc i_osc_rst_n 12000 50 12000 0
+port_delays pll i_pll_obs_rst_n 750 50 750 0
+
+# clock domain crossings
+# The four clocks come from independent sources. The only crossings are the
+# per-bit synchronizers of the Gray-coded counts and running flags and the
+# four-phase request and acknowledge between core and ref, whose data is held
+# stable while the request is up, so no path between the domains is timed.
+set groups {}
+foreach clock {core ref osc pll} {
+  if {[llength [get_clocks -quiet $clock]] > 0} {
+    lappend groups -group [get_clocks $clock]
+  }
+}
+if {[llength $groups] > 2} {
+  set_clock_groups -asynchronous {*}$groups
+}
+
+# asynchronous inputs
+# Quiesce acknowledge, capture done, PLL lock and clock-select acknowledge
+# change at any time and enter two-stage synchronizers, so the path from the
+# port to the first stage is not timed.
+set async_inputs [get_ports -quiet {i_quiesce_ack* i_cap_done* i_pll_lock i_clk_sel_ack}]
+if {[llength $async_inputs] > 0} {
+  set_false_path -from $async_inputs
+}

@@ -1,0 +1,61 @@
+set results $::env(PNR_RESULTS)
+set reports $::env(PNR_REPORTS)
+
+define_corners WC BC
+foreach lib $::env(PNR_WC_LIBS) {
+  read_liberty -corner WC $lib
+}
+foreach lib $::env(PNR_BC_LIBS) {
+  read_liberty -corner BC $lib
+}
+read_db $results/6_final.odb
+read_sdc $results/6_final.sdc
+read_spef $results/6_final.spef
+set_propagated_clock [all_clocks]
+
+set failures {}
+
+# slack at both corners
+foreach corner {WC BC} {
+  set setup [sta::worst_slack -corner $corner -max]
+  set hold [sta::worst_slack -corner $corner -min]
+  puts [format "%s corner: worst setup slack %.1f ps, worst hold slack %.1f ps" $corner $setup $hold]
+  if {$setup < 0 || $hold < 0} {
+    lappend failures "negative slack at the $corner corner"
+  }
+}
+
+# routing
+set block [ord::get_db_block]
+set unrouted 0
+set signal_nets 0
+foreach net [$block getNets] {
+  if {[$net isSpecial]} {
+    continue
+  }
+  incr signal_nets
+  set terms [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$terms > 1 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+set violations 0
+set drc [open $reports/5_route_drc.rpt]
+foreach line [split [read $drc] "\n"] {
+  if {[string match "violation type:*" [string trim $line]]} {
+    incr violations
+  }
+}
+close $drc
+puts "nets: $signal_nets, unrouted: $unrouted, router DRC violations: $violations"
+if {$unrouted > 0} {
+  lappend failures "$unrouted unrouted nets"
+}
+if {$violations > 0} {
+  lappend failures "$violations router DRC violations"
+}
+
+if {[llength $failures] > 0} {
+  puts "error: [join $failures {, }]"
+  exit 1
+}

@@ -1,0 +1,182 @@
+# Implementation and scan coverage
+
+Mirach-BIST is implemented on the ASAP7 PDK with the RVT standard cells and the
+platform's fake RAM macros, using OpenROAD-flow-scripts (ORFS) found through
+`FLOW_HOME`. The RAM wrappers map every array over 4,096 bits to the macros when
+`MBST_ASAP7_MACROS` is defined, and both flows define it. Three make targets
+cover implementation, and none of them runs in the per-landing CI.
+
+| Target | Does |
+|---|---|
+| `make synth` | maps the full default design and times it before placement |
+| `make pnr` | takes units through the stock ORFS flow, one at a time |
+| `make fault-coverage` | measures random-pattern stuck-at coverage of `mbst_march` and `mbst_sched` with kyupy |
+
+## Constraints
+
+`constraint.sdc` holds the timing constraints of both flows, in picoseconds.
+It also serves a single unit taken as the top, so it skips the ports that the
+current top does not have.
+
+| Clock | Port | Period | Source |
+|---|---|---|---|
+| `core` | `i_clk` | 2.5 ns | controller and memory-test clock |
+| `ref` | `i_ref_clk` | 10 ns | PCIe reference |
+| `osc` | `i_osc_clk` | 40 ns | RC oscillator, nominally 25 MHz |
+| `pll` | `i_pll_obs_clk` | 2.5 ns | divided PLL observation clock, at most 400 MHz |
+
+The oscillator runs faster than 25 MHz at the fast corner and at the top trim
+codes. Its domain holds only the Gray-coded counter, which needs about a tenth
+of the 40 ns period, so no trim setting can break it.
+
+Every port other than a clock has separate minimum and maximum delays against
+the clock of its domain. The counter-domain resets use their own clocks, and
+every other port, including the asynchronous inputs, uses `core`.
+
+| Delay | Maximum | Minimum |
+|---|---|---|
+| input | 30% of the period | 50 ps |
+| output | 30% of the period | 0 |
+
+There are two exceptions. The four clock groups are asynchronous, because the
+only crossings are per-bit synchronizers of Gray-coded counts and running
+flags and a four-phase handshake whose data is held stable while the request
+is up. The paths from `i_quiesce_ack`, `i_cap_done`, `i_pll_lock` and
+`i_clk_sel_ack` are false paths, because these inputs change at any time and
+enter two-stage synchronizers.
+
+## Synthesis
+
+`make synth` runs one Yosys process per unit in parallel (`SYN_JOBS`, by
+default the number of cores). Each process elaborates the whole of `mbst_top`
+with `read_slang`, keeps its own unit, flattens it, runs `synth -noabc`, maps
+flops with `dfflibmap` and logic with `abc` at a 2.5 ns delay target, all with
+the slow-corner libraries and the platform's don't-use list. One more process
+maps the top level with the units as black boxes. The netlists are joined into
+`build/syn/mbst_top.v`, and the target prints cells, flops and area per unit.
+
+A single Yosys run over the whole design took 32 to 35 minutes, mostly in
+`abc` on `mbst_bira` and `mbst_march`, which is why the units are mapped
+separately. Because every process elaborates the full top, each unit keeps
+exactly the parameters of its instance.
+
+OpenSTA then times the joined netlist at the slow corner with ideal clocks,
+and reports the worst setup and hold path of each unit (path groups by
+endpoint) in `build/syn/sta.log`, with the full paths in
+`build/syn/setup_paths.txt` and `build/syn/hold_paths.txt`. Before placement
+the reset nets drive every flop of their domain without a buffer, so this run
+adds false paths from the four reset ports, and reset timing is checked only
+in the layout.
+
+## Layout
+
+`make pnr` takes every unit in `PNR_UNITS` (by default all eleven) through the
+stock flow from `config.mk` and `constraint.sdc`, with `DESIGN_NAME` set to the
+unit. The top level is not laid out as a whole. Each unit is built in
+`build/syn/pnr/<unit>` from a copy of `rtl/` and `syn/`, so edits made during a
+layout do not reach it. The unit's ports are constrained like top-level ports.
+After the flow, `pnr_check.tcl` reads the final database with its extracted
+parasitics and fails on negative setup or hold slack at the slow (WC) or fast
+(BC) corner, on an unrouted net or on a router DRC violation.
+
+Units past 40,000 cells are laid out at reduced sizes, set in `config.mk`.
+
+| Unit | Cells, full size | Layout size | Cells, layout size |
+|---|---|---|---|
+| `mbst_resp` | 137,392 | 2 partitions | 22,832 |
+| `mbst_march` | 207,206 | 4 groups, 2 engines, 72-bit data | 33,563 |
+| `mbst_bira` | 139,160 | 4 groups, 2 engines | 38,137 |
+| other units | 2,390 to 30,666 | full size | |
+
+The full-width compare and crossbar of `mbst_march` are timed by `make synth`
+only.
+
+## Scan fault coverage
+
+`make fault-coverage` maps `mbst_march` and `mbst_sched` with Yosys to its
+internal two-input gates and plain flops. Enables and synchronous resets are
+unmapped into gates, so they carry faults like other logic. The RAM wrappers
+stay black boxes, and their ports become ports of the unit, so RAM read data
+is a pseudo-input. kyupy 0.0.5 reads only flat gate-level Verilog in the cell
+libraries it knows (GSC180, two Nangate libraries and two SAED libraries), so
+the script gives it a library of the Yosys gate cells.
+
+The units are taken as full scan. Every flop is a pseudo-input and a
+pseudo-output, as kyupy's logic simulator treats flops, so each pattern is one
+combinational evaluation. A fault is detected when it changes a unit output or
+a flop input in any pattern.
+
+The patterns come from the PRPG and phase shifter of the Python LBIST model,
+seeded with `0x9E3779B97F4A7C15`. The pseudo-inputs are the input
+ports in declaration order (bus bits most significant first, the clock left
+out) followed by the flops in netlist order. Pseudo-input k is cell k div 128
+of chain k mod 128, so the unit looks like one partition of 128 chains of
+length L. Pattern j is the chain contents after L shift strobes, strobes jL
+to jL+L-1 of the stream, and the bit entered at strobe s of a load ends in
+cell L-1-s. The script checks its stream against the model's phase shifter and
+its first two loads against the model's scan loads.
+
+Faults are stuck-at-0 and stuck-at-1 on every gate output and every gate input
+(the stem and each branch of a net), collapsed by equivalence. The lines that
+reach no output (the clock net and unused input bits) are left out. kyupy
+injects each fault into its fanout cone, first with 256 patterns and then with
+all 16,384 for the faults still undetected. The target is 90%, and the run
+fails below it. Undetected faults are listed in
+`build/fault_coverage/mbst_<unit>_undetected.txt`, each marked as never
+excited (the line never takes the opposite value) or not propagated, with the
+first output in its cone. The ten largest of these classes are printed.
+
+## Results
+
+These figures come from the runs made when the flows were set up.
+
+`make synth` took 11 minutes 43 seconds on 8 cores, 10 minutes 11 seconds of
+it in Yosys. The design has 574,715 cells, of which 81,995 are flops, and
+84,462 µm² of cell and macro area.
+
+| Unit | Cells | Flops | Area (µm²) | Worst setup slack (ps) |
+|---|---|---|---|---|
+| `mbst_regs` | 3,785 | 698 | 1,018.6 | 1,152.2 |
+| `mbst_boot` | 14,867 | 3,255 | 2,342.7 | 944.2 |
+| `mbst_sched` | 19,631 | 2,918 | 5,815.0 | 1,002.7 |
+| `mbst_fault` | 4,663 | 747 | 654.0 | 1,995.2 |
+| `mbst_part` | 6,762 | 1,153 | 963.9 | 1,520.6 |
+| `mbst_clk` | 2,390 | 532 | 367.7 | 1,559.7 |
+| `mbst_prpg` | 30,666 | 5,744 | 4,630.9 | 1,915.7 |
+| `mbst_resp` | 137,392 | 17,802 | 19,594.8 | 1,361.8 |
+| `mbst_march` | 207,206 | 33,497 | 28,796.1 | 803.6 |
+| `mbst_bira` | 139,160 | 14,303 | 19,097.3 | -1,871.8 |
+| `mbst_osc` | 8,193 | 1,346 | 1,180.5 | 1,033.1 |
+
+`mbst_bira` misses timing before placement. Its worst paths run from the fuse
+word register through the CRC check into the fuse program state
+(`g_repair.u_fuse`), about 4.4 ns, and from the spare allocation into
+`new_columns_r` of the engines, about 4.1 ns. The paths to the top-level
+outputs have 1,641.7 ps of slack, and every hold check passes with ideal
+clocks.
+
+Two units have been laid out, each with `make pnr PNR_UNITS=<unit>`. Both
+route every net with no DRC violation and meet setup and hold at both corners.
+The other nine units have not been laid out yet.
+
+| Unit | Run time | Nets | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
+|---|---|---|---|---|---|---|
+| `mbst_fault` | 17 min | 5,393 | 1,250.1 | 10.8 | 1,514.5 | 24.8 |
+| `mbst_osc` | 34 min | 10,195 | 1,234.5 | 14.0 | 1,506.8 | 19.4 |
+
+`make fault-coverage` took 5 minutes 19 seconds on 8 cores, so it is not part
+of `make test`.
+
+| Unit | Gates | Flops | Collapsed faults | Detected | Coverage |
+|---|---|---|---|---|---|
+| `mbst_march` | 135,068 | 11,329 | 413,962 | 395,678 | 95.58% |
+| `mbst_sched` | 25,977 | 2,723 | 73,960 | 60,148 | 81.33% |
+
+`mbst_sched` misses the 90% target. Most of its undetected faults sit on the
+dispatch path into `o_start`, the verdict registers of `u_eval` and the abort
+cause, because a dispatch needs every one of the 35 lock, clock-select and
+quiesce event inputs low at once, which random patterns almost never give.
+The largest class in `mbst_march` lies in the cone of the lowest-failing-bit
+encoders of the compare pipelines (`fail_low_bit`). A priority encoder over
+144 bits tells its upper positions apart only when every lower bit of the
+compare vector is zero, which random patterns almost never give.
