@@ -73,7 +73,7 @@ ASAP7 and verified with cocotb on Verilator against a Python reference model.
 ```
 make setup            # Python venv with the pinned test packages
 make lint elab test   # lint, elaboration and tests of the default and reduced builds
-make mutants MUTANT_UNITS="boot clk fault march osc part prpg regs"
+make mutants          # the 30 deliberate test bugs of dv/mutants/mutants.csv
 ```
 
 `.ci/run` installs the system packages and runs `make setup` followed by
@@ -91,6 +91,13 @@ by a run that is not listed.
 | March C- on 4,096 words, read latency 1 / 2 / 3 | at most 10N + 32 | 10N + 16 / 17 / 18 | `make test` (dv/unit/march) |
 | LBIST per-pattern overhead | at most 4 cycles | within 4 (printed by the test) | `make test` (dv/unit/prpg) |
 | Trim within ±0.5% in at most 32 windows, 40 seeded runs, 1,024 counts, ±3 noise, 2% outliers | at least 95% | 39 of 40, 30 windows each | `make test` (dv/unit/osc) |
+| LBIST per-pattern overhead at the top level, 16 partitions at the shortest legal interval | at most 4 cycles | 1 cycle | `make test-slow` (top_review) |
+| March C- at the top level, N = 4,096, read latency 1 / 2 / 3, first access to last read data | at most 10N + 32 | 10N + 1 / 2 / 3 | `make test` (top_figures) |
+| Stuck-at coverage with 16,384 PRPG patterns, full scan, `mbst_march` / `mbst_sched` | at least 90% | 95.58% / 81.33% (missed) | `make fault-coverage` |
+| Worst setup slack before placement, slow corner, 2.5 ns | at least 0 | -1,871.8 ps in `mbst_bira` (missed), all other units positive | `make synth` |
+
+`syn/README.md` gives the synthesis, layout and coverage runs in full. Only
+`mbst_fault` and `mbst_osc` have been laid out.
 
 ## Known issues
 
