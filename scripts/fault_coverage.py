@@ -239,7 +239,7 @@ def run_unit(unit, out, jobs):
     if not np.array_equal(first.ops, full.ops):
         sys.exit("error: the two simulators scheduled the netlist differently")
 
-    # pseudo-inputs: input ports in declaration order without the clock, then flops in netlist order
+    # pseudo-inputs: input ports in port-list order without the clock, then flops in netlist order
     nodes = circuit.s_nodes
     pseudo_inputs = [
         index

@@ -17,8 +17,8 @@ add_clock ref i_ref_clk 10000
 add_clock pll i_pll_obs_clk 2500
 
 # The RC oscillator is nominally 25 MHz and runs faster at the fast corner and
-# at the top trim codes. Its domain holds only the Gray-coded counter, which
-# needs about a tenth of this period, so 40 ns leaves room for any trim.
+# at the top trim codes. Its domain holds only the Gray-coded counter, the same
+# design that meets the 2.5 ns PLL clock, so 40 ns leaves room for any trim.
 add_clock osc i_osc_clk 40000
 
 # port delays

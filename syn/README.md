@@ -26,8 +26,9 @@ current top does not have.
 | `pll` | `i_pll_obs_clk` | 2.5 ns | divided PLL observation clock, at most 400 MHz |
 
 The oscillator runs faster than 25 MHz at the fast corner and at the top trim
-codes. Its domain holds only the Gray-coded counter, which needs about a tenth
-of the 40 ns period, so no trim setting can break it.
+codes. Its domain holds only the Gray-coded counter, the same design that
+meets the 2.5 ns PLL clock (0.74 ns of logic at the slow corner before
+placement), so the 40 ns period leaves room for any trim setting.
 
 Every port other than a clock has separate minimum and maximum delays against
 the clock of its domain. The counter-domain resets use their own clocks, and
@@ -55,8 +56,8 @@ the slow-corner libraries and the platform's don't-use list. One more process
 maps the top level with the units as black boxes. The netlists are joined into
 `build/syn/mbst_top.v`, and the target prints cells, flops and area per unit.
 
-A single Yosys run over the whole design took 32 to 35 minutes, mostly in
-`abc` on `mbst_bira` and `mbst_march`, which is why the units are mapped
+Two single Yosys runs over the whole design took 32 and 35 minutes, mostly
+in `abc` on `mbst_bira` and `mbst_march`, which is why the units are mapped
 separately. Because every process elaborates the full top, each unit keeps
 exactly the parameters of its instance.
 
@@ -94,7 +95,7 @@ only.
 ## Scan fault coverage
 
 `make fault-coverage` maps `mbst_march` and `mbst_sched` with Yosys to its
-internal two-input gates and plain flops. Enables and synchronous resets are
+internal two-input gates, multiplexers and plain flops. Enables and synchronous resets are
 unmapped into gates, so they carry faults like other logic. The RAM wrappers
 stay black boxes, and their ports become ports of the unit, so RAM read data
 is a pseudo-input. kyupy 0.0.5 reads only flat gate-level Verilog in the cell
@@ -107,8 +108,8 @@ combinational evaluation. A fault is detected when it changes a unit output or
 a flop input in any pattern.
 
 The patterns come from the PRPG and phase shifter of the Python LBIST model,
-seeded with `0x9E3779B97F4A7C15`. The pseudo-inputs are the input
-ports in declaration order (bus bits most significant first, the clock left
+seeded with `0x9E3779B97F4A7C15`. The pseudo-inputs are the input ports in
+port-list order (bus bits most significant first, the clock left
 out) followed by the flops in netlist order. Pseudo-input k is cell k div 128
 of chain k mod 128, so the unit looks like one partition of 128 chains of
 length L. Pattern j is the chain contents after L shift strobes, strobes jL
@@ -124,7 +125,8 @@ all 16,384 for the faults still undetected. The target is 90%, and the run
 fails below it. Undetected faults are listed in
 `build/fault_coverage/mbst_<unit>_undetected.txt`, each marked as never
 excited (the line never takes the opposite value) or not propagated, with the
-first output in its cone. The ten largest of these classes are printed.
+output or flop nearest to it in its fanout cone. The ten largest of these
+classes are printed.
 
 ## Results
 
@@ -164,19 +166,22 @@ The other nine units have not been laid out yet.
 | `mbst_fault` | 17 min | 5,393 | 1,250.1 | 10.8 | 1,514.5 | 24.8 |
 | `mbst_osc` | 34 min | 10,195 | 1,234.5 | 14.0 | 1,506.8 | 19.4 |
 
-`make fault-coverage` took 5 minutes 19 seconds on 8 cores, so it is not part
-of `make test`.
+`make fault-coverage` took 5 to 7 minutes on 8 cores over four runs, so it is
+not part of `make test`. The gate counts are kyupy's, after it splits each
+`ANDNOT` and `ORNOT` cell into an inverter and a gate.
 
-| Unit | Gates | Flops | Collapsed faults | Detected | Coverage |
+| Unit | Simulated gates | Flops | Collapsed faults | Detected | Coverage |
 |---|---|---|---|---|---|
 | `mbst_march` | 135,068 | 11,329 | 413,962 | 395,678 | 95.58% |
 | `mbst_sched` | 25,977 | 2,723 | 73,960 | 60,148 | 81.33% |
 
 `mbst_sched` misses the 90% target. Most of its undetected faults sit on the
-dispatch path into `o_start`, the verdict registers of `u_eval` and the abort
-cause, because a dispatch needs every one of the 35 lock, clock-select and
-quiesce event inputs low at once, which random patterns almost never give.
+dispatch path, nearest to `o_start`, `o_abort`, the window descriptors and the
+verdict registers of `u_eval`. A dispatch needs every one of the 35 lock,
+clock-select and quiesce event inputs low at once, which random patterns
+almost never give.
+
 The largest class in `mbst_march` lies in the cone of the lowest-failing-bit
 encoders of the compare pipelines (`fail_low_bit`). A priority encoder over
 144 bits tells its upper positions apart only when every lower bit of the
-compare vector is zero, which random patterns almost never give.
+compare vector is zero, and a random vector almost always has a low bit set.
