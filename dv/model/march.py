@@ -413,3 +413,25 @@ def mbist_test(macros, test, retry=False, repair_built=True, program_fuses=False
         "run_results": runs,
         "fuse_programs": programs,
     }
+
+
+# weaker programs for fault escape checks, written with their any-order elements up
+# MATS+: any(w0), up(r0,w1), down(r1,w0)
+MATS_PLUS = (
+    (UP, ((0, 0),)),
+    (UP, ((1, 0), (0, 1))),
+    (DOWN, ((1, 1), (0, 0))),
+)
+
+# march X: any(w0), up(r0,w1), down(r1,w0), any(r0)
+MARCH_X = (
+    (UP, ((0, 0),)),
+    (UP, ((1, 0), (0, 1))),
+    (DOWN, ((1, 1), (0, 0))),
+    (UP, ((1, 0),)),
+)
+
+
+def mirror(elements):
+    """The same program with every element in the opposite address order."""
+    return tuple((not down, ops) for down, ops in elements)

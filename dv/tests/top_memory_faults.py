@@ -1,0 +1,377 @@
+import logging
+import random
+import time
+from collections import Counter
+from dataclasses import dataclass
+
+import cocotb
+
+from env import offline
+from env.bench import Bench
+from env.scenario import Scenario
+from model import image, march
+from model import records as rec
+
+CYCLE_NS = 2.5
+CASE_SEED = 4242
+MAX_CASES_PER_BOOT = 60
+log = logging.getLogger("cocotb.top")
+
+BACKGROUND_NAMES = ("solid", "checkerboard", "row stripe", "column stripe")
+
+# programs and their start in the microcode store; March C- is the built-in one and
+# runs as written, the loaded ones also run mirrored
+BUILTIN = ("March C-", "up")
+LOADED = {
+    ("MATS+", "up"): march.MATS_PLUS,
+    ("MATS+", "down"): march.mirror(march.MATS_PLUS),
+    ("March X", "up"): march.MARCH_X,
+    ("March X", "down"): march.mirror(march.MARCH_X),
+}
+PROGRAMS = (BUILTIN,) + tuple(LOADED)
+STORE_BASE = 1
+
+
+def program_starts():
+    starts = {}
+    address = STORE_BASE
+    for key, elements in LOADED.items():
+        starts[key] = address
+        address += len(elements)
+    return starts
+
+
+def microcode_store():
+    store = {}
+    for key, start in program_starts().items():
+        for offset, word in enumerate(march.encode_program(LOADED[key])):
+            store[start + offset] = word
+    return store
+
+
+def elements_of(program):
+    return march.MARCH_C_MINUS if program == BUILTIN else LOADED[program]
+
+
+@dataclass(frozen=True)
+class Variant:
+    family: str
+    trigger: str = "-"
+    value: int = None
+    direction: str = "-"
+    distance: str = "-"
+
+    @property
+    def name(self):
+        words = [self.family]
+        if self.trigger != "-":
+            words.append(self.trigger)
+        if self.value is not None:
+            words.append(str(self.value))
+        return " ".join(words)
+
+
+def variants():
+    """Every fault class of the SRAM model, with both directions and distances of the
+    two-cell classes."""
+    result = [Variant("SAF", value=0), Variant("SAF", value=1), Variant("TF", "up"), Variant("TF", "down")]
+    placements = [(direction, distance) for direction in ("below", "above") for distance in ("near", "far")]
+    for direction, distance in placements:
+        for trigger in ("up", "down"):
+            result.append(Variant("CFin", trigger, None, direction, distance))
+            for value in (0, 1):
+                result.append(Variant("CFid", trigger, value, direction, distance))
+        for kind in ("other", "both"):
+            result.append(Variant("AF", kind, None, direction, distance))
+    return result
+
+
+@dataclass(frozen=True)
+class Geometry:
+    address_bits: int
+    column_bits: int
+    latency: int
+    seed: int
+
+    @property
+    def words(self):
+        return 1 << self.address_bits
+
+
+@dataclass
+class Case:
+    number: int
+    variant: Variant
+    program: tuple
+    fast_row: bool = False
+    background: int = rec.BG_SOLID
+    boot: int = 0
+    entry: int = 0
+    group: int = 0
+    macro: int = 0
+    geometry: Geometry = None
+    fault: march.Fault = None
+
+    def desc(self):
+        builtin = self.program == BUILTIN
+        return rec.pack_desc(
+            rec.KIND_MBIST,
+            target=self.group,
+            offline=1,
+            weight=1,
+            watchdog=64,
+            program_start=0 if builtin else program_starts()[self.program],
+            builtin=int(builtin),
+            first_macro=self.macro,
+            last_macro=self.macro,
+            address_bits=self.geometry.address_bits,
+            column_bits=self.geometry.column_bits,
+            fast_row=int(self.fast_row),
+            background=self.background,
+            data_width=rec.MEM_DATA_WIDTH,
+            read_latency=self.geometry.latency,
+        )
+
+    def outcome(self, store=None, program=None):
+        """Model outcome of the case, or of its fault under another program."""
+        if program is not None and program != self.program:
+            other = Case(**{**self.__dict__, "program": program})
+            return other.outcome(store)
+        test = march.MarchTest.from_desc(self.desc(), microcode_store() if store is None else store)
+        memory = march.Macro(
+            self.geometry.address_bits,
+            column_bits=self.geometry.column_bits,
+            seed=self.geometry.seed * 31 + self.macro,
+        )
+        memory.inject(self.fault)
+        return march.mbist_test({self.macro: memory}, test)
+
+    def cells(self):
+        fault = self.fault
+        if fault.kind in (march.DECODER_OTHER, march.DECODER_BOTH):
+            return f"{fault.address:#04x}->{fault.other:#04x}"
+        victim = f"{fault.cell[0]:#04x}.{fault.cell[1]}"
+        if fault.aggressor is None:
+            return victim
+        return f"{fault.aggressor[0]:#04x}.{fault.aggressor[1]}->{victim}"
+
+
+def neighbour_pair(rng, geometry, adjacency):
+    """Two adjacent cells, lower one first."""
+    words = geometry.words
+    columns = 1 << geometry.column_bits
+    if adjacency == "bit":
+        address = rng.randrange(words)
+        bit = rng.randrange(rec.MEM_DATA_WIDTH - 1)
+        return (address, bit), (address, bit + 1)
+    bit = rng.randrange(rec.MEM_DATA_WIDTH)
+    if adjacency == "column":
+        address = rng.randrange(words)
+        while address % columns == columns - 1:
+            address = rng.randrange(words)
+        return (address, bit), (address + 1, bit)
+    address = rng.randrange(words - columns)
+    return (address, bit), (address + columns, bit)
+
+
+def distant_pair(rng, geometry):
+    words = geometry.words
+    low = rng.randrange(words // 4)
+    high = rng.randrange(words // 2 + low, words)
+    return (low, rng.randrange(rec.MEM_DATA_WIDTH)), (high, rng.randrange(rec.MEM_DATA_WIDTH))
+
+
+def place(rng, variant, geometry):
+    if variant.family in ("SAF", "TF"):
+        cell = (rng.randrange(geometry.words), rng.randrange(rec.MEM_DATA_WIDTH))
+        if variant.family == "SAF":
+            return march.stuck_at(*cell, variant.value)
+        return march.transition(*cell, rising=variant.trigger == "up")
+
+    if variant.distance == "near":
+        adjacency = rng.choice(("column", "row") if variant.family == "AF" else ("bit", "column", "row"))
+        low, high = neighbour_pair(rng, geometry, adjacency)
+    else:
+        low, high = distant_pair(rng, geometry)
+    first, second = (low, high) if variant.direction == "below" else (high, low)
+
+    if variant.family == "AF":
+        make = march.decoder_other if variant.trigger == "other" else march.decoder_both
+        return make(first[0], second[0])
+    if variant.family == "CFin":
+        return march.coupling_inversion(first, second, rising=variant.trigger == "up")
+    return march.coupling_idempotent(first, second, rising=variant.trigger == "up", value=variant.value)
+
+
+def balanced(rng, values, count):
+    """count values that use every one of values about equally often, in random order."""
+    result = [values[i % len(values)] for i in range(count)]
+    rng.shuffle(result)
+    return result
+
+
+def group_geometry(boot, group):
+    address_bits = 4 + (group + 2 * boot) % 3
+    column_bits = 1 + (group // 2 + boot) % 3
+    latency = 1 + (group + boot) % 3
+    return Geometry(address_bits, column_bits, latency, seed=1000 + 16 * boot + group)
+
+
+def draw_cases(seed=CASE_SEED):
+    """Every fault variant under every program, with addressing, background and placement
+    drawn from the seed, spread over boots of at most 60 entries."""
+    rng = random.Random(seed)
+    pairs = [(variant, program) for variant in variants() for program in PROGRAMS]
+    rng.shuffle(pairs)
+    count = len(pairs)
+    fast_rows = balanced(rng, [False, True], count)
+    backgrounds = balanced(rng, list(range(4)), count)
+    boots = -(-count // MAX_CASES_PER_BOOT)
+
+    cases = []
+    for number, (variant, program) in enumerate(pairs):
+        boot, entry = divmod(number, -(-count // boots))
+        group = entry % rec.NUM_GROUPS
+        macro = (5 * (entry // rec.NUM_GROUPS) + group) % rec.GROUP_MACROS
+        geometry = group_geometry(boot, group)
+        case = Case(number, variant, program, fast_rows[number], backgrounds[number], boot, entry, group, macro, geometry)
+        case.fault = place(rng, variant, geometry)
+        cases.append(case)
+    return cases
+
+
+def coverage(cases):
+    """Count of cases for every value of every drawn dimension."""
+    return {
+        "class": Counter(case.variant.name for case in cases),
+        "direction": Counter(case.variant.direction for case in cases),
+        "distance": Counter(case.variant.distance for case in cases),
+        "program": Counter(case.program[0] for case in cases),
+        "order": Counter(case.program for case in cases),
+        "addressing": Counter("fast row" if case.fast_row else "fast column" for case in cases),
+        "background": Counter(BACKGROUND_NAMES[case.background] for case in cases),
+        "latency": Counter(case.geometry.latency for case in cases),
+        "macro words": Counter(case.geometry.words for case in cases),
+    }
+
+
+def describe_outcome(status, detail):
+    if status == rec.STATUS_PASS:
+        return "pass"
+    fields = rec.MBIST_DETAIL.unpack(detail)
+    return f"{rec.STATUS_NAMES[status]} m{fields['macro']} a{fields['address']:#04x} b{fields['low_bit']} n{fields['fail_bits']}"
+
+
+def table(cases, outcomes, records=None):
+    """Lines of the case table; records, when given, adds the RTL's result."""
+    head = (
+        f"{'case':>4} {'ent':>3} {'grp':>3} {'mac':>3} {'lat':>3} {'words':>5} {'program':<8} {'order':<5} "
+        f"{'addressing':<11} {'background':<13} {'class':<10} {'dir':<5} {'dist':<4} {'cells':<17} {'model':<24}"
+    )
+    lines = [head + (" rtl" if records is not None else "")]
+    for case in cases:
+        outcome = outcomes[case.number]
+        geometry = case.geometry
+        line = (
+            f"{case.number:>4} {case.entry:>3} {case.group:>3} {case.macro:>3} {geometry.latency:>3} "
+            f"{geometry.words:>2}/{1 << geometry.column_bits:<2} {case.program[0]:<8} {case.program[1]:<5} "
+            f"{'fast row' if case.fast_row else 'fast column':<11} {BACKGROUND_NAMES[case.background]:<13} "
+            f"{case.variant.name:<10} {case.variant.direction:<5} {case.variant.distance:<4} {case.cells():<17} "
+            f"{describe_outcome(outcome['status'], outcome['detail']):<24}"
+        )
+        if records is not None:
+            record = records.get(case.entry)
+            line += " " + (describe_outcome(record.status, record.detail) if record else "no record")
+        lines.append(line)
+    return lines
+
+
+class CaseEntry:
+    """Schedule entry of one case, tested on its own macro."""
+
+    kind = rec.KIND_MBIST
+    offline = True
+
+    def __init__(self, case, group_faults):
+        self.case = case
+        self.group_faults = group_faults
+        self.target = case.group
+
+    def desc(self):
+        return self.case.desc()
+
+    def records(self, scenario):
+        return []
+
+    def configure(self, bench):
+        geometry = self.case.geometry
+        bench.memory.configure(
+            self.case.group,
+            geometry.address_bits,
+            geometry.column_bits,
+            geometry.latency,
+            self.group_faults,
+            geometry.seed,
+        )
+
+    def expect(self, entry, scenario, build):
+        outcome = self.case.outcome(scenario.store)
+        return rec.ResultRecord(entry, rec.KIND_MBIST, self.case.group, outcome["status"], outcome["runs"], outcome["cause"], 0, outcome["detail"])
+
+
+class FaultScenario(Scenario):
+    """One boot image: the programs loaded once, then one entry per case in entry order."""
+
+    def __init__(self, cases):
+        super().__init__(rec.DEFAULT_BUILD)
+        self.store = microcode_store()
+        faults = {}
+        for case in cases:
+            faults.setdefault(case.group, {})[case.macro] = [case.fault]
+        for case in sorted(cases, key=lambda case: case.entry):
+            assert self.add(CaseEntry(case, faults[case.group])) == case.entry
+
+    def table_records(self):
+        words = [self.store[address] for address in sorted(self.store)]
+        return image.microcode_records(STORE_BASE, words) + super().table_records()
+
+
+def boots():
+    return sorted({case.boot for case in draw_cases()})
+
+
+@cocotb.test(timeout_time=400_000 * CYCLE_NS, timeout_unit="ns")
+@cocotb.parametrize(boot=boots())
+async def memory_faults(dut, boot):
+    started = time.monotonic()
+    every_case = draw_cases()
+    cases = [case for case in every_case if case.boot == boot]
+    if boot == 0:
+        for dimension, counts in coverage(every_case).items():
+            log.info("%s: %s", dimension, ", ".join(f"{value} {count}" for value, count in sorted(counts.items(), key=str)))
+
+    bench = Bench(dut, seed=70 + boot)
+    scenario = FaultScenario(cases)
+    await offline.start(bench, scenario)
+    await offline.wait_boot(bench, 20_000)
+    await offline.wait_idle(bench, 300_000)
+    expected = scenario.expected(bench)
+    records, problems = await offline.finish_session(bench, scenario, expected)
+
+    # every operation of every program reaches the macros
+    outcomes = {case.number: case.outcome(scenario.store) for case in cases}
+    for group in range(rec.NUM_GROUPS):
+        operations = sum(outcomes[case.number]["run_results"][0].run.operations for case in cases if case.group == group)
+        seen = bench.memory.reads[group] + bench.memory.writes[group]
+        if seen != operations:
+            problems.append(f"group {group}: {seen} memory accesses, the programs have {operations} operations")
+
+    by_entry = {record.entry: record for record in records}
+    for line in table(cases, outcomes, by_entry):
+        log.info("%s", line)
+    missed = sum(outcome["status"] == rec.STATUS_PASS for outcome in outcomes.values())
+    log.info(
+        "boot %d: %d cases, %d escapes in the model, %d cycles, %.0f s",
+        boot, len(cases), missed, bench.cycle, time.monotonic() - started,
+    )
+    offline.conclude(bench, problems)
