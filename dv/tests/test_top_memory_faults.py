@@ -22,20 +22,20 @@ def test_memory_fault_cases_model():
     assert set(counts["addressing"]) == {"fast row", "fast column"}
     assert len(counts["background"]) == 4
     assert set(counts["latency"]) == {1, 2, 3}
-    for case in cases:
-        assert case.outcome()["runs"] == 1
+    assert set(counts["data width"]) == {"full", "narrow"}
+    assert set(counts["retry"]) == {False, True}
     assert max(Counter(case.boot for case in cases).values()) <= rec.MAX_OFFLINE_TESTS
 
     # each loaded program lets some of its own cases through and fails others
     for program in LOADED:
-        statuses = {outcomes[case.number]["status"] for case in cases if case.program == program}
-        assert statuses == {rec.STATUS_PASS, rec.STATUS_FAIL}, f"{program}: {statuses}"
+        passed = [outcomes[case.number]["status"] == rec.STATUS_PASS for case in cases if case.program == program]
+        assert any(passed) and not all(passed), f"{program}: {sum(passed)} of {len(passed)} cases pass"
 
     # the same faults under every program: each weaker one misses faults that the next one finds
     detected = {}
     for case in cases:
         for program in PROGRAMS:
-            detected[case.number, program] = case.outcome(program=program)["status"] == rec.STATUS_FAIL
+            detected[case.number, program] = case.outcome(program=program)["status"] != rec.STATUS_PASS
     ladder = [(("MATS+", order), ("March X", order)) for order in ("up", "down")]
     ladder += [(("March X", order), BUILTIN) for order in ("up", "down")]
     for weak, strong in ladder:

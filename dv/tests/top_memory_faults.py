@@ -15,6 +15,7 @@ from model import records as rec
 CYCLE_NS = 2.5
 CASE_SEED = 4242
 MAX_CASES_PER_BOOT = 60
+REPEATS = 2
 log = logging.getLogger("cocotb.top")
 
 BACKGROUND_NAMES = ("solid", "checkerboard", "row stripe", "column stripe")
@@ -105,6 +106,8 @@ class Case:
     program: tuple
     fast_row: bool = False
     background: int = rec.BG_SOLID
+    data_width: int = rec.MEM_DATA_WIDTH
+    retry: bool = False
     boot: int = 0
     entry: int = 0
     group: int = 0
@@ -118,6 +121,7 @@ class Case:
             rec.KIND_MBIST,
             target=self.group,
             offline=1,
+            retry=int(self.retry),
             weight=1,
             watchdog=64,
             program_start=0 if builtin else program_starts()[self.program],
@@ -128,7 +132,7 @@ class Case:
             column_bits=self.geometry.column_bits,
             fast_row=int(self.fast_row),
             background=self.background,
-            data_width=rec.MEM_DATA_WIDTH,
+            data_width=self.data_width,
             read_latency=self.geometry.latency,
         )
 
@@ -144,7 +148,7 @@ class Case:
             seed=self.geometry.seed * 31 + self.macro,
         )
         memory.inject(self.fault)
-        return march.mbist_test({self.macro: memory}, test)
+        return march.mbist_test({self.macro: memory}, test, retry=self.retry)
 
     def cells(self):
         fault = self.fault
@@ -156,43 +160,42 @@ class Case:
         return f"{fault.aggressor[0]:#04x}.{fault.aggressor[1]}->{victim}"
 
 
-def neighbour_pair(rng, geometry, adjacency):
+def neighbour_pair(rng, geometry, width, adjacency):
     """Two adjacent cells, lower one first."""
     words = geometry.words
     columns = 1 << geometry.column_bits
     if adjacency == "bit":
         address = rng.randrange(words)
-        bit = rng.randrange(rec.MEM_DATA_WIDTH - 1)
+        bit = rng.randrange(width - 1)
         return (address, bit), (address, bit + 1)
-    bit = rng.randrange(rec.MEM_DATA_WIDTH)
+    bit = rng.randrange(width)
     if adjacency == "column":
-        address = rng.randrange(words)
-        while address % columns == columns - 1:
-            address = rng.randrange(words)
+        row = rng.randrange(words // columns)
+        address = row * columns + rng.randrange(columns - 1)
         return (address, bit), (address + 1, bit)
     address = rng.randrange(words - columns)
     return (address, bit), (address + columns, bit)
 
 
-def distant_pair(rng, geometry):
+def distant_pair(rng, geometry, width):
     words = geometry.words
     low = rng.randrange(words // 4)
     high = rng.randrange(words // 2 + low, words)
-    return (low, rng.randrange(rec.MEM_DATA_WIDTH)), (high, rng.randrange(rec.MEM_DATA_WIDTH))
+    return (low, rng.randrange(width)), (high, rng.randrange(width))
 
 
-def place(rng, variant, geometry):
+def place(rng, variant, geometry, width):
     if variant.family in ("SAF", "TF"):
-        cell = (rng.randrange(geometry.words), rng.randrange(rec.MEM_DATA_WIDTH))
+        cell = (rng.randrange(geometry.words), rng.randrange(width))
         if variant.family == "SAF":
             return march.stuck_at(*cell, variant.value)
         return march.transition(*cell, rising=variant.trigger == "up")
 
     if variant.distance == "near":
         adjacency = rng.choice(("column", "row") if variant.family == "AF" else ("bit", "column", "row"))
-        low, high = neighbour_pair(rng, geometry, adjacency)
+        low, high = neighbour_pair(rng, geometry, width, adjacency)
     else:
-        low, high = distant_pair(rng, geometry)
+        low, high = distant_pair(rng, geometry, width)
     first, second = (low, high) if variant.direction == "below" else (high, low)
 
     if variant.family == "AF":
@@ -211,31 +214,38 @@ def balanced(rng, values, count):
 
 
 def group_geometry(boot, group):
-    address_bits = 4 + (group + 2 * boot) % 3
+    address_bits = 4 + (group + 3 * boot) % 4
     column_bits = 1 + (group // 2 + boot) % 3
     latency = 1 + (group + boot) % 3
     return Geometry(address_bits, column_bits, latency, seed=1000 + 16 * boot + group)
 
 
 def draw_cases(seed=CASE_SEED):
-    """Every fault variant under every program, with addressing, background and placement
-    drawn from the seed, spread over boots of at most 60 entries."""
+    """Every fault variant under every program, twice, with addressing, background, data
+    width, retry and placement drawn from the seed, spread over boots of at most 60 entries."""
     rng = random.Random(seed)
-    pairs = [(variant, program) for variant in variants() for program in PROGRAMS]
+    pairs = [(variant, program) for variant in variants() for program in PROGRAMS] * REPEATS
     rng.shuffle(pairs)
     count = len(pairs)
     fast_rows = balanced(rng, [False, True], count)
     backgrounds = balanced(rng, list(range(4)), count)
+    retries = balanced(rng, [False, False, False, True], count)
+    # the fault stays below a narrower data width, so that its class is unchanged
+    widths = [rec.MEM_DATA_WIDTH if rng.random() < 0.5 else rng.randrange(8, rec.MEM_DATA_WIDTH) for _ in range(count)]
     boots = -(-count // MAX_CASES_PER_BOOT)
+    per_boot = -(-count // boots)
 
     cases = []
     for number, (variant, program) in enumerate(pairs):
-        boot, entry = divmod(number, -(-count // boots))
+        boot, entry = divmod(number, per_boot)
         group = entry % rec.NUM_GROUPS
         macro = (5 * (entry // rec.NUM_GROUPS) + group) % rec.GROUP_MACROS
         geometry = group_geometry(boot, group)
-        case = Case(number, variant, program, fast_rows[number], backgrounds[number], boot, entry, group, macro, geometry)
-        case.fault = place(rng, variant, geometry)
+        case = Case(
+            number, variant, program, fast_rows[number], backgrounds[number], widths[number], retries[number],
+            boot, entry, group, macro, geometry,
+        )
+        case.fault = place(rng, variant, geometry, widths[number])
         cases.append(case)
     return cases
 
@@ -249,24 +259,30 @@ def coverage(cases):
         "program": Counter(case.program[0] for case in cases),
         "order": Counter(case.program for case in cases),
         "addressing": Counter("fast row" if case.fast_row else "fast column" for case in cases),
+        "data width": Counter("full" if case.data_width == rec.MEM_DATA_WIDTH else "narrow" for case in cases),
+        "retry": Counter(case.retry for case in cases),
         "background": Counter(BACKGROUND_NAMES[case.background] for case in cases),
         "latency": Counter(case.geometry.latency for case in cases),
         "macro words": Counter(case.geometry.words for case in cases),
     }
 
 
-def describe_outcome(status, detail):
+def describe_outcome(status, runs, detail):
     if status == rec.STATUS_PASS:
         return "pass"
     fields = rec.MBIST_DETAIL.unpack(detail)
-    return f"{rec.STATUS_NAMES[status]} m{fields['macro']} a{fields['address']:#04x} b{fields['low_bit']} n{fields['fail_bits']}"
+    return (
+        f"{rec.STATUS_NAMES[status]}/{runs} m{fields['macro']} a{fields['address']:#04x} "
+        f"b{fields['low_bit']} n{fields['fail_bits']}"
+    )
 
 
 def table(cases, outcomes, records=None):
     """Lines of the case table; records, when given, adds the RTL's result."""
     head = (
-        f"{'case':>4} {'ent':>3} {'grp':>3} {'mac':>3} {'lat':>3} {'words':>5} {'program':<8} {'order':<5} "
-        f"{'addressing':<11} {'background':<13} {'class':<10} {'dir':<5} {'dist':<4} {'cells':<17} {'model':<24}"
+        f"{'case':>4} {'ent':>3} {'grp':>3} {'mac':>3} {'lat':>3} {'words':>6} {'width':>5} {'retry':<5} "
+        f"{'program':<8} {'order':<5} {'addressing':<11} {'background':<13} {'class':<11} {'dir':<5} "
+        f"{'dist':<4} {'cells':<18} {'model':<28}"
     )
     lines = [head + (" rtl" if records is not None else "")]
     for case in cases:
@@ -274,14 +290,15 @@ def table(cases, outcomes, records=None):
         geometry = case.geometry
         line = (
             f"{case.number:>4} {case.entry:>3} {case.group:>3} {case.macro:>3} {geometry.latency:>3} "
-            f"{geometry.words:>2}/{1 << geometry.column_bits:<2} {case.program[0]:<8} {case.program[1]:<5} "
-            f"{'fast row' if case.fast_row else 'fast column':<11} {BACKGROUND_NAMES[case.background]:<13} "
-            f"{case.variant.name:<10} {case.variant.direction:<5} {case.variant.distance:<4} {case.cells():<17} "
-            f"{describe_outcome(outcome['status'], outcome['detail']):<24}"
+            f"{geometry.words:>3}/{1 << geometry.column_bits:<2} {case.data_width:>5} {'yes' if case.retry else 'no':<5} "
+            f"{case.program[0]:<8} {case.program[1]:<5} {'fast row' if case.fast_row else 'fast column':<11} "
+            f"{BACKGROUND_NAMES[case.background]:<13} {case.variant.name:<11} {case.variant.direction:<5} "
+            f"{case.variant.distance:<4} {case.cells():<18} "
+            f"{describe_outcome(outcome['status'], outcome['runs'], outcome['detail']):<28}"
         )
         if records is not None:
             record = records.get(case.entry)
-            line += " " + (describe_outcome(record.status, record.detail) if record else "no record")
+            line += " " + (describe_outcome(record.status, record.runs, record.detail) if record else "no record")
         lines.append(line)
     return lines
 
@@ -361,7 +378,9 @@ async def memory_faults(dut, boot):
     # every operation of every program reaches the macros
     outcomes = {case.number: case.outcome(scenario.store) for case in cases}
     for group in range(rec.NUM_GROUPS):
-        operations = sum(outcomes[case.number]["run_results"][0].run.operations for case in cases if case.group == group)
+        operations = sum(
+            run.run.operations for case in cases if case.group == group for run in outcomes[case.number]["run_results"]
+        )
         seen = bench.memory.reads[group] + bench.memory.writes[group]
         if seen != operations:
             problems.append(f"group {group}: {seen} memory accesses, the programs have {operations} operations")
