@@ -431,6 +431,17 @@ MARCH_X = (
     (UP, ((1, 0),)),
 )
 
+# march SS: any(w0), up(r0,r0,w0,r0,w1), up(r1,r1,w1,r1,w0), down(r0,r0,w0,r0,w1),
+# down(r1,r1,w1,r1,w0), any(r0)
+MARCH_SS = (
+    (UP, ((0, 0),)),
+    (UP, ((1, 0), (1, 0), (0, 0), (1, 0), (0, 1))),
+    (UP, ((1, 1), (1, 1), (0, 1), (1, 1), (0, 0))),
+    (DOWN, ((1, 0), (1, 0), (0, 0), (1, 0), (0, 1))),
+    (DOWN, ((1, 1), (1, 1), (0, 1), (1, 1), (0, 0))),
+    (UP, ((1, 0),)),
+)
+
 
 def mirror(elements):
     """The same program with every element in the opposite address order."""

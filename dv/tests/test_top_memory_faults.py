@@ -3,7 +3,7 @@ from pathlib import Path
 
 from env import builds
 from model import records as rec
-from top_memory_faults import BUILTIN, LOADED, PROGRAMS, coverage, draw_cases, table, variants
+from top_memory_faults import BUILTIN, PROGRAMS, coverage, draw_cases, table, variants
 
 HERE = Path(__file__).resolve().parent
 
@@ -26,24 +26,24 @@ def test_memory_fault_cases_model():
     assert set(counts["retry"]) == {False, True}
     assert max(Counter(case.boot for case in cases).values()) <= rec.MAX_OFFLINE_TESTS
 
-    # each loaded program lets some of its own cases through and fails others
-    for program in LOADED:
+    # the weaker programs let some of their own cases through
+    for program in PROGRAMS:
         passed = [outcomes[case.number]["status"] == rec.STATUS_PASS for case in cases if case.program == program]
-        assert any(passed) and not all(passed), f"{program}: {sum(passed)} of {len(passed)} cases pass"
+        print(f"{' '.join(program)}: {sum(passed)} of {len(passed)} cases escape")
+        if program[0] in ("MATS+", "March X"):
+            assert any(passed) and not all(passed), f"{program}: {sum(passed)} of {len(passed)} cases escape"
 
-    # the same faults under every program: each weaker one misses faults that the next one finds
-    detected = {}
-    for case in cases:
-        for program in PROGRAMS:
-            detected[case.number, program] = case.outcome(program=program)["status"] != rec.STATUS_PASS
+    # the same faults under each program of the ladder: every step finds faults the one below misses
     ladder = [(("MATS+", order), ("March X", order)) for order in ("up", "down")]
     ladder += [(("March X", order), BUILTIN) for order in ("up", "down")]
+    detected = {}
+    for case in cases:
+        for program in {program for step in ladder for program in step}:
+            detected[case.number, program] = case.outcome(program=program)["status"] != rec.STATUS_PASS
     for weak, strong in ladder:
         gaps = [case.number for case in cases if detected[case.number, strong] and not detected[case.number, weak]]
         assert gaps, f"{weak} finds every fault that {strong} finds"
         print(f"{' '.join(weak)}: {len(gaps)} of {len(cases)} faults found by {' '.join(strong)} only")
-    escapes = sum(not detected[case.number, BUILTIN] for case in cases)
-    print(f"March C-: {escapes} of {len(cases)} faults escape")
 
 
 def test_top_memory_faults():

@@ -15,7 +15,8 @@ from model import records as rec
 CYCLE_NS = 2.5
 CASE_SEED = 4242
 MAX_CASES_PER_BOOT = 60
-REPEATS = 2
+BLOCK_MACROS = 4
+REPEATS = 1
 log = logging.getLogger("cocotb.top")
 
 BACKGROUND_NAMES = ("solid", "checkerboard", "row stripe", "column stripe")
@@ -28,6 +29,8 @@ LOADED = {
     ("MATS+", "down"): march.mirror(march.MATS_PLUS),
     ("March X", "up"): march.MARCH_X,
     ("March X", "down"): march.mirror(march.MARCH_X),
+    ("March SS", "up"): march.MARCH_SS,
+    ("March SS", "down"): march.mirror(march.MARCH_SS),
 }
 PROGRAMS = (BUILTIN,) + tuple(LOADED)
 STORE_BASE = 1
@@ -112,6 +115,8 @@ class Case:
     entry: int = 0
     group: int = 0
     macro: int = 0
+    first_macro: int = 0
+    last_macro: int = 0
     geometry: Geometry = None
     fault: march.Fault = None
 
@@ -126,8 +131,8 @@ class Case:
             watchdog=64,
             program_start=0 if builtin else program_starts()[self.program],
             builtin=int(builtin),
-            first_macro=self.macro,
-            last_macro=self.macro,
+            first_macro=self.first_macro,
+            last_macro=self.last_macro,
             address_bits=self.geometry.address_bits,
             column_bits=self.geometry.column_bits,
             fast_row=int(self.fast_row),
@@ -137,18 +142,22 @@ class Case:
         )
 
     def outcome(self, store=None, program=None):
-        """Model outcome of the case, or of its fault under another program."""
-        if program is not None and program != self.program:
-            other = Case(**{**self.__dict__, "program": program})
+        """Model outcome of the case, or of its faulty macro alone under another program."""
+        if program is not None:
+            other = Case(**{**self.__dict__, "program": program, "first_macro": self.macro, "last_macro": self.macro})
             return other.outcome(store)
         test = march.MarchTest.from_desc(self.desc(), microcode_store() if store is None else store)
-        memory = march.Macro(
-            self.geometry.address_bits,
-            column_bits=self.geometry.column_bits,
-            seed=self.geometry.seed * 31 + self.macro,
-        )
-        memory.inject(self.fault)
-        return march.mbist_test({self.macro: memory}, test, retry=self.retry)
+        memories = {}
+        for number in range(self.first_macro, self.last_macro + 1):
+            memories[number] = march.Macro(
+                self.geometry.address_bits,
+                column_bits=self.geometry.column_bits,
+                seed=self.geometry.seed * 31 + number,
+            )
+        memories[self.macro].inject(self.fault)
+        result = march.mbist_test(memories, test, retry=self.retry)
+        result["memories"] = memories
+        return result
 
     def cells(self):
         fault = self.fault
@@ -192,8 +201,12 @@ def place(rng, variant, geometry, width):
         return march.transition(*cell, rising=variant.trigger == "up")
 
     if variant.distance == "near":
-        adjacency = rng.choice(("column", "row") if variant.family == "AF" else ("bit", "column", "row"))
-        low, high = neighbour_pair(rng, geometry, width, adjacency)
+        choices = [] if variant.family == "AF" else ["bit"]
+        if geometry.column_bits > 0:
+            choices.append("column")
+        if geometry.column_bits < geometry.address_bits:
+            choices.append("row")
+        low, high = neighbour_pair(rng, geometry, width, rng.choice(choices))
     else:
         low, high = distant_pair(rng, geometry, width)
     first, second = (low, high) if variant.direction == "below" else (high, low)
@@ -214,15 +227,34 @@ def balanced(rng, values, count):
 
 
 def group_geometry(boot, group):
-    address_bits = 4 + (group + 3 * boot) % 4
-    column_bits = 1 + (group // 2 + boot) % 3
+    address_bits = 4 + (group + 2 * boot) % 3
+    column_bits = (group // 2 + boot) % 5
     latency = 1 + (group + boot) % 3
     return Geometry(address_bits, column_bits, latency, seed=1000 + 16 * boot + group)
 
 
+def assign_groups(boot, numbers, cost):
+    """Groups for the cases of one boot, heaviest first onto the least loaded group, and
+    their entry order, which visits the groups in turn so that the engines stay busy."""
+    load = [0] * rec.NUM_GROUPS
+    members = [[] for _ in range(rec.NUM_GROUPS)]
+    for number in sorted(numbers, key=lambda number: -cost(number, group_geometry(boot, 0))):
+        open_groups = [group for group in range(rec.NUM_GROUPS) if len(members[group]) < rec.GROUP_MACROS // BLOCK_MACROS]
+        group = min(open_groups, key=lambda group: load[group] + cost(number, group_geometry(boot, group)))
+        load[group] += cost(number, group_geometry(boot, group))
+        members[group].append(number)
+    order = []
+    for block in range(rec.GROUP_MACROS // BLOCK_MACROS):
+        for group in range(rec.NUM_GROUPS):
+            if block < len(members[group]):
+                order.append((members[group][block], group, block))
+    return order
+
+
 def draw_cases(seed=CASE_SEED):
-    """Every fault variant under every program, twice, with addressing, background, data
-    width, retry and placement drawn from the seed, spread over boots of at most 60 entries."""
+    """Every fault variant under every program, with addressing, background, data width,
+    retry, macro range and placement drawn from the seed, spread over boots of at most 60
+    entries."""
     rng = random.Random(seed)
     pairs = [(variant, program) for variant in variants() for program in PROGRAMS] * REPEATS
     rng.shuffle(pairs)
@@ -232,22 +264,34 @@ def draw_cases(seed=CASE_SEED):
     retries = balanced(rng, [False, False, False, True], count)
     # the fault stays below a narrower data width, so that its class is unchanged
     widths = [rec.MEM_DATA_WIDTH if rng.random() < 0.5 else rng.randrange(8, rec.MEM_DATA_WIDTH) for _ in range(count)]
+    # fault-free neighbours of the faulty macro in the tested range
+    spans = [(rng.choice((0, 0, 1)), rng.choice((0, 0, 1))) for _ in range(count)]
     boots = -(-count // MAX_CASES_PER_BOOT)
     per_boot = -(-count // boots)
 
+    def cost(number, geometry):
+        operations = march.operations(elements_of(pairs[number][1]))
+        return operations * geometry.words * (1 + sum(spans[number])) * (1 + retries[number])
+
     cases = []
-    for number, (variant, program) in enumerate(pairs):
-        boot, entry = divmod(number, per_boot)
-        group = entry % rec.NUM_GROUPS
-        macro = (5 * (entry // rec.NUM_GROUPS) + group) % rec.GROUP_MACROS
-        geometry = group_geometry(boot, group)
-        case = Case(
-            number, variant, program, fast_rows[number], backgrounds[number], widths[number], retries[number],
-            boot, entry, group, macro, geometry,
-        )
-        case.fault = place(rng, variant, geometry, widths[number])
-        cases.append(case)
-    return cases
+    for boot in range(boots):
+        numbers = range(boot * per_boot, min(count, (boot + 1) * per_boot))
+        for entry, (number, group, block) in enumerate(assign_groups(boot, numbers, cost)):
+            variant, program = pairs[number]
+            geometry = group_geometry(boot, group)
+
+            # each entry of a group owns a block of four macros, fault-free but for one
+            low = BLOCK_MACROS * block
+            macro = low + rng.randrange(BLOCK_MACROS)
+            first = max(low, macro - spans[number][0])
+            last = min(low + BLOCK_MACROS - 1, macro + spans[number][1])
+            case = Case(
+                number, variant, program, fast_rows[number], backgrounds[number], widths[number], retries[number],
+                boot, entry, group, macro, first, last, geometry,
+            )
+            case.fault = place(rng, variant, geometry, widths[number])
+            cases.append(case)
+    return sorted(cases, key=lambda case: case.number)
 
 
 def coverage(cases):
@@ -264,6 +308,8 @@ def coverage(cases):
         "background": Counter(BACKGROUND_NAMES[case.background] for case in cases),
         "latency": Counter(case.geometry.latency for case in cases),
         "macro words": Counter(case.geometry.words for case in cases),
+        "column bits": Counter(case.geometry.column_bits for case in cases),
+        "macros": Counter(case.last_macro - case.first_macro + 1 for case in cases),
     }
 
 
@@ -280,7 +326,7 @@ def describe_outcome(status, runs, detail):
 def table(cases, outcomes, records=None):
     """Lines of the case table; records, when given, adds the RTL's result."""
     head = (
-        f"{'case':>4} {'ent':>3} {'grp':>3} {'mac':>3} {'lat':>3} {'words':>6} {'width':>5} {'retry':<5} "
+        f"{'case':>4} {'ent':>3} {'grp':>3} {'range':<5} {'mac':>3} {'lat':>3} {'words':>6} {'width':>5} {'retry':<5} "
         f"{'program':<8} {'order':<5} {'addressing':<11} {'background':<13} {'class':<11} {'dir':<5} "
         f"{'dist':<4} {'cells':<18} {'model':<28}"
     )
@@ -289,7 +335,8 @@ def table(cases, outcomes, records=None):
         outcome = outcomes[case.number]
         geometry = case.geometry
         line = (
-            f"{case.number:>4} {case.entry:>3} {case.group:>3} {case.macro:>3} {geometry.latency:>3} "
+            f"{case.number:>4} {case.entry:>3} {case.group:>3} {case.first_macro:>2}-{case.last_macro:<2} {case.macro:>3} "
+            f"{geometry.latency:>3} "
             f"{geometry.words:>3}/{1 << geometry.column_bits:<2} {case.data_width:>5} {'yes' if case.retry else 'no':<5} "
             f"{case.program[0]:<8} {case.program[1]:<5} {'fast row' if case.fast_row else 'fast column':<11} "
             f"{BACKGROUND_NAMES[case.background]:<13} {case.variant.name:<11} {case.variant.direction:<5} "
@@ -332,7 +379,7 @@ class CaseEntry:
         )
 
     def expect(self, entry, scenario, build):
-        outcome = self.case.outcome(scenario.store)
+        outcome = scenario.outcomes[self.case.number]
         return rec.ResultRecord(entry, rec.KIND_MBIST, self.case.group, outcome["status"], outcome["runs"], outcome["cause"], 0, outcome["detail"])
 
 
@@ -342,6 +389,7 @@ class FaultScenario(Scenario):
     def __init__(self, cases):
         super().__init__(rec.DEFAULT_BUILD)
         self.store = microcode_store()
+        self.outcomes = {case.number: case.outcome(self.store) for case in cases}
         faults = {}
         for case in cases:
             faults.setdefault(case.group, {})[case.macro] = [case.fault]
@@ -376,7 +424,7 @@ async def memory_faults(dut, boot):
     records, problems = await offline.finish_session(bench, scenario, expected)
 
     # every operation of every program reaches the macros
-    outcomes = {case.number: case.outcome(scenario.store) for case in cases}
+    outcomes = scenario.outcomes
     for group in range(rec.NUM_GROUPS):
         operations = sum(
             run.run.operations for case in cases if case.group == group for run in outcomes[case.number]["run_results"]
@@ -384,6 +432,21 @@ async def memory_faults(dut, boot):
         seen = bench.memory.reads[group] + bench.memory.writes[group]
         if seen != operations:
             problems.append(f"group {group}: {seen} memory accesses, the programs have {operations} operations")
+
+    # the written data shows in the final contents, bits above the data width included
+    for case in cases:
+        for number, memory in outcomes[case.number]["memories"].items():
+            seen = bench.memory.macros[case.group][number]
+            if seen is None:
+                problems.append(f"case {case.number}: group {case.group} macro {number} never accessed")
+                continue
+            differ = [address for address in range(memory.words) if seen.main[address] != memory.main[address]]
+            if differ:
+                address = differ[0]
+                problems.append(
+                    f"case {case.number}: group {case.group} macro {number} holds {seen.main[address]:#x} at "
+                    f"{address:#x}, model {memory.main[address]:#x} ({len(differ)} words differ)"
+                )
 
     by_entry = {record.entry: record for record in records}
     for line in table(cases, outcomes, by_entry):
