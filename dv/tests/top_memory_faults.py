@@ -16,13 +16,12 @@ CYCLE_NS = 2.5
 CASE_SEED = 4242
 MAX_CASES_PER_BOOT = 60
 BLOCK_MACROS = 4
-REPEATS = 1
 log = logging.getLogger("cocotb.top")
 
 BACKGROUND_NAMES = ("solid", "checkerboard", "row stripe", "column stripe")
 
-# programs and their start in the microcode store; March C- is the built-in one and
-# runs as written, the loaded ones also run mirrored
+# The loaded programs also run mirrored, with every element in the opposite order, to cover
+# both address orders. The built-in March C- has a fixed order.
 BUILTIN = ("March C-", "up")
 LOADED = {
     ("MATS+", "up"): march.MATS_PLUS,
@@ -239,7 +238,8 @@ def assign_groups(boot, numbers, cost):
     load = [0] * rec.NUM_GROUPS
     members = [[] for _ in range(rec.NUM_GROUPS)]
     for number in sorted(numbers, key=lambda number: -cost(number, group_geometry(boot, 0))):
-        open_groups = [group for group in range(rec.NUM_GROUPS) if len(members[group]) < rec.GROUP_MACROS // BLOCK_MACROS]
+        blocks = rec.GROUP_MACROS // BLOCK_MACROS
+        open_groups = [group for group in range(rec.NUM_GROUPS) if len(members[group]) < blocks]
         group = min(open_groups, key=lambda group: load[group] + cost(number, group_geometry(boot, group)))
         load[group] += cost(number, group_geometry(boot, group))
         members[group].append(number)
@@ -256,7 +256,7 @@ def draw_cases(seed=CASE_SEED):
     retry, macro range and placement drawn from the seed, spread over boots of at most 60
     entries."""
     rng = random.Random(seed)
-    pairs = [(variant, program) for variant in variants() for program in PROGRAMS] * REPEATS
+    pairs = [(variant, program) for variant in variants() for program in PROGRAMS]
     rng.shuffle(pairs)
     count = len(pairs)
     fast_rows = balanced(rng, [False, True], count)
@@ -335,9 +335,9 @@ def table(cases, outcomes, records=None):
         outcome = outcomes[case.number]
         geometry = case.geometry
         line = (
-            f"{case.number:>4} {case.entry:>3} {case.group:>3} {case.first_macro:>2}-{case.last_macro:<2} {case.macro:>3} "
-            f"{geometry.latency:>3} "
-            f"{geometry.words:>3}/{1 << geometry.column_bits:<2} {case.data_width:>5} {'yes' if case.retry else 'no':<5} "
+            f"{case.number:>4} {case.entry:>3} {case.group:>3} {case.first_macro:>2}-{case.last_macro:<2} "
+            f"{case.macro:>3} {geometry.latency:>3} {geometry.words:>3}/{1 << geometry.column_bits:<2} "
+            f"{case.data_width:>5} {'yes' if case.retry else 'no':<5} "
             f"{case.program[0]:<8} {case.program[1]:<5} {'fast row' if case.fast_row else 'fast column':<11} "
             f"{BACKGROUND_NAMES[case.background]:<13} {case.variant.name:<11} {case.variant.direction:<5} "
             f"{case.variant.distance:<4} {case.cells():<18} "
@@ -351,7 +351,7 @@ def table(cases, outcomes, records=None):
 
 
 class CaseEntry:
-    """Schedule entry of one case, tested on its own macro."""
+    """Schedule entry of one case, tested on its own block of macros."""
 
     kind = rec.KIND_MBIST
     offline = True
@@ -380,7 +380,10 @@ class CaseEntry:
 
     def expect(self, entry, scenario, build):
         outcome = scenario.outcomes[self.case.number]
-        return rec.ResultRecord(entry, rec.KIND_MBIST, self.case.group, outcome["status"], outcome["runs"], outcome["cause"], 0, outcome["detail"])
+        return rec.ResultRecord(
+            entry, rec.KIND_MBIST, self.case.group, outcome["status"], outcome["runs"], outcome["cause"], 0,
+            outcome["detail"],
+        )
 
 
 class FaultScenario(Scenario):
@@ -413,7 +416,8 @@ async def memory_faults(dut, boot):
     cases = [case for case in every_case if case.boot == boot]
     if boot == 0:
         for dimension, counts in coverage(every_case).items():
-            log.info("%s: %s", dimension, ", ".join(f"{value} {count}" for value, count in sorted(counts.items(), key=str)))
+            values = sorted(counts.items(), key=str)
+            log.info("%s: %s", dimension, ", ".join(f"{value} {count}" for value, count in values))
 
     bench = Bench(dut, seed=70 + boot)
     scenario = FaultScenario(cases)
