@@ -24,6 +24,7 @@ def test_memory_fault_cases_model():
     assert set(counts["latency"]) == {1, 2, 3}
     assert set(counts["data width"]) == {"full", "narrow"}
     assert set(counts["retry"]) == {False, True}
+    assert set(counts["repair"]) == {False, True}
     assert max(Counter(case.boot for case in cases).values()) <= rec.MAX_OFFLINE_TESTS
 
     # the weaker programs let some of their own cases through

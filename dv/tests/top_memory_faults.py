@@ -110,6 +110,7 @@ class Case:
     background: int = rec.BG_SOLID
     data_width: int = rec.MEM_DATA_WIDTH
     retry: bool = False
+    repair: bool = False
     boot: int = 0
     entry: int = 0
     group: int = 0
@@ -138,6 +139,7 @@ class Case:
             background=self.background,
             data_width=self.data_width,
             read_latency=self.geometry.latency,
+            repair_enable=int(self.repair),
         )
 
     def outcome(self, store=None, program=None):
@@ -253,8 +255,8 @@ def assign_groups(boot, numbers, cost):
 
 def draw_cases(seed=CASE_SEED):
     """Every fault variant under every program, with addressing, background, data width,
-    retry, macro range and placement drawn from the seed, spread over boots of at most 60
-    entries."""
+    retry, repair, macro range and placement drawn from the seed, spread over boots of at
+    most 60 entries."""
     rng = random.Random(seed)
     pairs = [(variant, program) for variant in variants() for program in PROGRAMS]
     rng.shuffle(pairs)
@@ -262,6 +264,7 @@ def draw_cases(seed=CASE_SEED):
     fast_rows = balanced(rng, [False, True], count)
     backgrounds = balanced(rng, list(range(4)), count)
     retries = balanced(rng, [False, False, False, True], count)
+    repairs = balanced(rng, [False, False, False, True], count)
     # the fault stays below a narrower data width, so that its class is unchanged
     widths = [rec.MEM_DATA_WIDTH if rng.random() < 0.5 else rng.randrange(8, rec.MEM_DATA_WIDTH) for _ in range(count)]
     # fault-free neighbours of the faulty macro in the tested range
@@ -271,7 +274,8 @@ def draw_cases(seed=CASE_SEED):
 
     def cost(number, geometry):
         operations = march.operations(elements_of(pairs[number][1]))
-        return operations * geometry.words * (1 + sum(spans[number])) * (1 + retries[number])
+        runs = 2 if retries[number] or repairs[number] else 1
+        return operations * geometry.words * (1 + sum(spans[number])) * runs
 
     cases = []
     for boot in range(boots):
@@ -287,7 +291,7 @@ def draw_cases(seed=CASE_SEED):
             last = min(low + BLOCK_MACROS - 1, macro + spans[number][1])
             case = Case(
                 number, variant, program, fast_rows[number], backgrounds[number], widths[number], retries[number],
-                boot, entry, group, macro, first, last, geometry,
+                repairs[number], boot, entry, group, macro, first, last, geometry,
             )
             case.fault = place(rng, variant, geometry, widths[number])
             cases.append(case)
@@ -305,6 +309,7 @@ def coverage(cases):
         "addressing": Counter("fast row" if case.fast_row else "fast column" for case in cases),
         "data width": Counter("full" if case.data_width == rec.MEM_DATA_WIDTH else "narrow" for case in cases),
         "retry": Counter(case.retry for case in cases),
+        "repair": Counter(case.repair for case in cases),
         "background": Counter(BACKGROUND_NAMES[case.background] for case in cases),
         "latency": Counter(case.geometry.latency for case in cases),
         "macro words": Counter(case.geometry.words for case in cases),
@@ -314,21 +319,21 @@ def coverage(cases):
 
 
 def describe_outcome(status, runs, detail):
-    if status == rec.STATUS_PASS:
-        return "pass"
     fields = rec.MBIST_DETAIL.unpack(detail)
-    return (
-        f"{rec.STATUS_NAMES[status]}/{runs} m{fields['macro']} a{fields['address']:#04x} "
-        f"b{fields['low_bit']} n{fields['fail_bits']}"
-    )
+    words = [f"{rec.STATUS_NAMES[status]}/{runs}"]
+    if fields["fail_bits"]:
+        words.append(f"m{fields['macro']} a{fields['address']:#04x} b{fields['low_bit']} n{fields['fail_bits']}")
+    if fields["repair"] or fields["cam_overflow"]:
+        words.append(f"r{fields['repair']}" + ("o" if fields["cam_overflow"] else ""))
+    return " ".join(words)
 
 
 def table(cases, outcomes, records=None):
     """Lines of the case table; records, when given, adds the RTL's result."""
     head = (
-        f"{'case':>4} {'ent':>3} {'grp':>3} {'range':<5} {'mac':>3} {'lat':>3} {'words':>6} {'width':>5} {'retry':<5} "
+        f"{'case':>4} {'ent':>3} {'grp':>3} {'range':<5} {'mac':>3} {'lat':>3} {'words':>6} {'width':>5} {'retry':<5} {'rep':<3} "
         f"{'program':<8} {'order':<5} {'addressing':<11} {'background':<13} {'class':<11} {'dir':<5} "
-        f"{'dist':<4} {'cells':<18} {'model':<28}"
+        f"{'dist':<4} {'cells':<18} {'model':<32}"
     )
     lines = [head + (" rtl" if records is not None else "")]
     for case in cases:
@@ -337,11 +342,11 @@ def table(cases, outcomes, records=None):
         line = (
             f"{case.number:>4} {case.entry:>3} {case.group:>3} {case.first_macro:>2}-{case.last_macro:<2} "
             f"{case.macro:>3} {geometry.latency:>3} {geometry.words:>3}/{1 << geometry.column_bits:<2} "
-            f"{case.data_width:>5} {'yes' if case.retry else 'no':<5} "
+            f"{case.data_width:>5} {'yes' if case.retry else 'no':<5} {'yes' if case.repair else 'no':<3} "
             f"{case.program[0]:<8} {case.program[1]:<5} {'fast row' if case.fast_row else 'fast column':<11} "
             f"{BACKGROUND_NAMES[case.background]:<13} {case.variant.name:<11} {case.variant.direction:<5} "
             f"{case.variant.distance:<4} {case.cells():<18} "
-            f"{describe_outcome(outcome['status'], outcome['runs'], outcome['detail']):<28}"
+            f"{describe_outcome(outcome['status'], outcome['runs'], outcome['detail']):<32}"
         )
         if records is not None:
             record = records.get(case.entry)
@@ -437,13 +442,20 @@ async def memory_faults(dut, boot):
         if seen != operations:
             problems.append(f"group {group}: {seen} memory accesses, the programs have {operations} operations")
 
-    # the written data shows in the final contents, bits above the data width included
+    # the written data shows in the final contents, bits above the data width included, and
+    # new repairs reach the collars
     for case in cases:
         for number, memory in outcomes[case.number]["memories"].items():
             seen = bench.memory.macros[case.group][number]
             if seen is None:
                 problems.append(f"case {case.number}: group {case.group} macro {number} never accessed")
                 continue
+            active = bench.memory.active[case.group][number]
+            if (active.rows, active.columns) != (memory.repair.rows, memory.repair.columns):
+                problems.append(
+                    f"case {case.number}: group {case.group} macro {number} collar holds {active}, "
+                    f"model {memory.repair}"
+                )
             differ = [address for address in range(memory.words) if seen.main[address] != memory.main[address]]
             if differ:
                 address = differ[0]
