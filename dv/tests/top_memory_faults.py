@@ -468,8 +468,11 @@ async def memory_faults(dut, boot):
     for line in table(cases, outcomes, by_entry):
         log.info("%s", line)
     missed = sum(outcome["status"] == rec.STATUS_PASS for outcome in outcomes.values())
+    repaired = sum(
+        bool(word.used_rows() or word.used_columns()) for words in bench.memory.active for word in words
+    )
     log.info(
-        "boot %d: %d cases, %d escapes in the model, %d cycles, %.0f s",
-        boot, len(cases), missed, bench.cycle, time.monotonic() - started,
+        "boot %d: %d cases, %d escapes in the model, %d collars repaired, %d cycles, %.0f s",
+        boot, len(cases), missed, repaired, bench.cycle, time.monotonic() - started,
     )
     offline.conclude(bench, problems)
