@@ -15,6 +15,13 @@ module mbst_bira_cam #(
     input logic i_load,
     input mbst_pkg::repair_t i_repair,
 
+    // lookup of the next failing read
+    input logic [ROW_W-1:0] i_lookup_row,
+    input logic [MEM_DATA_WIDTH-1:0] i_lookup_bits,
+    output logic [MEM_DATA_WIDTH-1:0] o_lookup_remaining,
+    output logic o_lookup_covered,
+    output logic o_settled,
+
     // failing read
     input logic i_word,
     input logic [ROW_W-1:0] i_word_row,
@@ -111,6 +118,13 @@ module mbst_bira_cam #(
   logic overflow_nxt;
   logic done;
 
+  // entries that a repeated read leaves alone
+  logic [CAM_DEPTH-1:0] stable;
+  logic [CAM_DEPTH-1:0] stable_r;
+  logic quiet_r;
+  logic [CAM_DEPTH-1:0] lookup_hit;
+  logic [MEM_DATA_WIDTH-1:0] lookup_held;
+
   // word in process
   logic [ROW_W-1:0] row_r;
   logic [MEM_DATA_WIDTH-1:0] bits_r;
@@ -169,6 +183,49 @@ module mbst_bira_cam #(
     end
     present = |(row_match & bit_match);
   end
+
+  // An entry is stable while its bit and its row are both within the free
+  // spares, because a read that repeats it then passes both must-repair
+  // checks without a change. A spare taken by another entry can break this.
+  always_comb begin
+    for (int entry = 0; entry < CAM_DEPTH; entry++) begin
+      logic [CAM_COUNT_W-1:0] same_row;
+      logic [CAM_COUNT_W-1:0] same_bit;
+      same_row = '0;
+      same_bit = '0;
+      for (int other = 0; other < CAM_DEPTH; other++) begin
+        same_row = same_row + CAM_COUNT_W'(cam_r[other].valid
+                                           && cam_r[other].row == cam_r[entry].row);
+        same_bit = same_bit + CAM_COUNT_W'(cam_r[other].valid
+                                           && cam_r[other].bit_index == cam_r[entry].bit_index);
+      end
+      stable[entry] = cam_r[entry].valid
+          && (CAM_COUNT_W + 1)'(same_row) <= (CAM_COUNT_W + 1)'(free_columns_r)
+          && (CAM_COUNT_W + 1)'(same_bit) <= (CAM_COUNT_W + 1)'(free_rows_r);
+    end
+  end
+
+  // lookup against the stable entries
+  always_comb begin
+    lookup_held = '0;
+    for (int entry = 0; entry < CAM_DEPTH; entry++) begin
+      lookup_hit[entry] = stable_r[entry] && cam_r[entry].row == i_lookup_row;
+      if (lookup_hit[entry]) begin
+        lookup_held = lookup_held | (MEM_DATA_WIDTH'(1) << cam_r[entry].bit_index);
+      end
+    end
+    o_lookup_covered = 1'b0;
+    for (int slot = 0; slot < SPARE_ROWS; slot++) begin
+      o_lookup_covered = o_lookup_covered
+          | (must_rows_r[slot].valid && must_rows_r[slot].row == i_lookup_row);
+    end
+  end
+
+  assign o_lookup_remaining = i_lookup_bits & ~used_columns_r & ~lookup_held;
+
+  // The stable flags trail the entries by a cycle, so a lookup is only
+  // valid once the CAM has been idle for a full cycle.
+  assign o_settled = state_r == CAM_IDLE && quiet_r;
 
   assign lowest = lowest_bit(bits_r);
 
@@ -328,6 +385,16 @@ module mbst_bira_cam #(
       unrepairable_r <= unrepairable_nxt;
       overflow_r <= overflow_nxt;
       drop_r <= drop_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || i_load) begin
+      stable_r <= '0;
+      quiet_r  <= 1'b0;
+    end else begin
+      stable_r <= stable;
+      quiet_r  <= state_r == CAM_IDLE;
     end
   end
 

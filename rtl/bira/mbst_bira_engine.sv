@@ -50,7 +50,6 @@ module mbst_bira_engine #(
 
   typedef enum logic [3:0] {
     BIRA_READY,
-    BIRA_ENTRY,
     BIRA_LOAD,
     BIRA_WORD_START,
     BIRA_WORD,
@@ -106,7 +105,6 @@ module mbst_bira_engine #(
   // macro context
   logic loaded_r;
   logic had_fail_r;
-  fail_entry_t entry_r;
   repair_t repair_r;
   logic [MEM_DATA_WIDTH-1:0] new_columns_r;
   logic mem_wait_r;
@@ -117,9 +115,33 @@ module mbst_bira_engine #(
   logic response_valid_r;
   repair_rsp_t response_r;
   repair_rsp_t run_response_r;
-  logic ready_r;
   logic clear_macro;
+
+  // fail stream intake
+  logic ready_r;
   logic accept;
+  logic skid_valid_r;
+  logic skid_valid_nxt;
+  fail_entry_t skid_r;
+
+  // lookup stage
+  logic entry_full_r;
+  fail_entry_t entry_r;
+  logic [ROW_W-1:0] lookup_row;
+  logic entry_is_word;
+  logic entry_free;
+  logic entry_take;
+  logic entry_move;
+
+  // decision stage, failing reads only
+  logic word_valid_r;
+  logic [MACRO_INDEX_W-1:0] word_macro_r;
+  logic [ROW_W-1:0] word_row_r;
+  logic [MEM_DATA_WIDTH-1:0] word_bits_r;
+  logic word_covered_r;
+  logic word_quiet;
+  logic word_take;
+  logic end_start;
 
   // CAM and allocation
   logic cam_load;
@@ -135,6 +157,9 @@ module mbst_bira_engine #(
   logic cam_pending;
   logic cam_unrepairable;
   logic cam_overflow;
+  logic cam_settled;
+  logic [MEM_DATA_WIDTH-1:0] lookup_remaining;
+  logic lookup_covered;
   logic alloc_start;
   logic alloc_done;
   logic alloc_success;
@@ -149,7 +174,16 @@ module mbst_bira_engine #(
   logic empty_found;
   repair_outcome_e run_outcome;
 
+  // intake
+  // A skid register takes the read accepted while the lookup stage is held,
+  // because the ready is registered and the stall is known a cycle late.
   assign accept = ready_r && i_fail_valid;
+  assign lookup_row = ROW_W'(entry_r.address >> column_bits_r);
+  assign entry_is_word = entry_r.kind == FAIL_WORD;
+  assign word_quiet = word_covered_r || word_bits_r == '0;
+  assign entry_move = entry_full_r && entry_is_word && (!word_valid_r || word_take) && cam_settled;
+  assign entry_free = !entry_full_r || entry_move || entry_take;
+  assign skid_valid_nxt = skid_valid_r ? !entry_free : accept && !entry_free;
 
   mbst_bira_cam #(
       .MEM_ADDR_WIDTH(MEM_ADDR_WIDTH),
@@ -161,9 +195,14 @@ module mbst_bira_engine #(
       .i_clear(clear_macro),
       .i_load(cam_load),
       .i_repair(i_mem_rdata),
+      .i_lookup_row(lookup_row),
+      .i_lookup_bits(entry_r.bits),
+      .o_lookup_remaining(lookup_remaining),
+      .o_lookup_covered(lookup_covered),
+      .o_settled(cam_settled),
       .i_word(cam_word),
-      .i_word_row(ROW_W'(entry_r.address >> column_bits_r)),
-      .i_word_bits(entry_r.bits),
+      .i_word_row(word_row_r),
+      .i_word_bits(word_bits_r),
       .o_done(cam_done),
       .o_entry_valid(entry_valid),
       .o_entry_row(entry_row),
@@ -269,54 +308,61 @@ module mbst_bira_engine #(
     o_chain_start = 1'b0;
     o_program_release = 1'b0;
     o_commit = 1'b0;
+    word_take = 1'b0;
+    entry_take = 1'b0;
+    end_start = 1'b0;
 
     case (state_r)
+      // failing reads first, end entries once the reads ahead are done
       BIRA_READY: begin
-        if (accept) begin
-          state_nxt = BIRA_ENTRY;
+        if (word_valid_r) begin
+          if (!active_r || cam_unrepairable || (loaded_r && word_quiet)) begin
+            word_take = 1'b1;
+          end else if (!loaded_r) begin
+            state_nxt = BIRA_LOAD;
+          end else begin
+            cam_word  = 1'b1;
+            state_nxt = BIRA_WORD;
+          end
+        end else if (entry_full_r && !entry_is_word) begin
+          end_start  = 1'b1;
+          entry_take = 1'b1;
+          case (entry_r.kind)
+            FAIL_MACRO_END: begin
+              if (!active_r) begin
+                respond = 1'b1;
+                response.outcome = had_fail_r ? REPAIR_DISABLED : REPAIR_NONE;
+                clear_macro = 1'b1;
+              end else if (cam_unrepairable) begin
+                respond = 1'b1;
+                response.outcome = REPAIR_UNREPAIRABLE;
+                response.cam_overflow = cam_overflow;
+                clear_macro = 1'b1;
+              end else if (!loaded_r || !cam_pending) begin
+                respond = 1'b1;
+                response.outcome = REPAIR_NONE;
+                clear_macro = 1'b1;
+              end else begin
+                alloc_start = 1'b1;
+                entry_take  = 1'b0;
+                state_nxt   = BIRA_ALLOC;
+              end
+            end
+            default: begin
+              clear_macro = 1'b1;
+              o_program_release = run_r && entry_r.run_passed && i_fuse_program_enable;
+              if (run_new_r) begin
+                o_chain_start = 1'b1;
+                entry_take = 1'b0;
+                state_nxt = BIRA_CHAIN;
+              end else begin
+                respond = 1'b1;
+                response.outcome = run_outcome;
+                response.cam_overflow = run_overflow_r;
+              end
+            end
+          endcase
         end
-      end
-
-      BIRA_ENTRY: begin
-        state_nxt = BIRA_READY;
-        case (entry_r.kind)
-          FAIL_WORD: begin
-            if (active_r && !cam_unrepairable) begin
-              state_nxt = loaded_r ? BIRA_WORD_START : BIRA_LOAD;
-            end
-          end
-          FAIL_MACRO_END: begin
-            if (!active_r) begin
-              respond = 1'b1;
-              response.outcome = had_fail_r ? REPAIR_DISABLED : REPAIR_NONE;
-              clear_macro = 1'b1;
-            end else if (cam_unrepairable) begin
-              respond = 1'b1;
-              response.outcome = REPAIR_UNREPAIRABLE;
-              response.cam_overflow = cam_overflow;
-              clear_macro = 1'b1;
-            end else if (!loaded_r || !cam_pending) begin
-              respond = 1'b1;
-              response.outcome = REPAIR_NONE;
-              clear_macro = 1'b1;
-            end else begin
-              alloc_start = 1'b1;
-              state_nxt   = BIRA_ALLOC;
-            end
-          end
-          default: begin
-            clear_macro = 1'b1;
-            o_program_release = run_r && entry_r.run_passed && i_fuse_program_enable;
-            if (run_new_r) begin
-              o_chain_start = 1'b1;
-              state_nxt = BIRA_CHAIN;
-            end else begin
-              respond = 1'b1;
-              response.outcome = run_outcome;
-              response.cam_overflow = run_overflow_r;
-            end
-          end
-        endcase
       end
 
       BIRA_LOAD: begin
@@ -333,6 +379,7 @@ module mbst_bira_engine #(
 
       BIRA_WORD: begin
         if (cam_done) begin
+          word_take = 1'b1;
           state_nxt = BIRA_READY;
         end
       end
@@ -345,6 +392,7 @@ module mbst_bira_engine #(
             respond = 1'b1;
             response.outcome = REPAIR_UNREPAIRABLE;
             clear_macro = 1'b1;
+            entry_take = 1'b1;
             state_nxt = BIRA_READY;
           end
         end
@@ -363,14 +411,16 @@ module mbst_bira_engine #(
           response.outcome = REPAIR_REPAIRED;
           response.new_repair = 1'b1;
           clear_macro = 1'b1;
+          entry_take = 1'b1;
           state_nxt = BIRA_READY;
         end
       end
 
       BIRA_CHAIN: begin
         if (i_chain_done) begin
-          respond   = 1'b1;
-          response  = run_response_r;
+          respond = 1'b1;
+          response = run_response_r;
+          entry_take = 1'b1;
           state_nxt = BIRA_READY;
         end
       end
@@ -383,6 +433,9 @@ module mbst_bira_engine #(
     if (!i_rst_n) begin
       state_r <= BIRA_READY;
       ready_r <= 1'b0;
+      skid_valid_r <= 1'b0;
+      entry_full_r <= 1'b0;
+      word_valid_r <= 1'b0;
       group_r <= '0;
       run_r <= 1'b0;
       active_r <= 1'b0;
@@ -400,7 +453,16 @@ module mbst_bira_engine #(
       run_response_r <= '0;
     end else begin
       state_r <= state_nxt;
-      ready_r <= state_nxt == BIRA_READY;
+      ready_r <= !skid_valid_nxt;
+      skid_valid_r <= skid_valid_nxt;
+      if (entry_free) begin
+        entry_full_r <= skid_valid_r || accept;
+      end
+      if (entry_move) begin
+        word_valid_r <= 1'b1;
+      end else if (word_take) begin
+        word_valid_r <= 1'b0;
+      end
       response_valid_r <= respond;
       if (respond) begin
         response_r <= response;
@@ -422,7 +484,7 @@ module mbst_bira_engine #(
       end
 
       // macro bookkeeping
-      if (state_r == BIRA_ENTRY && entry_r.kind == FAIL_WORD) begin
+      if (word_take) begin
         had_fail_r <= 1'b1;
       end
       if (cam_load) begin
@@ -434,8 +496,7 @@ module mbst_bira_engine #(
       end
 
       // run bookkeeping
-      if (state_r == BIRA_ENTRY && entry_r.kind == FAIL_MACRO_END && active_r
-          && cam_unrepairable) begin
+      if (end_start && entry_r.kind == FAIL_MACRO_END && active_r && cam_unrepairable) begin
         run_unrepairable_r <= 1'b1;
         run_overflow_r <= run_overflow_r | cam_overflow;
       end
@@ -449,7 +510,7 @@ module mbst_bira_engine #(
           pending_r[entry_r.macro] <= 1'b1;
         end
       end
-      if (state_r == BIRA_ENTRY && entry_r.kind == FAIL_RUN_END) begin
+      if (end_start && entry_r.kind == FAIL_RUN_END) begin
         if (run_r) begin
           pending_r <= '0;
         end
@@ -469,10 +530,19 @@ module mbst_bira_engine #(
     end
   end
 
-  // entry and repair word
+  // stage data and repair word
   always_ff @(posedge i_clk) begin
-    if (accept) begin
-      entry_r <= i_fail;
+    if (accept && !entry_free) begin
+      skid_r <= i_fail;
+    end
+    if (entry_free) begin
+      entry_r <= skid_valid_r ? skid_r : i_fail;
+    end
+    if (entry_move) begin
+      word_macro_r <= MACRO_INDEX_W'(entry_r.macro);
+      word_row_r <= lookup_row;
+      word_bits_r <= lookup_remaining;
+      word_covered_r <= lookup_covered;
     end
     if (cam_load) begin
       repair_r <= i_mem_rdata;
@@ -495,7 +565,7 @@ module mbst_bira_engine #(
   assign o_group = group_r;
   assign o_mem_req = (state_r == BIRA_LOAD && !mem_wait_r) || state_r == BIRA_WRITE;
   assign o_mem_write = state_r == BIRA_WRITE;
-  assign o_mem_macro = MACRO_INDEX_W'(entry_r.macro);
+  assign o_mem_macro = state_r == BIRA_LOAD ? word_macro_r : MACRO_INDEX_W'(entry_r.macro);
   assign o_mem_wdata = repair_r;
   assign o_program_macros = pending_r;
   assign o_commit_macro = MACRO_INDEX_W'(entry_r.macro);
@@ -511,7 +581,7 @@ module mbst_bira_engine #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       end_pending_r <= 1'b0;
-    end else if (accept && i_fail.kind != FAIL_WORD) begin
+    end else if (end_start && !respond) begin
       end_pending_r <= 1'b1;
     end else if (respond) begin
       end_pending_r <= 1'b0;
@@ -519,18 +589,30 @@ module mbst_bira_engine #(
   end
 
   a_response_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) respond |-> end_pending_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) respond |-> end_pending_r || end_start)
   else $error("mbst_bira_engine: response without an end entry");
 
   a_end_answered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept && i_fail.kind != FAIL_WORD |-> !end_pending_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_start |-> !end_pending_r)
   else $error("mbst_bira_engine: end entry before the last one was answered");
 
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start_valid |-> state_r == BIRA_READY && !end_pending_r)
+    i_start_valid |-> state_r == BIRA_READY && !end_pending_r && !entry_full_r && !word_valid_r)
   else $error("mbst_bira_engine: start while a run is being processed");
+
+  // a lookup never sees the CAM change under it
+  a_lookup_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_move |-> !cam_load && !clear_macro)
+  else $error("mbst_bira_engine: lookup taken while the CAM changes");
+
+  a_skid_only_when_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !skid_valid_r)
+  else $error("mbst_bira_engine: read accepted with the skid register full");
+
+  a_cam_clear_unloaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !loaded_r |-> !cam_pending)
+  else $error("mbst_bira_engine: CAM holds state for a macro not loaded");
 
   a_column_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
