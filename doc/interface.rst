@@ -1290,6 +1290,24 @@ chosen rows, and empty column slots, lowest first, with all new columns
 (must-repair and chosen together) in ascending bit order. An unrepairable macro keeps its
 repair word unchanged. The CAM is cleared at the start of every macro.
 
+The repair logic of each engine takes one failing read per cycle from the
+fail queue. A read changes nothing in the CAM when step 1 or 2 ends it, or
+when every bit left after step 1 is already held as an entry of its row,
+the entries of that row do not exceed the free spare columns and the
+entries of each of those bits do not exceed the free spare rows. Such a
+read is taken in one cycle, back to back with the reads around it, and
+never stalls the march engine. A read that changes the CAM (an entry added
+or deleted, a must-repair row or column, or the macro made unrepairable)
+is a CAM write and holds the fail queue for at most 9 cycles. The first
+failing read of each macro also counts as a CAM write, because it loads the
+macro's repair word into the CAM. It holds the queue for at most 5 more
+cycles once the repair RAM grants the read, and the shared RAM port can
+keep it waiting up to 24 cycles while every other requester is active.
+
+With repair enabled, a March C- of a 4,096-word macro takes at most
+10N + 32 cycles plus 16 cycles for each CAM write from the start of the run
+to its last read data, when the repair RAM port is free.
+
 A new repair updates the repair RAM and is shifted into the group's chain
 before the test ends, so the second run verifies it. A fuse program request
 for it is issued, when ``FUSE_CTRL`` enables programming, only after the

@@ -175,14 +175,18 @@ module mbst_bira_engine #(
   repair_outcome_e run_outcome;
 
   // intake
-  // A skid register takes the read accepted while the lookup stage is held,
-  // because the ready is registered and the stall is known a cycle late.
   assign accept = ready_r && i_fail_valid;
   assign lookup_row = ROW_W'(entry_r.address >> column_bits_r);
   assign entry_is_word = entry_r.kind == FAIL_WORD;
   assign word_quiet = word_covered_r || word_bits_r == '0;
+
+  // A read waits in the lookup stage until the CAM has settled, because a
+  // lookup made while a read before it changes the CAM would be stale.
   assign entry_move = entry_full_r && entry_is_word && (!word_valid_r || word_take) && cam_settled;
   assign entry_free = !entry_full_r || entry_move || entry_take;
+
+  // The ready is registered, so a stall is seen a cycle late and the read
+  // accepted in that cycle waits in the skid register.
   assign skid_valid_nxt = skid_valid_r ? !entry_free : accept && !entry_free;
 
   mbst_bira_cam #(
