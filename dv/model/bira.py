@@ -99,6 +99,24 @@ def analyse(existing, reads, column_bits, cam_size=rec.CAM_ENTRIES, row_count=RO
     return Analysis(outcome, repair, False, must_rows, must_columns, rows, bits, peak)
 
 
+def run_outcome(analyses):
+    """Repair outcome of a run end from the analyses of its macros, and whether it has a new repair."""
+    analyses = list(analyses)
+    new_repair = any(analysis.outcome == rec.REPAIR_REPAIRED for analysis in analyses)
+    if any(analysis.outcome == rec.REPAIR_UNREPAIRABLE for analysis in analyses):
+        return rec.REPAIR_UNREPAIRABLE, new_repair
+    return (rec.REPAIR_REPAIRED if new_repair else rec.REPAIR_NONE), new_repair
+
+
+# collar chain of a group, macro 0 in the lowest bits
+CHAIN_BITS = rec.GROUP_MACROS * rec.REPAIR_W
+
+
+def chain_words(chain):
+    mask = (1 << rec.REPAIR_W) - 1
+    return [(chain >> (rec.REPAIR_W * macro)) & mask for macro in range(rec.GROUP_MACROS)]
+
+
 def failing_pairs(reads, column_bits):
     pairs = set()
     for address, bits in reads:

@@ -65,8 +65,7 @@ def range_record(index, entries):
 
 
 def trim_table_record(table):
-    payload = sum((code & 0xF) << (4 * c) for c, code in enumerate(table))
-    return record(rec.RECORD_TRIM_TABLE, 0, 1, payload)
+    return record(rec.RECORD_TRIM_TABLE, 0, 1, rec.pack_trim_table(table))
 
 
 def chunks(values, size):

@@ -39,6 +39,13 @@ def decode_program(store, start):
 MARCH_C_MINUS_CODE = encode_program(MARCH_C_MINUS)
 
 
+def element(order, *ops):
+    """An element written as in the literature, element("down", "r0", "w1"), 0 for the background."""
+    if order not in ("up", "down"):
+        raise ValueError(f"order {order} is neither up nor down")
+    return (order == "down", tuple((int(op[0] == "r"), int(op[1] == "1")) for op in ops))
+
+
 def operations(elements):
     return sum(len(ops) for _, ops in elements)
 
@@ -156,11 +163,15 @@ class Macro:
         self.transitions = {}
         self.couplings = {}
         self.decoder = {}
+        self.stuck_bits = {}
+        self.transition_bits = {}
         for fault in self.faults:
             if fault.kind == STUCK_AT:
                 self.stuck[fault.cell] = fault.value
+                self.stuck_bits.setdefault(fault.cell[0], {})[fault.cell[1]] = fault.value
             elif fault.kind == TRANSITION:
                 self.transitions[fault.cell] = fault.value
+                self.transition_bits.setdefault(fault.cell[0], {})[fault.cell[1]] = fault.value
             elif fault.kind in (COUPLING_INVERSION, COUPLING_IDEMPOTENT):
                 self.couplings.setdefault(fault.aggressor[0], []).append(fault)
             elif fault.kind == DECODER_OTHER:
@@ -173,15 +184,13 @@ class Macro:
     def _store(self, address, data):
         old = self.main[address]
         new = data
-        for (cell_address, bit), rising in self.transitions.items():
-            if cell_address == address:
-                before = (old >> bit) & 1
-                after = (new >> bit) & 1
-                if rising and before == 0 and after == 1 or not rising and before == 1 and after == 0:
-                    new ^= 1 << bit
-        for (cell_address, bit), value in self.stuck.items():
-            if cell_address == address:
-                new = (new & ~(1 << bit)) | (value << bit)
+        for bit, rising in self.transition_bits.get(address, {}).items():
+            before = (old >> bit) & 1
+            after = (new >> bit) & 1
+            if rising and before == 0 and after == 1 or not rising and before == 1 and after == 0:
+                new ^= 1 << bit
+        for bit, value in self.stuck_bits.get(address, {}).items():
+            new = (new & ~(1 << bit)) | (value << bit)
         self.main[address] = new
         for fault in self.couplings.get(address, ()):
             bit = fault.aggressor[1]
@@ -260,6 +269,29 @@ class MarchTest:
             repair_enable=bool(f["repair_enable"]),
         )
 
+    def desc(self, target, program_start=None, **common):
+        """The descriptor of the test: the built-in March C- without a program start, else the
+        stored program at program_start, which must hold the test's elements."""
+        if program_start is None and tuple(self.elements) != MARCH_C_MINUS:
+            raise ValueError("a program other than March C- needs its start in the store")
+        fields = {"offline": 1, "weight": 1, "watchdog": 0xFFFF, **common}
+        return rec.pack_desc(
+            rec.KIND_MBIST,
+            target=target,
+            builtin=int(program_start is None),
+            program_start=program_start or 0,
+            first_macro=self.first_macro,
+            last_macro=self.last_macro,
+            address_bits=self.address_bits,
+            column_bits=self.column_bits,
+            fast_row=int(self.fast_row),
+            background=self.background,
+            data_width=self.data_width,
+            read_latency=self.read_latency,
+            repair_enable=int(self.repair_enable),
+            **fields,
+        )
+
 
 @dataclass
 class FailingRead:
@@ -293,9 +325,8 @@ class MarchRun:
         return [(read.address, read.bits) for read in self.failures if read.macro == macro]
 
 
-def run_march(macros, test):
-    """Runs a march test over macros (a dict or list indexed by macro in group)."""
-    result = MarchRun()
+def march_operations(test):
+    """Every operation of a test in order, as (macro, is_read, address, data)."""
     width_mask = (1 << test.data_width) - 1
     orders = {
         down: address_sequence(test.address_bits, test.column_bits, test.fast_row, down) for down in (False, True)
@@ -305,18 +336,25 @@ def run_march(macros, test):
         for address in range(1 << test.address_bits)
     ]
     for number in range(test.first_macro, test.last_macro + 1):
-        macro = macros[number]
         for down, ops in test.elements:
             for address in orders[down]:
                 for is_read, inverted in ops:
-                    data = backgrounds[address] ^ (width_mask if inverted else 0)
-                    result.operations += 1
-                    if is_read:
-                        seen = macro.read(address) & width_mask
-                        if seen != data:
-                            result.failures.append(FailingRead(number, address, seen ^ data))
-                    else:
-                        macro.write(address, data)
+                    yield number, bool(is_read), address, backgrounds[address] ^ (width_mask if inverted else 0)
+
+
+def run_march(macros, test):
+    """Runs a march test over macros (a dict or list indexed by macro in group)."""
+    result = MarchRun()
+    width_mask = (1 << test.data_width) - 1
+    for number, is_read, address, data in march_operations(test):
+        macro = macros[number]
+        result.operations += 1
+        if is_read:
+            seen = macro.read(address) & width_mask
+            if seen != data:
+                result.failures.append(FailingRead(number, address, seen ^ data))
+        else:
+            macro.write(address, data)
     return result
 
 
@@ -362,12 +400,7 @@ def mbist_run(macros, test, repair_built=True):
             if analysis.outcome == rec.REPAIR_REPAIRED:
                 repairs[number] = analysis.repair
                 macros[number].apply_repair(analysis.repair)
-        if any(a.outcome == rec.REPAIR_UNREPAIRABLE for a in outcomes.values()):
-            repair_outcome = rec.REPAIR_UNREPAIRABLE
-        elif repairs:
-            repair_outcome = rec.REPAIR_REPAIRED
-        else:
-            repair_outcome = rec.REPAIR_NONE
+        repair_outcome, _ = bira.run_outcome(outcomes.values())
     elif run.detected:
         repair_outcome = rec.REPAIR_DISABLED
     else:

@@ -25,8 +25,24 @@ MIN_WINDOW = 256
 MAX_WINDOW = 65536
 CAPTURE_TIMEOUT_CYCLES = 4096
 LOCK_STABLE_CYCLES = 1024
+MAX_INTERVAL_LOG = 20
+MIN_INTERVAL_SHIFTS = 8
 BOOT_WATCHDOG_CYCLES = 1 << 20
 GLOBAL_RESET_CYCLES = 64
+
+# field widths
+MACRO_W = 4
+MACRO_ID_W = 8
+BIT_W = 8
+COARSE_W = 5
+FINE_W = 7
+TEMP_W = 4
+COUNT_W = 20
+WINDOW_W = 17
+PRPG_W = 64
+MISR_W = 64
+INSTR_W = 24
+DETAIL_W = 96
 
 # execution slots
 SLOT_LBIST_BASE = 0
@@ -97,6 +113,11 @@ DONE_PASS = 0
 DONE_FAIL = 1
 DONE_ABORTED = 2
 DONE_SKIPPED = 3
+
+# march to repair stream
+FAIL_WORD = 0
+FAIL_MACRO_END = 1
+FAIL_RUN_END = 2
 
 # fault sources
 FAULT_LBIST_FAIL = 0
@@ -363,6 +384,7 @@ RECORD_LAYOUT = Layout(
         ("type", 0, 8),
         ("index", 8, 8),
         ("count", 16, 8),
+        ("reserved", 24, 8),
         ("payload", 32, 192),
         ("crc", 224, 32),
     ],
@@ -379,7 +401,6 @@ RANGE_LAYOUT = Layout(
     ],
 )
 
-INSTR_W = 24
 INSTR_LAYOUT = Layout(
     INSTR_W,
     [
@@ -513,7 +534,17 @@ DONE_LAYOUT = Layout(DONE_W, [("status", 0, 2), ("cause", 2, 4), ("new_repair", 
 START_W = DESC_W + 9
 START_LAYOUT = Layout(START_W, [("desc", 0, DESC_W), ("online", 192, 1), ("run", 193, 1), ("entry", 194, 7)])
 
-# repair and fuse words
+# march to repair stream and its answer
+FAIL_W = 3 + MACRO_W + MEM_ADDR_WIDTH + MEM_DATA_WIDTH
+FAIL_LAYOUT = Layout(
+    FAIL_W,
+    [("kind", 0, 2), ("run_passed", 2, 1), ("macro", 3, 4), ("address", 7, 12), ("bits", 19, MEM_DATA_WIDTH)],
+)
+REPAIR_RESPONSE_W = 4
+REPAIR_RESPONSE_LAYOUT = Layout(REPAIR_RESPONSE_W, [("outcome", 0, 2), ("cam_overflow", 2, 1), ("new_repair", 3, 1)])
+
+# repair and fuse words; the low REPAIR_W bits are the word a collar chain holds
+REPAIR_W = 62
 REPAIR_WORD_W = 128
 REPAIR_LAYOUT = Layout(
     REPAIR_WORD_W,
@@ -530,7 +561,9 @@ REPAIR_LAYOUT = Layout(
         ("col2_valid", 52, 1),
         ("col3", 53, 8),
         ("col3_valid", 61, 1),
+        ("reserved_low", 62, 2),
         ("macro", 64, 8),
+        ("reserved_high", 72, 24),
         ("crc", 96, 32),
     ],
 )
@@ -557,17 +590,24 @@ class Repair:
     def used_columns(self):
         return [column for column in self.columns if column is not None]
 
-    def pack(self, crc=None):
-        """The 128-bit word; the CRC is computed with zlib unless given."""
-        import zlib
-
-        word = REPAIR_LAYOUT.pack(macro=self.macro)
+    def encode(self):
+        """The repair word of a collar chain, without macro and CRC."""
+        word = 0
         for i, row in enumerate(self.rows):
             if row is not None:
                 word = REPAIR_LAYOUT.pack(word, **{f"row{i}": row, f"row{i}_valid": 1})
         for j, column in enumerate(self.columns):
             if column is not None:
                 word = REPAIR_LAYOUT.pack(word, **{f"col{j}": column, f"col{j}_valid": 1})
+        return word
+
+    def pack(self, crc=None, reserved_low=0, reserved_high=0):
+        """The 128-bit fuse word; the CRC is computed with zlib unless given."""
+        import zlib
+
+        word = REPAIR_LAYOUT.pack(
+            self.encode(), macro=self.macro, reserved_low=reserved_low, reserved_high=reserved_high
+        )
         if crc is None:
             crc = zlib.crc32((word & ((1 << 96) - 1)).to_bytes(12, "little"))
         return REPAIR_LAYOUT.set(word, "crc", crc)
@@ -585,6 +625,50 @@ def repair_crc_ok(word):
 
     return zlib.crc32((word & ((1 << 96) - 1)).to_bytes(12, "little")) == REPAIR_LAYOUT.get(word, "crc")
 
+
+# boot_status_t and boot_config_t on the boot unit ports
+BOOT_STATUS_PORT_LAYOUT = Layout(
+    23,
+    [
+        ("done", 0, 1),
+        ("valid", 1, 1),
+        ("fallback", 2, 1),
+        ("bypass", 3, 1),
+        ("cause", 4, 4),
+        ("failed_record", 8, 7),
+        ("entries", 15, 8),
+    ],
+)
+BOOT_CONFIG_LAYOUT = Layout(
+    108,
+    [
+        ("budget", 0, 12),
+        ("reset_policy", 12, 32),
+        ("lock_timeout", 44, 16),
+        ("clksel_timeout", 60, 16),
+        ("quiesce_debounce", 76, 16),
+        ("quiesce_timeout", 92, 16),
+    ],
+)
+
+# config_t from the register block
+CONFIG_LAYOUT = Layout(
+    169,
+    [
+        ("fuse_program_enable", 0, 1),
+        ("queue_threshold", 1, 7),
+        ("queue_irq_enable", 8, 1),
+        ("session_irq_enable", 9, 1),
+        ("fault_irq_enable", 10, 17),
+        ("fault_class", 27, 34),
+        ("reset_policy", 61, 32),
+        ("clksel_timeout", 93, 16),
+        ("lock_timeout", 109, 16),
+        ("quiesce_timeout", 125, 16),
+        ("quiesce_debounce", 141, 16),
+        ("budget", 157, 12),
+    ],
+)
 
 # registers with fields
 BOOT_STATUS_LAYOUT = Layout(
@@ -611,3 +695,8 @@ FAULT_IRQ_EN_LAYOUT = Layout(32, [("sources", 0, 17), ("session_done", 29, 1), (
 
 # trim codes, as on the fuse port {temp, fine, coarse}
 TRIM_CODES_LAYOUT = Layout(16, [("coarse", 0, 5), ("fine", 5, 7), ("temp", 12, 4)])
+
+
+def pack_trim_table(table):
+    """Temperature codes of the trim table, entry c at bits [4c+3:4c]."""
+    return sum((code & 0xF) << (TEMP_W * coarse) for coarse, code in enumerate(table))

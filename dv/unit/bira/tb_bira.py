@@ -7,71 +7,32 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from bira_model import (
-    FAIL_MACRO_END,
-    FAIL_RUN_END,
-    FAIL_WORD,
-    GROUP_MACROS,
-    REPAIR_DISABLED,
-    REPAIR_NONE,
-    REPAIR_REPAIRED,
-    REPAIR_UNREPAIRABLE,
-    REPAIR_W,
-    Repair,
-    chain_words,
-    crc_of,
-    fuse_word,
-    repair_macro,
-)
+from model import bira, march
+from model import records as rec
 
-NUM_GROUPS = 16
-NUM_ENGINES = 8
-CHAIN_BITS = GROUP_MACROS * REPAIR_W
-FUSE_W = 128
-FAIL_W = 163
-RESPONSE_W = 4
-FAULT_FUSE_CRC = 8
-FAULT_PARITY = 15
+Repair = rec.Repair
 REPAIR_EN = int(os.environ.get("BIRA_REPAIR_EN", "1"))
 
 
-def pack(fields):
-    word = 0
-    position = 0
-    for value, width in fields:
-        assert 0 <= value < (1 << width)
-        word |= value << position
-        position += width
-    return word
-
-
 def start_word(group, run=0, repair_enable=1, column_bits=2, address_bits=12):
-    mbist = pack(
-        [
-            (0, 5),
-            (1, 1),
-            (0, 4),
-            (15, 4),
-            (address_bits, 4),
-            (column_bits, 4),
-            (0, 1),
-            (0, 2),
-            (144, 8),
-            (1, 2),
-            (repair_enable, 1),
-        ]
+    test = march.MarchTest(
+        first_macro=0,
+        last_macro=rec.GROUP_MACROS - 1,
+        address_bits=address_bits,
+        column_bits=column_bits,
+        repair_enable=bool(repair_enable),
     )
-    common = pack([(1, 2), (group, 4), (1, 1), (0, 1), (0, 1), (0, 7), (1, 8), (0xFFFF, 16)])
-    return ((mbist << 64) | common) | (run << 193)
+    return rec.START_LAYOUT.pack(desc=test.desc(group), run=run)
 
 
 def fail_entry(kind, macro=0, address=0, bits=0, run_passed=0):
-    return pack([(kind, 2), (run_passed, 1), (macro, 4), (address, 12), (bits, 144)])
+    return rec.FAIL_LAYOUT.pack(kind=kind, run_passed=run_passed, macro=macro, address=address, bits=bits)
 
 
-def config_word(fuse_program_enable):
-    # fuse_program_enable is the lowest bit of config_t
-    return int(fuse_program_enable)
+def fuse_word(macro_id, repair, reserved_high=0):
+    word = repair.copy()
+    word.macro = macro_id
+    return word.pack(reserved_high=reserved_high)
 
 
 class Bench:
@@ -83,15 +44,15 @@ class Bench:
         self.fuse_done = False
         self.fuse_gap = 0.3
         self.fuse_accepted = []
-        self.fail_queues = {engine: [] for engine in range(NUM_ENGINES)}
-        self.fail_taken = {engine: [] for engine in range(NUM_ENGINES)}
-        self.responses = {engine: [] for engine in range(NUM_ENGINES)}
+        self.fail_queues = {engine: [] for engine in range(rec.NUM_ENGINES)}
+        self.fail_taken = {engine: [] for engine in range(rec.NUM_ENGINES)}
+        self.responses = {engine: [] for engine in range(rec.NUM_ENGINES)}
         self.start_queue = []
-        self.chain = [0] * NUM_GROUPS
-        self.strobes = [0] * NUM_GROUPS
-        self.last_strobe = [None] * NUM_GROUPS
-        self.active = [0] * NUM_GROUPS
-        self.updates = [[] for _ in range(NUM_GROUPS)]
+        self.chain = [0] * rec.NUM_GROUPS
+        self.strobes = [0] * rec.NUM_GROUPS
+        self.last_strobe = [None] * rec.NUM_GROUPS
+        self.active = [0] * rec.NUM_GROUPS
+        self.updates = [[] for _ in range(rec.NUM_GROUPS)]
         self.errors = []
         self.fault_events = []
         self.program_ready_probability = 0.5
@@ -134,7 +95,7 @@ class Bench:
     async def run(self):
         dut = self.dut
         fuse_valid = False
-        current = {engine: None for engine in range(NUM_ENGINES)}
+        current = {engine: None for engine in range(rec.NUM_ENGINES)}
         next_start = 0
         while True:
             await RisingEdge(dut.i_clk)
@@ -149,9 +110,9 @@ class Bench:
                 self.reset_request -= 1
                 fuse_valid = False
                 self.fuse_index = 0
-                current = {engine: None for engine in range(NUM_ENGINES)}
+                current = {engine: None for engine in range(rec.NUM_ENGINES)}
                 # only a reset cuts a chain shift short; the next one starts over
-                self.strobes = [0] * NUM_GROUPS
+                self.strobes = [0] * rec.NUM_GROUPS
             elif self.reset_low:
                 dut.i_rst_n.value = 1
                 self.reset_low = False
@@ -165,7 +126,7 @@ class Bench:
                 dut.i_fuse_data.value = self.fuse_words[self.fuse_index]
             dut.i_fuse_done.value = int(self.fuse_done and self.fuse_index >= len(self.fuse_words) and not self.reset_low)
             dut.i_boot_watchdog_expired.value = int(self.watchdog_cycle is not None and cycle >= self.watchdog_cycle)
-            dut.i_config.value = config_word(self.fuse_program_enable)
+            dut.i_config.value = rec.CONFIG_LAYOUT.pack(fuse_program_enable=self.fuse_program_enable)
 
             # starts
             start_valid = 0
@@ -179,12 +140,12 @@ class Bench:
             # fail streams, each entry held until taken
             valid = 0
             bus = 0
-            for engine in range(NUM_ENGINES):
+            for engine in range(rec.NUM_ENGINES):
                 if current[engine] is None and self.fail_queues[engine]:
                     current[engine] = self.fail_queues[engine].pop(0)
                 if current[engine] is not None:
                     valid |= 1 << engine
-                    bus |= current[engine] << (engine * FAIL_W)
+                    bus |= current[engine] << (engine * rec.FAIL_W)
             dut.i_fail_valid.value = valid
             dut.i_fail.value = bus
             program_ready = int(self.rng.random() < self.program_ready_probability)
@@ -210,7 +171,7 @@ class Bench:
 
             # fail handshakes
             ready = int(dut.o_fail_ready.value)
-            for engine in range(NUM_ENGINES):
+            for engine in range(rec.NUM_ENGINES):
                 if current[engine] is not None and (ready >> engine) & 1:
                     self.fail_taken[engine].append((cycle, current[engine]))
                     current[engine] = None
@@ -219,33 +180,27 @@ class Bench:
             response_valid = int(dut.o_repair_valid.value)
             if response_valid:
                 bus = int(dut.o_repair.value)
-                for engine in range(NUM_ENGINES):
+                for engine in range(rec.NUM_ENGINES):
                     if (response_valid >> engine) & 1:
-                        payload = (bus >> (engine * RESPONSE_W)) & 0xF
-                        self.responses[engine].append(
-                            {
-                                "cycle": cycle,
-                                "outcome": payload & 3,
-                                "cam_overflow": (payload >> 2) & 1,
-                                "new_repair": (payload >> 3) & 1,
-                            }
-                        )
+                        payload = (bus >> (engine * rec.REPAIR_RESPONSE_W)) & ((1 << rec.REPAIR_RESPONSE_W) - 1)
+                        response = rec.REPAIR_RESPONSE_LAYOUT.unpack(payload)
+                        self.responses[engine].append({"cycle": cycle, **response})
 
             # collar chains
             shift = int(dut.o_rep_shift.value)
             update = int(dut.o_rep_update.value)
             if shift or update:
                 data = int(dut.o_rep_data.value)
-                for group in range(NUM_GROUPS):
+                for group in range(rec.NUM_GROUPS):
                     if (shift >> group) & 1:
                         bit = (data >> group) & 1
-                        self.chain[group] = (self.chain[group] >> 1) | (bit << (CHAIN_BITS - 1))
+                        self.chain[group] = (self.chain[group] >> 1) | (bit << (bira.CHAIN_BITS - 1))
                         if self.strobes[group] and self.last_strobe[group] != cycle - 1:
                             self.errors.append(f"cycle {cycle}: chain {group} shift interrupted")
                         self.strobes[group] += 1
                         self.last_strobe[group] = cycle
                     if (update >> group) & 1:
-                        if self.strobes[group] != CHAIN_BITS or self.last_strobe[group] != cycle - 1:
+                        if self.strobes[group] != bira.CHAIN_BITS or self.last_strobe[group] != cycle - 1:
                             self.errors.append(f"cycle {cycle}: chain {group} update after {self.strobes[group]} strobes")
                         self.active[group] = self.chain[group]
                         self.updates[group].append(cycle)
@@ -261,7 +216,7 @@ class Bench:
 
     # helpers
     def collar_words(self, group):
-        return chain_words(self.active[group])
+        return bira.chain_words(self.active[group])
 
     async def wait_for(self, condition, limit=100_000, what="condition"):
         for _ in range(limit):
@@ -290,28 +245,28 @@ class Bench:
         any_fail = False
         for macro in sorted(macros):
             for address, bits in macros[macro]:
-                self.fail_queues[engine].append(fail_entry(FAIL_WORD, macro, address, bits))
+                self.fail_queues[engine].append(fail_entry(rec.FAIL_WORD, macro, address, bits))
                 any_fail = True
             before = len(self.responses[engine])
-            self.fail_queues[engine].append(fail_entry(FAIL_MACRO_END, macro))
+            self.fail_queues[engine].append(fail_entry(rec.FAIL_MACRO_END, macro))
             await self.wait_for(
                 lambda: len(self.responses[engine]) > before, limit, what=f"engine {engine} macro {macro} end"
             )
             answers[macro] = self.responses[engine][-1]
         before = len(self.responses[engine])
-        self.fail_queues[engine].append(fail_entry(FAIL_RUN_END, run_passed=int(not any_fail)))
+        self.fail_queues[engine].append(fail_entry(rec.FAIL_RUN_END, run_passed=int(not any_fail)))
         await self.wait_for(lambda: len(self.responses[engine]) > before, 2 * limit, what=f"engine {engine} run end")
         return answers, self.responses[engine][-1]
 
 
 def random_repair(rng, rows=None, columns=None):
-    repair = Repair()
-    rows = rng.randint(0, 2) if rows is None else rows
-    columns = rng.randint(0, 4) if columns is None else columns
-    for slot in rng.sample(range(2), rows):
+    repair = Repair.empty()
+    rows = rng.randint(0, rec.SPARE_ROWS) if rows is None else rows
+    columns = rng.randint(0, rec.SPARE_COLUMNS) if columns is None else columns
+    for slot in rng.sample(range(rec.SPARE_ROWS), rows):
         repair.rows[slot] = rng.randrange(1 << 10)
-    for slot in rng.sample(range(4), columns):
-        repair.columns[slot] = rng.randrange(144)
+    for slot in rng.sample(range(rec.SPARE_COLUMNS), columns):
+        repair.columns[slot] = rng.randrange(rec.MEM_DATA_WIDTH)
     return repair
 
 
@@ -323,15 +278,15 @@ def random_fault_words(rng, column_bits, existing):
     cells = set()
     narrow = rng.random() < 0.5
     rows = rng.sample(range(16), 5) if narrow else list(range(16))
-    bits = rng.sample(range(144), 4) if narrow else list(range(144))
+    bits = rng.sample(range(rec.MEM_DATA_WIDTH), 4) if narrow else list(range(rec.MEM_DATA_WIDTH))
     for _ in range(rng.randint(1, 7)):
         cells.add((rng.choice(rows), rng.choice(bits)))
     if not narrow and rng.random() < 0.3:
         row = rng.randrange(16)
-        for bit in rng.sample(range(144), rng.randint(5, 20)):
+        for bit in rng.sample(range(rec.MEM_DATA_WIDTH), rng.randint(5, 20)):
             cells.add((row, bit))
     if not narrow and rng.random() < 0.3:
-        bit = rng.randrange(144)
+        bit = rng.randrange(rec.MEM_DATA_WIDTH)
         for row in rng.sample(range(16), rng.randint(3, 8)):
             cells.add((row, bit))
     if existing.columns[0] is not None and rng.random() < 0.5:
@@ -347,20 +302,16 @@ def random_fault_words(rng, column_bits, existing):
     return ordered * passes
 
 
-def row_bits(words, column_bits):
-    return [(address >> column_bits, {b for b in range(144) if (bits >> b) & 1}) for address, bits in words]
-
-
 def draw_faults(rng, ram, group, column_bits):
     """Failing reads for one to four macros of a group, each set redrawn until
     it fits the CAM, with the model's result per macro."""
     macros = {}
     expected = {}
-    for macro in sorted(rng.sample(range(GROUP_MACROS), rng.randint(1, 4))):
-        existing = ram.get(group * GROUP_MACROS + macro, Repair())
+    for macro in sorted(rng.sample(range(rec.GROUP_MACROS), rng.randint(1, 4))):
+        existing = ram.get(group * rec.GROUP_MACROS + macro, Repair.empty())
         for _ in range(20):
             fault_words = random_fault_words(rng, column_bits, existing)
-            result = repair_macro(existing, row_bits(fault_words, column_bits))
+            result = bira.analyse(existing, fault_words, column_bits)
             if not result.overflow:
                 break
         else:
@@ -385,26 +336,25 @@ def check_run(bench, label, group, expected, answers, run_end, ram, outcomes):
     collar words once a new repair was shifted in. ram takes the new repairs."""
     for macro, result in expected.items():
         answer = answers[macro]
+        new = result.outcome == rec.REPAIR_REPAIRED
         assert answer["outcome"] == result.outcome, (
             f"{label} group {group} macro {macro}: outcome {answer['outcome']}, model {result.outcome}"
         )
-        assert answer["new_repair"] == int(result.new)
+        assert answer["new_repair"] == int(new)
         assert answer["cam_overflow"] == 0
         outcomes[result.outcome] = outcomes.get(result.outcome, 0) + 1
-        if result.new:
-            ram[group * GROUP_MACROS + macro] = result.repair
-    any_new = any(result.new for result in expected.values())
-    any_unrepairable = any(result.outcome == REPAIR_UNREPAIRABLE for result in expected.values())
-    expected_outcome = REPAIR_UNREPAIRABLE if any_unrepairable else REPAIR_REPAIRED if any_new else REPAIR_NONE
+        if new:
+            ram[group * rec.GROUP_MACROS + macro] = result.repair
+    expected_outcome, any_new = bira.run_outcome(expected.values())
     assert run_end["outcome"] == expected_outcome, f"{label}: run end {run_end}"
     assert run_end["new_repair"] == int(any_new)
     if any_new:
         collar = bench.collar_words(group)
-        for macro in range(GROUP_MACROS):
-            model = ram.get(group * GROUP_MACROS + macro, Repair()).encode()
+        for macro in range(rec.GROUP_MACROS):
+            model = ram.get(group * rec.GROUP_MACROS + macro, Repair.empty()).encode()
             assert collar[macro] == model, (
-                f"{label} group {group} macro {macro}: collar {Repair.decode(collar[macro])}, "
-                f"model {Repair.decode(model)}"
+                f"{label} group {group} macro {macro}: collar {Repair.unpack(collar[macro])}, "
+                f"model {Repair.unpack(model)}"
             )
 
 
@@ -433,14 +383,14 @@ if REPAIR_EN:
 
         assert len(bench.fuse_accepted) == len(words)
         assert int(dut.o_fuse_bad_count.value) == len(corrupt)
-        crc_events = [c for c, e in bench.fault_events if (e >> FAULT_FUSE_CRC) & 1]
+        crc_events = [c for c, e in bench.fault_events if (e >> rec.FAULT_FUSE_CRC) & 1]
         assert len(crc_events) == len(corrupt)
-        assert not [c for c, e in bench.fault_events if (e >> FAULT_PARITY) & 1]
+        assert not [c for c, e in bench.fault_events if (e >> rec.FAULT_PARITY) & 1]
         assert int(dut.o_fuse_load_done.value) == 1
         assert int(dut.o_fuse_ready.value) == 0
-        for group in range(NUM_GROUPS):
+        for group in range(rec.NUM_GROUPS):
             assert len(bench.updates[group]) == 1, f"group {group}: {len(bench.updates[group])} updates"
-            expected = [stored.get(group * GROUP_MACROS + macro, 0) for macro in range(GROUP_MACROS)]
+            expected = [stored.get(group * rec.GROUP_MACROS + macro, 0) for macro in range(rec.GROUP_MACROS)]
             assert bench.collar_words(group) == expected, f"group {group}: chain content differs"
         assert_clean(bench)
 
@@ -460,9 +410,9 @@ if REPAIR_EN:
         # the word is offered in the first cycle after reset and taken as
         # soon as the registered ready rises, one cycle later
         assert first and first[0] == bench.release_cycle + 1, "first fuse word after reset taken late"
-        for group in range(NUM_GROUPS):
+        for group in range(rec.NUM_GROUPS):
             assert len(bench.updates[group]) == 1
-            expected = [words.get(group * GROUP_MACROS + m, Repair()).encode() for m in range(GROUP_MACROS)]
+            expected = [words.get(group * rec.GROUP_MACROS + m, Repair.empty()).encode() for m in range(rec.GROUP_MACROS)]
             assert bench.collar_words(group) == expected, f"group {group}"
         assert_clean(bench)
 
@@ -482,7 +432,7 @@ if REPAIR_EN:
         for _ in range(20):
             await RisingEdge(dut.i_clk)
         assert len(bench.fuse_accepted) == taken, "word taken after the watchdog expiry"
-        expected = {m: Repair.decode(w & ((1 << 62) - 1)).encode() for m, w in enumerate(words[:taken])}
+        expected = {m: Repair.unpack(w & ((1 << rec.REPAIR_W) - 1)).encode() for m, w in enumerate(words[:taken])}
         assert bench.collar_words(0) == [expected.get(m, 0) for m in range(16)]
         assert bench.collar_words(1) == [expected.get(16 + m, 0) for m in range(16)]
         assert_clean(bench)
@@ -504,15 +454,15 @@ if REPAIR_EN:
         checked = 0
         outcomes = {}
         for trial in range(40):
-            engine = rng.randrange(NUM_ENGINES)
-            group = rng.randrange(NUM_GROUPS)
+            engine = rng.randrange(rec.NUM_ENGINES)
+            group = rng.randrange(rec.NUM_GROUPS)
             column_bits = rng.randint(0, 4)
             macros, expected = draw_faults(rng, ram, group, column_bits)
             answers, run_end = await bench.run_test(engine, group, macros, column_bits=column_bits)
             check_run(bench, f"trial {trial}", group, expected, answers, run_end, ram, outcomes)
             checked += len(expected)
         dut._log.info("%d macros checked, outcomes %s", checked, outcomes)
-        assert outcomes.get(REPAIR_REPAIRED, 0) >= 10 and outcomes.get(REPAIR_UNREPAIRABLE, 0) >= 1
+        assert outcomes.get(rec.REPAIR_REPAIRED, 0) >= 10 and outcomes.get(rec.REPAIR_UNREPAIRABLE, 0) >= 1
         assert_clean(bench)
 
     @cocotb.test()
@@ -522,14 +472,14 @@ if REPAIR_EN:
         the port. Every engine still answers as the model does."""
         bench = await new_bench(dut, seed=21)
         rng = bench.rng
-        groups = rng.sample(range(NUM_GROUPS), NUM_ENGINES)
+        groups = rng.sample(range(rec.NUM_GROUPS), rec.NUM_ENGINES)
         ram = {}
         words = []
         for group in groups:
-            for macro in rng.sample(range(GROUP_MACROS), 6):
+            for macro in rng.sample(range(rec.GROUP_MACROS), 6):
                 repair = random_repair(rng)
-                words.append(fuse_word(group * GROUP_MACROS + macro, repair))
-                ram[group * GROUP_MACROS + macro] = repair
+                words.append(fuse_word(group * rec.GROUP_MACROS + macro, repair))
+                ram[group * rec.GROUP_MACROS + macro] = repair
         await bench.load_fuses(words)
 
         plans = []
@@ -546,13 +496,13 @@ if REPAIR_EN:
         ]
         results = [await run for run in runs]
 
-        first_taken = {bench.fail_taken[engine][0][0] for engine in range(NUM_ENGINES)}
+        first_taken = {bench.fail_taken[engine][0][0] for engine in range(rec.NUM_ENGINES)}
         assert len(first_taken) == 1, f"first failing reads taken in cycles {sorted(first_taken)}"
         outcomes = {}
         for (engine, group, _, _, expected), (answers, run_end) in zip(plans, results):
             check_run(bench, f"engine {engine}", group, expected, answers, run_end, ram, outcomes)
         dut._log.info("outcomes %s", outcomes)
-        assert outcomes.get(REPAIR_REPAIRED, 0) >= 4
+        assert outcomes.get(rec.REPAIR_REPAIRED, 0) >= 4
         assert_clean(bench)
 
     @cocotb.test()
@@ -561,7 +511,7 @@ if REPAIR_EN:
         bench = await new_bench(dut, seed=13)
         group, engine = 6, 3
         fused = Repair(rows=[40, None], columns=[None, 7, None, None])
-        await bench.load_fuses([fuse_word(group * GROUP_MACROS + 2, fused)])
+        await bench.load_fuses([fuse_word(group * rec.GROUP_MACROS + 2, fused)])
         assert bench.collar_words(group)[2] == fused.encode()
 
         column_bits = 1
@@ -569,16 +519,16 @@ if REPAIR_EN:
         overflow_words = [((row << column_bits), (1 << (10 + 3 * row)) | (1 << (11 + 3 * row)) | (1 << (12 + 3 * row)))
                           for row in range(3)]
         overflow_words.append(((3 << column_bits), 1 << 50))
-        result = repair_macro(fused, row_bits(overflow_words, column_bits))
-        assert result.overflow and result.outcome == REPAIR_UNREPAIRABLE
+        result = bira.analyse(fused, overflow_words, column_bits)
+        assert result.overflow and result.outcome == rec.REPAIR_UNREPAIRABLE
         other = [((5 << column_bits) | 1, 1 << 99)]
-        other_result = repair_macro(Repair(), row_bits(other, column_bits))
-        assert other_result.outcome == REPAIR_REPAIRED
+        other_result = bira.analyse(Repair.empty(), other, column_bits)
+        assert other_result.outcome == rec.REPAIR_REPAIRED
 
         answers, run_end = await bench.run_test(engine, group, {2: overflow_words, 9: other}, column_bits=column_bits)
-        assert answers[2]["outcome"] == REPAIR_UNREPAIRABLE and answers[2]["cam_overflow"] == 1
-        assert answers[9]["outcome"] == REPAIR_REPAIRED
-        assert run_end == {**run_end, "outcome": REPAIR_UNREPAIRABLE, "cam_overflow": 1, "new_repair": 1}
+        assert answers[2]["outcome"] == rec.REPAIR_UNREPAIRABLE and answers[2]["cam_overflow"] == 1
+        assert answers[9]["outcome"] == rec.REPAIR_REPAIRED
+        assert run_end == {**run_end, "outcome": rec.REPAIR_UNREPAIRABLE, "cam_overflow": 1, "new_repair": 1}
         collar = bench.collar_words(group)
         assert collar[2] == fused.encode(), "overflowed macro lost its fuse repair"
         assert collar[9] == other_result.repair.encode()
@@ -592,7 +542,7 @@ if REPAIR_EN:
         p_bit, q_bit = 30, 31
         # two free rows and one free column: pairs are tried in lexicographic
         # order, so rows 0 and 3 of the list win over rows 1 and 2
-        pair_case = Repair(columns=[100, 101, None, 102])
+        pair_case = Repair(rows=[None, None], columns=[100, 101, None, 102])
         pair_words = [(20, 1 << p_bit), (21, 1 << q_bit), (22, 1 << q_bit), (23, 1 << p_bit)]
         # one free row and two free columns: the must-repair column deletes
         # the first entry, so row 7 leads the list and is taken
@@ -602,22 +552,22 @@ if REPAIR_EN:
         single_case = Repair(rows=[600, None], columns=[120, None, 121, 122])
         single_words = [(40, 1 << 9), (41, 1 << 8)]
         cases = {4: (pair_case, pair_words), 5: (order_case, order_words), 6: (single_case, single_words)}
-        await bench.load_fuses([fuse_word(group * GROUP_MACROS + m, r) for m, (r, _) in cases.items()])
+        await bench.load_fuses([fuse_word(group * rec.GROUP_MACROS + m, r) for m, (r, _) in cases.items()])
         expected = {
             4: Repair(rows=[20, 23], columns=[100, 101, q_bit, 102]),
             5: Repair(rows=[7, 500], columns=[1, 110, 111, 3]),
             6: Repair(rows=[600, 40], columns=[120, 8, 121, 122]),
         }
         for macro, (existing, words) in cases.items():
-            result = repair_macro(existing, row_bits(words, column_bits))
+            result = bira.analyse(existing, words, column_bits)
             assert result.repair == expected[macro], f"model disagrees on macro {macro}: {result.repair}"
         answers, run_end = await bench.run_test(
             engine, group, {m: w for m, (_, w) in cases.items()}, column_bits=column_bits
         )
-        assert all(answer["outcome"] == REPAIR_REPAIRED for answer in answers.values())
+        assert all(answer["outcome"] == rec.REPAIR_REPAIRED for answer in answers.values())
         collar = bench.collar_words(group)
         for macro, repair in expected.items():
-            assert collar[macro] == repair.encode(), f"macro {macro}: {Repair.decode(collar[macro])}"
+            assert collar[macro] == repair.encode(), f"macro {macro}: {Repair.unpack(collar[macro])}"
         assert_clean(bench)
 
     @cocotb.test()
@@ -628,19 +578,19 @@ if REPAIR_EN:
         kept = Repair(rows=[33, None], columns=[None, None, 12, None])
         hit = Repair(rows=[None, 70], columns=[5, None, None, None])
         await bench.load_fuses(
-            [fuse_word(group * GROUP_MACROS + 4, kept), fuse_word(group * GROUP_MACROS + 5, hit)]
+            [fuse_word(group * rec.GROUP_MACROS + 4, kept), fuse_word(group * rec.GROUP_MACROS + 5, hit)]
         )
         assert bench.collar_words(group)[5] == hit.encode()
         ram = dut.g_repair.u_repair_ram.g_array.mem_r
-        index = group * GROUP_MACROS + 5
+        index = group * rec.GROUP_MACROS + 5
         ram[index].value = int(ram[index].value) ^ (1 << 40)
         faults = {6: [((3 << 2), 1 << 60)]}
         _, run_end = await bench.run_test(0, group, faults)
         assert run_end["new_repair"] == 1
         collar = bench.collar_words(group)
         assert collar[5] == 0 and collar[4] == kept.encode()
-        assert collar[6] == repair_macro(Repair(), row_bits(faults[6], 2)).repair.encode()
-        parity = [c for c, e in bench.fault_events if (e >> FAULT_PARITY) & 1]
+        assert collar[6] == bira.analyse(Repair.empty(), faults[6], 2).repair.encode()
+        parity = [c for c, e in bench.fault_events if (e >> rec.FAULT_PARITY) & 1]
         assert len(parity) == 1, bench.fault_events
         assert_clean(bench)
 
@@ -652,16 +602,16 @@ if REPAIR_EN:
             12: [((1 << column_bits) | 2, (1 << 5) | (1 << 6) | (1 << 7) | (1 << 8) | (1 << 9))],
         }
         answers, run_end = await bench.run_test(engine, group, faults, run=0, column_bits=column_bits)
-        assert run_end["new_repair"] == 1 and run_end["outcome"] == REPAIR_REPAIRED
+        assert run_end["new_repair"] == 1 and run_end["outcome"] == rec.REPAIR_REPAIRED
         for _ in range(50):
             await RisingEdge(bench.dut.i_clk)
         assert not bench.programs, "program request before the verifying run"
         second = {3: [((9 << column_bits), 1 << 77)]} if second_run_fails else {}
         _, run_end = await bench.run_test(engine, group, second, run=1, column_bits=column_bits)
-        assert run_end["outcome"] == REPAIR_REPAIRED
+        assert run_end["outcome"] == rec.REPAIR_REPAIRED
         expected = {}
         for macro, words in faults.items():
-            expected[group * GROUP_MACROS + macro] = repair_macro(Repair(), row_bits(words, column_bits)).repair
+            expected[group * rec.GROUP_MACROS + macro] = bira.analyse(Repair.empty(), words, column_bits).repair
         return expected
 
     @cocotb.test()
@@ -676,10 +626,11 @@ if REPAIR_EN:
             await RisingEdge(dut.i_clk)
         assert len(bench.programs) == 2
         for (_, word), macro_id in zip(bench.programs, sorted(expected)):
-            assert (word >> 64) & 0xFF == macro_id
-            assert word >> 96 == crc_of(word), "program word CRC"
-            assert word & ((1 << 62) - 1) == expected[macro_id].encode()
-            assert (word >> 62) & 3 == 0 and (word >> 72) & 0xFFFFFF == 0
+            assert rec.REPAIR_LAYOUT.get(word, "macro") == macro_id
+            assert rec.repair_crc_ok(word), "program word CRC"
+            assert word & ((1 << rec.REPAIR_W) - 1) == expected[macro_id].encode()
+            fields = rec.REPAIR_LAYOUT.unpack(word)
+            assert fields["reserved_low"] == 0 and fields["reserved_high"] == 0
 
         # a failing second run discards the requests
         bench.programs.clear()
@@ -703,10 +654,10 @@ if REPAIR_EN:
         await bench.load_fuses([])
         updates = [len(u) for u in bench.updates]
         answers, run_end = await bench.run_test(1, 3, {0: [(5, 1 << 3)], 1: []}, repair_enable=0)
-        assert answers[0]["outcome"] == REPAIR_DISABLED and answers[1]["outcome"] == REPAIR_NONE
-        assert run_end["outcome"] == REPAIR_DISABLED and run_end["new_repair"] == 0
+        assert answers[0]["outcome"] == rec.REPAIR_DISABLED and answers[1]["outcome"] == rec.REPAIR_NONE
+        assert run_end["outcome"] == rec.REPAIR_DISABLED and run_end["new_repair"] == 0
         _, run_end = await bench.run_test(1, 3, {0: []}, repair_enable=0)
-        assert run_end["outcome"] == REPAIR_NONE
+        assert run_end["outcome"] == rec.REPAIR_NONE
         assert [len(u) for u in bench.updates] == updates
         assert_clean(bench)
 
@@ -731,13 +682,13 @@ else:
         await ReadOnly()
         assert int(dut.o_fuse_load_done.value) == 1 and int(dut.o_repair_ready.value) == 1
         assert int(dut.o_fuse_ready.value) == 0
-        bench.fuse_words = [fuse_word(1, Repair())]
+        bench.fuse_words = [fuse_word(1, Repair.empty())]
         bench.fuse_done = True
         answers, run_end = await bench.run_test(2, 5, {0: [(1, 1)], 1: []})
-        assert answers[0]["outcome"] == REPAIR_DISABLED and answers[1]["outcome"] == REPAIR_NONE
-        assert run_end["outcome"] == REPAIR_DISABLED
+        assert answers[0]["outcome"] == rec.REPAIR_DISABLED and answers[1]["outcome"] == rec.REPAIR_NONE
+        assert run_end["outcome"] == rec.REPAIR_DISABLED
         _, run_end = await bench.run_test(2, 5, {})
-        assert run_end["outcome"] == REPAIR_NONE
+        assert run_end["outcome"] == rec.REPAIR_NONE
         taken = [cycle for cycle, entry in bench.fail_taken[2]]
         assert all(cycle + 1 in [r["cycle"] for r in bench.responses[2]] for cycle in taken[1:2])
         assert not bench.fuse_accepted and not bench.programs

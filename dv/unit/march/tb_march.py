@@ -6,46 +6,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from march_model import (
-    BG_CHECKERBOARD,
-    BG_COLUMN_STRIPE,
-    BG_ROW_STRIPE,
-    BG_SOLID,
-    CAUSE_MISMATCH,
-    CAUSE_NONE,
-    CAUSE_UNREPAIRABLE,
-    DETAIL_FIELDS,
-    DONE_ABORTED,
-    DONE_FAIL,
-    DONE_FIELDS,
-    DONE_PASS,
-    FAIL_FIELDS,
-    FAIL_MACRO_END,
-    FAIL_RUN_END,
-    FAIL_WORD,
-    FAULT_PARITY,
-    MARCH_C_MINUS,
-    MEM_ADDR_WIDTH,
-    MEM_DATA_WIDTH,
-    NUM_ENGINES,
-    NUM_GROUPS,
-    REPAIR_NONE,
-    REPAIR_REPAIRED,
-    REPAIR_UNREPAIRABLE,
-    RESPONSE_FIELDS,
-    MarchTest,
-    SramModel,
-    StuckAt,
-    decode_program,
-    element,
-    expected_fails,
-    operations,
-)
-
-FAIL_W = FAIL_FIELDS.width
-DONE_W = DONE_FIELDS.width
-RESPONSE_W = RESPONSE_FIELDS.width
-INSTR_W = 24
+from model import march
+from model import records as rec
 
 
 def field_of(bus, index, width):
@@ -74,20 +36,21 @@ class Bench:
         self.use_model = use_model
         self.ready_probability = ready_probability
         self.rng = random.Random(seed)
-        self.sram = SramModel()
-        self.latency = [1] * NUM_GROUPS
+        self.faults = {}
+        self.macros = {}
+        self.latency = [1] * rec.NUM_GROUPS
         self.cycle = 0
         self.rdata = 0
         self.rdata_driven = -1
         self.pending_reads = {}
-        self.strobes = {group: [] for group in range(NUM_GROUPS)}
-        self.fails = {engine: [] for engine in range(NUM_ENGINES)}
-        self.done = {engine: [] for engine in range(NUM_ENGINES)}
+        self.strobes = {group: [] for group in range(rec.NUM_GROUPS)}
+        self.fails = {engine: [] for engine in range(rec.NUM_ENGINES)}
+        self.done = {engine: [] for engine in range(rec.NUM_ENGINES)}
         self.start_cycle = {}
         self.start_queue = []
         self.abort_cycles = {}
         self.responses = {}
-        self.answer = {engine: self.default_answer for engine in range(NUM_ENGINES)}
+        self.answer = {engine: self.default_answer for engine in range(rec.NUM_ENGINES)}
         self.response_delay = (1, 1)
         self.fault_events = []
         self.errors = []
@@ -96,11 +59,23 @@ class Bench:
         self.reset_low = False
         self.check_idle = False
         self.release_cycle = None
-        self.last_read_due = [0] * NUM_GROUPS
+        self.last_read_due = [0] * rec.NUM_GROUPS
 
     @staticmethod
     def default_answer(entry):
-        return RESPONSE_FIELDS.pack(outcome=REPAIR_NONE)
+        return rec.REPAIR_RESPONSE_LAYOUT.pack(outcome=rec.REPAIR_NONE)
+
+    def set_faults(self, faults):
+        """Faults by (group, macro); the collared macros start over with them."""
+        self.faults = dict(faults)
+        self.macros = {}
+
+    def macro(self, group, number):
+        if (group, number) not in self.macros:
+            macro = march.Macro(rec.MEM_ADDR_WIDTH, seed=group * rec.GROUP_MACROS + number)
+            macro.inject(*self.faults.get((group, number), ()))
+            self.macros[(group, number)] = macro
+        return self.macros[(group, number)]
 
     async def reset(self):
         dut = self.dut
@@ -124,12 +99,11 @@ class Bench:
         cocotb.start_soon(self.run())
 
     async def write_program(self, start, program):
-        """Loads elements at start through the microcode write port."""
+        """Loads microcode words at start through the microcode write port."""
         dut = self.dut
         store = {}
-        for offset, elem in enumerate(program):
+        for offset, word in enumerate(program):
             await RisingEdge(dut.i_clk)
-            word = elem.encode()
             store[start + offset] = word
             dut.i_ucode_write.value = 1
             dut.i_ucode_write_addr.value = start + offset
@@ -145,8 +119,9 @@ class Bench:
         while self.reset_request or self.reset_low:
             await RisingEdge(self.dut.i_clk)
 
-    def start(self, engine, test):
-        self.start_queue.append((engine, test))
+    def start(self, engine, group, test, program_start=None, run=0):
+        desc = test.desc(group, program_start)
+        self.start_queue.append((engine, rec.START_LAYOUT.pack(desc=desc, run=run)))
 
     def abort(self, engine, cycle):
         self.abort_cycles.setdefault(cycle, set()).add(engine)
@@ -168,8 +143,8 @@ class Bench:
 
             # read data due in this cycle
             for group, value in self.pending_reads.pop(cycle, []):
-                shift = group * MEM_DATA_WIDTH
-                self.rdata = (self.rdata & ~(((1 << MEM_DATA_WIDTH) - 1) << shift)) | (value << shift)
+                shift = group * rec.MEM_DATA_WIDTH
+                self.rdata = (self.rdata & ~(((1 << rec.MEM_DATA_WIDTH) - 1) << shift)) | (value << shift)
             if self.rdata != self.rdata_driven:
                 dut.i_mem_rdata.value = self.rdata
                 self.rdata_driven = self.rdata
@@ -187,13 +162,13 @@ class Bench:
                 self.release_cycle = cycle
                 self.pending_reads.clear()
                 self.responses.clear()
-                self.last_read_due = [0] * NUM_GROUPS
+                self.last_read_due = [0] * rec.NUM_GROUPS
 
             # starts, at most one every second cycle
             start_valid = 0
             if self.start_queue and cycle >= next_start and not self.reset_low:
-                engine, test = self.start_queue.pop(0)
-                dut.i_start.value = test.start_word()
+                engine, word = self.start_queue.pop(0)
+                dut.i_start.value = word
                 start_valid = 1 << engine
                 self.start_cycle[engine] = cycle
                 next_start = cycle + 2
@@ -202,11 +177,11 @@ class Bench:
             for engine in self.abort_cycles.pop(cycle, set()):
                 abort |= 1 << engine
             dut.i_abort.value = abort
-            dut.i_done_ready.value = (1 << NUM_ENGINES) - 1
+            dut.i_done_ready.value = (1 << rec.NUM_ENGINES) - 1
 
             # testbench answers on the fail stream
             ready = 0
-            for engine in range(NUM_ENGINES):
+            for engine in range(rec.NUM_ENGINES):
                 if self.rng.random() < self.ready_probability:
                     ready |= 1 << engine
             dut.i_model_fail_ready.value = ready
@@ -214,7 +189,7 @@ class Bench:
             response_bus = 0
             for engine, payload in self.responses.pop(cycle, []):
                 response_valid |= 1 << engine
-                response_bus |= payload << (engine * RESPONSE_W)
+                response_bus |= payload << (engine * rec.REPAIR_RESPONSE_W)
             dut.i_model_repair_valid.value = response_valid
             dut.i_model_repair.value = response_bus
 
@@ -243,14 +218,14 @@ class Bench:
             for group in bits_of(en):
                 if not (test >> group) & 1:
                     self.errors.append(f"cycle {cycle}: strobe on group {group} outside test mode")
-                macro = field_of(sel, group, 4)
-                address = field_of(addr, group, MEM_ADDR_WIDTH)
+                macro = field_of(sel, group, rec.MACRO_W)
+                address = field_of(addr, group, rec.MEM_ADDR_WIDTH)
                 if (we >> group) & 1:
-                    data = field_of(wdata, group, MEM_DATA_WIDTH)
-                    self.sram.write(group, macro, address, data)
+                    data = field_of(wdata, group, rec.MEM_DATA_WIDTH)
+                    self.macro(group, macro).write(address, data)
                     self.strobes[group].append((cycle, macro, False, address, data))
                 else:
-                    value = self.sram.read(group, macro, address)
+                    value = self.macro(group, macro).read(address)
                     due = cycle + self.latency[group]
                     self.last_read_due[group] = due
                     self.pending_reads.setdefault(due, []).append((group, value))
@@ -262,9 +237,9 @@ class Bench:
         if taken:
             bus = int(dut.o_fail.value)
             for engine in bits_of(taken):
-                entry = FAIL_FIELDS.unpack(field_of(bus, engine, FAIL_W))
+                entry = rec.FAIL_LAYOUT.unpack(field_of(bus, engine, rec.FAIL_W))
                 self.fails[engine].append((cycle, entry))
-                if self.use_model and entry["kind"] != FAIL_WORD:
+                if self.use_model and entry["kind"] != rec.FAIL_WORD:
                     delay = self.rng.randint(*self.response_delay)
                     payload = self.answer[engine](entry)
                     self.responses.setdefault(cycle + delay, []).append((engine, payload))
@@ -273,8 +248,8 @@ class Bench:
         if done_valid:
             bus = int(dut.o_done.value)
             for engine in bits_of(done_valid):
-                done = DONE_FIELDS.unpack(field_of(bus, engine, DONE_W))
-                done["detail"] = DETAIL_FIELDS.unpack(done["detail"])
+                done = rec.DONE_LAYOUT.unpack(field_of(bus, engine, rec.DONE_W))
+                done["detail"] = rec.MBIST_DETAIL.unpack(done["detail"])
                 done["cycle"] = cycle
                 self.done[engine].append(done)
 
@@ -283,8 +258,8 @@ class Bench:
             self.fault_events.append((cycle, events))
 
     # checks
-    def check_operations(self, group, test, program, since=0):
-        expected = operations(test, program)
+    def check_operations(self, group, test, since=0):
+        expected = list(march.march_operations(test))
         seen = [s for s in self.strobes[group] if s[0] >= since]
         assert len(seen) == len(expected), f"group {group}: {len(seen)} strobes, model {len(expected)}"
         for index, ((cycle, macro, is_read, address, data), (m_macro, m_read, m_address, m_data)) in enumerate(
@@ -298,26 +273,43 @@ class Bench:
                 assert data == m_data, f"group {group} op {index}: write data {data:#x}, model {m_data:#x}"
         return seen
 
-    def check_fail_stream(self, engine, test, program, faults, run_passed):
-        expected = expected_fails(test, program, faults)
+    def check_fail_stream(self, engine, group, test, run_passed):
+        expected = expected_fails(test, self.faults, group)
         entries = [entry for _, entry in self.fails[engine]]
-        words = [(e["macro"], e["address"], e["bits"]) for e in entries if e["kind"] == FAIL_WORD]
+        words = [(e["macro"], e["address"], e["bits"]) for e in entries if e["kind"] == rec.FAIL_WORD]
         assert len(words) == len(expected), f"engine {engine}: {len(words)} fail words, model {len(expected)}"
         assert words == expected, f"engine {engine}: fail words differ from the model"
         # one macro end per macro, after its words, and one run end last
         macros = list(range(test.first_macro, test.last_macro + 1))
-        ends = [e["macro"] for e in entries if e["kind"] == FAIL_MACRO_END]
+        ends = [e["macro"] for e in entries if e["kind"] == rec.FAIL_MACRO_END]
         assert ends == macros, f"engine {engine}: macro ends {ends}, expected {macros}"
         current = test.first_macro
         for entry in entries[:-1]:
-            assert entry["kind"] != FAIL_RUN_END
-            if entry["kind"] == FAIL_WORD:
+            assert entry["kind"] != rec.FAIL_RUN_END
+            if entry["kind"] == rec.FAIL_WORD:
                 assert entry["macro"] == current
-            elif entry["kind"] == FAIL_MACRO_END:
+            elif entry["kind"] == rec.FAIL_MACRO_END:
                 current += 1
-        assert entries[-1]["kind"] == FAIL_RUN_END
+        assert entries[-1]["kind"] == rec.FAIL_RUN_END
         assert entries[-1]["run_passed"] == int(run_passed)
         return expected
+
+
+def expected_fails(test, faults, group):
+    """Failing reads of a run on fresh macros with the group's faults, as (macro, address, bits)."""
+    macros = {}
+    for number in range(test.first_macro, test.last_macro + 1):
+        macros[number] = march.Macro(test.address_bits, seed=number)
+        macros[number].inject(*faults.get((group, number), ()))
+    return [(read.macro, read.address, read.bits) for read in march.run_march(macros, test).failures]
+
+
+def stuck_bit(group, macros, bit, value, address_bits):
+    """A bit stuck in every word of some macros."""
+    return {
+        (group, number): [march.stuck_at(address, bit, value) for address in range(1 << address_bits)]
+        for number in macros
+    }
 
 
 async def new_bench(dut, **kwargs):
@@ -338,48 +330,53 @@ async def march_c_cycle_budget(dut, latency):
     assert int(dut.o_repair_ready.value), "repair unit never became ready"
 
     group, engine = 5, 2
-    test = MarchTest(group=group, address_bits=12, column_bits=2, read_latency=latency, repair_enable=1)
+    test = march.MarchTest(address_bits=12, column_bits=2, read_latency=latency, repair_enable=True)
     bench.latency[group] = latency
-    bench.start(engine, test)
+    bench.start(engine, group, test)
     done = await bench.wait_done(engine)
 
     words = 1 << test.address_bits
-    seen = bench.check_operations(group, test, MARCH_C_MINUS)
+    budget = march.march_c_minus_budget(words)
+    seen = bench.check_operations(group, test)
     span = seen[-1][0] - seen[0][0] + 1
     cycles = done["cycle"] - bench.start_cycle[engine]
     dut._log.info(
         "latency %d: %d cycles from start to completion, budget %d, first strobe after %d",
         latency,
         cycles,
-        10 * words + 32,
+        budget,
         seen[0][0] - bench.start_cycle[engine],
     )
-    assert span == 10 * words, f"operations not back to back: span {span}"
-    assert cycles <= 10 * words + 32, f"{cycles} cycles exceed 10N + 32"
-    assert (done["status"], done["cause"]) == (DONE_PASS, CAUSE_NONE)
-    assert done["detail"]["repair"] == REPAIR_NONE
+    assert span == march.operations(test.elements) * words, f"operations not back to back: span {span}"
+    assert cycles <= budget, f"{cycles} cycles exceed 10N + 32"
+    assert (done["status"], done["cause"]) == (rec.DONE_PASS, rec.CAUSE_NONE)
+    assert done["detail"]["repair"] == rec.REPAIR_NONE
     assert not bench.errors, bench.errors[:5]
 
 
 BACKGROUND_CASES = [
     # group, background, fast_row, address_bits, column_bits, data_width, latency, first, last
-    (0, BG_SOLID, 0, 6, 2, 144, 1, 0, 1),
-    (3, BG_SOLID, 1, 6, 3, 17, 2, 2, 2),
-    (4, BG_CHECKERBOARD, 0, 5, 1, 144, 3, 0, 0),
-    (7, BG_CHECKERBOARD, 1, 6, 2, 100, 1, 14, 15),
-    (9, BG_ROW_STRIPE, 0, 5, 0, 144, 2, 5, 5),
-    (10, BG_ROW_STRIPE, 1, 6, 4, 1, 3, 1, 2),
-    (12, BG_COLUMN_STRIPE, 0, 6, 3, 143, 1, 3, 3),
-    (15, BG_COLUMN_STRIPE, 1, 5, 5, 72, 2, 0, 1),
+    (0, rec.BG_SOLID, 0, 6, 2, 144, 1, 0, 1),
+    (3, rec.BG_SOLID, 1, 6, 3, 17, 2, 2, 2),
+    (4, rec.BG_CHECKERBOARD, 0, 5, 1, 144, 3, 0, 0),
+    (7, rec.BG_CHECKERBOARD, 1, 6, 2, 100, 1, 14, 15),
+    (9, rec.BG_ROW_STRIPE, 0, 5, 0, 144, 2, 5, 5),
+    (10, rec.BG_ROW_STRIPE, 1, 6, 4, 1, 3, 1, 2),
+    (12, rec.BG_COLUMN_STRIPE, 0, 6, 3, 143, 1, 3, 3),
+    (15, rec.BG_COLUMN_STRIPE, 1, 5, 5, 72, 2, 0, 1),
 ]
 
+# the end flag sits on the fifth element, so the sixth is never run
 CUSTOM_PROGRAM = [
-    element("down", "w1", "w0", "r0"),
-    element("up", "r0", "w1", "r1", "w0", "w1"),
-    element("down", "r1", "r1", "w0", "r0", "w1", "w0", "w1", "r1"),
-    element("up", "r1", "w0"),
-    element("down", "r0", end=True),
-    element("up", "w1"),
+    march.element("down", "w1", "w0", "r0"),
+    march.element("up", "r0", "w1", "r1", "w0", "w1"),
+    march.element("down", "r1", "r1", "w0", "r0", "w1", "w0", "w1", "r1"),
+    march.element("up", "r1", "w0"),
+    march.element("down", "r0"),
+    march.element("up", "w1"),
+]
+CUSTOM_CODE = [
+    rec.pack_instr(list(ops), down=down, end=index == 4) for index, (down, ops) in enumerate(CUSTOM_PROGRAM)
 ]
 
 
@@ -389,36 +386,35 @@ async def backgrounds_and_orders(dut, builtin):
     """Every background and both address orders, eight engines at once."""
     bench = await new_bench(dut, ready_probability=0.7)
     bench.response_delay = (1, 4)
-    start = 7
-    program = MARCH_C_MINUS
+    start = None
+    program = march.MARCH_C_MINUS
     if not builtin:
-        store = await bench.write_program(start, CUSTOM_PROGRAM)
-        program = decode_program(store, start)
+        start = 7
+        store = await bench.write_program(start, CUSTOM_CODE)
+        program = tuple(march.decode_program(store, start))
         assert len(program) == 5
     tests = {}
     for engine, case in enumerate(BACKGROUND_CASES):
-        group, bg, fast_row, a_bits, c_bits, width, latency, first, last = case
-        test = MarchTest(
-            group=group,
-            background=bg,
-            fast_row=fast_row,
-            address_bits=a_bits,
-            column_bits=c_bits,
-            data_width=width,
-            read_latency=latency,
+        group, background, fast_row, address_bits, column_bits, width, latency, first, last = case
+        test = march.MarchTest(
             first_macro=first,
             last_macro=last,
-            builtin_program=int(builtin),
-            program_start=start,
+            address_bits=address_bits,
+            column_bits=column_bits,
+            fast_row=bool(fast_row),
+            background=background,
+            data_width=width,
+            elements=program,
+            read_latency=latency,
         )
         bench.latency[group] = latency
-        tests[engine] = test
-        bench.start(engine, test)
-    for engine, test in tests.items():
+        tests[engine] = (group, test)
+        bench.start(engine, group, test, program_start=start)
+    for engine, (group, test) in tests.items():
         done = await bench.wait_done(engine)
-        bench.check_operations(test.group, test, program)
-        bench.check_fail_stream(engine, test, program, [], run_passed=True)
-        assert (done["status"], done["cause"]) == (DONE_PASS, CAUSE_NONE), done
+        bench.check_operations(group, test)
+        bench.check_fail_stream(engine, group, test, run_passed=True)
+        assert (done["status"], done["cause"]) == (rec.DONE_PASS, rec.CAUSE_NONE), done
     assert not bench.errors, bench.errors[:5]
     assert not bench.fault_events
 
@@ -429,21 +425,21 @@ async def stuck_column_latency3(dut):
     bench = await new_bench(dut, ready_probability=0.2, seed=7)
     bench.response_delay = (1, 6)
     group, engine = 11, 6
-    faults = [StuckAt(group, macro, 37, 0) for macro in (3, 4)] + [
-        StuckAt(group, macro, 90, 1) for macro in (3, 4)
-    ]
-    bench.sram.faults = list(faults)
-    test = MarchTest(group=group, address_bits=9, column_bits=3, read_latency=3, first_macro=3, last_macro=4)
+    test = march.MarchTest(first_macro=3, last_macro=4, address_bits=9, column_bits=3, read_latency=3)
+    faults = stuck_bit(group, (3, 4), 37, 0, test.address_bits)
+    for key, more in stuck_bit(group, (3, 4), 90, 1, test.address_bits).items():
+        faults[key] += more
+    bench.set_faults(faults)
     bench.latency[group] = 3
-    bench.start(engine, test)
+    bench.start(engine, group, test)
     done = await bench.wait_done(engine, limit=400_000)
-    bench.check_operations(group, test, MARCH_C_MINUS)
-    expected = bench.check_fail_stream(engine, test, MARCH_C_MINUS, faults, run_passed=False)
-    reads = sum(1 for op in operations(test, MARCH_C_MINUS) if op[1])
+    bench.check_operations(group, test)
+    expected = bench.check_fail_stream(engine, group, test, run_passed=False)
+    reads = sum(1 for op in march.march_operations(test) if op[1])
     assert len(expected) == reads, "fault set does not fail every read"
     first = expected[0]
     detail = done["detail"]
-    assert (done["status"], done["cause"]) == (DONE_FAIL, CAUSE_MISMATCH)
+    assert (done["status"], done["cause"]) == (rec.DONE_FAIL, rec.CAUSE_MISMATCH)
     assert (detail["macro"], detail["address"]) == first[:2]
     assert detail["low_bit"] == min(bits_of(first[2]))
     assert detail["fail_bits"] == bin(first[2]).count("1")
@@ -455,17 +451,18 @@ async def stuck_column_full_macro(dut):
     """A 4,096-word macro at latency 3 where every read fails, stream always ready."""
     bench = await new_bench(dut, ready_probability=1.0, seed=3)
     group, engine = 1, 7
-    faults = [StuckAt(group, 0, 5, 1), StuckAt(group, 0, 140, 0)]
-    bench.sram.faults = list(faults)
-    test = MarchTest(group=group, address_bits=12, column_bits=2, read_latency=3)
+    test = march.MarchTest(address_bits=12, column_bits=2, read_latency=3)
+    faults = stuck_bit(group, (0,), 5, 1, test.address_bits)
+    faults[(group, 0)] += stuck_bit(group, (0,), 140, 0, test.address_bits)[(group, 0)]
+    bench.set_faults(faults)
     bench.latency[group] = 3
-    bench.start(engine, test)
+    bench.start(engine, group, test)
     done = await bench.wait_done(engine)
-    seen = bench.check_operations(group, test, MARCH_C_MINUS)
-    bench.check_fail_stream(engine, test, MARCH_C_MINUS, faults, run_passed=False)
+    seen = bench.check_operations(group, test)
+    bench.check_fail_stream(engine, group, test, run_passed=False)
     words = 1 << test.address_bits
-    assert seen[-1][0] - seen[0][0] + 1 == 10 * words, "fail stream stalled the march"
-    assert done["status"] == DONE_FAIL
+    assert seen[-1][0] - seen[0][0] + 1 == march.operations(test.elements) * words, "fail stream stalled the march"
+    assert done["status"] == rec.DONE_FAIL
     assert not bench.errors, bench.errors[:5]
 
 
@@ -474,39 +471,40 @@ async def repair_outcome_and_cause(dut):
     """The run end answer sets the cause, the repair field and new_repair."""
     bench = await new_bench(dut)
     group = 2
-    test = MarchTest(group=group, address_bits=4, column_bits=1, first_macro=0, last_macro=1)
-    bench.sram.faults = [StuckAt(group, 1, 12, 1, address=9)]
+    test = march.MarchTest(first_macro=0, last_macro=1, address_bits=4, column_bits=1)
+    bench.set_faults({(group, 1): [march.stuck_at(9, 12, 1)]})
+    response = rec.REPAIR_RESPONSE_LAYOUT
 
     def unrepairable(entry):
-        if entry["kind"] == FAIL_RUN_END:
-            return RESPONSE_FIELDS.pack(outcome=REPAIR_UNREPAIRABLE, cam_overflow=1)
-        return RESPONSE_FIELDS.pack(outcome=REPAIR_NONE)
+        if entry["kind"] == rec.FAIL_RUN_END:
+            return response.pack(outcome=rec.REPAIR_UNREPAIRABLE, cam_overflow=1)
+        return response.pack(outcome=rec.REPAIR_NONE)
 
     def repaired(entry):
-        return RESPONSE_FIELDS.pack(outcome=REPAIR_REPAIRED, new_repair=int(entry["kind"] == FAIL_RUN_END))
+        return response.pack(outcome=rec.REPAIR_REPAIRED, new_repair=int(entry["kind"] == rec.FAIL_RUN_END))
 
     bench.answer[0] = unrepairable
-    bench.start(0, test)
+    bench.start(0, group, test)
     done = await bench.wait_done(0)
-    assert (done["status"], done["cause"]) == (DONE_FAIL, CAUSE_UNREPAIRABLE)
-    assert done["detail"]["repair"] == REPAIR_UNREPAIRABLE and done["detail"]["cam_overflow"] == 1
+    assert (done["status"], done["cause"]) == (rec.DONE_FAIL, rec.CAUSE_UNREPAIRABLE)
+    assert done["detail"]["repair"] == rec.REPAIR_UNREPAIRABLE and done["detail"]["cam_overflow"] == 1
     assert (done["detail"]["macro"], done["detail"]["address"], done["detail"]["low_bit"]) == (1, 9, 12)
     assert done["detail"]["fail_bits"] == 1
 
     # the same engine again, as a second run would be started
     bench.answer[0] = repaired
-    bench.start(0, MarchTest(group=group, address_bits=4, column_bits=1, first_macro=0, last_macro=1, run=1))
+    bench.start(0, group, test, run=1)
     done = await bench.wait_done(0, count=2)
-    assert (done["status"], done["cause"], done["new_repair"]) == (DONE_FAIL, CAUSE_MISMATCH, 1)
-    assert done["detail"]["repair"] == REPAIR_REPAIRED
+    assert (done["status"], done["cause"], done["new_repair"]) == (rec.DONE_FAIL, rec.CAUSE_MISMATCH, 1)
+    assert done["detail"]["repair"] == rec.REPAIR_REPAIRED
 
     # a passing run keeps the answer in its record
-    bench.answer[0] = lambda entry: RESPONSE_FIELDS.pack(outcome=REPAIR_REPAIRED)
-    bench.sram.faults = []
-    bench.start(0, MarchTest(group=group, address_bits=4, column_bits=1))
+    bench.answer[0] = lambda entry: response.pack(outcome=rec.REPAIR_REPAIRED)
+    bench.set_faults({})
+    bench.start(0, group, march.MarchTest(address_bits=4, column_bits=1))
     done = await bench.wait_done(0, count=3)
-    assert (done["status"], done["cause"], done["new_repair"]) == (DONE_PASS, CAUSE_NONE, 0)
-    assert done["detail"]["repair"] == REPAIR_REPAIRED
+    assert (done["status"], done["cause"], done["new_repair"]) == (rec.DONE_PASS, rec.CAUSE_NONE, 0)
+    assert done["detail"]["repair"] == rec.REPAIR_REPAIRED
     assert (done["detail"]["macro"], done["detail"]["address"], done["detail"]["fail_bits"]) == (0, 0, 0)
     assert not bench.errors, bench.errors[:5]
 
@@ -516,18 +514,18 @@ async def abort_mid_run(dut):
     """An abort ends the run with a failed run end and releases the group."""
     bench = await new_bench(dut, ready_probability=0.5)
     group, engine = 8, 3
-    test = MarchTest(group=group, address_bits=8, column_bits=2, read_latency=2, first_macro=0, last_macro=3)
+    test = march.MarchTest(first_macro=0, last_macro=3, address_bits=8, column_bits=2, read_latency=2)
     bench.latency[group] = 2
-    bench.start(engine, test)
+    bench.start(engine, group, test)
     for _ in range(3000):
         await RisingEdge(dut.i_clk)
     abort_cycle = bench.cycle + 1
     bench.abort(engine, abort_cycle)
     done = await bench.wait_done(engine, limit=2000)
-    assert (done["status"], done["cause"]) == (DONE_ABORTED, CAUSE_NONE)
+    assert (done["status"], done["cause"]) == (rec.DONE_ABORTED, rec.CAUSE_NONE)
     assert done["cycle"] - abort_cycle < 100, "abort took too long"
     entries = [entry for _, entry in bench.fails[engine]]
-    assert entries[-1]["kind"] == FAIL_RUN_END and entries[-1]["run_passed"] == 0
+    assert entries[-1]["kind"] == rec.FAIL_RUN_END and entries[-1]["run_passed"] == 0
     last_strobe = bench.strobes[group][-1][0]
     assert last_strobe <= abort_cycle + 4, "strobes after the abort"
     for _ in range(10):
@@ -536,10 +534,11 @@ async def abort_mid_run(dut):
 
     # the engine runs again after the abort
     strobes_before = len(bench.strobes[group])
-    bench.start(engine, MarchTest(group=group, address_bits=3, column_bits=1, read_latency=2))
+    short = march.MarchTest(address_bits=3, column_bits=1, read_latency=2)
+    bench.start(engine, group, short)
     done = await bench.wait_done(engine, count=2)
-    assert done["status"] == DONE_PASS
-    assert len(bench.strobes[group]) - strobes_before == 10 * 8
+    assert done["status"] == rec.DONE_PASS
+    assert len(bench.strobes[group]) - strobes_before == len(list(march.march_operations(short)))
     # an abort after completion is ignored
     bench.abort(engine, bench.cycle + 2)
     for _ in range(10):
@@ -553,25 +552,25 @@ async def microcode_parity_error(dut):
     """A stored instruction with bad parity fails the test that reads it."""
     bench = await new_bench(dut)
     start = 20
-    program = [element("up", "w0"), element("up", "r0"), element("down", "r0", end=True)]
-    await bench.write_program(start, program)
+    program = (march.element("up", "w0"), march.element("up", "r0"), march.element("down", "r0"))
+    await bench.write_program(start, march.encode_program(program))
     await RisingEdge(dut.i_clk)
-    # flip one data bit of the second instruction in the store
+    # flip one data bit of the second instruction in the store, each word carries a parity bit
     store = dut.u_march.store_r
     value = int(store.value)
-    store.value = value ^ (1 << ((start + 1) * (INSTR_W + 1) + 1))
+    store.value = value ^ (1 << ((start + 1) * (rec.INSTR_W + 1) + 1))
     await RisingEdge(dut.i_clk)
     group = 6
-    test = MarchTest(group=group, address_bits=3, column_bits=1, builtin_program=0, program_start=start)
-    bench.start(4, test)
+    test = march.MarchTest(address_bits=3, column_bits=1, elements=program)
+    bench.start(4, group, test, program_start=start)
     done = await bench.wait_done(4)
-    assert (done["status"], done["cause"]) == (DONE_FAIL, CAUSE_MISMATCH)
-    parity = [cycle for cycle, events in bench.fault_events if (events >> FAULT_PARITY) & 1]
+    assert (done["status"], done["cause"]) == (rec.DONE_FAIL, rec.CAUSE_MISMATCH)
+    parity = [cycle for cycle, events in bench.fault_events if (events >> rec.FAULT_PARITY) & 1]
     assert len(parity) == 1, bench.fault_events
     # only the first element ran
     assert [s[2] for s in bench.strobes[group]] == [False] * 8
     entries = [entry for _, entry in bench.fails[4]]
-    assert [e["kind"] for e in entries] == [FAIL_RUN_END] and entries[0]["run_passed"] == 0
+    assert [e["kind"] for e in entries] == [rec.FAIL_RUN_END] and entries[0]["run_passed"] == 0
     assert not bench.errors, bench.errors[:5]
 
 
@@ -580,23 +579,23 @@ async def reset_mid_run(dut):
     """A reset in mid-run idles every port, and a start in the first cycle after it runs."""
     bench = await new_bench(dut, ready_probability=0.6)
     group, engine = 13, 0
-    test = MarchTest(group=group, address_bits=8, column_bits=2, read_latency=3, first_macro=0, last_macro=2)
+    test = march.MarchTest(first_macro=0, last_macro=2, address_bits=8, column_bits=2, read_latency=3)
     bench.latency[group] = 3
-    bench.sram.faults = [StuckAt(group, 1, 3, 1)]
-    bench.start(engine, test)
+    bench.set_faults(stuck_bit(group, (1,), 3, 1, test.address_bits))
+    bench.start(engine, group, test)
     for _ in range(4000):
         await RisingEdge(dut.i_clk)
     assert not bench.done[engine]
     fails_before = len(bench.fails[engine])
     assert fails_before > 0
     since = bench.cycle + 6
-    short = MarchTest(group=group, address_bits=5, column_bits=1, read_latency=3)
-    bench.start(engine, short)
+    short = march.MarchTest(address_bits=5, column_bits=1, read_latency=3)
+    bench.start(engine, group, short)
     await bench.reset_pulse(4)
     assert bench.start_cycle[engine] == bench.release_cycle, "start not in the first cycle after reset"
     done = await bench.wait_done(engine)
-    assert (done["status"], done["cause"]) == (DONE_PASS, CAUSE_NONE)
-    bench.check_operations(group, short, MARCH_C_MINUS, since=since)
+    assert (done["status"], done["cause"]) == (rec.DONE_PASS, rec.CAUSE_NONE)
+    bench.check_operations(group, short, since=since)
     entries = [entry for cycle, entry in bench.fails[engine] if cycle >= bench.release_cycle]
-    assert [e["kind"] for e in entries] == [FAIL_MACRO_END, FAIL_RUN_END]
+    assert [e["kind"] for e in entries] == [rec.FAIL_MACRO_END, rec.FAIL_RUN_END]
     assert not bench.errors, bench.errors[:5]
