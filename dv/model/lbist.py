@@ -176,6 +176,29 @@ class LbistTest:
         return mask
 
 
+def compact_unload(test, pattern, words):
+    """MISR inputs of the scan-out words that unload one pattern."""
+    mask = ~test.response_mask(pattern) & ((1 << rec.NUM_CHAINS) - 1)
+    return [compact(word & mask) for word in words]
+
+
+def compacted_responses(test, responses):
+    """MISR input of every absorbed strobe; responses[p] holds the scan-out words that unload pattern p."""
+    return [value for pattern, words in enumerate(responses) for value in compact_unload(test, pattern, words)]
+
+
+def response_signatures(test, responses):
+    """Interval signatures of the given responses."""
+    ends = set(test.interval_ends())
+    misr = 0
+    signatures = []
+    for pattern, words in enumerate(responses):
+        misr = misr_of(compact_unload(test, pattern, words), misr)
+        if pattern in ends:
+            signatures.append(misr)
+    return signatures
+
+
 @dataclass
 class LbistRun:
     passed: bool

@@ -5,9 +5,10 @@ from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, Timer
 
-from lbist_model import (CAUSE_CAPTURE_TIMEOUT, CAUSE_MISMATCH, CAUSE_NONE, DETAIL_W, DONE_ABORTED,
-                         DONE_FAIL, DONE_PASS, NUM_CHAINS, SLOT_DONE_W,
-                         pack_lbist_fields, pack_start, scan_in_stream, unpack_done)
+from model import lbist
+from model import records as rec
+from model.records import (CAUSE_CAPTURE_TIMEOUT, CAUSE_MISMATCH, CAUSE_NONE, DONE_ABORTED, DONE_FAIL,
+                           DONE_PASS)
 
 STROBE_PERIOD = 4
 MAX_OVERHEAD = 4
@@ -35,7 +36,7 @@ class Lane:
         self.two_pulses = two_pulses
         self.ack_delay = ack_delay
         self.ready_chance = ready_chance
-        self.result = random.getrandbits(DETAIL_W)
+        self.result = random.getrandbits(rec.DETAIL_W)
 
         # scripted events, as cycle numbers or triggers
         self.abort_cycles = set()
@@ -65,12 +66,18 @@ class Lane:
         self.verdict = None
 
     def start_word(self):
-        fields = pack_lbist_fields(self.seed, self.patterns, self.chain_length,
-                                   interval_log=random.getrandbits(5),
-                                   sig_base=random.getrandbits(8), two_pulses=self.two_pulses,
-                                   at_speed=self.at_speed)
-        return pack_start(fields, entry=random.getrandbits(7), run=random.getrandbits(1),
-                          online=random.getrandbits(1), common=random.getrandbits(64))
+        fields = {
+            "seed": self.seed,
+            "patterns": self.patterns,
+            "chain_length": self.chain_length,
+            "interval_log": random.getrandbits(5),
+            "sig_base": random.getrandbits(8),
+            "two_pulses": self.two_pulses,
+            "at_speed": self.at_speed,
+        }
+        entry, run, online = random.getrandbits(7), random.getrandbits(1), random.getrandbits(1)
+        desc = rec.KIND_LAYOUTS[rec.KIND_LBIST].pack(random.getrandbits(64), **fields)
+        return rec.START_LAYOUT.pack(desc=desc, entry=entry, run=run, online=online)
 
     def step(self, cycle, out):
         """Observe this cycle's outputs and return this cycle's inputs."""
@@ -91,7 +98,7 @@ class Lane:
                   "stuck": self.stuck}
 
         if shift:
-            self.strobes.append((cycle, field(out["scan_in"], p, NUM_CHAINS), absorb))
+            self.strobes.append((cycle, field(out["scan_in"], p, rec.NUM_CHAINS), absorb))
             if self.abort_on_strobe == len(self.strobes):
                 self.abort_cycles.add(cycle)
             if self.fail_on_strobe == len(self.strobes):
@@ -147,7 +154,7 @@ class Lane:
             if random.random() < self.ready_chance:
                 inputs["ready"] = 1
                 assert self.done is None, f"partition {p}: second completion"
-                self.done = (cycle, unpack_done(field(out["done"], p, SLOT_DONE_W)))
+                self.done = (cycle, rec.DONE_LAYOUT.unpack(field(out["done"], p, rec.DONE_W)))
         return inputs
 
     # checks
@@ -158,7 +165,7 @@ class Lane:
         return [self.strobes[i:i + length] for i in range(0, len(self.strobes), length)]
 
     def check_stream(self, strobes):
-        expected = scan_in_stream(self.seed, strobes)
+        expected = lbist.scan_in_stream(self.seed, strobes)
         assert len(self.strobes) == strobes, f"{len(self.strobes)} strobes, expected {strobes}"
         for k, ((cycle, word, absorb), model) in enumerate(zip(self.strobes, expected)):
             assert word == model, f"strobe {k} (cycle {cycle}): scan-in {word:#x}, model {model:#x}"
@@ -274,7 +281,7 @@ class Bench:
             inputs = lane.step(self.cycle, out)
             for name in names:
                 vectors[name] |= inputs[name] << lane.partition
-            result |= lane.result << (lane.partition * DETAIL_W)
+            result |= lane.result << (lane.partition * rec.DETAIL_W)
 
         # one start every second cycle on the shared bus
         start_valid = 0

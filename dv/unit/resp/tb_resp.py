@@ -1,20 +1,13 @@
 import random
-import sys
-from pathlib import Path
 
 import cocotb
-import galois
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, Timer
 
-sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "prpg"))
+from model import lbist
+from model import records as rec
 
-from lbist_model import (DETAIL_W, MISR_DEGREES, NUM_CHAINS, ResponseModel,  # noqa: E402
-                         interval_ends, pack_lbist_fields, pack_range_entry, pack_start,
-                         unpack_detail)
-
-MISR_POLY = galois.Poly.Degrees(MISR_DEGREES)
 STROBE_PERIOD = 4
 SPARE_ADDRESS = 255
 # a test still running after this many cycles has lost a verdict
@@ -23,14 +16,6 @@ CYCLE_LIMIT = 50_000
 
 def value(signal):
     return int(signal.value)
-
-
-def galois_signature(values):
-    """sum of v_k x^(n-1-k) mod Q(x), as a GF(2) polynomial remainder."""
-    stream = 0
-    for k, word in enumerate(values):
-        stream ^= word << (len(values) - 1 - k)
-    return int(galois.Poly.Int(stream) % MISR_POLY)
 
 
 class RespLane:
@@ -45,10 +30,11 @@ class RespLane:
         self.sig_base = sig_base
         self.gap = gap
         self.lead = lead
-        self.model = ResponseModel(partition, patterns, interval_log, xmask, entries)
-        self.responses = [[random.getrandbits(NUM_CHAINS) for _ in range(chain_length)]
+        self.xmask = xmask
+        self.test = response_test(partition, patterns, chain_length, interval_log, xmask, entries)
+        self.responses = [[random.getrandbits(rec.NUM_CHAINS) for _ in range(chain_length)]
                           for _ in range(patterns)]
-        self.expected = self.model.signatures(self.responses)
+        self.expected = lbist.response_signatures(self.test, self.responses)
         self.stored = list(self.expected)
         self.driven = [list(words) for words in self.responses]
         self.events = {}
@@ -58,17 +44,23 @@ class RespLane:
 
     def check_against_galois(self):
         """The model's interval signatures are the GF(2) remainders of the compacted stream."""
-        values = self.model.compacted(self.responses)
-        for end, signature in zip(interval_ends(self.patterns, self.interval_log), self.expected):
-            assert galois_signature(values[:(end + 1) * self.chain_length]) == signature
+        values = lbist.compacted_responses(self.test, self.responses)
+        for end, signature in zip(self.test.interval_ends(), self.expected):
+            assert lbist.misr_remainder(values[:(end + 1) * self.chain_length]) == signature
 
     def start_word(self):
-        fields = pack_lbist_fields(random.getrandbits(64) or 1, self.patterns, self.chain_length,
-                                   interval_log=self.interval_log, sig_base=self.sig_base,
-                                   two_pulses=random.getrandbits(1),
-                                   at_speed=random.getrandbits(1))
-        return pack_start(fields, entry=random.getrandbits(7), run=random.getrandbits(1),
-                          online=random.getrandbits(1), common=random.getrandbits(64))
+        fields = {
+            "seed": random.getrandbits(64) or 1,
+            "patterns": self.patterns,
+            "chain_length": self.chain_length,
+            "interval_log": self.interval_log,
+            "sig_base": self.sig_base,
+            "two_pulses": random.getrandbits(1),
+            "at_speed": random.getrandbits(1),
+        }
+        entry, run, online = random.getrandbits(7), random.getrandbits(1), random.getrandbits(1)
+        desc = rec.KIND_LAYOUTS[rec.KIND_LBIST].pack(random.getrandbits(64), **fields)
+        return rec.START_LAYOUT.pack(desc=desc, entry=entry, run=run, online=online)
 
     def schedule(self, start):
         """Strobes every four cycles, a capture gap after each pass, response end after a pass."""
@@ -85,7 +77,7 @@ class RespLane:
 
     def step(self, cycle, fail, passed, result):
         if fail or passed:
-            self.verdicts.append(("fail" if fail else "pass", unpack_detail(result)))
+            self.verdicts.append(("fail" if fail else "pass", rec.LBIST_DETAIL.unpack(result)))
             self.events = {c: e for c, e in self.events.items() if c <= cycle}
             self.stop_cycle = cycle + 1
         return self.events.pop(cycle, None)
@@ -128,18 +120,17 @@ class Bench:
                 dut.i_sig_write_data.value = signature
                 await FallingEdge(dut.i_clk)
             dut.i_sig_write.value = 0
-            if lane.model.xmask:
+            if lane.xmask:
                 dut.i_xmask_write.value = 1
                 dut.i_xmask_write_partition.value = lane.partition
-                dut.i_xmask_write_data.value = lane.model.xmask
+                dut.i_xmask_write_data.value = lane.xmask
                 await FallingEdge(dut.i_clk)
                 dut.i_xmask_write.value = 0
         for index, entry in enumerate(entries):
             dut.i_range_write.value = 1
             dut.i_range_write_index.value = index
-            dut.i_range_write_data.value = pack_range_entry(entry["valid"], entry["partition"],
-                                                            entry["chain"], entry["first"],
-                                                            entry["last"])
+            dut.i_range_write_data.value = rec.pack_range(entry["first"], entry["last"], entry["chain"],
+                                                          entry["partition"], entry["valid"])
             await FallingEdge(dut.i_clk)
         dut.i_range_write.value = 0
 
@@ -163,10 +154,10 @@ class Bench:
         for lane in self.lanes:
             p = lane.partition
             event = lane.step(self.cycle, (fail >> p) & 1, (passed >> p) & 1,
-                              (results >> (p * DETAIL_W)) & ((1 << DETAIL_W) - 1))
+                              (results >> (p * rec.DETAIL_W)) & ((1 << rec.DETAIL_W) - 1))
             if event and event[0] == "absorb":
                 absorb |= 1 << p
-                scan_out |= event[1] << (p * NUM_CHAINS)
+                scan_out |= event[1] << (p * rec.NUM_CHAINS)
             elif event:
                 response_end |= 1 << p
             if lane.stop_cycle == self.cycle:
@@ -215,14 +206,20 @@ def check_fail(lane, interval, misr):
 
 def legal_interval_log(chain_length):
     log = 0
-    while (chain_length << log) < 8:
+    while (chain_length << log) < rec.MIN_INTERVAL_SHIFTS:
         log += 1
     return log
 
 
+def response_test(partition, patterns, chain_length, interval_log, xmask=0, entries=()):
+    # the seed plays no part in the response channel
+    return lbist.LbistTest(seed=1, patterns=patterns, length=chain_length, interval_log=interval_log,
+                           partition_index=partition, xmask=xmask, range_masks=tuple(entries))
+
+
 def random_masks(count, exclude=()):
     mask = 0
-    for chain in random.sample(sorted(set(range(NUM_CHAINS)) - set(exclude)), count):
+    for chain in random.sample(sorted(set(range(rec.NUM_CHAINS)) - set(exclude)), count):
         mask |= 1 << chain
     return mask
 
@@ -234,7 +231,7 @@ async def misr_matches_galois(dut):
     await bench.reset()
     lanes = []
     base = 0
-    for p in range(16):
+    for p in range(rec.NUM_PARTITIONS):
         chain_length = random.choice([1, 2, 3, 5, 8, 13])
         interval_log = legal_interval_log(chain_length) + random.choice([0, 0, 1])
         patterns = random.randint(3, 6 << interval_log)
@@ -254,8 +251,8 @@ async def misr_matches_galois(dut):
     await bench.run()
     for lane in lanes:
         check_pass(lane)
-        values = lane.model.compacted(lane.responses)
-        assert lane.verdicts[0][1]["misr"] == galois_signature(values)
+        values = lbist.compacted_responses(lane.test, lane.responses)
+        assert lane.verdicts[0][1]["misr"] == lbist.misr_remainder(values)
 
 
 @cocotb.test()
@@ -279,12 +276,12 @@ async def x_and_range_masks(dut):
                       gap=(1, 3))
     for lane in (short, longer):
         lane.check_against_galois()
-        plain = ResponseModel(lane.partition, patterns, lane.interval_log)
-        assert plain.signatures(lane.responses) != lane.expected, "masks without effect"
+        plain = response_test(lane.partition, patterns, lane.chain_length, lane.interval_log)
+        assert lbist.response_signatures(plain, lane.responses) != lane.expected, "masks without effect"
     # chain 33 of partition 4 is not masked, so a flip there must change the signature
     flipped = [list(words) for words in short.responses]
     flipped[5][0] ^= 1 << 33
-    assert short.model.signatures(flipped) != short.expected
+    assert lbist.response_signatures(short.test, flipped) != short.expected
     await bench.load([short, longer], entries)
     bench.start(short)
     bench.start(longer)
@@ -314,15 +311,15 @@ async def fault_in_partial_last_interval(dut):
     single = RespLane(2, 3, 4, 2, 8)
     clean = RespLane(3, 10, 2, 2, 16)
     for lane in (faulty, single):
-        lane.driven[-1][-1] ^= 1 << random.randrange(NUM_CHAINS)
+        lane.driven[-1][-1] ^= 1 << random.randrange(rec.NUM_CHAINS)
     await bench.load([faulty, single, clean])
     for lane in (faulty, single, clean):
         bench.start(lane)
     await bench.run()
 
     assert len(faulty.expected) == 3 and len(single.expected) == 1
-    check_fail(faulty, 2, faulty.model.signatures(faulty.driven)[2])
-    check_fail(single, 0, single.model.signatures(single.driven)[0])
+    check_fail(faulty, 2, lbist.response_signatures(faulty.test, faulty.driven)[2])
+    check_fail(single, 0, lbist.response_signatures(single.test, single.driven)[0])
     check_pass(clean)
 
 
