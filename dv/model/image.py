@@ -21,6 +21,10 @@ def unit_word(unit):
     return int.from_bytes(bytes(unit), "little")
 
 
+def record_fields(unit):
+    return RECORD_LAYOUT.unpack(unit_word(unit))
+
+
 def header(record_count, bypass=0, budget=0xFFF, reset_policy=0, lock_timeout=0x0010, clksel_timeout=0x0100,
            quiesce_debounce=0x0010, quiesce_timeout=0x0010, magic=rec.FLASH_MAGIC, crc=None):
     word = HEADER_LAYOUT.pack(
@@ -37,8 +41,8 @@ def header(record_count, bypass=0, budget=0xFFF, reset_policy=0, lock_timeout=0x
     return seal(word, crc)
 
 
-def record(kind, index, count, payload, crc=None):
-    return seal(RECORD_LAYOUT.pack(type=kind, index=index, count=count, payload=payload), crc)
+def record(kind, index, count, payload, crc=None, reserved=0):
+    return seal(RECORD_LAYOUT.pack(type=kind, index=index, count=count, reserved=reserved, payload=payload), crc)
 
 
 def test_record(entry, desc):
@@ -91,6 +95,12 @@ def build_image(head, records):
 def unit_offset(index):
     """Byte offset of record index in an image; -1 is the header."""
     return UNIT_BYTES * (index + 1)
+
+
+def flip_bit(unit, bit):
+    data = bytearray(unit)
+    data[bit // 8] ^= 1 << (bit % 8)
+    return bytes(data)
 
 
 def corrupt_crc(image, index=-1):
@@ -167,7 +177,7 @@ def desc_in_range(desc, build=DEFAULT_BUILD):
         patterns, length, k = f["patterns"], f["chain_length"], f["interval_log"]
         if f["seed"] == 0 or not 1 <= patterns <= rec.MAX_PATTERNS or not 1 <= length <= rec.MAX_CHAIN_LENGTH:
             return False
-        if k > 20 or (length << k) < 8:
+        if k > rec.MAX_INTERVAL_LOG or (length << k) < rec.MIN_INTERVAL_SHIFTS:
             return False
         return f["sig_base"] + -(-patterns >> k) <= rec.SIG_DEPTH
     if kind == rec.KIND_MBIST:
@@ -210,6 +220,22 @@ def record_in_range(kind, index, count, payload, build=DEFAULT_BUILD):
     if kind == rec.RECORD_TRIM_TABLE:
         return build.osc_en
     return False
+
+
+def record_writes(kind, index, count, payload, entry):
+    """Table writes of a record that passed its checks, as (table, index, data); entry is the
+    schedule entry a test record takes."""
+    if kind == rec.RECORD_TEST:
+        return [("sched", entry, payload)]
+    if kind == rec.RECORD_SIGNATURES:
+        return [("sig", index + i, (payload >> (64 * i)) & ((1 << 64) - 1)) for i in range(count)]
+    if kind == rec.RECORD_MICROCODE:
+        return [("ucode", index + i, (payload >> (rec.INSTR_W * i)) & ((1 << rec.INSTR_W) - 1)) for i in range(count)]
+    if kind == rec.RECORD_XMASK:
+        return [("xmask", index, payload & ((1 << rec.NUM_CHAINS) - 1))]
+    if kind == rec.RECORD_RANGE_MASK:
+        return [("range", index + i, (payload >> (64 * i)) & ((1 << 64) - 1)) for i in range(count)]
+    return [("trim", 0, payload & ((1 << (rec.TEMP_W * rec.TRIM_TABLE_ENTRIES)) - 1))]
 
 
 def builtin_schedule(build=DEFAULT_BUILD):
@@ -265,6 +291,8 @@ class BootResult:
     range_masks: dict = field(default_factory=dict)
     trim_table: list = None
     config: dict = None
+    writes: list = field(default_factory=list)
+    record_writes: list = field(default_factory=list)
 
     @property
     def valid(self):
@@ -284,6 +312,18 @@ class BootResult:
             failed_record=self.failed_record & 0x7F,
             entries=len(self.schedule),
         )
+
+    def port_status(self):
+        """boot_status_t fields as the boot unit drives them."""
+        return {
+            "done": 1,
+            "valid": int(self.valid),
+            "fallback": int(self.fallback),
+            "bypass": int(self.bypass),
+            "cause": self.cause,
+            "failed_record": self.failed_record & 0x7F,
+            "entries": len(self.schedule),
+        }
 
     def offline_entries(self):
         if self.bypass:
@@ -323,10 +363,11 @@ RESET_CONFIG = {
 
 
 def boot(image, build=DEFAULT_BUILD, axi_error_unit=None, watchdog_unit=None):
-    """Checks an image as the boot unit does.
+    """Checks an image as the boot unit does, and lists the table writes in order.
 
     axi_error_unit and watchdog_unit give the unit (-1 header, i record i) at which an AXI error
-    or the boot watchdog strikes, before that unit's checks."""
+    or the boot watchdog strikes, before that unit's checks. A watchdog at the unit after the last
+    record strikes once every record is checked."""
     result = BootResult(config=dict(RESET_CONFIG))
     schedule = []
     offline = 0
@@ -345,6 +386,7 @@ def boot(image, build=DEFAULT_BUILD, axi_error_unit=None, watchdog_unit=None):
             result.config = {name: head[name] for name in RESET_CONFIG}
         else:
             result.schedule = builtin_schedule(build)
+            result.writes += [("sched", entry, desc) for entry, desc in enumerate(result.schedule)]
         return result
 
     def strike(unit):
@@ -383,11 +425,14 @@ def boot(image, build=DEFAULT_BUILD, axi_error_unit=None, watchdog_unit=None):
             return fail(rec.BOOT_CAUSE_RECORD_TYPE, index)
         if not record_in_range(kind, first, count, payload, build):
             return fail(rec.BOOT_CAUSE_RANGE, index)
+        if kind == rec.RECORD_TEST and rec.COMMON_LAYOUT.get(payload, "offline"):
+            offline += 1
+            if offline > rec.MAX_OFFLINE_TESTS:
+                return fail(rec.BOOT_CAUSE_OFFLINE_COUNT, index)
+        writes = record_writes(kind, first, count, payload, len(schedule))
+        result.writes += writes
+        result.record_writes.append(writes)
         if kind == rec.RECORD_TEST:
-            if rec.COMMON_LAYOUT.get(payload, "offline"):
-                offline += 1
-                if offline > rec.MAX_OFFLINE_TESTS:
-                    return fail(rec.BOOT_CAUSE_OFFLINE_COUNT, index)
             schedule.append(payload)
         elif kind == rec.RECORD_SIGNATURES:
             for i in range(count):
@@ -396,11 +441,248 @@ def boot(image, build=DEFAULT_BUILD, axi_error_unit=None, watchdog_unit=None):
             for i in range(count):
                 result.microcode[first + i] = (payload >> (24 * i)) & ((1 << 24) - 1)
         elif kind == rec.RECORD_XMASK:
-            result.xmasks[first] = payload & ((1 << 128) - 1)
+            result.xmasks[first] = payload & ((1 << rec.NUM_CHAINS) - 1)
         elif kind == rec.RECORD_RANGE_MASK:
             for i in range(count):
                 result.range_masks[first + i] = (payload >> (64 * i)) & ((1 << 64) - 1)
         else:
             result.trim_table = [(payload >> (4 * c)) & 0xF for c in range(rec.TRIM_TABLE_ENTRIES)]
 
+    if watchdog_unit == head["record_count"]:
+        return fail(rec.BOOT_CAUSE_WATCHDOG, 0)
     return finish()
+
+
+# random images
+def random_common(rng, build, kind):
+    online = rng.random() < 0.3 if build.online_en else False
+    offline = 1 if not online else rng.randrange(2)
+    target = rng.randrange(build.partitions) if kind in (rec.KIND_LBIST, rec.KIND_MBIST) else 0
+    return {
+        "target": target,
+        "offline": int(offline),
+        "online": int(online),
+        "retry": rng.randrange(2),
+        "weight": rng.randrange(256),
+        "watchdog": rng.randrange(1, 1 << 16),
+    }
+
+
+def random_lbist(rng):
+    k = rng.randrange(0, 9)
+    chain = rng.randrange(max(1, -(-rec.MIN_INTERVAL_SHIFTS // (1 << k))), rec.MAX_CHAIN_LENGTH + 1)
+    intervals = rng.randrange(1, 33)
+    low = (intervals - 1) * (1 << k) + 1
+    high = min(intervals * (1 << k), rec.MAX_PATTERNS)
+    return {
+        "seed": rng.randrange(1, 1 << rec.PRPG_W),
+        "patterns": rng.randrange(low, high + 1),
+        "chain_length": chain,
+        "interval_log": k,
+        "sig_base": rng.randrange(0, rec.SIG_DEPTH - intervals + 1),
+        "two_pulses": rng.randrange(2),
+        "at_speed": rng.randrange(2),
+    }
+
+
+def random_mbist(rng, build):
+    address_bits = rng.randrange(1, rec.MEM_ADDR_WIDTH + 1)
+    first = rng.randrange(rec.GROUP_MACROS)
+    return {
+        "program_start": rng.randrange(rec.UCODE_DEPTH),
+        "builtin": rng.randrange(2),
+        "first_macro": first,
+        "last_macro": rng.randrange(first, rec.GROUP_MACROS),
+        "address_bits": address_bits,
+        "column_bits": rng.randrange(0, address_bits + 1),
+        "fast_row": rng.randrange(2),
+        "background": rng.randrange(4),
+        "data_width": rng.randrange(1, rec.MEM_DATA_WIDTH + 1),
+        "read_latency": rng.randrange(1, 4),
+        "repair_enable": rng.randrange(2) if build.repair_en else 0,
+    }
+
+
+def random_trim(rng):
+    return {
+        "target_count": rng.randrange(1, 1 << rec.COUNT_W),
+        "window": rng.randrange(rec.MIN_WINDOW, rec.MAX_WINDOW + 1),
+        "reciprocal": rng.randrange(1 << 16),
+        "tolerance": rng.randrange(1 << 12),
+    }
+
+
+def random_trace(rng):
+    osc_low = rng.randrange(1 << rec.COUNT_W)
+    pll_low = rng.randrange(1 << rec.COUNT_W)
+    return {
+        "osc_low": osc_low,
+        "osc_high": rng.randrange(osc_low, 1 << rec.COUNT_W),
+        "pll_low": pll_low,
+        "pll_high": rng.randrange(pll_low, 1 << rec.COUNT_W),
+        "window": rng.randrange(rec.MIN_WINDOW, rec.MAX_WINDOW + 1),
+        "samples": rng.randrange(3, 256),
+    }
+
+
+def random_test(rng, build, offline=None):
+    """A legal test record; offline=False gives an on-line only test."""
+    kinds = [rec.KIND_LBIST, rec.KIND_MBIST] + ([rec.KIND_TRIM, rec.KIND_TRACE] if build.osc_en else [])
+    kind = rng.choice(kinds)
+    fields = random_common(rng, build, kind)
+    if offline is not None:
+        fields["offline"] = int(offline)
+        if not offline:
+            fields["online"] = 1
+    if kind == rec.KIND_LBIST:
+        fields.update(random_lbist(rng))
+    elif kind == rec.KIND_MBIST:
+        fields.update(random_mbist(rng, build))
+    elif kind == rec.KIND_TRIM:
+        fields.update(random_trim(rng))
+    else:
+        fields.update(random_trace(rng))
+    return record(rec.RECORD_TEST, 0, 0, rec.pack_desc(kind, **fields), reserved=rng.randrange(256))
+
+
+def random_data(rng, build):
+    """A legal table record of a random type."""
+    kinds = [rec.RECORD_SIGNATURES, rec.RECORD_MICROCODE, rec.RECORD_XMASK, rec.RECORD_RANGE_MASK]
+    if build.osc_en:
+        kinds.append(rec.RECORD_TRIM_TABLE)
+    kind = rng.choice(kinds)
+    payload = rng.randrange(1 << 192)
+    if kind == rec.RECORD_SIGNATURES:
+        count = rng.randrange(1, 4)
+        return record(kind, rng.randrange(0, rec.SIG_DEPTH - count + 1), count, payload)
+    if kind == rec.RECORD_MICROCODE:
+        count = rng.randrange(1, 9)
+        return record(kind, rng.randrange(0, rec.UCODE_DEPTH - count + 1), count, payload)
+    if kind == rec.RECORD_XMASK:
+        return record(kind, rng.randrange(build.partitions), rng.randrange(256), payload)
+    if kind == rec.RECORD_RANGE_MASK:
+        count = rng.randrange(1, 4)
+        entries = 0
+        for slot in range(3):
+            first = rng.randrange(1 << rec.PATTERN_W)
+            last = rng.randrange(first, 1 << rec.PATTERN_W)
+            chain = rng.randrange(rec.NUM_CHAINS)
+            partition = rng.randrange(build.partitions)
+            entries |= rec.pack_range(first, last, chain, partition, rng.randrange(2)) << (64 * slot)
+        return record(kind, rng.randrange(0, rec.RANGE_ENTRIES - count + 1), count, entries)
+    return record(kind, rng.randrange(256), rng.randrange(256), payload)
+
+
+def random_records(rng, build, count, offline_limit=rec.MAX_OFFLINE_TESTS):
+    """count legal records, about half of them tests, at most offline_limit off-line."""
+    records = []
+    offline_tests = 0
+    for _ in range(count):
+        full = offline_tests >= offline_limit
+        if rng.random() < 0.5 and (build.online_en or not full):
+            unit = random_test(rng, build, offline=False if full else None)
+            if rec.COMMON_LAYOUT.get(record_fields(unit)["payload"], "offline"):
+                offline_tests += 1
+        else:
+            unit = random_data(rng, build)
+        records.append(unit)
+    return records
+
+
+def with_record_fields(unit, **fields):
+    """The record with some header fields (RECORD_LAYOUT names) or its payload replaced, resealed."""
+    values = record_fields(unit)
+    values.update(fields)
+    return record(values["type"], values["index"], values["count"], values["payload"], reserved=values["reserved"])
+
+
+def with_test_fields(unit, **fields):
+    """The test record with some descriptor fields replaced, resealed."""
+    payload = record_fields(unit)["payload"]
+    kind = rec.COMMON_LAYOUT.get(payload, "kind")
+    return with_record_fields(unit, payload=KIND_LAYOUTS[kind].pack(payload, **fields))
+
+
+def descriptor_faults(build):
+    """Descriptor changes that break exactly one range rule, by test kind."""
+    faults = {
+        rec.KIND_LBIST: [
+            {"seed": 0},
+            {"patterns": 0},
+            {"patterns": rec.MAX_PATTERNS + 1, "interval_log": rec.MAX_INTERVAL_LOG, "sig_base": 0},
+            {"chain_length": 0},
+            {"chain_length": rec.MAX_CHAIN_LENGTH + 1},
+            {"interval_log": rec.MAX_INTERVAL_LOG + 1, "chain_length": 8},
+            {"chain_length": 3, "interval_log": 1},
+            {"chain_length": 1, "interval_log": 2},
+            {"patterns": 1000, "interval_log": 6, "sig_base": 250, "chain_length": 8},
+            {"watchdog": 0},
+            {"offline": 0, "online": 0},
+        ],
+        rec.KIND_MBIST: [
+            {"address_bits": 0, "column_bits": 0},
+            {"address_bits": rec.MEM_ADDR_WIDTH + 1},
+            {"address_bits": 4, "column_bits": 5},
+            {"first_macro": 9, "last_macro": 8},
+            {"data_width": 0},
+            {"data_width": rec.MEM_DATA_WIDTH + 1},
+            {"read_latency": 0},
+            {"watchdog": 0},
+        ],
+        rec.KIND_TRIM: [
+            {"window": rec.MIN_WINDOW - 1},
+            {"window": rec.MAX_WINDOW + 1},
+            {"target_count": 0},
+        ],
+        rec.KIND_TRACE: [
+            {"window": rec.MIN_WINDOW - 1},
+            {"window": rec.MAX_WINDOW + 1},
+            {"samples": 2},
+            {"osc_low": 5, "osc_high": 4},
+            {"pll_low": 7, "pll_high": 6},
+        ],
+    }
+    if not build.repair_en:
+        faults[rec.KIND_MBIST].append({"repair_enable": 1})
+    if not build.online_en:
+        faults[rec.KIND_LBIST].append({"online": 1})
+    return faults
+
+
+def table_faults(build):
+    """Header changes of table records that break exactly one range rule, as (type, change)."""
+    return [
+        (rec.RECORD_SIGNATURES, {"count": 0}),
+        (rec.RECORD_SIGNATURES, {"count": 4, "index": 0}),
+        (rec.RECORD_SIGNATURES, {"count": 2, "index": rec.SIG_DEPTH - 1}),
+        (rec.RECORD_MICROCODE, {"count": 0}),
+        (rec.RECORD_MICROCODE, {"count": 9, "index": 0}),
+        (rec.RECORD_MICROCODE, {"count": 8, "index": rec.UCODE_DEPTH - 7}),
+        (rec.RECORD_XMASK, {"index": build.partitions}),
+        (rec.RECORD_XMASK, {"index": 200}),
+        (rec.RECORD_RANGE_MASK, {"count": 0}),
+        (rec.RECORD_RANGE_MASK, {"count": 4, "index": 0}),
+        (rec.RECORD_RANGE_MASK, {"count": 3, "index": rec.RANGE_ENTRIES - 2}),
+    ]
+
+
+def break_record(rng, build, unit):
+    """One random fault in a legal record: a range rule broken, a flipped bit or a bad type."""
+    choice = rng.random()
+    if choice < 0.15:
+        return flip_bit(unit, rng.randrange(256))
+    if choice < 0.25:
+        return with_record_fields(unit, type=rng.choice([0x00, 0x07, 0x08, 0x41, 0xFF]))
+    values = record_fields(unit)
+    if values["type"] == rec.RECORD_TEST:
+        kind = rec.COMMON_LAYOUT.get(values["payload"], "kind")
+        return with_test_fields(unit, **rng.choice(descriptor_faults(build)[kind]))
+    options = [change for kind, change in table_faults(build) if kind == values["type"]]
+    if values["type"] == rec.RECORD_RANGE_MASK:
+        slot = rng.randrange(3)
+        bad = rec.pack_range(10, 9, 0, 0, 1) << (64 * slot)
+        keep = values["payload"] & ~(((1 << 64) - 1) << (64 * slot))
+        options.append({"payload": keep | bad})
+    if not options:
+        return flip_bit(unit, rng.randrange(256))
+    return with_record_fields(unit, **rng.choice(options))

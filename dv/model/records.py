@@ -40,6 +40,7 @@ TEMP_W = 4
 COUNT_W = 20
 WINDOW_W = 17
 PRPG_W = 64
+PATTERN_W = 24
 MISR_W = 64
 INSTR_W = 24
 DETAIL_W = 96
@@ -700,3 +701,12 @@ TRIM_CODES_LAYOUT = Layout(16, [("coarse", 0, 5), ("fine", 5, 7), ("temp", 12, 4
 def pack_trim_table(table):
     """Temperature codes of the trim table, entry c at bits [4c+3:4c]."""
     return sum((code & 0xF) << (TEMP_W * coarse) for coarse, code in enumerate(table))
+
+
+def pack_config(rng=None, **values):
+    """config_t; a field not given is zero, or random from rng so that a unit must ignore it."""
+    word = 0
+    for name, (_, size) in sorted(CONFIG_LAYOUT.fields.items(), key=lambda item: -item[1][0]):
+        value = values.get(name, rng.getrandbits(size) if rng else 0)
+        word = CONFIG_LAYOUT.set(word, name, value & ((1 << size) - 1))
+    return word

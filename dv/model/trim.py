@@ -138,3 +138,94 @@ class Oscillator:
         """Temperature code per coarse code that cancels temp_offset."""
         code = int(round(8 - self.temp_offset / self.temp_step))
         return [min(15, max(0, code))] * rec.TRIM_TABLE_ENTRIES
+
+
+# trace
+SOURCE_OSC = 0
+SOURCE_PLL = 1
+TRACE_MIN_SAMPLES = 3
+
+
+@dataclass
+class TraceResult:
+    passed: bool
+    cause: int
+    count: int
+    windows: int
+
+    def status(self):
+        return rec.DONE_PASS if self.passed else rec.DONE_FAIL
+
+
+def run_trace(count, samples, osc_limits, pll_limits):
+    """Trace of the oscillator, then of the PLL, each over samples windows (at least three) and
+    filtered by the median of the last three. count(source) returns the window count, or None for
+    an invalid window. The result carries the last filtered count."""
+    windows = 0
+    filtered = 0
+    for source, (low, high) in ((SOURCE_OSC, osc_limits), (SOURCE_PLL, pll_limits)):
+        history = []
+        for _ in range(max(samples, TRACE_MIN_SAMPLES)):
+            value = count(source)
+            windows += 1
+            if value is None:
+                return TraceResult(False, rec.CAUSE_INVALID_WINDOW, filtered, windows)
+            history = (history + [value])[-3:]
+            if len(history) == 3:
+                filtered = median(history)
+                if not low <= filtered <= high:
+                    return TraceResult(False, rec.CAUSE_LIMIT, filtered, windows)
+    return TraceResult(True, rec.CAUSE_NONE, filtered, windows)
+
+
+# oscillator frequency for clocked benches, about 400 MHz at mid codes
+REF_PERIOD_PS = 10_000
+OSC_BASE_MHZ = 400.0
+COARSE_STEP = 0.03
+FINE_STEP = 0.0012
+TEMP_STEP = 0.01
+
+
+def osc_mhz(coarse, fine, temp):
+    return (
+        OSC_BASE_MHZ
+        * (1.0 + COARSE_STEP * (coarse - 16))
+        * (1.0 + FINE_STEP * (fine - FINE_START))
+        * (1.0 + TEMP_STEP * (temp - 8))
+    )
+
+
+def window_count(mhz, window):
+    """Ideal count of a clock of mhz over window reference cycles."""
+    return mhz * window * REF_PERIOD_PS / 1e6
+
+
+def period_ps(mhz):
+    return max(2, round(1e6 / mhz))
+
+
+def count_of_period(period, window):
+    return window * REF_PERIOD_PS / period
+
+
+def reciprocal_for(target_count):
+    """Reciprocal of the counts per fine step near the target, 12 fraction bits."""
+    return round(4096 / (target_count * FINE_STEP))
+
+
+class WindowNoise:
+    """Frequency offset of each window in counts: uniform within the spread, with seeded outliers."""
+
+    def __init__(self, seed, spread=3, outlier_rate=0.02, outlier_low=40, outlier_high=200):
+        self.rng = random.Random(seed)
+        self.spread = spread
+        self.outlier_rate = outlier_rate
+        self.outlier_low = outlier_low
+        self.outlier_high = outlier_high
+        self.outliers = 0
+
+    def offset(self):
+        if self.rng.random() < self.outlier_rate:
+            self.outliers += 1
+            return self.rng.choice((-1, 1)) * self.rng.randint(self.outlier_low, self.outlier_high)
+        return self.rng.randint(-self.spread, self.spread)

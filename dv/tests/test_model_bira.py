@@ -97,3 +97,26 @@ def test_unrepairable_keeps_the_word():
     existing = rec.Repair([100, 101], [None] * 4, macro=3)
     analysis = bira.analyse(existing, [(0, 0b11111)], 0)
     assert analysis.outcome == rec.REPAIR_UNREPAIRABLE and analysis.repair == existing
+
+
+def test_run_outcome():
+    repaired = bira.Analysis(rec.REPAIR_REPAIRED, rec.Repair.empty())
+    clean = bira.Analysis(rec.REPAIR_NONE, rec.Repair.empty())
+    failed = bira.Analysis(rec.REPAIR_UNREPAIRABLE, rec.Repair.empty())
+    assert bira.run_outcome([]) == (rec.REPAIR_NONE, False)
+    assert bira.run_outcome([clean, repaired]) == (rec.REPAIR_REPAIRED, True)
+    assert bira.run_outcome([repaired, failed]) == (rec.REPAIR_UNREPAIRABLE, True)
+    assert bira.run_outcome([clean, failed]) == (rec.REPAIR_UNREPAIRABLE, False)
+
+
+def test_chain_words_and_fuse_word():
+    repairs = [rec.Repair([macro, None], [None, None, macro + 3, None], macro) for macro in range(rec.GROUP_MACROS)]
+    chain = sum(repair.encode() << (rec.REPAIR_W * macro) for macro, repair in enumerate(repairs))
+    assert chain < 1 << bira.CHAIN_BITS == 1 << 992
+    assert bira.chain_words(chain) == [repair.encode() for repair in repairs]
+
+    word = repairs[5].pack(reserved_low=2, reserved_high=0xABCDEF)
+    fields = rec.REPAIR_LAYOUT.unpack(word)
+    assert (fields["macro"], fields["reserved_low"], fields["reserved_high"]) == (5, 2, 0xABCDEF)
+    assert word & ((1 << rec.REPAIR_W) - 1) == repairs[5].encode()
+    assert rec.repair_crc_ok(word) and rec.Repair.unpack(word) == repairs[5]

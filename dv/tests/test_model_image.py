@@ -231,3 +231,45 @@ def test_bypass_and_builtin_schedule():
     f = rec.unpack_desc(schedule[16])
     assert (f["kind"], f["window"], f["samples"], f["osc_high"], f["pll_high"]) == (3, 1024, 3, 0xFFFFF, 0xFFFFF)
     assert all(image.desc_in_range(desc) for desc in schedule)
+
+
+def test_table_writes_in_record_order():
+    result = image.boot(full_image())
+    tables = [table for table, _, _ in result.writes]
+    assert tables[:4] == ["sched"] * 4
+    assert tables.count("sig") == 7 and tables.count("ucode") == 6 and tables.count("range") == 3
+    assert [write for write in result.writes if write[0] == "sched"] == [
+        ("sched", entry, desc) for entry, desc in enumerate(result.schedule)
+    ]
+    assert ("xmask", 3, 1 << 127 | 5) in result.writes
+    trim_writes = [data for table, _, data in result.writes if table == "trim"]
+    assert trim_writes == [rec.pack_trim_table(result.trim_table)]
+    assert sum(result.record_writes, []) == result.writes
+    status = result.port_status()
+    assert status == {"done": 1, "valid": 1, "fallback": 0, "bypass": 0, "cause": 0, "failed_record": 0, "entries": 4}
+
+
+def test_fallback_writes_follow_the_records_before_the_failure():
+    data = full_image()
+    good = image.boot(data)
+    builtin = [("sched", entry, desc) for entry, desc in enumerate(image.builtin_schedule())]
+    for unit in range(len(good.record_writes) + 1):
+        result = image.boot(data, watchdog_unit=unit)
+        assert result.cause == rec.BOOT_CAUSE_WATCHDOG
+        assert result.writes == sum(good.record_writes[:unit], []) + builtin
+        assert result.port_status()["entries"] == len(builtin)
+    corrupt = image.boot(image.corrupt_crc(data, 5))
+    assert corrupt.writes == sum(good.record_writes[:5], []) + builtin
+
+
+def test_random_records_are_legal_and_faults_break_them():
+    rng = random.Random(3)
+    for build in (rec.DEFAULT_BUILD, rec.REDUCED_BUILD):
+        for _ in range(20):
+            records = image.random_records(rng, build, rng.randrange(1, 60))
+            data = image.build_image({}, records)
+            assert image.boot(data, build).valid
+            position = rng.randrange(len(records))
+            records[position] = image.break_record(rng, build, records[position])
+            result = image.boot(image.build_image({}, records), build)
+            assert result.fallback and result.failed_record == position

@@ -129,3 +129,22 @@ def test_all_chains_masked_gives_zero():
 def test_two_pulses_differ():
     partition = lbist.Partition(6, seed=9)
     assert lbist.signatures_for(partition, make_test()) != lbist.signatures_for(partition, make_test(two_pulses=True))
+
+
+def test_response_signatures_match_a_run():
+    partition = lbist.Partition(6, seed=9)
+    test = make_test(xmask=1 << 3, range_masks=(rec.pack_range(2, 9, 40, 4),))
+    run = lbist.run_lbist(partition.copy(), test, keep_vectors=True)
+
+    # the scan-out words of the same run, captured from an identical partition
+    copy = partition.copy()
+    stream = lbist.prpg_states(test.seed, (test.patterns + 1) * test.length)
+    responses = []
+    for pattern in range(test.patterns + 1):
+        words = [copy.shift(lbist.phase_shift(next(stream))) for _ in range(test.length)]
+        if pattern:
+            responses.append(words)
+        if pattern < test.patterns:
+            copy.capture()
+    assert lbist.compacted_responses(test, responses) == run.vectors
+    assert lbist.response_signatures(test, responses) == run.signatures

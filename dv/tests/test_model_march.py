@@ -158,3 +158,55 @@ def test_mbist_without_repair():
     outcome = march.mbist_test(memories, march_test())
     assert (outcome["status"], outcome["runs"], outcome["cause"]) == (rec.STATUS_FAIL, 1, rec.CAUSE_MISMATCH)
     assert rec.MBIST_DETAIL.unpack(outcome["detail"])["repair"] == rec.REPAIR_DISABLED
+
+
+def test_elements_as_written():
+    assert march.element("up", "w0") == march.MARCH_C_MINUS[0]
+    assert march.element("down", "r1", "w0") == march.MARCH_C_MINUS[4]
+    with pytest.raises(ValueError):
+        march.element("sideways", "r0")
+
+
+def test_operation_sequence():
+    test = march_test(address_bits=3, column_bits=1, fast_row=True, first_macro=2, last_macro=3, data_width=4)
+    operations = list(march.march_operations(test))
+    assert len(operations) == 2 * 10 * 8
+    assert operations[:3] == [(2, False, 0, 0), (2, False, 2, 0), (2, False, 4, 0)]
+    # the fourth element reads and writes in the fast-row down order
+    down = [op for op in operations[:80] if op[1]][16:18]
+    assert down == [(2, True, 7, 0), (2, True, 5, 0)]
+    assert operations[80][0] == 3
+    # bit 1 stuck at 1 fails exactly the reads that expect it low
+    assert run_reads(test) == sum(1 for _, is_read, _, data in operations if is_read and not data & 2)
+
+
+def run_reads(test):
+    faulty = {number: macro(address_bits=3, column_bits=1) for number in range(4)}
+    for number in (2, 3):
+        faulty[number].inject(*[march.stuck_at(address, 1, 1) for address in range(8)])
+    return len(march.run_march(faulty, test).failures)
+
+
+@pytest.mark.parametrize("program_start", [None, 9])
+def test_descriptor_round_trip(program_start):
+    elements = march.MARCH_C_MINUS if program_start is None else (march.element("up", "w1"), march.element("up", "r1"))
+    test = march_test(first_macro=1, last_macro=14, fast_row=True, background=rec.BG_COLUMN_STRIPE, data_width=77,
+                      read_latency=3, repair_enable=True, elements=elements)
+    desc = test.desc(5, program_start, weight=9)
+    fields = rec.unpack_desc(desc)
+    assert (fields["kind"], fields["target"], fields["weight"], fields["offline"]) == (rec.KIND_MBIST, 5, 9, 1)
+    store = {9 + i: word for i, word in enumerate(march.encode_program(elements))}
+    assert march.MarchTest.from_desc(desc, store) == test
+
+
+def test_descriptor_needs_a_program_start():
+    with pytest.raises(ValueError):
+        march_test(elements=(march.element("up", "w0"),)).desc(0)
+
+
+def test_fully_stuck_bit_line():
+    faulty = macro(address_bits=12, column_bits=2)
+    faulty.inject(*[march.stuck_at(address, 7, 0) for address in range(1 << 12)])
+    run = march.run_march({0: faulty}, march_test(address_bits=12))
+    assert len(run.failures) == 2 * (1 << 12)
+    assert {read.bits for read in run.failures} == {1 << 7}

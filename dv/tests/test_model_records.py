@@ -103,3 +103,19 @@ def test_register_constants():
     assert rec.REDUCED_BUILD.build_register() == 0x08101000
     assert rec.KEY_FIRST == rec.FLASH_MAGIC == int.from_bytes(b"MBST", "big")
     assert rec.KEY_SECOND == rec.KEY_FIRST ^ 0xFFFFFFFF
+
+
+@pytest.mark.parametrize(
+    "layout",
+    [rec.FAIL_LAYOUT, rec.REPAIR_RESPONSE_LAYOUT, rec.BOOT_STATUS_PORT_LAYOUT, rec.BOOT_CONFIG_LAYOUT, rec.CONFIG_LAYOUT],
+)
+def test_port_layouts_fill_their_words(layout):
+    # these ports carry no reserved bits, so the fields tile the word
+    assert sum(size for _, size in layout.fields.values()) == layout.width
+    test_round_trip(layout)
+
+
+def test_trim_table_word():
+    table = [(3 * coarse) % 16 for coarse in range(rec.TRIM_TABLE_ENTRIES)]
+    word = rec.pack_trim_table(table)
+    assert [(word >> (rec.TEMP_W * coarse)) & 0xF for coarse in range(rec.TRIM_TABLE_ENTRIES)] == table

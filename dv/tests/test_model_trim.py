@@ -92,3 +92,41 @@ def test_detail():
     result = trim.TrimResult(True, 0, 17, 70, 9, 1023, 30)
     assert rec.OSC_DETAIL.unpack(result.detail()) == {"coarse": 17, "fine": 70, "temp": 9, "count": 1023,
                                                       "windows": 30}
+
+
+def trace_windows(counts):
+    queue = list(counts)
+
+    def count(source):
+        expected_source, value = queue.pop(0)
+        assert source == expected_source
+        return value
+
+    return count, queue
+
+
+def test_trace_passes_through_single_outliers():
+    osc = [1000, 1400, 1001, 999, 1002]
+    pll = [800, 801, 500, 799, 800]
+    count, queue = trace_windows([(trim.SOURCE_OSC, c) for c in osc] + [(trim.SOURCE_PLL, c) for c in pll])
+    result = trim.run_trace(count, 5, (990, 1010), (790, 810))
+    assert (result.status(), result.cause, result.count, result.windows) == (rec.DONE_PASS, rec.CAUSE_NONE, 799, 10)
+    assert not queue
+
+
+def test_trace_limit_and_invalid_window():
+    count, _ = trace_windows([(trim.SOURCE_OSC, c) for c in (1000, 1300, 1290, 1000)])
+    result = trim.run_trace(count, 4, (990, 1010), (0, 10))
+    assert (result.passed, result.cause, result.count, result.windows) == (False, rec.CAUSE_LIMIT, 1290, 3)
+
+    windows = [(trim.SOURCE_OSC, 1000)] * 3 + [(trim.SOURCE_PLL, 800), (trim.SOURCE_PLL, None)]
+    count, _ = trace_windows(windows)
+    result = trim.run_trace(count, 1, (990, 1010), (790, 810))
+    assert (result.cause, result.count, result.windows) == (rec.CAUSE_INVALID_WINDOW, 1000, 5)
+
+
+def test_clock_frequency_model():
+    assert trim.osc_mhz(16, trim.FINE_START, 8) == trim.OSC_BASE_MHZ
+    assert trim.window_count(400.0, 256) == 1024
+    assert trim.count_of_period(trim.period_ps(400.0), 256) == 1024
+    assert trim.reciprocal_for(1024) == round(4096 / (1024 * trim.FINE_STEP))

@@ -13,13 +13,13 @@ from cocotbext.axi import AxiReadBus
 from cocotbext.axi.axi_channels import AxiARBus, AxiRBus
 from cocotbext.axi.axi_ram import AxiRamRead
 
-import boot_images as images
-import boot_model as model
-from boot_model import (
-    CAUSE_AXI_ERROR, CAUSE_HEADER_CRC, CAUSE_HEADER_FIELD, CAUSE_OFFLINE_COUNT, CAUSE_RANGE,
-    CAUSE_RECORD_CRC, CAUSE_RECORD_TYPE, CAUSE_WATCHDOG, KIND_LBIST, KIND_MBIST, KIND_TRACE, KIND_TRIM,
-    RECORD_BYTES, RECORD_MICROCODE, RECORD_RANGE_MASK, RECORD_SIGNATURES, RECORD_TRIM_TABLE,
-    RECORD_XMASK)
+from model import image
+from model import records as rec
+from model.records import (
+    BOOT_CAUSE_AXI_ERROR, BOOT_CAUSE_HEADER_CRC, BOOT_CAUSE_HEADER_FIELD, BOOT_CAUSE_OFFLINE_COUNT,
+    BOOT_CAUSE_RANGE, BOOT_CAUSE_RECORD_CRC, BOOT_CAUSE_RECORD_TYPE, BOOT_CAUSE_WATCHDOG, KIND_LBIST,
+    KIND_MBIST, KIND_TRACE, KIND_TRIM, RECORD_MICROCODE, RECORD_RANGE_MASK, RECORD_SIGNATURES,
+    RECORD_TRIM_TABLE, RECORD_XMASK, UNIT_BYTES)
 
 CLOCK_PS = 2500
 FLASH_SIZE = 1 << 18
@@ -38,11 +38,25 @@ WRITE_PORTS = {
 
 
 def build_from_env():
-    return model.Build(
+    return rec.Build(
         online_en=os.environ.get("ONLINE_EN", "1") == "1",
         repair_en=os.environ.get("REPAIR_EN", "1") == "1",
         osc_en=os.environ.get("OSC_EN", "1") == "1",
-        flash_base=int(os.environ.get("FLASH_BASE", "0")),
+    )
+
+
+def descriptor_record(kind, **fields):
+    return image.record(rec.RECORD_TEST, 0, 0, rec.pack_desc(kind, **fields))
+
+
+def expected_boot(units, build, axi_error_unit=None, watchdog_unit=None):
+    """The model boot of the given 32-byte units, header first, with an AXI error or a watchdog
+    expiry at a unit of the same numbering."""
+    return image.boot(
+        b"".join(units),
+        build,
+        axi_error_unit=None if axi_error_unit is None else axi_error_unit - 1,
+        watchdog_unit=None if watchdog_unit is None else watchdog_unit - 1,
     )
 
 
@@ -93,14 +107,14 @@ class Observation:
 
     @property
     def status(self):
-        return model.unpack(model.STATUS_FIELDS, self.statuses[-1]) if self.statuses else None
+        return rec.BOOT_STATUS_PORT_LAYOUT.unpack(self.statuses[-1]) if self.statuses else None
 
 
 class Env:
     def __init__(self, dut, use_ram=True):
         self.dut = dut
         self.build = build_from_env()
-        self.base = self.build.flash_base
+        self.base = int(os.environ.get("FLASH_BASE", "0"))
         self.rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")))
         self.obs = Observation()
         self.in_reset = True
@@ -117,8 +131,8 @@ class Env:
     # flash contents and reset
 
     def load(self, units):
-        data = model.image(units)
-        self.flash.write(self.base, data + bytes(RECORD_BYTES * 2))
+        data = b"".join(units)
+        self.flash.write(self.base, data + bytes(UNIT_BYTES * 2))
         self.flash.error_addresses = set()
 
     async def reset(self):
@@ -244,24 +258,24 @@ def check_sequence(obs, expected_status, success, config=None):
         assert len(obs.config_pulses) == 1, f"{len(obs.config_pulses)} configuration pulses"
         cycle, value = obs.config_pulses[0]
         assert cycle == done - 1, "configuration pulse not right before done"
-        assert model.unpack(model.CONFIG_FIELDS, value) == config, "configuration values"
+        assert rec.BOOT_CONFIG_LAYOUT.unpack(value) == config, "configuration values"
         assert not obs.fault_pulses, f"fault events on success: {obs.fault_pulses}"
     else:
         assert not obs.config_pulses, "configuration pulsed on a fallback"
-        assert obs.fault_pulses == [(done, 1 << model.FAULT_BOOT_FALLBACK)], \
+        assert obs.fault_pulses == [(done, 1 << rec.FAULT_BOOT_FALLBACK)], \
             f"fault events {obs.fault_pulses}, expected one fallback pulse at {done}"
 
 
 def check_outcome(obs, expected):
     assert obs.writes == expected.writes, first_difference(obs.writes, expected.writes)
-    check_sequence(obs, expected.status, not expected.fallback, expected.config)
+    check_sequence(obs, expected.port_status(), expected.valid, expected.config)
 
 
 def check_fetch_plan(obs, base, record_count):
     """Header burst first, then contiguous record bursts as long as the page and image allow."""
     assert obs.bursts[0] == (base, 4), f"header burst {obs.bursts[0]}"
-    address = base + RECORD_BYTES
-    end = address + RECORD_BYTES * record_count
+    address = base + UNIT_BYTES
+    end = address + UNIT_BYTES * record_count
     for burst_address, length in obs.bursts[1:]:
         assert burst_address == address, f"burst at {burst_address:#x}, expected {address:#x}"
         wanted = min(16, (end - address) // 8, (PAGE_BYTES - address % PAGE_BYTES) // 8)
@@ -282,14 +296,14 @@ def header_for(records, rng=None, **fields):
             "quiesce_timeout": rng.randrange(1 << 16),
         }
     values.update(fields)
-    return model.header(len(records), **values)
+    return image.header(len(records), **values)
 
 
 async def boot_and_check(env, units, axi_error_unit=None, errors=(), expect_cause=None):
-    expected = model.expected(units, env.build, axi_error_unit)
+    expected = expected_boot(units, env.build, axi_error_unit)
     if expect_cause is not None:
-        assert expected.status["cause"] == expect_cause, \
-            f"image does not test cause {expect_cause}: model gives {expected.status}"
+        assert expected.cause == expect_cause, \
+            f"image does not test cause {expect_cause}: model gives {expected.port_status()}"
     obs = await env.boot(units, errors=errors)
     check_outcome(obs, expected)
     return obs, expected
@@ -298,34 +312,34 @@ async def boot_and_check(env, units, axi_error_unit=None, errors=(), expect_caus
 def sample_records(build):
     """One legal record of every type the build takes, at limits where possible."""
     records = [
-        model.test_record(KIND_LBIST, target=15, offline=1, weight=7, watchdog=1, seed=1 << 63,
+        descriptor_record(KIND_LBIST, target=15, offline=1, weight=7, watchdog=1, seed=1 << 63,
                           patterns=1 << 20, chain_length=512, interval_log=20, sig_base=255),
-        model.test_record(KIND_LBIST, target=0, offline=1, weight=1, watchdog=0xFFFF, seed=5,
+        descriptor_record(KIND_LBIST, target=0, offline=1, weight=1, watchdog=0xFFFF, seed=5,
                           patterns=1000, chain_length=8, interval_log=6, sig_base=240),
-        model.test_record(KIND_LBIST, target=3, offline=1, weight=2, watchdog=3, seed=9, patterns=1,
+        descriptor_record(KIND_LBIST, target=3, offline=1, weight=2, watchdog=3, seed=9, patterns=1,
                           chain_length=1, interval_log=3, sig_base=0),
-        model.test_record(KIND_MBIST, target=7, offline=1, retry=1, weight=3, watchdog=10, program_start=31,
-                          builtin_program=0, first_macro=2, last_macro=2, address_bits=12, column_bits=12,
+        descriptor_record(KIND_MBIST, target=7, offline=1, retry=1, weight=3, watchdog=10, program_start=31,
+                          builtin=0, first_macro=2, last_macro=2, address_bits=12, column_bits=12,
                           fast_row=1, background=3, data_width=144, read_latency=3),
-        model.record(RECORD_SIGNATURES, 253, 3, (1 << 192) - 12345),
-        model.record(RECORD_MICROCODE, 24, 8, 0x123456_ABCDEF_0F0F0F_F0F0F0_000001_800000_7FFFFF_555555),
-        model.record(RECORD_XMASK, 15, 0, (1 << 191) | (1 << 127) | 0xDEAD),
-        model.record(RECORD_RANGE_MASK, 13, 3,
-                     model.range_entry(4, 4, 127, 15)
-                     | model.range_entry(9, 3, 0, 0, valid=0) << 64
-                     | model.range_entry(0, (1 << 24) - 1, 5, 6) << 128),
+        image.record(RECORD_SIGNATURES, 253, 3, (1 << 192) - 12345),
+        image.record(RECORD_MICROCODE, 24, 8, 0x123456_ABCDEF_0F0F0F_F0F0F0_000001_800000_7FFFFF_555555),
+        image.record(RECORD_XMASK, 15, 0, (1 << 191) | (1 << 127) | 0xDEAD),
+        image.record(RECORD_RANGE_MASK, 13, 3,
+                     rec.pack_range(4, 4, 127, 15)
+                     | rec.pack_range(9, 3, 0, 0, valid=0) << 64
+                     | rec.pack_range(0, (1 << 24) - 1, 5, 6) << 128),
     ]
     if build.online_en:
-        records.append(model.test_record(KIND_MBIST, target=1, online=1, weight=0, watchdog=2,
-                                         builtin_program=1, address_bits=1, column_bits=0, data_width=1,
+        records.append(descriptor_record(KIND_MBIST, target=1, online=1, weight=0, watchdog=2,
+                                         builtin=1, address_bits=1, column_bits=0, data_width=1,
                                          read_latency=1, repair_enable=int(build.repair_en)))
     if build.osc_en:
         records += [
-            model.test_record(KIND_TRIM, offline=1, weight=1, watchdog=4, target_count=1, window=256,
+            descriptor_record(KIND_TRIM, offline=1, weight=1, watchdog=4, target_count=1, window=256,
                               reciprocal=0x1234, tolerance=7),
-            model.test_record(KIND_TRACE, offline=1, weight=1, watchdog=4, window=65536, samples=3,
+            descriptor_record(KIND_TRACE, offline=1, weight=1, watchdog=4, window=65536, samples=3,
                               osc_low=3, osc_high=3, pll_low=0, pll_high=0xFFFFF),
-            model.record(RECORD_TRIM_TABLE, 0, 0, (1 << 128) - 3),
+            image.record(RECORD_TRIM_TABLE, 0, 0, (1 << 128) - 3),
         ]
     return records
 
@@ -340,17 +354,17 @@ async def test_good_image(dut):
     records = sample_records(env.build)
     units = [header_for(records, env.rng)] + records
     obs, expected = await boot_and_check(env, units)
-    assert expected.status["valid"] == 1
+    assert expected.valid
     check_fetch_plan(obs, env.base, len(records))
 
-    records = images.random_records(env.rng, env.build, 128)
+    records = image.random_records(env.rng, env.build, 128)
     units = [header_for(records, env.rng)] + records
     obs, expected = await boot_and_check(env, units)
-    assert expected.status["valid"] == 1 and len(obs.writes) > 128
+    assert expected.valid and len(obs.writes) > 128
     check_fetch_plan(obs, env.base, 128)
 
     # records of eight writes arrive faster than they are written
-    records = [model.record(RECORD_MICROCODE, env.rng.randrange(25), 8, env.rng.randrange(1 << 192))
+    records = [image.record(RECORD_MICROCODE, env.rng.randrange(25), 8, env.rng.randrange(1 << 192))
                for _ in range(100)]
     units = [header_for(records, env.rng)] + records
     obs, expected = await boot_and_check(env, units)
@@ -359,7 +373,7 @@ async def test_good_image(dut):
 
     units = [header_for([], env.rng)]
     obs, expected = await boot_and_check(env, units)
-    assert expected.status == model.status(valid=1, entries=0)
+    assert expected.valid and not expected.schedule
     assert obs.writes == [] and len(obs.bursts) == 1
 
 
@@ -374,12 +388,12 @@ async def test_flash_backpressure(dut):
 
     env.flash.ar_channel.set_pause_generator(gaps(0.6))
     env.flash.r_channel.set_pause_generator(gaps(0.4))
-    records = images.random_records(env.rng, env.build, 100)
+    records = image.random_records(env.rng, env.build, 100)
     records[10:10] = sample_records(env.build)
     records = records[:128]
     units = [header_for(records, env.rng)] + records
     obs, expected = await boot_and_check(env, units)
-    assert expected.status["valid"] == 1
+    assert expected.valid
     check_fetch_plan(obs, env.base, len(records))
 
 
@@ -390,8 +404,8 @@ async def test_header_crc(dut):
     records = sample_records(env.build)
     head = header_for(records, env.rng, bypass=1)
     for bit in (40, 48, 200, 224, 255):
-        units = [model.flip_bit(head, bit)] + records
-        obs, _ = await boot_and_check(env, units, expect_cause=CAUSE_HEADER_CRC)
+        units = [image.flip_bit(head, bit)] + records
+        obs, _ = await boot_and_check(env, units, expect_cause=BOOT_CAUSE_HEADER_CRC)
         assert obs.status["bypass"] == 0
         assert len(obs.bursts) == 1, "records fetched after a bad header"
 
@@ -402,10 +416,10 @@ async def test_header_fields(dut):
     env = Env(dut)
     records = sample_records(env.build)
     await boot_and_check(env, [header_for(records, magic=0x4D425355)] + records,
-                         expect_cause=CAUSE_HEADER_FIELD)
-    many = images.random_records(env.rng, env.build, 129)
-    await boot_and_check(env, [header_for(many)] + many, expect_cause=CAUSE_HEADER_FIELD)
-    await boot_and_check(env, [model.header(255)] + many, expect_cause=CAUSE_HEADER_FIELD)
+                         expect_cause=BOOT_CAUSE_HEADER_FIELD)
+    many = image.random_records(env.rng, env.build, 129)
+    await boot_and_check(env, [header_for(many)] + many, expect_cause=BOOT_CAUSE_HEADER_FIELD)
+    await boot_and_check(env, [image.header(255)] + many, expect_cause=BOOT_CAUSE_HEADER_FIELD)
 
 
 @cocotb.test()
@@ -413,9 +427,9 @@ async def test_record_crc(dut):
     """A flipped bit in any record field falls back after the records ahead of it are written."""
     env = Env(dut)
     for position, bit in ((0, 0), (6, 100), (11, 230), (3, 27)):
-        records = images.random_records(env.rng, env.build, 12)
-        records[position] = model.flip_bit(records[position], bit)
-        obs, _ = await boot_and_check(env, [header_for(records)] + records, expect_cause=CAUSE_RECORD_CRC)
+        records = image.random_records(env.rng, env.build, 12)
+        records[position] = image.flip_bit(records[position], bit)
+        obs, _ = await boot_and_check(env, [header_for(records)] + records, expect_cause=BOOT_CAUSE_RECORD_CRC)
         assert obs.status["failed_record"] == position
 
 
@@ -424,19 +438,19 @@ async def test_record_type(dut):
     """Record types other than 1 to 6 fall back."""
     env = Env(dut)
     for position, kind in ((0, 0x00), (5, 0x07), (9, 0xFF)):
-        records = images.random_records(env.rng, env.build, 10)
-        records[position] = images.with_record_fields(records[position], kind=kind)
-        obs, _ = await boot_and_check(env, [header_for(records)] + records, expect_cause=CAUSE_RECORD_TYPE)
+        records = image.random_records(env.rng, env.build, 10)
+        records[position] = image.with_record_fields(records[position], type=kind)
+        obs, _ = await boot_and_check(env, [header_for(records)] + records, expect_cause=BOOT_CAUSE_RECORD_TYPE)
         assert obs.status["failed_record"] == position
 
 
 async def range_case(env, bad, position=4, total=9, passes=False):
-    records = images.random_records(env.rng, env.build, total)
+    records = image.random_records(env.rng, env.build, total)
     records[position] = bad
     units = [header_for(records)] + records
-    obs, expected = await boot_and_check(env, units, expect_cause=None if passes else CAUSE_RANGE)
+    obs, expected = await boot_and_check(env, units, expect_cause=None if passes else BOOT_CAUSE_RANGE)
     if passes:
-        assert expected.status["valid"] == 1
+        assert expected.valid
     else:
         assert obs.status["failed_record"] == position
     return obs
@@ -449,82 +463,82 @@ async def test_range_classes(dut):
     lbist = dict(target=2, offline=1, weight=1, watchdog=1, seed=1, chain_length=8)
 
     # partition beyond the build
-    await range_case(env, model.record(RECORD_XMASK, 16, 0, 1))
-    await range_case(env, model.record(RECORD_XMASK, 15, 0, 1), passes=True)
+    await range_case(env, image.record(RECORD_XMASK, 16, 0, 1))
+    await range_case(env, image.record(RECORD_XMASK, 15, 0, 1), passes=True)
 
     # pattern count
-    await range_case(env, model.test_record(KIND_LBIST, patterns=0, interval_log=0, sig_base=0, **lbist))
-    await range_case(env, model.test_record(KIND_LBIST, patterns=1, interval_log=0, sig_base=0, **lbist),
+    await range_case(env, descriptor_record(KIND_LBIST, patterns=0, interval_log=0, sig_base=0, **lbist))
+    await range_case(env, descriptor_record(KIND_LBIST, patterns=1, interval_log=0, sig_base=0, **lbist),
                      passes=True)
 
     # signatures past the RAM, the DR-3 case and its boundary
-    await range_case(env, model.test_record(KIND_LBIST, patterns=1000, interval_log=6, sig_base=250, **lbist))
-    await range_case(env, model.test_record(KIND_LBIST, patterns=1000, interval_log=6, sig_base=240, **lbist),
+    await range_case(env, descriptor_record(KIND_LBIST, patterns=1000, interval_log=6, sig_base=250, **lbist))
+    await range_case(env, descriptor_record(KIND_LBIST, patterns=1000, interval_log=6, sig_base=240, **lbist),
                      passes=True)
-    await range_case(env, model.test_record(KIND_LBIST, patterns=1025, interval_log=2, sig_base=0, **lbist))
-    await range_case(env, model.test_record(KIND_LBIST, patterns=1024, interval_log=2, sig_base=0, **lbist),
+    await range_case(env, descriptor_record(KIND_LBIST, patterns=1025, interval_log=2, sig_base=0, **lbist))
+    await range_case(env, descriptor_record(KIND_LBIST, patterns=1024, interval_log=2, sig_base=0, **lbist),
                      passes=True)
 
     # interval below 8 shifts
     short = dict(lbist, chain_length=1)
-    await range_case(env, model.test_record(KIND_LBIST, patterns=64, interval_log=2, sig_base=0, **short))
-    await range_case(env, model.test_record(KIND_LBIST, patterns=64, interval_log=3, sig_base=0, **short),
+    await range_case(env, descriptor_record(KIND_LBIST, patterns=64, interval_log=2, sig_base=0, **short))
+    await range_case(env, descriptor_record(KIND_LBIST, patterns=64, interval_log=3, sig_base=0, **short),
                      passes=True)
     short = dict(lbist, chain_length=7)
-    await range_case(env, model.test_record(KIND_LBIST, patterns=64, interval_log=0, sig_base=0, **short))
+    await range_case(env, descriptor_record(KIND_LBIST, patterns=64, interval_log=0, sig_base=0, **short))
 
     # kinds and options absent from a reduced build
-    trim = model.test_record(KIND_TRIM, offline=1, weight=1, watchdog=1, target_count=5, window=1024)
-    trace = model.test_record(KIND_TRACE, offline=1, weight=1, watchdog=1, window=1024, samples=3,
+    trim = descriptor_record(KIND_TRIM, offline=1, weight=1, watchdog=1, target_count=5, window=1024)
+    trace = descriptor_record(KIND_TRACE, offline=1, weight=1, watchdog=1, window=1024, samples=3,
                               osc_high=1, pll_high=1)
-    table = model.record(RECORD_TRIM_TABLE, 0, 0, 77)
-    online = model.test_record(KIND_MBIST, target=1, online=1, weight=1, watchdog=1, builtin_program=1,
+    table = image.record(RECORD_TRIM_TABLE, 0, 0, 77)
+    online = descriptor_record(KIND_MBIST, target=1, online=1, weight=1, watchdog=1, builtin=1,
                                address_bits=4, data_width=8, read_latency=1)
-    repair = model.test_record(KIND_MBIST, target=1, offline=1, weight=1, watchdog=1, builtin_program=1,
+    repair = descriptor_record(KIND_MBIST, target=1, offline=1, weight=1, watchdog=1, builtin=1,
                                address_bits=4, data_width=8, read_latency=1, repair_enable=1)
     for bad, built in ((trim, env.build.osc_en), (trace, env.build.osc_en), (table, env.build.osc_en),
                        (online, env.build.online_en), (repair, env.build.repair_en)):
         await range_case(env, bad, passes=built)
 
     # every other rule, one at a time
-    for kind, faults in images.test_faults(env.build).items():
+    for kind, faults in image.descriptor_faults(env.build).items():
         if kind in (KIND_TRIM, KIND_TRACE) and not env.build.osc_en:
             continue
         for change in faults:
-            good = images.random_test(env.rng, env.build)
-            while model.unpack(model.COMMON_FIELDS, model.fields_of(good)["payload"])["kind"] != kind:
-                good = images.random_test(env.rng, env.build)
-            await range_case(env, images.with_test_fields(good, **change))
-    for kind, change in images.data_faults(env.build):
-        good = images.random_data(env.rng, env.build)
-        while model.fields_of(good)["kind"] != kind:
-            good = images.random_data(env.rng, env.build)
-        await range_case(env, images.with_record_fields(good, **change))
+            good = image.random_test(env.rng, env.build)
+            while rec.COMMON_LAYOUT.get(image.record_fields(good)["payload"], "kind") != kind:
+                good = image.random_test(env.rng, env.build)
+            await range_case(env, image.with_test_fields(good, **change))
+    for kind, change in image.table_faults(env.build):
+        good = image.random_data(env.rng, env.build)
+        while image.record_fields(good)["type"] != kind:
+            good = image.random_data(env.rng, env.build)
+        await range_case(env, image.with_record_fields(good, **change))
 
     # a bad range-mask entry counts only when it is written
-    entries = model.range_entry(0, 0, 0, 0) | model.range_entry(8, 7, 1, 1) << 64
-    await range_case(env, model.record(RECORD_RANGE_MASK, 0, 2, entries))
-    await range_case(env, model.record(RECORD_RANGE_MASK, 0, 1, entries), passes=True)
+    entries = rec.pack_range(0, 0, 0, 0) | rec.pack_range(8, 7, 1, 1) << 64
+    await range_case(env, image.record(RECORD_RANGE_MASK, 0, 2, entries))
+    await range_case(env, image.record(RECORD_RANGE_MASK, 0, 1, entries), passes=True)
 
 
 @cocotb.test()
 async def test_offline_count(dut):
     """64 off-line tests pass, the 65th falls back at its own record."""
     env = Env(dut)
-    mbist = dict(builtin_program=1, address_bits=4, data_width=8, read_latency=1, weight=1, watchdog=1)
+    mbist = dict(builtin=1, address_bits=4, data_width=8, read_latency=1, weight=1, watchdog=1)
 
     def offline_test(number):
-        return model.test_record(KIND_MBIST, target=number % 16, offline=1, **mbist)
+        return descriptor_record(KIND_MBIST, target=number % 16, offline=1, **mbist)
 
-    records = [model.record(RECORD_XMASK, 0, 0, 1)] + [offline_test(n) for n in range(65)]
-    obs, _ = await boot_and_check(env, [header_for(records)] + records, expect_cause=CAUSE_OFFLINE_COUNT)
+    records = [image.record(RECORD_XMASK, 0, 0, 1)] + [offline_test(n) for n in range(65)]
+    obs, _ = await boot_and_check(env, [header_for(records)] + records, expect_cause=BOOT_CAUSE_OFFLINE_COUNT)
     assert obs.status["failed_record"] == 65
 
-    records = [offline_test(n) for n in range(64)] + [model.record(RECORD_XMASK, 1, 0, 2)]
+    records = [offline_test(n) for n in range(64)] + [image.record(RECORD_XMASK, 1, 0, 2)]
     if env.build.online_en:
-        records += [model.test_record(KIND_MBIST, target=n % 16, online=1, **mbist) for n in range(30)]
+        records += [descriptor_record(KIND_MBIST, target=n % 16, online=1, **mbist) for n in range(30)]
     obs, expected = await boot_and_check(env, [header_for(records)] + records)
-    assert expected.status["valid"] == 1
+    assert expected.valid
     assert obs.status["entries"] == 64 + (30 if env.build.online_en else 0)
 
 
@@ -532,26 +546,26 @@ async def test_offline_count(dut):
 async def test_axi_slverr(dut):
     """SLVERR on any beat falls back, after the records completed before that beat."""
     env = Env(dut)
-    records = images.random_records(env.rng, env.build, 20)
+    records = image.random_records(env.rng, env.build, 20)
     units = [header_for(records)] + records
     for beat in (0, 3, 4 + 5 * 4 + 1, 4 + 19 * 4 + 3, 4 + 7 * 4):
         unit = beat // 4
         obs, _ = await boot_and_check(env, units, axi_error_unit=unit, errors=[env.base + 8 * beat],
-                                      expect_cause=CAUSE_AXI_ERROR)
+                                      expect_cause=BOOT_CAUSE_AXI_ERROR)
         assert obs.status["failed_record"] == 0
 
     # a failing record ahead of the error keeps its own cause
     broken = list(records)
-    broken[4] = images.with_record_fields(broken[4], kind=0x09)
+    broken[4] = image.with_record_fields(broken[4], type=0x09)
     units = [header_for(broken)] + broken
     await boot_and_check(env, units, axi_error_unit=6, errors=[env.base + 8 * (6 * 4 + 2)],
-                         expect_cause=CAUSE_RECORD_TYPE)
+                         expect_cause=BOOT_CAUSE_RECORD_TYPE)
 
 
 async def responder(env, units, bad):
     """Minimal AXI read slave with a chosen RLAST or RID fault on one beat."""
     dut = env.dut
-    data = model.image(units)
+    data = b"".join(units)
     beats = deque()
     dut.i_arready.value = 1
     dut.i_rvalid.value = 0
@@ -583,7 +597,7 @@ async def responder(env, units, bad):
 async def test_rlast_and_rid(dut):
     """A missing or early RLAST, or a foreign RID, is an AXI error."""
     env = Env(dut, use_ram=False)
-    records = images.random_records(env.rng, env.build, 24)
+    records = image.random_records(env.rng, env.build, 24)
     units = [header_for(records)] + records
     ends = {(address - env.base) // 8 + length - 1 for address, length in planned_bursts(env.base, len(records))}
     # the last beat of a burst loses its RLAST, any other beat gains one
@@ -591,8 +605,8 @@ async def test_rlast_and_rid(dut):
     assert {beat in ends for beat in cases} == {True, False}
     for beat in cases:
         for kind in ("rlast", "rid"):
-            expected = model.expected(units, env.build, axi_error_unit=beat // 4)
-            assert expected.status["cause"] == CAUSE_AXI_ERROR
+            expected = expected_boot(units, env.build, axi_error_unit=beat // 4)
+            assert expected.cause == BOOT_CAUSE_AXI_ERROR
             await env.reset()
             task = cocotb.start_soon(responder(env, units, {beat: kind}))
             obs = await env.wait_done()
@@ -602,8 +616,8 @@ async def test_rlast_and_rid(dut):
 
 def planned_bursts(base, count):
     bursts = [(base, 4)]
-    address = base + RECORD_BYTES
-    end = address + RECORD_BYTES * count
+    address = base + UNIT_BYTES
+    end = address + UNIT_BYTES * count
     while address < end:
         length = min(16, (end - address) // 8, (PAGE_BYTES - address % PAGE_BYTES) // 8)
         bursts.append((address, length))
@@ -621,11 +635,10 @@ async def count_beats_then_pause(env, limit):
 async def test_watchdog_stall(dut):
     """A stalled flash and the watchdog: fallback, then late beats are dropped."""
     env = Env(dut)
-    records = images.random_records(env.rng, env.build, 40)
+    records = image.random_records(env.rng, env.build, 40)
     units = [header_for(records, env.rng)] + records
-    good = model.expected(units, env.build)
-    assert good.status["valid"] == 1
-    fallback = model.fallback_schedule(env.build)
+    good = expected_boot(units, env.build)
+    assert good.valid
 
     for stop_beats, channel in ((0, "r"), (0, "ar"), (4 + 4 * 9 + 2, "r"), (4 + 4 * 23, "r")):
         env.load(units)
@@ -642,10 +655,9 @@ async def test_watchdog_stall(dut):
         dut.i_watchdog_expired.value = 1
         obs = await env.wait_done()
 
-        complete = max(0, (beats - 4) // 4)
-        prefix = [write for these in good.record_writes[:complete] for write in these]
-        expected = model.Outcome(prefix + fallback,
-                                 model.status(fallback=1, cause=CAUSE_WATCHDOG, entries=len(fallback)), None)
+        # the records whose four beats all arrived are written before the fallback
+        expected = expected_boot(units, env.build, watchdog_unit=beats // 4)
+        assert expected.cause == BOOT_CAUSE_WATCHDOG
         check_outcome(obs, expected)
 
         # release the flash: the rest of the burst comes late and is dropped
@@ -655,15 +667,15 @@ async def test_watchdog_stall(dut):
         await ClockCycles(dut.i_clk, 300)
         assert obs.writes == writes, "late beats were written"
         assert obs.beats > beats, "late beats never arrived"
-        check_sequence(obs, expected.status, False)
+        check_sequence(obs, expected.port_status(), False)
         dut.i_watchdog_expired.value = 0
         if channel == "r" and stop_beats:
             pauser.cancel()
 
     # an expiry while the last records are still being written
-    slow = [model.record(RECORD_MICROCODE, 24, 8, env.rng.randrange(1 << 192)) for _ in range(12)]
+    slow = [image.record(RECORD_MICROCODE, 24, 8, env.rng.randrange(1 << 192)) for _ in range(12)]
     slow_units = [header_for(slow, env.rng)] + slow
-    slow_good = model.expected(slow_units, env.build)
+    slow_good = expected_boot(slow_units, env.build)
     env.load(slow_units)
     await env.reset()
     while env.obs.beats < 4 * len(slow_units):
@@ -672,8 +684,8 @@ async def test_watchdog_stall(dut):
     assert env.obs.done_cycle is None and len(env.obs.writes) < len(slow_good.writes)
     dut.i_watchdog_expired.value = 1
     obs = await env.wait_done()
-    expected = model.Outcome(slow_good.writes + fallback,
-                             model.status(fallback=1, cause=CAUSE_WATCHDOG, entries=len(fallback)), None)
+    expected = expected_boot(slow_units, env.build, watchdog_unit=len(slow_units))
+    assert expected.writes[: len(slow_good.writes)] == slow_good.writes
     check_outcome(obs, expected)
     dut.i_watchdog_expired.value = 0
 
@@ -694,12 +706,12 @@ async def test_bypass(dut):
     assert obs.status["bypass"] == 1 and obs.status["valid"] == 1
     check_fetch_plan(obs, env.base, len(records))
 
-    obs, _ = await boot_and_check(env, [model.flip_bit(head, 60)] + records, expect_cause=CAUSE_HEADER_CRC)
+    obs, _ = await boot_and_check(env, [image.flip_bit(head, 60)] + records, expect_cause=BOOT_CAUSE_HEADER_CRC)
     assert obs.status["bypass"] == 0
 
     broken = list(records)
-    broken[2] = model.flip_bit(broken[2], 77)
-    obs, _ = await boot_and_check(env, [head] + broken, expect_cause=CAUSE_RECORD_CRC)
+    broken[2] = image.flip_bit(broken[2], 77)
+    obs, _ = await boot_and_check(env, [head] + broken, expect_cause=BOOT_CAUSE_RECORD_CRC)
     assert obs.status["bypass"] == 0 and obs.status["failed_record"] == 2
 
 
@@ -710,19 +722,19 @@ async def test_random_images(dut):
     causes = set()
     for _ in range(40):
         count = env.rng.choice([0, 1, 2, 5, 17, 40, 64, 100, 128])
-        records = images.random_records(env.rng, env.build, count)
+        records = image.random_records(env.rng, env.build, count)
         errors = []
         axi_unit = None
         if count and env.rng.random() < 0.5:
             position = env.rng.randrange(count)
-            records[position] = images.break_record(env.rng, env.build, records[position])
+            records[position] = image.break_record(env.rng, env.build, records[position])
         elif count and env.rng.random() < 0.2:
             beat = env.rng.randrange(4 * (count + 1))
             axi_unit = beat // 4
             errors = [env.base + 8 * beat]
         units = [header_for(records, env.rng, bypass=env.rng.randrange(2))] + records
         if env.rng.random() < 0.1:
-            units[0] = model.flip_bit(units[0], env.rng.randrange(256))
+            units[0] = image.flip_bit(units[0], env.rng.randrange(256))
         obs, expected = await boot_and_check(env, units, axi_error_unit=axi_unit, errors=errors)
-        causes.add(expected.status["cause"])
+        causes.add(expected.cause)
     assert len(causes) >= 4, f"random images reached only causes {sorted(causes)}"

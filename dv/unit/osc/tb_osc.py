@@ -7,29 +7,53 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, with_timeout
 
-import osc_model as model
+from model import records as rec
+from model import trim
 
 CORE_PERIOD_PS = 2_500
 PLL_MHZ = 312.5
 WINDOW = 256
 FUSE_CODES = {"coarse": 9, "fine": 40, "temp": 6}
 FUSE = (FUSE_CODES["coarse"], FUSE_CODES["fine"], FUSE_CODES["temp"])
-PLL_COUNT = model.window_count(PLL_MHZ, WINDOW)
+PLL_COUNT = trim.window_count(PLL_MHZ, WINDOW)
 RESULTS = Path(os.environ.get("OSC_RESULTS", "osc_results.txt"))
 
 
 def codes_word(codes):
-    return model.pack(model.CODES_FIELDS, codes)
+    return rec.TRIM_CODES_LAYOUT.pack(**codes)
 
 
 def codes_tuple(word):
-    codes = model.unpack(model.CODES_FIELDS, word)
+    codes = rec.TRIM_CODES_LAYOUT.unpack(word)
     return codes["coarse"], codes["fine"], codes["temp"]
 
 
 def default_table():
     # a mild temperature correction that depends on the coarse code
-    return [(8 + (coarse % 5) - 2) for coarse in range(model.TRIM_TABLE_ENTRIES)]
+    return [(8 + (coarse % 5) - 2) for coarse in range(rec.TRIM_TABLE_ENTRIES)]
+
+
+def start_word(kind, **fields):
+    desc = rec.pack_desc(kind, offline=1, weight=1, watchdog=0xFFFF, **fields)
+    return rec.START_LAYOUT.pack(desc=desc)
+
+
+def trim_start(target_count, reciprocal, tolerance, window):
+    return start_word(
+        rec.KIND_TRIM, target_count=target_count, reciprocal=reciprocal, tolerance=tolerance, window=window
+    )
+
+
+def trace_start(samples, window, osc_low, osc_high, pll_low, pll_high):
+    return start_word(
+        rec.KIND_TRACE,
+        samples=samples,
+        window=window,
+        osc_low=osc_low,
+        osc_high=osc_high,
+        pll_low=pll_low,
+        pll_high=pll_high,
+    )
 
 
 class Window:
@@ -38,7 +62,7 @@ class Window:
         self.codes = codes
         self.length = length
         self.period = period
-        self.expected = model.count_of_period(period, length)
+        self.expected = trim.count_of_period(period, length)
         self.count = None
         self.ok = None
         self.delivered = None
@@ -66,8 +90,8 @@ class Bench:
         self.dut = dut
         self.osc = dut.g_osc
         self.seed = seed
-        self.noise = model.WindowNoise(seed)
-        self.pll_noise = model.WindowNoise(seed + 7, spread=2, outlier_rate=0.0)
+        self.noise = trim.WindowNoise(seed)
+        self.pll_noise = trim.WindowNoise(seed + 7, spread=2, outlier_rate=0.0)
         self.offsets = {}
         self.windows = []
         self.pending = deque()
@@ -82,9 +106,9 @@ class Bench:
     async def setup(self):
         dut = self.dut
         Clock(dut.i_clk, CORE_PERIOD_PS, unit="ps", impl="gpi").start(start_high=False)
-        Clock(dut.i_ref_clk, model.REF_PERIOD_PS, unit="ps", impl="gpi").start(start_high=False)
-        self.osc_clock = VariableClock(dut.i_osc_clk, model.period_ps(model.osc_mhz(16, 64, 8)))
-        self.pll_clock = VariableClock(dut.i_pll_obs_clk, model.period_ps(PLL_MHZ))
+        Clock(dut.i_ref_clk, trim.REF_PERIOD_PS, unit="ps", impl="gpi").start(start_high=False)
+        self.osc_clock = VariableClock(dut.i_osc_clk, trim.period_ps(trim.osc_mhz(16, 64, 8)))
+        self.pll_clock = VariableClock(dut.i_pll_obs_clk, trim.period_ps(PLL_MHZ))
         dut.i_rst_n.value = 0
         dut.i_ref_rst_n.value = 0
         dut.i_osc_rst_n.value = 0
@@ -113,7 +137,7 @@ class Bench:
     async def write_table(self, table):
         self.table = list(table)
         await RisingEdge(self.dut.i_clk)
-        self.dut.i_trim_table_data.value = model.pack_table(table)
+        self.dut.i_trim_table_data.value = rec.pack_trim_table(table)
         self.dut.i_trim_table_write.value = 1
         await RisingEdge(self.dut.i_clk)
         self.dut.i_trim_table_write.value = 0
@@ -132,10 +156,10 @@ class Bench:
             source = int(handshake.cmd_source_r.value)
             length = int(handshake.cmd_length_r.value)
             codes = codes_tuple(int(self.dut.o_trim_codes.value))
-            mhz = model.osc_mhz(*codes) if source == 0 else PLL_MHZ
+            mhz = trim.osc_mhz(*codes) if source == 0 else PLL_MHZ
             offset = self.offset_for(len(self.windows), source)
-            mhz *= 1.0 + offset / model.window_count(mhz, length)
-            period = model.period_ps(mhz)
+            mhz *= 1.0 + offset / trim.window_count(mhz, length)
+            period = trim.period_ps(mhz)
             window = Window(source, codes, length, period)
             (self.osc_clock if source == 0 else self.pll_clock).set(period)
             self.windows.append(window)
@@ -190,7 +214,7 @@ class Bench:
         if not int(dut.o_done_valid.value):
             await with_timeout(RisingEdge(dut.o_done_valid), timeout_us, "us")
         await ReadOnly()
-        done = model.unpack(model.DONE_FIELDS, int(dut.o_done.value))
+        done = rec.DONE_LAYOUT.unpack(int(dut.o_done.value))
         held = int(dut.o_done.value)
         await RisingEdge(dut.i_clk)
         for _ in range(random.randint(0, 3)):
@@ -203,7 +227,7 @@ class Bench:
         await ReadOnly()
         assert int(dut.o_done_valid.value) == 0, "done_valid stayed up after the transfer"
         await RisingEdge(dut.i_clk)
-        detail = model.unpack(model.DETAIL_FIELDS, done["detail"])
+        detail = rec.OSC_DETAIL.unpack(done["detail"])
         done.update(detail)
         return done
 
@@ -214,9 +238,9 @@ class Bench:
         if tolerance is None:
             tolerance = int(0.005 * target)
         if reciprocal is None:
-            reciprocal = model.reciprocal_for(target)
+            reciprocal = trim.reciprocal_for(target)
         self.trim_args = (target, reciprocal, tolerance)
-        await self.start(model.trim_start(target, reciprocal, tolerance, window))
+        await self.start(trim_start(target, reciprocal, tolerance, window))
         return await self.wait_done()
 
     def check_windows(self, windows):
@@ -235,24 +259,33 @@ class Bench:
         windows = [window for window in self.run_windows() if window.delivered]
         queue = list(windows)
 
-        def measure(codes):
+        def count(*codes):
             assert queue, "the model wants more windows than the unit measured"
             window = queue.pop(0)
             assert window.codes == codes, f"window measured at {window.codes}, model search is at {codes}"
-            return window.count, window.ok
+            return window.count if window.ok else None
 
-        expected = model.trim_search(measure, target, reciprocal, tolerance, fuse_temp, self.table)
+        result = trim.run_trim(count, target, reciprocal, tolerance, self.table, fuse_temp)
         assert not queue, f"the unit measured {len(queue)} windows more than the model search"
         self.check_windows(windows)
-        for name in ("status", "cause", "coarse", "fine", "temp", "count", "windows"):
-            assert done[name] == expected[name], f"{name}: unit {done[name]}, model {expected[name]}"
+        expected = {
+            "status": result.status(),
+            "cause": result.cause,
+            "coarse": result.coarse,
+            "fine": result.fine,
+            "temp": result.temp,
+            "count": result.median,
+            "windows": result.windows,
+        }
+        for name, value in expected.items():
+            assert done[name] == value, f"{name}: unit {done[name]}, model {value}"
         return expected
 
     async def check_codes_after(self, done):
         await RisingEdge(self.dut.i_clk)
         await ReadOnly()
         codes = codes_tuple(int(self.dut.o_trim_codes.value))
-        if done["status"] == model.DONE_PASS:
+        if done["status"] == rec.DONE_PASS:
             assert codes == (done["coarse"], done["fine"], done["temp"]), f"trim outputs {codes} after a pass"
         else:
             assert codes == FUSE, f"trim outputs {codes}, fuse codes {FUSE}"
@@ -260,24 +293,28 @@ class Bench:
 
     async def trace(self, samples, osc_limits, pll_limits, window=WINDOW):
         self.trace_args = (samples, osc_limits, pll_limits)
-        await self.start(model.trace_start(samples, window, *osc_limits, *pll_limits))
+        await self.start(trace_start(samples, window, *osc_limits, *pll_limits))
         return await self.wait_done()
 
     def check_trace(self, done):
         samples, osc_limits, pll_limits = self.trace_args
         windows = [window for window in self.run_windows() if window.delivered]
-        expected = model.trace_check(
-            [(window.source, window.count, window.ok) for window in windows], samples, osc_limits, pll_limits
-        )
-        assert expected is not None, "the trace ended before the model expected it to"
-        assert expected["windows"] == len(windows), (
-            f"the unit measured {len(windows)} windows, the model {expected['windows']}"
-        )
+        queue = list(windows)
+
+        def count(source):
+            assert queue, "the trace ended before the model expected it to"
+            window = queue.pop(0)
+            assert window.source == source, f"window measured source {window.source}, the model {source}"
+            return window.count if window.ok else None
+
+        result = trim.run_trace(count, samples, osc_limits, pll_limits)
+        assert not queue, f"the unit measured {len(windows)} windows, the model {result.windows}"
         self.check_windows(windows)
         codes = codes_tuple(int(self.dut.o_trim_codes.value))
         assert (done["coarse"], done["fine"], done["temp"]) == codes
-        for name in ("status", "cause", "count", "windows"):
-            assert done[name] == expected[name], f"{name}: unit {done[name]}, model {expected[name]}"
+        expected = {"status": result.status(), "cause": result.cause, "count": result.count, "windows": result.windows}
+        for name, value in expected.items():
+            assert done[name] == value, f"{name}: unit {done[name]}, model {value}"
         return expected
 
     # domain resets
@@ -304,12 +341,12 @@ class Bench:
 
 
 def fuse_limits(margin):
-    count = model.window_count(model.osc_mhz(*FUSE), WINDOW)
+    count = trim.window_count(trim.osc_mhz(*FUSE), WINDOW)
     return round(count - margin), round(count + margin)
 
 
 def true_error(done, target):
-    count = model.window_count(model.osc_mhz(done["coarse"], done["fine"], done["temp"]), WINDOW)
+    count = trim.window_count(trim.osc_mhz(done["coarse"], done["fine"], done["temp"]), WINDOW)
     return (count - target) / target
 
 
@@ -330,13 +367,13 @@ async def trim_matches_model(dut):
         done = await bench.trim(target)
         bench.check_trim(done)
         assert done["windows"] == 30
-        assert done["status"] == model.DONE_PASS, f"target {target}: {done}"
+        assert done["status"] == rec.DONE_PASS, f"target {target}: {done}"
         await bench.check_codes_after(done)
 
     # out of reach: the fine code clamps and the tolerance check fails
     done = await bench.trim(3000, tolerance=5)
     bench.check_trim(done)
-    assert done["status"] == model.DONE_FAIL and done["cause"] == model.CAUSE_TOLERANCE
+    assert done["status"] == rec.DONE_FAIL and done["cause"] == rec.CAUSE_TOLERANCE
     assert done["fine"] == 127
     await bench.check_codes_after(done)
 
@@ -359,13 +396,13 @@ async def trim_target_run(dut):
     good = 0
     lines = []
     for run in range(40):
-        bench.noise = model.WindowNoise(1000 + run)
+        bench.noise = trim.WindowNoise(1000 + run)
         target = rng.randint(980, 1070)
         done = await bench.trim(target)
         bench.check_trim(done)
         await bench.check_codes_after(done)
         error = true_error(done, target)
-        within = done["status"] == model.DONE_PASS and abs(error) <= 0.005 and done["windows"] <= 32
+        within = done["status"] == rec.DONE_PASS and abs(error) <= 0.005 and done["windows"] <= 32
         good += within
         lines.append(
             f"run {run:2d} target {target} status {done['status']} codes "
@@ -383,19 +420,19 @@ async def temperature_code(dut):
     """The table's temperature code is applied after the coarse search and the
     fine search compensates for the shift it causes."""
     bench = await new_bench(dut, 5)
-    table = [13 if coarse % 2 else 3 for coarse in range(model.TRIM_TABLE_ENTRIES)]
+    table = [13 if coarse % 2 else 3 for coarse in range(rec.TRIM_TABLE_ENTRIES)]
     await bench.write_table(table)
     target = 1040
     done = await bench.trim(target)
     bench.check_trim(done)
-    assert done["status"] == model.DONE_PASS, done
+    assert done["status"] == rec.DONE_PASS, done
     assert done["temp"] == table[done["coarse"]]
     windows = bench.run_windows()
     assert all(window.codes[2] == FUSE_CODES["temp"] for window in windows[:15])
     assert all(window.codes[2] == table[done["coarse"]] for window in windows[15:])
     assert abs(true_error(done, target)) <= 0.005
     # the shift is far larger than the tolerance, so ignoring it would fail
-    unshifted = model.window_count(model.osc_mhz(done["coarse"], done["fine"], FUSE_CODES["temp"]), WINDOW)
+    unshifted = trim.window_count(trim.osc_mhz(done["coarse"], done["fine"], FUSE_CODES["temp"]), WINDOW)
     assert abs(unshifted - target) > 4 * int(0.005 * target), unshifted
     await bench.check_codes_after(done)
 
@@ -412,24 +449,24 @@ async def osc_reset(dut):
     started in the first cycle after the reset ends passes."""
     bench = await new_bench(dut, 31)
     target = 1024
-    reciprocal = model.reciprocal_for(target)
-    await bench.start(model.trim_start(target, reciprocal, 5, WINDOW))
+    reciprocal = trim.reciprocal_for(target)
+    await bench.start(trim_start(target, reciprocal, 5, WINDOW))
     bench.trim_args = (target, reciprocal, 5)
     first = bench.run_first
     await reset_mid_window(bench, dut.i_osc_rst_n, dut.i_osc_clk, first + 17)
     done = await bench.wait_done()
     bench.check_trim(done)
-    assert done["status"] == model.DONE_FAIL and done["cause"] == model.CAUSE_INVALID_WINDOW, done
+    assert done["status"] == rec.DONE_FAIL and done["cause"] == rec.CAUSE_INVALID_WINDOW, done
     assert done["windows"] == 18
     assert not bench.windows[first + 17].ok
     await bench.check_codes_after(done)
 
     # a reset while idle, then a start in the first cycle after it
     await bench.pulse_reset(dut.i_osc_rst_n, dut.i_osc_clk, 20)
-    await bench.start(model.trim_start(target, reciprocal, 5, WINDOW))
+    await bench.start(trim_start(target, reciprocal, 5, WINDOW))
     done = await bench.wait_done()
     bench.check_trim(done)
-    assert done["status"] == model.DONE_PASS, done
+    assert done["status"] == rec.DONE_PASS, done
     assert all(window.ok for window in bench.run_windows())
 
 
@@ -439,23 +476,23 @@ async def ref_reset(dut):
     the first cycle after the reset ends passes."""
     bench = await new_bench(dut, 32)
     target = 1000
-    reciprocal = model.reciprocal_for(target)
-    await bench.start(model.trim_start(target, reciprocal, 5, WINDOW))
+    reciprocal = trim.reciprocal_for(target)
+    await bench.start(trim_start(target, reciprocal, 5, WINDOW))
     bench.trim_args = (target, reciprocal, 5)
     first = bench.run_first
     await reset_mid_window(bench, dut.i_ref_rst_n, dut.i_ref_clk, first + 4)
     done = await bench.wait_done()
     bench.check_trim(done)
-    assert done["status"] == model.DONE_FAIL and done["cause"] == model.CAUSE_INVALID_WINDOW, done
+    assert done["status"] == rec.DONE_FAIL and done["cause"] == rec.CAUSE_INVALID_WINDOW, done
     assert done["windows"] == 5
     assert bench.windows[first + 4].count == 0
     await bench.check_codes_after(done)
 
     await bench.pulse_reset(dut.i_ref_rst_n, dut.i_ref_clk, 20)
-    await bench.start(model.trim_start(target, reciprocal, 5, WINDOW))
+    await bench.start(trim_start(target, reciprocal, 5, WINDOW))
     done = await bench.wait_done()
     bench.check_trim(done)
-    assert done["status"] == model.DONE_PASS, done
+    assert done["status"] == rec.DONE_PASS, done
     assert all(window.ok for window in bench.run_windows())
 
 
@@ -467,19 +504,19 @@ async def pll_reset(dut):
     samples = 4
     limits = (fuse_limits(40), (round(PLL_COUNT) - 40, round(PLL_COUNT) + 40))
     bench.trace_args = (samples, *limits)
-    await bench.start(model.trace_start(samples, WINDOW, *limits[0], *limits[1]))
+    await bench.start(trace_start(samples, WINDOW, *limits[0], *limits[1]))
     first = bench.run_first
     await reset_mid_window(bench, dut.i_pll_obs_rst_n, dut.i_pll_obs_clk, first + samples + 1)
     done = await bench.wait_done()
     bench.check_trace(done)
-    assert done["status"] == model.DONE_FAIL and done["cause"] == model.CAUSE_INVALID_WINDOW, done
+    assert done["status"] == rec.DONE_FAIL and done["cause"] == rec.CAUSE_INVALID_WINDOW, done
     assert done["windows"] == samples + 2
 
     await bench.pulse_reset(dut.i_pll_obs_rst_n, dut.i_pll_obs_clk, 20)
-    await bench.start(model.trace_start(samples, WINDOW, *limits[0], *limits[1]))
+    await bench.start(trace_start(samples, WINDOW, *limits[0], *limits[1]))
     done = await bench.wait_done()
     bench.check_trace(done)
-    assert done["status"] == model.DONE_PASS, done
+    assert done["status"] == rec.DONE_PASS, done
     assert all(window.ok for window in bench.run_windows())
 
 
@@ -488,8 +525,8 @@ async def core_reset(dut):
     """A core reset in mid-window leaves the crossing clean for the next trim."""
     bench = await new_bench(dut, 34)
     target = 1024
-    reciprocal = model.reciprocal_for(target)
-    await bench.start(model.trim_start(target, reciprocal, 5, WINDOW))
+    reciprocal = trim.reciprocal_for(target)
+    await bench.start(trim_start(target, reciprocal, 5, WINDOW))
     await bench.wait_window_open(bench.run_first + 2)
     await bench.pulse_reset(dut.i_rst_n, dut.i_clk, 3)
     # a core reset ends the run without a completion
@@ -501,7 +538,7 @@ async def core_reset(dut):
     await bench.write_table(bench.table)
     done = await bench.trim(target)
     bench.check_trim(done)
-    assert done["status"] == model.DONE_PASS, done
+    assert done["status"] == rec.DONE_PASS, done
 
 
 @cocotb.test()
@@ -511,7 +548,7 @@ async def abort_mid_trim(dut):
     that was in flight."""
     bench = await new_bench(dut, 41)
     done = await bench.trim(1060)
-    assert done["status"] == model.DONE_PASS
+    assert done["status"] == rec.DONE_PASS
     await bench.check_codes_after(done)
 
     # an abort when idle is ignored
@@ -523,8 +560,8 @@ async def abort_mid_trim(dut):
         assert int(dut.o_done_valid.value) == 0
 
     target = 990
-    reciprocal = model.reciprocal_for(target)
-    await bench.start(model.trim_start(target, reciprocal, 5, WINDOW))
+    reciprocal = trim.reciprocal_for(target)
+    await bench.start(trim_start(target, reciprocal, 5, WINDOW))
     await bench.wait_window_open(bench.run_first + 20)
     assert codes_tuple(int(dut.o_trim_codes.value)) != FUSE
     await RisingEdge(dut.i_clk)
@@ -537,14 +574,14 @@ async def abort_mid_trim(dut):
         await RisingEdge(dut.i_clk)
     assert int(dut.o_done_valid.value), "no completion within 4 cycles of the abort"
     done = await bench.wait_done()
-    assert done["status"] == model.DONE_ABORTED and done["cause"] == model.CAUSE_NONE, done
+    assert done["status"] == rec.DONE_ABORTED and done["cause"] == rec.CAUSE_NONE, done
     assert done["windows"] == 20
     await bench.check_codes_after(done)
 
     # the window in flight is dropped, the next trim measures its own
     done = await bench.trim(1030)
     bench.check_trim(done)
-    assert done["status"] == model.DONE_PASS, done
+    assert done["status"] == rec.DONE_PASS, done
     await bench.check_codes_after(done)
     assert bench.completions == bench.starts
 
@@ -560,7 +597,7 @@ async def trace_runs(dut):
     pll_limits = (round(PLL_COUNT) - 20, round(PLL_COUNT) + 20)
     done = await bench.trace(samples, osc_limits, pll_limits)
     bench.check_trace(done)
-    assert done["status"] == model.DONE_PASS, done
+    assert done["status"] == rec.DONE_PASS, done
     windows = bench.run_windows()
     assert [window.source for window in windows] == [0] * samples + [1] * samples
     assert bench.pll_ready_rises[-1] == bench.run_first + samples
@@ -571,21 +608,21 @@ async def trace_runs(dut):
     bench.offsets = {first + 2: 300, first + samples + 3: -200}
     done = await bench.trace(samples, osc_limits, pll_limits)
     bench.check_trace(done)
-    assert done["status"] == model.DONE_PASS, done
+    assert done["status"] == rec.DONE_PASS, done
 
     # two outliers in a row pass the filter and fail the limit
     first = len(bench.windows)
     bench.offsets = {first + 1: 300, first + 2: 280}
     done = await bench.trace(samples, osc_limits, pll_limits)
     bench.check_trace(done)
-    assert done["status"] == model.DONE_FAIL and done["cause"] == model.CAUSE_LIMIT, done
+    assert done["status"] == rec.DONE_FAIL and done["cause"] == rec.CAUSE_LIMIT, done
     assert done["windows"] == 3
 
     first = len(bench.windows)
     bench.offsets = {first + samples + 2: -150, first + samples + 3: -140}
     done = await bench.trace(samples, osc_limits, pll_limits)
     bench.check_trace(done)
-    assert done["status"] == model.DONE_FAIL and done["cause"] == model.CAUSE_LIMIT, done
+    assert done["status"] == rec.DONE_FAIL and done["cause"] == rec.CAUSE_LIMIT, done
     assert done["windows"] == samples + 4
 
     # fewer than three samples still measure three windows of each
@@ -595,7 +632,7 @@ async def trace_runs(dut):
 
     # pll ready drops in mid-window
     bench.offsets = {}
-    await bench.start(model.trace_start(samples, WINDOW, *osc_limits, *pll_limits))
+    await bench.start(trace_start(samples, WINDOW, *osc_limits, *pll_limits))
     bench.trace_args = (samples, osc_limits, pll_limits)
     await bench.wait_window_open(bench.run_first + samples + 1, 50)
     bench.pll_auto = False
@@ -605,7 +642,7 @@ async def trace_runs(dut):
     done = await bench.wait_done()
     bench.pll_auto = True
     bench.check_trace(done)
-    assert done["status"] == model.DONE_FAIL and done["cause"] == model.CAUSE_INVALID_WINDOW, done
+    assert done["status"] == rec.DONE_FAIL and done["cause"] == rec.CAUSE_INVALID_WINDOW, done
     assert done["windows"] == samples + 2
     for _ in range(4):
         await RisingEdge(dut.i_clk)
@@ -633,7 +670,7 @@ async def osc_disabled(dut):
         await ReadOnly()
         assert int(dut.o_trim_codes.value) == codes_word(codes)
         await RisingEdge(dut.i_clk)
-    dut.i_start.value = model.trim_start(1024, 3333, 5, WINDOW)
+    dut.i_start.value = trim_start(1024, 3333, 5, WINDOW)
     dut.i_start_valid.value = 1
     await RisingEdge(dut.i_clk)
     dut.i_start_valid.value = 0
