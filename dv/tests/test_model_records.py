@@ -119,3 +119,16 @@ def test_trim_table_word():
     table = [(3 * coarse) % 16 for coarse in range(rec.TRIM_TABLE_ENTRIES)]
     word = rec.pack_trim_table(table)
     assert [(word >> (rec.TEMP_W * coarse)) & 0xF for coarse in range(rec.TRIM_TABLE_ENTRIES)] == table
+
+
+def test_config_packing():
+    word = rec.pack_config(budget=0x123, fuse_program_enable=1, fault_class=(1 << 34) - 1)
+    assert rec.CONFIG_LAYOUT.unpack(word) == {
+        **{name: 0 for name in rec.CONFIG_LAYOUT.fields},
+        "budget": 0x123,
+        "fuse_program_enable": 1,
+        "fault_class": (1 << 34) - 1,
+    }
+    filled = rec.pack_config(random.Random(2), lock_timeout=7)
+    assert rec.CONFIG_LAYOUT.get(filled, "lock_timeout") == 7
+    assert rec.CONFIG_LAYOUT.unused_bits(filled) == 0 and filled != rec.pack_config(lock_timeout=7)
