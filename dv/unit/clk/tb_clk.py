@@ -5,38 +5,19 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-NUM_PARTITIONS = 16
-LOCK_STABLE_CYCLES = 1024
-CAPTURE_TIMEOUT_CYCLES = 4096
+from model import records as rec
+from model.records import (CAPTURE_TIMEOUT_CYCLES, FAULT_CAPTURE_TIMEOUT, FAULT_CLKSEL_TIMEOUT,
+                           FAULT_LOCK_LOSS, FAULT_LOCK_TIMEOUT, LOCK_STABLE_CYCLES, NUM_PARTITIONS)
+
 TIMEOUT_UNIT = 1024
 SYNC_STAGES = 2
 
-FAULT_LOCK_TIMEOUT = 9
-FAULT_LOCK_LOSS = 10
-FAULT_CLKSEL_TIMEOUT = 11
-FAULT_CAPTURE_TIMEOUT = 16
 CLK_FAULTS = {
     FAULT_LOCK_TIMEOUT: "lock_timeout",
     FAULT_LOCK_LOSS: "lock_lost",
     FAULT_CLKSEL_TIMEOUT: "clksel_timeout",
     FAULT_CAPTURE_TIMEOUT: "capture_timeout",
 }
-
-# config_t fields, MSB first, with their widths
-CONFIG_FIELDS = [
-    ("budget", 12),
-    ("quiesce_debounce", 16),
-    ("quiesce_timeout", 16),
-    ("lock_timeout", 16),
-    ("clksel_timeout", 16),
-    ("reset_policy", 32),
-    ("fault_class", 34),
-    ("fault_irq_enable", 17),
-    ("session_irq_enable", 1),
-    ("queue_irq_enable", 1),
-    ("queue_threshold", 7),
-    ("fuse_program_enable", 1),
-]
 
 # A model output edge may trail or lead the RTL by this many cycles, because the contract
 # fixes the order of steps and the synchronizer depth but not the register stages between.
@@ -49,11 +30,7 @@ CAPTURE_SIGNALS = ["cap_req", "capture_ack", "capture_busy", "capture_stuck"]
 
 def pack_config(**values):
     """Pack config_t, unused fields random so that the unit must ignore them."""
-    word = 0
-    for name, width in CONFIG_FIELDS:
-        value = values.get(name, random.getrandbits(width))
-        word = (word << width) | (value & ((1 << width) - 1))
-    return word
+    return rec.pack_config(random, **values)
 
 
 class CaptureModel:

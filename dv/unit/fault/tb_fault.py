@@ -5,43 +5,15 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-NUM_FAULT_SRC = 17
-NUM_SLOTS = 25
-FAULT_BOOT_WATCHDOG = 7
-FAULT_PARITY = 15
-CLASS_NONE, CLASS_RECOVERABLE, CLASS_UNRECOVERABLE = 0, 1, 2
-WATCHDOG_UNIT = 1024
+from model import records as rec
+from model.records import (CLASS_NONE, CLASS_RECOVERABLE, CLASS_UNRECOVERABLE, FAULT_BOOT_WATCHDOG,
+                           FAULT_PARITY, NUM_SLOTS)
+
+NUM_FAULT_SRC = rec.NUM_FAULT_SOURCES
+WATCHDOG_UNIT = rec.WDOG_UNIT_CYCLES
 BOOT_WATCHDOG_CYCLES = int(os.environ.get("BOOT_WATCHDOG_CYCLES", "3000"))
 SOURCES_MASK = (1 << NUM_FAULT_SRC) - 1
 UNITS = ("regs", "boot", "sched", "part", "clk", "march", "bira", "osc")
-
-
-def layout(fields):
-    offsets = {}
-    position = 0
-    for name, width in reversed(fields):
-        offsets[name] = (position, width)
-        position += width
-    return offsets, position
-
-
-def pack(offsets, values):
-    word = 0
-    for name, (position, width) in offsets.items():
-        word |= (values.get(name, 0) & ((1 << width) - 1)) << position
-    return word
-
-
-CONFIG, CONFIG_W = layout([
-    ("budget", 12), ("quiesce_debounce", 16), ("quiesce_timeout", 16), ("lock_timeout", 16),
-    ("clksel_timeout", 16), ("reset_policy", 32), ("fault_class", 34), ("fault_irq_enable", 17),
-    ("session_irq_enable", 1), ("queue_irq_enable", 1), ("queue_threshold", 7),
-    ("fuse_program_enable", 1)])
-# slot_start_t is {entry, run, online, desc} and the descriptor ends with its common part
-START, START_W = layout([("entry", 7), ("run", 1), ("online", 1), ("fields", 128),
-                         ("reserved_high", 24), ("watchdog", 16), ("weight", 8),
-                         ("reserved_low", 7), ("retry", 1), ("online_flag", 1), ("offline", 1),
-                         ("target", 4), ("kind", 2)])
 
 
 class FaultModel:
@@ -170,17 +142,17 @@ class Bench:
         dut.i_session_done.value = inputs["session_done"]
         dut.i_queue_alert.value = inputs["queue_alert"]
         dut.i_start_valid.value = inputs["start_valid"]
-        dut.i_start.value = pack(START, {"watchdog": inputs["bound"],
-                                         "entry": random.getrandbits(7),
-                                         "weight": random.getrandbits(8)})
+        entry, weight = random.getrandbits(7), random.getrandbits(8)
+        desc = rec.COMMON_LAYOUT.pack(watchdog=inputs["bound"], weight=weight)
+        dut.i_start.value = rec.START_LAYOUT.pack(desc=desc, entry=entry)
         dut.i_done_valid.value = inputs["done_valid"]
         dut.i_boot_done.value = inputs["boot_done"]
         dut.i_fuse_load_done.value = inputs["fuse_load_done"]
-        dut.i_config.value = pack(CONFIG, self.config)
+        dut.i_config.value = rec.pack_config(**self.config)
 
     async def start(self):
         dut = self.dut
-        assert len(dut.i_config) == CONFIG_W and len(dut.i_start) == START_W
+        assert len(dut.i_config) == rec.CONFIG_LAYOUT.width and len(dut.i_start) == rec.START_W
         Clock(dut.i_clk, 2500, unit="ps").start()
         cocotb.start_soon(self.monitor())
         await self.reset()

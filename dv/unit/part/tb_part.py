@@ -5,31 +5,13 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-NUM_PARTITIONS = 16
-GLOBAL_RESET_CYCLES = 64
+from model import records as rec
+from model.records import (FAULT_QUIESCE_LOSS, FAULT_QUIESCE_TIMEOUT, GLOBAL_RESET_CYCLES, NUM_PARTITIONS,
+                           POLICY_ALWAYS, POLICY_NONE, POLICY_ON_FAIL)
+
 TIMEOUT_UNIT = 1024
 SYNC_STAGES = 2
 ALL = (1 << NUM_PARTITIONS) - 1
-
-FAULT_QUIESCE_TIMEOUT = 12
-FAULT_QUIESCE_LOSS = 13
-
-POLICY_NONE, POLICY_ALWAYS, POLICY_ON_FAIL = 0, 1, 2
-
-CONFIG_FIELDS = [
-    ("budget", 12),
-    ("quiesce_debounce", 16),
-    ("quiesce_timeout", 16),
-    ("lock_timeout", 16),
-    ("clksel_timeout", 16),
-    ("reset_policy", 32),
-    ("fault_class", 34),
-    ("fault_irq_enable", 17),
-    ("session_irq_enable", 1),
-    ("queue_irq_enable", 1),
-    ("queue_threshold", 7),
-    ("fuse_program_enable", 1),
-]
 
 # A model output edge may trail or lead the RTL by this many cycles, because the contract
 # fixes the order of steps but not every register stage between them.
@@ -42,11 +24,7 @@ GLOBAL_SIGNALS = ["global_rst_req", "release_done"]
 
 def pack_config(**values):
     """Pack config_t, unused fields random so that the unit must ignore them."""
-    word = 0
-    for name, width in CONFIG_FIELDS:
-        value = values.get(name, random.getrandbits(width))
-        word = (word << width) | (value & ((1 << width) - 1))
-    return word
+    return rec.pack_config(random, **values)
 
 
 def policies(**by_partition):
