@@ -21,7 +21,7 @@ yosys_elab = TMPDIR=/tmp yosys -q -l build/elab_$(1).log -p '$(YOSYS_READ) $(2);
 
 need = $(if $(shell command -v $(1)),,$(error $(1) is not on PATH))
 
-.PHONY: all setup lint elab test test-slow clean
+.PHONY: all setup lint elab test test-slow coverage clean
 
 all: lint elab test
 
@@ -50,6 +50,12 @@ test:
 	@test -x $(VENV)/bin/pytest || { echo "error: $(VENV) is not set up, run make setup" >&2; exit 1; }
 	$(VENV)/bin/pytest -n $(TEST_JOBS) dv $(if $(TESTS),-k '$(TESTS)')
 
+# line, branch and cover-point coverage of the last make test, merged
+coverage:
+	$(call need,verilator_coverage)
+	@test -x $(VENV)/bin/python || { echo "error: $(VENV) is not set up, run make setup" >&2; exit 1; }
+	$(VENV)/bin/python scripts/coverage.py
+
 # one-line RTL faults from dv/mutants/mutants.csv, of the units in MUTANT_UNITS (all if empty)
 MUTANT_UNITS ?=
 
@@ -59,7 +65,7 @@ mutants:
 	$(call need,verilator)
 	$(call need,rsync)
 	@test -x $(VENV)/bin/python || { echo "error: $(VENV) is not set up, run make setup" >&2; exit 1; }
-	$(VENV)/bin/python scripts/mutants.py run $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+	MBST_COVERAGE=0 $(VENV)/bin/python scripts/mutants.py run $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
 # SymbiYosys proofs and the Verilator runs of the same properties
 .PHONY: formal

@@ -10,7 +10,8 @@ from cocotb_tools import runner as cocotb_runner
 ROOT = Path(__file__).resolve().parent.parent
 BUILD_ROOT = ROOT / "build"
 TOP = "mbst_top"
-TOP_SOURCES = ("rtl/mbst.f",)
+# the cover points of the test plan are bound into every top-level build
+TOP_SOURCES = ("rtl/mbst.f", "dv/cover/cover.f")
 MACRO_MODELS = tuple(sorted((ROOT / "rtl/common/asap7_models").glob("*.sv")))
 WAIVERS = ROOT / "rtl/lint/verilator.vlt"
 
@@ -35,6 +36,12 @@ VERILATOR_ARGS = [
     "-j",
     str(JOBS),
 ]
+
+# Line, branch and user coverage in every build, merged by make coverage. The
+# counters added to combinational blocks join blocks that Verilator otherwise
+# orders apart, so its false-loop warning is off in these builds.
+if os.environ.get("MBST_COVERAGE", "1") != "0":
+    VERILATOR_ARGS += ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT", "--output-split-cfuncs", "1000"]
 
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = JOBS
 

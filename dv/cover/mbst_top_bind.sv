@@ -1,0 +1,1 @@
+bind mbst_top mbst_top_cover u_cover (.*);
