@@ -479,6 +479,39 @@ package mbst_pkg;
     logic valid;
   } online_cmd_t;
 
+  // memory macro shapes
+  localparam int MACRO_SHAPES_MAX = 8;
+
+  typedef struct packed {
+    int depth;
+    int width;
+  } macro_shape_t;
+
+  typedef macro_shape_t [MACRO_SHAPES_MAX-1:0] macro_table_t;
+
+  // shape with the fewest allocated bits, then the fewest macros
+  // Entries of zero depth or width are unused.
+  function automatic int pick_ram_macro(input macro_table_t shapes, input int depth,
+                                        input int width);
+    int best = 0;
+    longint best_bits = 0;
+    int best_count = 0;
+    for (int kind = 0; kind < MACRO_SHAPES_MAX; kind++) begin
+      if (shapes[kind].depth > 0 && shapes[kind].width > 0) begin
+        int rows = (depth + shapes[kind].depth - 1) / shapes[kind].depth;
+        int cols = (width + shapes[kind].width - 1) / shapes[kind].width;
+        longint bits = longint'(rows * cols) * shapes[kind].depth * shapes[kind].width;
+        if (best_count == 0 || bits < best_bits ||
+            (bits == best_bits && rows * cols < best_count)) begin
+          best = kind;
+          best_bits = bits;
+          best_count = rows * cols;
+        end
+      end
+    end
+    return best;
+  endfunction
+
   // register map, byte addresses
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
   localparam logic [APB_ADDR_W-1:0] REG_KEY = 12'h004;

@@ -12,27 +12,13 @@ module mbst_ram_1r1w #(
 );
 
 `ifdef MBST_ASAP7_MACROS
-  // register file shapes, picked for the fewest allocated bits, then the fewest macros
-  localparam int MACRO_KINDS = 3;
-  localparam int MACRO_DEPTHS[MACRO_KINDS] = '{32, 64, 128};
-  localparam int MACRO_WIDTHS[MACRO_KINDS] = '{46, 64, 64};
-
-  function automatic int pick_macro();
-    int best = 0;
-    longint best_bits = 0;
-    int best_count = 0;
-    for (int kind = 0; kind < MACRO_KINDS; kind++) begin
-      int rows = (DEPTH + MACRO_DEPTHS[kind] - 1) / MACRO_DEPTHS[kind];
-      int cols = (WIDTH + MACRO_WIDTHS[kind] - 1) / MACRO_WIDTHS[kind];
-      longint bits = longint'(rows * cols) * MACRO_DEPTHS[kind] * MACRO_WIDTHS[kind];
-      if (kind == 0 || bits < best_bits || (bits == best_bits && rows * cols < best_count)) begin
-        best = kind;
-        best_bits = bits;
-        best_count = rows * cols;
-      end
-    end
-    return best;
-  endfunction
+  // register file shapes
+  localparam mbst_pkg::macro_table_t MACRO_TABLE = '{
+      0: '{depth: 32, width: 46},
+      1: '{depth: 64, width: 64},
+      2: '{depth: 128, width: 64},
+      default: '0
+  };
 
   localparam bit USE_MACROS = WIDTH * DEPTH > 4096;
 `else
@@ -56,9 +42,9 @@ module mbst_ram_1r1w #(
   end else begin : g_macros
 `ifdef MBST_ASAP7_MACROS
     localparam int ADDR_WIDTH = $clog2(DEPTH);
-    localparam int KIND = pick_macro();
-    localparam int MACRO_DEPTH = MACRO_DEPTHS[KIND];
-    localparam int MACRO_WIDTH = MACRO_WIDTHS[KIND];
+    localparam int KIND = mbst_pkg::pick_ram_macro(MACRO_TABLE, DEPTH, WIDTH);
+    localparam int MACRO_DEPTH = MACRO_TABLE[KIND].depth;
+    localparam int MACRO_WIDTH = MACRO_TABLE[KIND].width;
     localparam int MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
     localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;

@@ -75,7 +75,7 @@ async def random_access(dut):
 @pytest.mark.parametrize("config", CONFIGS)
 def test_common_ram_1p(config):
     parameters, defines, _ = CONFIGS[config]
-    sources = ["rtl/common/mbst_ram_1p.sv"] + (list(MACRO_MODELS) if defines else [])
+    sources = ["rtl/common/mbst_pkg.sv", "rtl/common/mbst_ram_1p.sv"] + (list(MACRO_MODELS) if defines else [])
     run(
         __file__,
         toplevel="mbst_ram_1p",
