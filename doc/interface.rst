@@ -373,7 +373,9 @@ lock counts as qualified after 1,024 consecutive cycles of the synchronized
 ``i_pll_lock`` high, and any low cycle restarts the count. If lock does not
 qualify within the lock timeout (``CLOCK_CFG`` register, units of 1,024
 cycles) the lock-timeout fault is raised, every running at-speed LBIST ends
-as skipped, and the request is dropped until every requester has let go.
+as skipped, a trace that waits for its PLL windows ends as described under
+Oscillator trace, and the request is dropped until every requester has let
+go.
 After qualification and while an at-speed LBIST runs, ``o_clk_sel_req``
 rises and the controller waits for the synchronized ``i_clk_sel_ack``
 within the clock-select timeout (cycles). No at-speed capture is requested
@@ -1356,6 +1358,15 @@ trace fails with cause trace limit at the first filtered count outside its
 low and high limits, and with cause invalid window on an invalid window.
 Otherwise it passes. The record carries the trim codes in use and the last
 filtered count, which is the failing one on a fail.
+
+A lock timeout while the trace waits for lock ends the run at once with
+status skipped and cause lock timeout, without a retry. Its record has the
+usual detail, so the count is the last filtered oscillator count and the
+windows used are the oscillator windows. The trim outputs return to the
+fuse codes, also when an earlier trim had passed. The clock unit raises the
+lock-timeout fault, and no oscillator test fault is raised. A lock timeout
+during a trim or during the oscillator windows of a trace has no effect on
+the oscillator unit.
 
 Counter domains
 ---------------

@@ -8,6 +8,7 @@ module mbst_osc_trace
     input  logic          i_start,
     input  trace_fields_t i_fields,
     input  logic          i_abort,
+    input  logic          i_lock_timeout,
     input  trim_codes_t   i_codes,
     output logic          o_busy,
     output logic          o_pll_need,
@@ -103,7 +104,17 @@ module mbst_osc_trace
       done_r     <= '0;
     end else begin
       finish_r <= 1'b0;
-      if (state_r != TRACE_IDLE && i_abort) begin
+      // A lock timeout ends the run before an abort of the same cycle, so the
+      // record names the clock unit and not the watchdog.
+      if (pll_need_r && i_lock_timeout) begin
+        finish_r      <= 1'b1;
+        done_r        <= '0;
+        done_r.status <= DONE_SKIPPED;
+        done_r.cause  <= CAUSE_LOCK_TIMEOUT;
+        done_r.detail <= make_detail(i_codes, filtered_r, windows_r);
+        pll_need_r    <= 1'b0;
+        state_r       <= TRACE_IDLE;
+      end else if (state_r != TRACE_IDLE && i_abort) begin
         finish_r      <= 1'b1;
         done_r        <= '0;
         done_r.status <= DONE_ABORTED;

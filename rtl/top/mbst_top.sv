@@ -579,6 +579,7 @@ module mbst_top
     .o_trim_codes(trim_codes),
     .o_pll_need(osc_pll_need),
     .i_pll_ready(pll_ready),
+    .i_lock_timeout(lock_timeout),
     .o_fault_events(osc_events)
   );
 

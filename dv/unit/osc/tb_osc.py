@@ -98,6 +98,7 @@ class Bench:
         dut.i_fuse_trim.value = codes_word(FUSE_CODES)
         dut.i_fuse_load_done.value = 1
         dut.i_pll_ready.value = 0
+        dut.i_lock_timeout.value = 0
         for _ in range(8):
             await RisingEdge(dut.i_ref_clk)
         dut.i_rst_n.value = 1
@@ -610,6 +611,84 @@ async def trace_runs(dut):
     for _ in range(4):
         await RisingEdge(dut.i_clk)
     assert int(dut.o_pll_need.value) == 0
+    assert bench.completions == bench.starts
+
+
+async def pulse_lock_timeout(dut):
+    await FallingEdge(dut.i_clk)
+    dut.i_lock_timeout.value = 1
+    await FallingEdge(dut.i_clk)
+    dut.i_lock_timeout.value = 0
+
+
+@cocotb.test()
+async def trace_lock_timeout(dut):
+    """A lock timeout while the trace waits for the pll ends it at once as
+    skipped, and the outputs drop the codes of an earlier trim. A lock timeout
+    in the oscillator windows of a trace or during a trim changes nothing."""
+    bench = await new_bench(dut, 61)
+    bench.noise.outlier_rate = 0.0
+    samples = 4
+    osc_limits = (0, (1 << 20) - 1)
+    pll_limits = (round(PLL_COUNT) - 20, round(PLL_COUNT) + 20)
+
+    # ignored during a trim
+    target = 1040
+    reciprocal = model.reciprocal_for(target)
+    bench.trim_args = (target, reciprocal, int(0.005 * target))
+    await bench.start(model.trim_start(target, reciprocal, int(0.005 * target), WINDOW))
+    await bench.wait_window_open(bench.run_first + 4)
+    await pulse_lock_timeout(dut)
+    done = await bench.wait_done()
+    bench.check_trim(done)
+    assert done["status"] == model.DONE_PASS, done
+    await bench.check_codes_after(done)
+    trimmed = (done["coarse"], done["fine"], done["temp"])
+    assert trimmed != FUSE
+
+    # ignored in the oscillator windows of a trace
+    bench.trace_args = (samples, osc_limits, pll_limits)
+    await bench.start(model.trace_start(samples, WINDOW, *osc_limits, *pll_limits))
+    await bench.wait_window_open(bench.run_first + 1)
+    await pulse_lock_timeout(dut)
+    done = await bench.wait_done()
+    bench.check_trace(done)
+    assert done["status"] == model.DONE_PASS, done
+    assert codes_tuple(int(dut.o_trim_codes.value)) == trimmed
+
+    # pll never ready, then the lock timeout
+    bench.pll_auto = False
+    bench.trace_args = (samples, osc_limits, pll_limits)
+    await bench.start(model.trace_start(samples, WINDOW, *osc_limits, *pll_limits))
+    while not int(dut.o_pll_need.value):
+        await RisingEdge(dut.i_clk)
+    for _ in range(500):
+        await RisingEdge(dut.i_clk)
+    assert not int(dut.o_done_valid.value), "the trace ended without the pll"
+    await pulse_lock_timeout(dut)
+    await ReadOnly()
+    assert int(dut.o_pll_need.value) == 0, "pll still needed after the lock timeout"
+    await RisingEdge(dut.i_clk)
+    await ReadOnly()
+    assert int(dut.o_done_valid.value), "no completion two cycles after the lock timeout"
+    await RisingEdge(dut.i_clk)
+    done = await bench.wait_done()
+    windows = [window for window in bench.run_windows() if window.delivered]
+    assert [window.source for window in windows] == [0] * samples
+    bench.check_windows(windows)
+    assert done["status"] == model.DONE_SKIPPED and done["cause"] == model.CAUSE_LOCK_TIMEOUT, done
+    assert done["windows"] == samples
+    assert done["count"] == model.median([window.count for window in windows[-3:]])
+    assert (done["coarse"], done["fine"], done["temp"]) == trimmed
+    await ReadOnly()
+    assert codes_tuple(int(dut.o_trim_codes.value)) == FUSE, "trim outputs not back at the fuse codes"
+    await RisingEdge(dut.i_clk)
+
+    # the next trace gets the pll and passes
+    bench.pll_auto = True
+    done = await bench.trace(samples, osc_limits, pll_limits)
+    bench.check_trace(done)
+    assert done["status"] == model.DONE_PASS, done
     assert bench.completions == bench.starts
 
 

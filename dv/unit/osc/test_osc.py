@@ -18,6 +18,7 @@ TESTS = [
     "core_reset",
     "abort_mid_trim",
     "trace_runs",
+    "trace_lock_timeout",
 ]
 
 
