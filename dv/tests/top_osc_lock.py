@@ -1,0 +1,190 @@
+import logging
+
+import cocotb
+
+from env import offline
+from env.bench import PLL_OBS_PERIOD_PS, Bench
+from env.corner_session import empty_offline, fault_sources, run_online, start, with_online
+from env.scenario import Scenario, TraceEntry, TrimEntry
+from env.scoreboard import compare
+from model import records as rec
+
+CYCLE_NS = 2.5
+LOCK_TIMEOUT_UNITS = 2
+LOCK_TIMEOUT_CYCLES = LOCK_TIMEOUT_UNITS * rec.WDOG_UNIT_CYCLES
+FUSE_CODES = (5, 70, 9)
+log = logging.getLogger("cocotb.osc_lock")
+
+
+def lock_scenario():
+    scenario = Scenario(lock_timeout=LOCK_TIMEOUT_UNITS)
+    scenario.fuse_codes = FUSE_CODES
+    scenario.trim_table = [7 + (coarse % 4) for coarse in range(rec.TRIM_TABLE_ENTRIES)]
+    return scenario
+
+
+def skipped_trace(index):
+    """A trace ended by the lock timeout: one run, skipped. Its detail is checked by
+    trace_detail_check."""
+    return rec.ResultRecord(index, rec.KIND_TRACE, 0, rec.STATUS_SKIPPED, 1, rec.CAUSE_LOCK_TIMEOUT, 0)
+
+
+def trace_detail_check(bench, entry, codes):
+    """The detail of a trace that never got the PLL: the codes in use, the median of its last
+    three oscillator windows and samples windows. Counts may differ by one from the clock ratio."""
+    count = bench.osc.expected_count(*codes)
+
+    def check(record):
+        detail = record.detail_fields()
+        problems = []
+        if abs(detail["count"] - count) > 1.5:
+            problems.append(f"filtered count {detail['count']}, oscillator clock gives {count:.1f}")
+        seen = (detail["coarse"], detail["fine"], detail["temp"], detail["windows"])
+        if seen != (*codes, entry.samples):
+            problems.append(f"codes and windows {seen}, expected {(*codes, entry.samples)}")
+        if record.detail >> 44:
+            problems.append("detail bits above the window count are set")
+        return problems
+
+    return ("detail",), check
+
+
+def robust_trim(bench, scenario, entry):
+    for _ in range(40):
+        if entry.robust(bench.osc, scenario.trim_table, scenario.fuse_codes[2]):
+            return entry
+        entry.target_count += 3
+    raise AssertionError("no robust trim target found")
+
+
+def trim_detail_check(bench, scenario, entry):
+    prediction = entry.prediction(bench.osc, scenario.trim_table, scenario.fuse_codes[2])
+
+    def check(record):
+        detail = record.detail_fields()
+        problems = []
+        if abs(detail["count"] - prediction.median) > 2:
+            problems.append(f"final median {detail['count']}, model {prediction.median}")
+        expected = (prediction.coarse, prediction.fine, prediction.temp, prediction.windows)
+        seen = (detail["coarse"], detail["fine"], detail["temp"], detail["windows"])
+        if seen != expected:
+            problems.append(f"codes and windows {seen}, model {expected}")
+        return problems
+
+    return ("detail",), check
+
+
+async def trim_output_problems(bench, codes, when):
+    dut = bench.dut
+    problems = []
+    ports = (dut.o_trim_coarse.value.to_unsigned(), dut.o_trim_fine.value.to_unsigned(),
+             dut.o_trim_temp.value.to_unsigned())
+    if ports != codes:
+        problems.append(f"{when}: trim outputs {ports}, expected {codes}")
+    status = rec.TRIM_STATUS_LAYOUT.unpack(await bench.apb.read(rec.REG_TRIM_STATUS))
+    if (status["coarse"], status["fine"], status["temp"]) != codes:
+        problems.append(f"{when}: TRIM_STATUS {status}, expected {codes}")
+    return problems
+
+
+def pll_request_problems(bench, since, requests):
+    """Every PLL request since a cycle falls at the lock timeout, one per trace, and none is
+    left up."""
+    changes = [(cycle, value) for cycle, value in bench.lines.changes["o_pll_req"] if cycle >= since]
+    rises = [cycle for cycle, value in changes if value]
+    falls = [cycle for cycle, value in changes if not value]
+    problems = []
+    if len(rises) != requests or len(falls) != requests:
+        problems.append(f"PLL request changes {changes}, expected {requests} requests")
+        return problems
+    for rise, fall in zip(rises, falls):
+        # qualification restarts at every low lock cycle, so the timer runs from the request
+        if not LOCK_TIMEOUT_CYCLES <= fall - rise <= LOCK_TIMEOUT_CYCLES + 16:
+            problems.append(f"PLL request from {rise} to {fall}, lock timeout is {LOCK_TIMEOUT_CYCLES} cycles")
+    if bench.lines.level("o_pll_req"):
+        problems.append("PLL request still up")
+    return problems
+
+
+@cocotb.test(timeout_time=400_000 * CYCLE_NS, timeout_unit="ns")
+async def offline_trace_lock_timeout(dut):
+    """Two off-line traces with a PLL that never locks. Each ends at its lock timeout, long
+    before its watchdog, as skipped with cause lock timeout. The trim outputs stay at the fuse
+    codes, the lock-timeout fault is set, and the second trace requests the PLL afresh."""
+    bench = Bench(dut, seed=71)
+    bench.pll.mode = "never"
+    scenario = lock_scenario()
+    first = TraceEntry(window=256, samples=3, watchdog=64)
+    second = TraceEntry(window=256, samples=4, watchdog=64)
+    scenario.add(first)
+    scenario.add(second)
+    assert first.watchdog * rec.WDOG_UNIT_CYCLES > 8 * LOCK_TIMEOUT_CYCLES, "the watchdog would end the traces first"
+
+    await offline.start(bench, scenario)
+    await offline.wait_boot(bench, 20_000)
+    session_start = bench.cycle
+    await offline.wait_idle(bench, 60_000)
+    problems = pll_request_problems(bench, session_start, 2)
+    problems += await trim_output_problems(bench, FUSE_CODES, "after the session")
+
+    expected = {0: skipped_trace(0), 1: skipped_trace(1)}
+    checks = {0: trace_detail_check(bench, first, FUSE_CODES), 1: trace_detail_check(bench, second, FUSE_CODES)}
+    _, session_problems = await offline.finish_session(
+        bench, scenario, expected, checks, extra_sources=1 << rec.FAULT_LOCK_TIMEOUT
+    )
+    problems += session_problems
+    offline.conclude(bench, problems)
+
+
+@cocotb.test(timeout_time=1_500_000 * CYCLE_NS, timeout_unit="ns")
+async def online_trace_lock_timeout(dut):
+    """On-line clock session of a trim and a trace with a PLL that never locks. The trim
+    passes and sets its codes, the trace ends at its lock timeout as skipped, and the trim
+    outputs return to the fuse codes. A second session with a PLL that locks passes both."""
+    bench = Bench(dut, seed=72)
+    bench.pll.mode = "never"
+    scenario = lock_scenario()
+    trim = TrimEntry(target_count=1010, window=256, reciprocal=683, tolerance=6, offline=False, online=True)
+    trace = TraceEntry(window=256, samples=3, watchdog=64, offline=False, online=True)
+    scenario.add(trim)
+    scenario.add(trace)
+    robust_trim(bench, scenario, trim)
+    prediction = trim.prediction(bench.osc, scenario.trim_table, scenario.fuse_codes[2])
+    assert prediction.passed, "the model trim does not pass"
+    trimmed = (prediction.coarse, prediction.fine, prediction.temp)
+    assert trimmed != FUSE_CODES, "the trim would not move the codes"
+
+    await start(bench, scenario)
+    await empty_offline(bench, scenario)
+
+    # PLL never locks
+    session_start = bench.cycle
+    await run_online(bench, rec.ONLINE_TARGET_CLOCK, 120_000)
+    problems = pll_request_problems(bench, session_start, 1)
+    problems += await trim_output_problems(bench, FUSE_CODES, "after the lock timeout")
+    records = await bench.apb.drain()
+    expected = with_online({0: trim.expect(0, scenario, bench.osc, scenario.fuse_codes), 1: skipped_trace(1)})
+    checks = {0: trim_detail_check(bench, scenario, trim), 1: trace_detail_check(bench, trace, trimmed)}
+    problems += compare(records, expected, checks)
+    sources = await fault_sources(bench)
+    if sources != 1 << rec.FAULT_LOCK_TIMEOUT:
+        problems.append(f"FAULT_STATUS sources {sources:#x}, expected only the lock timeout")
+    if bench.lines.level("o_fault_rec") != 1:
+        problems.append("o_fault_rec low with the lock-timeout fault set")
+    await bench.apb.write(rec.REG_FAULT_STATUS, sources)
+
+    # the PLL locks again, and the same session passes
+    bench.pll.mode = "normal"
+    session_start = bench.cycle
+    await run_online(bench, rec.ONLINE_TARGET_CLOCK, 120_000)
+    records = await bench.apb.drain()
+    expected = with_online(
+        {0: trim.expect(0, scenario, bench.osc, scenario.fuse_codes), 1: trace.expect(1, trimmed, PLL_OBS_PERIOD_PS)}
+    )
+    checks = {0: trim_detail_check(bench, scenario, trim), 1: trace.check(trimmed, PLL_OBS_PERIOD_PS)}
+    problems += compare(records, expected, checks)
+    problems += await trim_output_problems(bench, trimmed, "after the second session")
+    sources = await fault_sources(bench)
+    if sources:
+        problems.append(f"FAULT_STATUS sources {sources:#x} after a passing session")
+    offline.conclude(bench, problems)
