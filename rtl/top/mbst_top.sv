@@ -587,4 +587,70 @@ module mbst_top
   assign o_trim_fine = trim_codes.fine;
   assign o_trim_temp = trim_codes.temp;
 
+`ifndef SYNTHESIS
+  // A shift strobe or a new capture request can still follow a falling quiesce
+  // acknowledge by up to three synchronizer cycles plus the loss event, the
+  // slot abort and the channel stop. One cycle of margin is added.
+  localparam int QUIESCE_LOSS_CYCLES = 7;
+  localparam int ACK_LOW_W = $clog2(QUIESCE_LOSS_CYCLES + 1);
+  localparam logic [ACK_LOW_W-1:0] ACK_LOW_LIMIT = ACK_LOW_W'(QUIESCE_LOSS_CYCLES);
+
+  // consecutive cycles of a low acknowledge, saturating
+  logic [NUM_PARTITIONS-1:0][ACK_LOW_W-1:0] ack_low_r;
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_ack_low
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ack_low_r[p] <= ACK_LOW_LIMIT;
+      end else if (i_quiesce_ack[p]) begin
+        ack_low_r[p] <= '0;
+      end else if (ack_low_r[p] != ACK_LOW_LIMIT) begin
+        ack_low_r[p] <= ack_low_r[p] + 1'b1;
+      end
+    end
+  end
+
+  // no transfer is accepted in reset, from the second cycle of reset on
+  core_reset_quiet :
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |->
+    !o_pready && !o_arvalid && !o_rready && !o_fuse_ready && o_mem_en == '0 && o_shift == '0 &&
+      o_rep_shift == '0);
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_partition_checks
+    logic scan_active;
+
+    assign scan_active = o_shift[p] || o_scan_en[p] || o_cap_req[p];
+
+    scan_with_clamp :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_active |-> o_clamp[p]);
+
+    online_scan_with_ack :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_quiesce_req[p] && (o_shift[p] || $rose(
+        o_cap_req[p]
+    )) |-> ack_low_r[p] < ACK_LOW_LIMIT);
+
+    leave_through_reset :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+        o_clamp[p]
+    ) |-> o_part_rst_req[p]);
+
+    quiesce_drop_unclamped :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+        o_quiesce_req[p]
+    ) |-> !o_clamp[p]);
+  end
+
+  // group g lies inside partition g
+  for (genvar g = 0; g < NUM_GROUPS && g < NUM_PARTITIONS; g++) begin : g_group_checks
+    lbist_off_while_mbist :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mem_test[g] |-> !o_shift[g] && !o_scan_en[g] && !o_cap_req[g]);
+
+    online_mbist_with_clamp :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_quiesce_req[g] && (o_mem_en[g] || o_rep_shift[g]) |-> o_clamp[g]);
+  end
+`endif
+
 endmodule
