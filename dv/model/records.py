@@ -652,6 +652,9 @@ BOOT_CONFIG_LAYOUT = Layout(
     ],
 )
 
+# online_cmd_t from the register block
+ONLINE_CMD_LAYOUT = Layout(6, [("valid", 0, 1), ("target", 1, 5)])
+
 # config_t from the register block
 CONFIG_LAYOUT = Layout(
     169,

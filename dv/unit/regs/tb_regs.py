@@ -6,36 +6,38 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-# register map
-ID = 0x000
-KEY = 0x004
-LOCK = 0x008
-BOOT_STATUS = 0x00C
-SESSION_STATUS = 0x010
-SESSION_CTRL = 0x014
-BUDGET = 0x018
-RESET_POLICY = 0x01C
-FAULT_STATUS = 0x020
-FAULT_CLASS0 = 0x024
-FAULT_CLASS1 = 0x028
-FAULT_IRQ_EN = 0x02C
-FAULT_INJECT = 0x030
-EVENT_STATUS = 0x034
-RQ_STATUS = 0x038
-RQ_THRESHOLD = 0x03C
-RQ_DATA = [0x040, 0x044, 0x048, 0x04C]
-RQ_POP = 0x050
-PARITY_INJECT = 0x054
-QUIESCE_CFG = 0x058
-CLOCK_CFG = 0x05C
-FUSE_CTRL = 0x060
-FUSE_STATUS = 0x064
-TRIM_STATUS = 0x068
-BUILD = 0x06C
+from model import records as rec
 
-KEY_FIRST = 0x4D425354
-KEY_SECOND = 0xB2BDACAB
-ID_VALUE = 0x4D420100
+# register map
+ID = rec.REG_ID
+KEY = rec.REG_KEY
+LOCK = rec.REG_LOCK
+BOOT_STATUS = rec.REG_BOOT_STATUS
+SESSION_STATUS = rec.REG_SESSION_STATUS
+SESSION_CTRL = rec.REG_SESSION_CTRL
+BUDGET = rec.REG_BUDGET
+RESET_POLICY = rec.REG_RESET_POLICY
+FAULT_STATUS = rec.REG_FAULT_STATUS
+FAULT_CLASS0 = rec.REG_FAULT_CLASS0
+FAULT_CLASS1 = rec.REG_FAULT_CLASS1
+FAULT_IRQ_EN = rec.REG_FAULT_IRQ_EN
+FAULT_INJECT = rec.REG_FAULT_INJECT
+EVENT_STATUS = rec.REG_EVENT_STATUS
+RQ_STATUS = rec.REG_RQ_STATUS
+RQ_THRESHOLD = rec.REG_RQ_THRESHOLD
+RQ_DATA = [rec.REG_RQ_DATA0, rec.REG_RQ_DATA1, rec.REG_RQ_DATA2, rec.REG_RQ_DATA3]
+RQ_POP = rec.REG_RQ_POP
+PARITY_INJECT = rec.REG_PARITY_INJECT
+QUIESCE_CFG = rec.REG_QUIESCE_CFG
+CLOCK_CFG = rec.REG_CLOCK_CFG
+FUSE_CTRL = rec.REG_FUSE_CTRL
+FUSE_STATUS = rec.REG_FUSE_STATUS
+TRIM_STATUS = rec.REG_TRIM_STATUS
+BUILD = rec.REG_BUILD
+
+KEY_FIRST = rec.KEY_FIRST
+KEY_SECOND = rec.KEY_SECOND
+ID_VALUE = rec.ID_VALUE
 
 READ_ONLY = {ID, BOOT_STATUS, SESSION_STATUS, RESET_POLICY, RQ_STATUS, *RQ_DATA, FUSE_STATUS,
              TRIM_STATUS, BUILD}
@@ -49,48 +51,35 @@ IDLE_ONLY = {SESSION_CTRL, BUDGET, QUIESCE_CFG, CLOCK_CFG}
 CONFIG_REGS = {BUDGET, FAULT_CLASS0, FAULT_CLASS1, FAULT_IRQ_EN, RQ_THRESHOLD, QUIESCE_CFG,
                CLOCK_CFG, FUSE_CTRL}
 
-SESSION_RESET, SESSION_BOOT, SESSION_OFFLINE, SESSION_IDLE, SESSION_ONLINE, SESSION_CLOSING = range(6)
+SESSION_RESET = rec.SESSION_RESET
+SESSION_BOOT = rec.SESSION_BOOT
+SESSION_OFFLINE = rec.SESSION_OFFLINE
+SESSION_IDLE = rec.SESSION_IDLE
+SESSION_ONLINE = rec.SESSION_ONLINE
+SESSION_CLOSING = rec.SESSION_CLOSING
 
-NUM_FAULT_SRC = 17
-FAULT_KEY_SEQUENCE = 14
-FAULT_PARITY = 15
-RQ_DEPTH = 64
-NUM_PARTITIONS, NUM_GROUPS, NUM_ENGINES = 16, 16, 8
+NUM_FAULT_SRC = rec.NUM_FAULT_SOURCES
+FAULT_KEY_SEQUENCE = rec.FAULT_KEY_SEQUENCE
+FAULT_PARITY = rec.FAULT_PARITY
+RQ_DEPTH = rec.RQ_DEPTH
+NUM_PARTITIONS = rec.NUM_PARTITIONS
+NUM_GROUPS = rec.NUM_GROUPS
+NUM_ENGINES = rec.NUM_ENGINES
 
-
-# packed struct layouts, fields listed most significant first
-def layout(fields):
-    offsets = {}
-    position = 0
-    for name, width in reversed(fields):
-        offsets[name] = (position, width)
-        position += width
-    return offsets, position
-
-
-def pack(offsets, values):
-    word = 0
-    for name, (position, width) in offsets.items():
-        word |= (values.get(name, 0) & ((1 << width) - 1)) << position
-    return word
+# packed ports of the unit
+CONFIG = rec.CONFIG_LAYOUT
+CONFIG_W = rec.CONFIG_LAYOUT.width
+BOOT_STATUS_T = rec.BOOT_STATUS_PORT_LAYOUT
+BOOT_CONFIG_T = rec.BOOT_CONFIG_LAYOUT
+ONLINE_CMD_T = rec.ONLINE_CMD_LAYOUT
 
 
-def field(offsets, word, name):
-    position, width = offsets[name]
-    return (word >> position) & ((1 << width) - 1)
+def pack(layout, values):
+    return layout.pack(**{name: value & ((1 << layout.fields[name][1]) - 1) for name, value in values.items()})
 
 
-CONFIG, CONFIG_W = layout([
-    ("budget", 12), ("quiesce_debounce", 16), ("quiesce_timeout", 16), ("lock_timeout", 16),
-    ("clksel_timeout", 16), ("reset_policy", 32), ("fault_class", 34), ("fault_irq_enable", 17),
-    ("session_irq_enable", 1), ("queue_irq_enable", 1), ("queue_threshold", 7),
-    ("fuse_program_enable", 1)])
-BOOT_STATUS_T, _ = layout([("entries", 8), ("failed_record", 7), ("cause", 4), ("bypass", 1),
-                           ("fallback", 1), ("valid", 1), ("done", 1)])
-BOOT_CONFIG_T, _ = layout([("quiesce_timeout", 16), ("quiesce_debounce", 16),
-                           ("clksel_timeout", 16), ("lock_timeout", 16), ("reset_policy", 32),
-                           ("budget", 12)])
-ONLINE_CMD_T, _ = layout([("target", 5), ("valid", 1)])
+def field(layout, word, name):
+    return layout.get(word, name)
 
 
 def parity(value):
