@@ -117,7 +117,8 @@ of younger entries ahead of it, and a count of four blocks all younger
 entries.
 
 Per slot the scheduler keeps the entry, run number, weight and the first
-abort cause. Completions are taken one per cycle in round-robin order. A
+abort cause, and a small RAM keeps the detail of a first run whose retry is
+pending. Completions are taken one per cycle in round-robin order. A
 failing first run is restarted on the same slot when the entry asks for a
 retry or a new repair was allocated, and the record is formed from the last
 run. A record reservation is taken at dispatch and released at the push, so
@@ -200,6 +201,9 @@ RAMs
      - ``mbst_ram_1p``
    * - result queue
      - 64 by 128 bits
+     - ``mbst_ram_1r1w``
+   * - first-run details
+     - 25 by 96 bits
      - ``mbst_ram_1r1w``
 
 Arrays over 4,096 bits map to the ASAP7 fake macros in the implementation

@@ -507,16 +507,28 @@ first of: schedule parity error (cause none), target timed out, quiesce
 timeout or loss, over budget. When several abort requests reach a slot in
 the same cycle, the cause recorded is the first of: quiesce loss, lock
 loss, clock-select timeout, lock timeout, watchdog. A slot that reports its
-own pass or fail in the cycle of an abort keeps its own status. No entry is
-dispatched in the cycle of a quiesce or lock event or in the cycle after
-it. After a lock loss, lock timeout or clock-select timeout, no at-speed
-LBIST is started until the records of every at-speed LBIST that the event
-aborted have been pushed, because the PLL request must fall before it can
-rise again. Younger entries of other kinds can be dispatched meanwhile,
-within the limit of four pass-overs. A retry that cannot start (its descriptor reads back with
-bad parity, or its partition lost quiesce between the runs) ends the entry
-with one run and a zero detail, keeping the first run's status and cause in
-the first case and as fail with cause quiesce loss in the second.
+own pass or fail in the cycle of an abort keeps its own status.
+
+A quiesce timeout or loss holds the entries of its partition, and a lock
+loss, lock timeout or clock-select timeout holds the at-speed LBIST
+entries. A held entry is not dispatched in the cycle of the event or in the
+cycle after it. Nothing is dispatched in a cycle where the oldest eligible
+entry is held, and entries that the event does not hold can be dispatched
+in the cycle of the event. After a lock loss, lock timeout or clock-select
+timeout, no at-speed LBIST is started until the records of every at-speed
+LBIST that the event aborted have been pushed, because the PLL request must
+fall before it can rise again. Younger entries of other kinds can be
+dispatched meanwhile, within the limit of four pass-overs.
+
+A retry that cannot start ends the entry with one run, and its record
+carries the detail of the first run. This happens when the descriptor reads
+back with bad parity, and the record then keeps the first run's status and
+cause. It also happens when the partition loses quiesce after the first run
+has completed, and the record is then fail with cause quiesce loss. A
+quiesce loss during the soft-repair chain shift that ends a march run with
+a new repair is one such case. Whether the loss reaches the scheduler
+before or after that run completes, the record names the first failing read
+of the run that allocated the repair, and the verifying run is not started.
 
 Every test watchdog starts when its run starts, is restarted for a retry,
 and expires ``watchdog`` times 1,024 cycles later unless the run has
@@ -561,7 +573,7 @@ record in the result queue.
      - 0
    * - 127:32
      - detail
-     - kind-specific, from the last run, 0 for a skip without a run
+     - kind-specific, from the last run started, 0 for a skip without a run
 
 .. list-table::
    :header-rows: 1

@@ -46,9 +46,10 @@ done
 # environment on purpose, so that run leaves the unit's assertion block out.
 pkg=$root/rtl/common/mbst_pkg.sv
 sched_rtl=(
-  "$root/rtl/common/mbst_ram_1p.sv" "$root/rtl/sched/mbst_sched_window.sv"
-  "$root/rtl/sched/mbst_sched_eval.sv" "$root/rtl/sched/mbst_sched_slots.sv"
-  "$root/rtl/sched/mbst_sched_record.sv" "$root/rtl/sched/mbst_sched.sv"
+  "$root/rtl/common/mbst_ram_1p.sv" "$root/rtl/common/mbst_ram_1r1w.sv"
+  "$root/rtl/sched/mbst_sched_window.sv" "$root/rtl/sched/mbst_sched_eval.sv"
+  "$root/rtl/sched/mbst_sched_slots.sv" "$root/rtl/sched/mbst_sched_record.sv"
+  "$root/rtl/sched/mbst_sched.sv"
 )
 simulations=(
   "result_queue contract|mbst_formal_result_queue_tb||$root/rtl/common/mbst_ram_1r1w.sv $root/rtl/regs/mbst_result_queue.sv"

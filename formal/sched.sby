@@ -17,7 +17,7 @@ timeout 300
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS --top mbst_formal_sched mbst_pkg.sv mbst_ram_1p.sv mbst_sched_window.sv mbst_sched_eval.sv mbst_sched_slots.sv mbst_sched_record.sv mbst_sched.sv mbst_formal_sched.sv
+read_slang -DFORMAL -DSYNTHESIS --top mbst_formal_sched mbst_pkg.sv mbst_ram_1p.sv mbst_ram_1r1w.sv mbst_sched_window.sv mbst_sched_eval.sv mbst_sched_slots.sv mbst_sched_record.sv mbst_sched.sv mbst_formal_sched.sv
 prep -top mbst_formal_sched
 budget: chformal -assert -remove c:one_test_per_partition c:lbist_apart_from_mbist c:push_not_full c:reservations_fit
 partition: chformal -assert -remove c:weight_within_budget c:lbist_apart_from_mbist c:push_not_full c:reservations_fit
@@ -28,6 +28,7 @@ reservation: chformal -assert -remove c:weight_within_budget c:one_test_per_part
 [files]
 ../rtl/common/mbst_pkg.sv
 ../rtl/common/mbst_ram_1p.sv
+../rtl/common/mbst_ram_1r1w.sv
 ../rtl/sched/mbst_sched_window.sv
 ../rtl/sched/mbst_sched_eval.sv
 ../rtl/sched/mbst_sched_slots.sv

@@ -150,7 +150,10 @@ class SchedModel:
     dispatch by up to skip_latency cycles, where a start is seen in its dispatch cycle.
 
     With clock_hold an at-speed LBIST is not eligible while a test aborted by a lock loss, lock
-    timeout or clock-select timeout waits for its record."""
+    timeout or clock-select timeout waits for its record.
+
+    A retry whose partition had a quiesce timeout or loss before it started is dropped. The entry
+    then ends with one run, status fail, the quiesce cause and the first run's detail."""
 
     def __init__(self, schedule, entries, budget, online=False, queue_level=0, engines=rec.NUM_ENGINES, lag=4,
                  skip_latency=4, rq_depth=rec.RQ_DEPTH, clock_hold=True):
@@ -172,6 +175,7 @@ class SchedModel:
         self.skips = {}
         self.runs = {}
         self.waiting_retry = {}
+        self.first_details = {}
         self.holding = {}
         self.releasing = {}
         self.ended = {}
@@ -476,6 +480,7 @@ class SchedModel:
         )
         if again:
             self.waiting_retry[run.entry] = slot
+            self.first_details[run.entry] = done["detail"]
             return
 
         if status == rec.STATUS_PASS and run.number == 1:
@@ -533,6 +538,8 @@ class SchedModel:
             self._skip(t, record)
             return
         wanted = self.expected.pop(index, None)
+        if wanted is None and index in self.waiting_retry:
+            wanted = self._dropped_retry(index, record)
         if wanted is None:
             self.error(f"record for entry {index} before its last run completed: {record.describe()}")
             return
@@ -544,6 +551,38 @@ class SchedModel:
                 self.freed[slot] = t
         if record != wanted:
             self.error(f"record mismatch: seen {record.describe()}, expected {wanted.describe()}")
+
+    def quiesce_cause(self, partition):
+        """Cause of a quiesce mark: the first event, a loss when both came in the same cycle."""
+        marks = self.marks.get(partition, {})
+        lost = marks.get("quiesce_lost")
+        timeout = marks.get("quiesce_timeout")
+        if lost is None and timeout is None:
+            return None
+        if lost is not None and (timeout is None or lost <= timeout):
+            return rec.CAUSE_QUIESCE_LOSS
+        return rec.CAUSE_QUIESCE_TIMEOUT
+
+    def _dropped_retry(self, index, record):
+        """Expected record of a retry that cannot start, or None when nothing stops the retry."""
+        entry = self.entry(index)
+        cause = None if entry.partition is None else self.quiesce_cause(entry.partition)
+        if cause is None:
+            return None
+        slot = self.waiting_retry.pop(index)
+        del self.holding[slot]
+        self.held_weight -= entry.weight
+        self.releasing[slot] = index
+        return rec.ResultRecord(
+            entry=index,
+            kind=entry.kind,
+            target=entry.record_target,
+            status=rec.STATUS_FAIL,
+            runs=1,
+            cause=cause,
+            online=self.online,
+            detail=self.first_details.pop(index),
+        )
 
     def _skip(self, t, record):
         index = record.entry

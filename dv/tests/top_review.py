@@ -98,7 +98,8 @@ async def quiesce_loss_during_repair_shift(dut):
         want = (read.macro, read.address, read.low_bit, read.count)
         if seen != want:
             problems.append(f"first failing read {seen}, model {want}")
-        log.info("aborted repair run: repair outcome %d, CAM overflow %d", detail["repair"], detail["cam_overflow"])
+        if record.detail != first.detail:
+            problems.append(f"detail {record.detail:#x}, model's first run {first.detail:#x}")
         return problems
 
     expected = with_online({0: aborted_record(0, entry, rec.CAUSE_QUIESCE_LOSS)})

@@ -144,14 +144,16 @@ module mbst_sched
   logic slots_parity_error;
 
   // dispatch
-  logic event_now;
   logic lock_event_now;
-  logic event_r;
   logic lock_event_r;
+  logic [NUM_PARTITIONS-1:0] quiesce_event_now;
+  logic [NUM_PARTITIONS-1:0] quiesce_event_r;
+  logic [WINDOW_DEPTH-1:0] window_held;
   logic issued_r;
   logic issue_open;
   logic [POSITION_W-1:0] pick;
   logic pick_found;
+  logic pick_held;
   test_desc_t pick_desc;
   logic [ENTRY_W-1:0] pick_entry;
   logic pick_skip;
@@ -178,12 +180,14 @@ module mbst_sched
   logic retry_issue;
   result_status_e cancel_status;
   cause_e cancel_cause;
+  logic [DETAIL_W-1:0] retry_detail;
 
   // records
   logic record_busy;
   logic [SLOT_W-1:0] record_slot;
   logic record_retry;
   cause_e record_retry_cause;
+  logic [DETAIL_W-1:0] record_retry_detail;
   logic record_release;
   logic record_timed_out;
   test_kind_e record_timed_out_kind;
@@ -451,12 +455,28 @@ module mbst_sched
   );
 
   // dispatch
-  // Verdicts are a cycle old. A dispatch or an abort source in the last two
-  // cycles may have changed what they were based on, so no entry is
-  // dispatched until a fresh verdict is ready.
+  // Verdicts are a cycle old. An event in this or the last cycle may have
+  // changed the verdict of a candidate it concerns, so such a candidate is
+  // held until a fresh verdict is ready. A quiesce event concerns the tests of
+  // its partition and a lock event the at-speed LBIST. Holding only those keeps
+  // the dispatch logic free of the wide OR over all 35 event inputs, which
+  // scan patterns could not set low.
   assign lock_event_now = i_lock_lost || i_lock_timeout || i_clksel_timeout;
-  assign event_now = lock_event_now || |i_quiesce_lost || |i_quiesce_timeout;
-  assign issue_open = active && !issued_r && !retry_inflight && !event_now && !event_r;
+  assign quiesce_event_now = i_quiesce_lost | i_quiesce_timeout;
+
+  for (genvar position = 0; position < WINDOW_DEPTH; position++) begin : g_held
+    logic partition_kind;
+    logic at_speed_lbist;
+
+    assign partition_kind = window_kind[position] == KIND_LBIST ||
+        window_kind[position] == KIND_MBIST;
+    assign at_speed_lbist = window_kind[position] == KIND_LBIST && window_at_speed[position];
+    assign window_held[position] = (partition_kind &&
+        (quiesce_event_now[window_target[position]] || quiesce_event_r[window_target[position]])) ||
+        (at_speed_lbist && (lock_event_now || lock_event_r));
+  end
+
+  assign issue_open = active && !issued_r && !retry_inflight;
 
   always_comb begin
     pick = '0;
@@ -472,11 +492,12 @@ module mbst_sched
   assign pick_desc = window_desc[pick];
   assign pick_entry = window_entry[pick];
   assign pick_skip = verdict_skip[pick];
+  assign pick_held = window_held[pick];
   assign pick_partition = pick_desc.common.kind == KIND_LBIST ||
       pick_desc.common.kind == KIND_MBIST;
 
   // a skip record waits while a completion holds the push path
-  assign dispatch = issue_open && pick_found && !(pick_skip && record_busy);
+  assign dispatch = issue_open && pick_found && !pick_held && !(pick_skip && record_busy);
   assign dispatch_skip = dispatch && pick_skip;
   assign dispatch_start = dispatch && !pick_skip;
 
@@ -523,7 +544,7 @@ module mbst_sched
       CAUSE_QUIESCE_TIMEOUT : CAUSE_QUIESCE_LOSS;
 
   // A retry whose descriptor reads back with bad parity, or whose partition
-  // lost its quiesce in the gap, ends with the first run's outcome.
+  // lost its quiesce in the gap, ends with the first run's outcome and detail.
   assign retry_cancel = retry_arrive && (read2_error_r || retry_quiesce);
   assign retry_defer = retry_arrive && !retry_cancel && slot_at_speed[retry_slot] &&
       (lock_hold || lock_event_now || lock_event_r);
@@ -542,10 +563,10 @@ module mbst_sched
   // start bus
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      start_valid_r <= '0;
-      issued_r      <= 1'b0;
-      event_r       <= 1'b0;
-      lock_event_r  <= 1'b0;
+      start_valid_r   <= '0;
+      issued_r        <= 1'b0;
+      lock_event_r    <= 1'b0;
+      quiesce_event_r <= '0;
     end else begin
       start_valid_r <= '0;
       if (dispatch_start) begin
@@ -553,9 +574,9 @@ module mbst_sched
       end else if (retry_issue) begin
         start_valid_r[retry_slot] <= 1'b1;
       end
-      issued_r     <= dispatch || retry_issue;
-      event_r      <= event_now;
-      lock_event_r <= lock_event_now;
+      issued_r        <= dispatch || retry_issue;
+      lock_event_r    <= lock_event_now;
+      quiesce_event_r <= quiesce_event_now;
     end
   end
 
@@ -628,6 +649,7 @@ module mbst_sched
       side_record.status = cancel_status;
       side_record.runs   = 2'd1;
       side_record.cause  = cancel_cause;
+      side_record.detail = retry_detail;
     end else begin
       side_record.entry  = pick_entry;
       side_record.kind   = pick_desc.common.kind;
@@ -661,6 +683,7 @@ module mbst_sched
       .o_slot(record_slot),
       .o_retry(record_retry),
       .o_retry_cause(record_retry_cause),
+      .o_retry_detail(record_retry_detail),
       .o_release(record_release),
       .o_timed_out(record_timed_out),
       .o_timed_out_kind(record_timed_out_kind),
@@ -670,6 +693,23 @@ module mbst_sched
       .o_push_valid(o_push_valid),
       .o_push_record(o_push_record),
       .o_fault_events(record_events)
+  );
+
+  // first-run details
+  // A slot's detail is written when its retry is granted and read with the
+  // retry descriptor. The read word stays on the output until the retry
+  // arrives, because no other retry read is issued while one is in flight.
+  mbst_ram_1r1w #(
+      .WIDTH(DETAIL_W),
+      .DEPTH(NUM_SLOTS)
+  ) u_detail (
+      .i_clk(i_clk),
+      .i_we(record_retry),
+      .i_waddr(record_slot),
+      .i_wdata(record_retry_detail),
+      .i_re(retry_read),
+      .i_raddr(retry_pick),
+      .o_rdata(retry_detail)
   );
 
   // result reservations

@@ -27,6 +27,7 @@ module mbst_sched_record
     output logic [SLOT_W-1:0] o_slot,
     output logic o_retry,
     output cause_e o_retry_cause,
+    output logic [DETAIL_W-1:0] o_retry_detail,
     output logic o_release,
     output logic o_timed_out,
     output test_kind_e o_timed_out_kind,
@@ -215,6 +216,7 @@ module mbst_sched_record
   assign o_slot = comp_slot_r;
   assign o_retry = comp_valid_r && retry;
   assign o_retry_cause = status == STATUS_TIMEOUT ? CAUSE_WATCHDOG : comp_done_r.cause;
+  assign o_retry_detail = comp_done_r.detail;
   assign o_release = final_record;
   assign o_timed_out = final_record && status == STATUS_TIMEOUT;
   assign o_timed_out_kind = i_slot_kind[comp_slot_r];

@@ -97,6 +97,8 @@ class Entry:
     cycles: int = 0
     # outcome per run: (done status, cause, new_repair), or (abort event, delay)
     runs: list = field(default_factory=lambda: [OK])
+    # the partition loses its quiesce once the first run's completion is taken
+    lost_before_retry: int = 0
 
     def desc(self, index):
         common = (
@@ -166,6 +168,10 @@ def model_records(entries, budget, selected, quiesce=None, repair_en=True, osc_e
                 status = {DONE_PASS: PASS, DONE_FAIL: FAIL, DONE_SKIPPED: SKIPPED}[done]
                 detail = detail_of(index, run)
                 retry = done == DONE_FAIL and (entry.retry or (new_repair and repair_en))
+            if run == 0 and retry and entry.lost_before_retry:
+                records[index] = (entry.kind, target, FAIL, 1, CAUSE_QUIESCE_LOSS, detail)
+                lost = True
+                break
             if run == 0 and retry:
                 continue
             if status == PASS and run == 1:
@@ -350,6 +356,9 @@ class Bench:
                 outcome = ("aborted",)
             if self.retried(state.entry, state.run, outcome):
                 self.retries.add(state.entry)
+                item = self.entries[state.entry]
+                if item.lost_before_retry:
+                    self.events.append((self.cycle + 2, "quiesce_lost", item.target))
             else:
                 del self.holding[state.entry]
                 self.released_at[slot] = self.cycle
@@ -750,6 +759,35 @@ async def online_quiesce(dut):
 
 
 @cocotb.test()
+async def quiesce_loss_before_retry(dut):
+    """The partition loses its quiesce after a first run that allocated a new
+    repair, before the verifying run starts. The retry is dropped, and the
+    record keeps the first run's detail with cause quiesce loss. A later test
+    of the partition is skipped."""
+    budget = 8
+    entries = [
+        Entry(KIND_MBIST, 1, 1),
+        Entry(KIND_MBIST, 10, 2, offline=0, online=1, runs=[(DONE_FAIL, CAUSE_MISMATCH, 1), OK],
+              lost_before_retry=1),
+        Entry(KIND_LBIST, 10, 2, offline=0, online=1),
+        Entry(KIND_LBIST, 11, 2, offline=0, online=1, retry=1, runs=[MISMATCH, OK], lost_before_retry=1),
+    ]
+    bench = await start_bench(dut, entries, budget, seed=37)
+    await offline_session(bench)
+    check_session(bench, model_records(entries, budget, offline), online=0)
+
+    for target in (10, 11):
+        await bench.online_session(target)
+        expected = model_records(entries, budget, online_for(target))
+        check_session(bench, expected, online=1)
+        first = min(expected)
+        assert expected[first][4] == CAUSE_QUIESCE_LOSS and expected[first][5] != 0
+        tested, failed = partition_status(entries, expected)
+        assert int(dut.o_partition_tested.value) == tested
+        assert int(dut.o_partition_failed.value) == failed
+
+
+@cocotb.test()
 async def queue_backpressure(dut):
     """An on-line session that finds the result queue nearly full waits for
     firmware to pop records, skips included."""
@@ -795,7 +833,7 @@ def flip_schedule_bit(dut, index, bit):
 async def schedule_parity(dut):
     """A schedule word with bad parity is dispatched as a skip. A retry whose
     descriptor reads back with bad parity is dropped, and the entry ends with
-    the outcome of its first run and no detail."""
+    the outcome and detail of its first run."""
     budget = 8
     entries = [
         Entry(KIND_MBIST, 1, 1),
@@ -810,7 +848,7 @@ async def schedule_parity(dut):
     await offline_session(bench)
     expected = model_records(entries, budget, offline)
     expected[1] = (KIND_LBIST, 2, SKIPPED, 0, CAUSE_NONE, 0)
-    expected[2] = (KIND_MBIST, 3, FAIL, 1, CAUSE_MISMATCH, 0)
+    expected[2] = (KIND_MBIST, 3, FAIL, 1, CAUSE_MISMATCH, detail_of(2, 0))
     check_session(bench, expected, online=0, parity=True)
     tested, failed = partition_status(entries, expected)
     assert int(dut.o_partition_tested.value) == tested
@@ -878,12 +916,13 @@ DEFAULT_TESTS = [
     "aborts_and_timeouts",
     "clock_events",
     "online_quiesce",
+    "quiesce_loss_before_retry",
     "queue_backpressure",
     "schedule_parity",
     "window_parity",
 ]
 
-SOURCES = ["rtl/common/mbst_pkg.sv", "rtl/common/mbst_ram_1p.sv", "rtl/sched/sched.f"]
+SOURCES = ["rtl/common/common.f", "rtl/sched/sched.f"]
 
 BUILDS = {
     "default": ({}, DEFAULT_TESTS),

@@ -394,6 +394,14 @@ class Bench:
         view.quiesce_timeout = self.pending_quiesce_timeout
         self.pending_quiesce_timeout = 0
         for partition, plan in self.quiesce_plan.items():
+            if plan == "before_retry" and self.window_open >> partition & 1:
+                waiting = [index for index in self.model.waiting_retry
+                           if self.model.entry(index).partition == partition]
+                if waiting:
+                    view.quiesce_lost |= 1 << partition
+                    self.quiesce_plan[partition] = "lost"
+                    self.closing |= 1 << partition
+                continue
             if not isinstance(plan, tuple) or plan[0] != "loss":
                 continue
             _, after = plan
@@ -720,3 +728,40 @@ async def online_quiesce(dut):
     await bench.online_session(7)
     await bench.online_session(rec.ONLINE_TARGET_CLOCK)
     bench.check("online_quiesce")
+
+
+@cocotb.test()
+async def quiesce_loss_before_retry(dut):
+    """The partition loses its quiesce while a test waits for its second run: after a first MBIST
+    run that allocated a new repair, and after a failing LBIST run with retry. The retry is
+    dropped and the record carries the first run's detail."""
+    await start(dut)
+    rng = random.Random(61)
+    schedule = [random_desc(rng, rec.KIND_MBIST, 0, 2)]
+    plans = {5: (rec.KIND_MBIST, 0), 6: (rec.KIND_LBIST, 1)}
+    for partition, (kind, retry) in plans.items():
+        schedule.append(random_desc(rng, kind, partition, 2, offline=0, online=1, retry=retry, at_speed=0))
+        for _ in range(3):
+            schedule.append(random_desc(rng, rng.choice((rec.KIND_LBIST, rec.KIND_MBIST)), partition, 2,
+                                        offline=0, online=1))
+
+    def planner(bench, entry, run):
+        detail = rng.getrandbits(96)
+        if run == 0 and entry.partition in plans and entry.kind == plans[entry.partition][0]:
+            return Behaviour(rec.DONE_FAIL, rec.CAUSE_MISMATCH, int(entry.kind == rec.KIND_MBIST), detail,
+                             delay=rng.randint(5, 20))
+        return Behaviour(detail=detail, delay=rng.randint(5, 20))
+
+    bench = Bench(dut, 61, planner)
+    await bench.reset(schedule, 8)
+    await bench.run_session()
+    for partition in plans:
+        bench.quiesce_plan = {partition: "before_retry"}
+        model = await bench.online_session(partition)
+        assert bench.quiesce_plan[partition] == "lost", f"no quiesce loss on partition {partition}"
+        records = [record for _, (_, record) in sorted(model.records.items())]
+        first = records[0]
+        assert (first.status, first.runs, first.cause) == (rec.STATUS_FAIL, 1, rec.CAUSE_QUIESCE_LOSS), \
+            first.describe()
+        assert all(r.status == rec.STATUS_SKIPPED and r.cause == rec.CAUSE_QUIESCE_LOSS for r in records[1:])
+    bench.check("quiesce_loss_before_retry")

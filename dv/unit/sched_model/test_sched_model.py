@@ -13,6 +13,7 @@ TESTS = [
     "dr7_queue_not_drained",
     "clock_aborts",
     "online_quiesce",
+    "quiesce_loss_before_retry",
 ]
 
 
