@@ -139,6 +139,8 @@ module mbst_sched
   cause_e [NUM_SLOTS-1:0] slot_cause;
   logic [NUM_PARTITIONS-1:0] partition_running;
   logic [NUM_ENGINES-1:0] engine_busy;
+  logic slots_idle;
+  logic engine_free;
   logic [SUM_W-1:0] weight_sum;
   logic lock_hold;
   logic slots_parity_error;
@@ -220,7 +222,7 @@ module mbst_sched
        (OSC_EN && i_online_cmd.target == ONLINE_TARGET_W'(ONLINE_TARGET_CLOCK)));
   assign scan_done = scan_r >= entries_r;
   assign drained = scan_done && !read1_valid_r && !read2_valid_r && window_fill == '0 &&
-      !(|slot_busy) && !record_busy && !o_push_valid;
+      slots_idle && !record_busy && !o_push_valid;
 
   always_comb begin
     state_nxt = state_r;
@@ -438,9 +440,9 @@ module mbst_sched
       .i_weight_sum(weight_sum),
       .i_rq_level(i_rq_level),
       .i_reservations(reservations_r),
-      .i_any_busy(|slot_busy),
+      .i_any_busy(!slots_idle),
       .i_partition_running(partition_running),
-      .i_engine_free(!(&engine_busy)),
+      .i_engine_free(engine_free),
       .i_osc_busy(slot_busy[SLOT_OSC]),
       .i_lock_hold(lock_hold),
       .i_window_open(i_window_open),
@@ -500,15 +502,6 @@ module mbst_sched
   assign dispatch = issue_open && pick_found && !pick_held && !(pick_skip && record_busy);
   assign dispatch_skip = dispatch && pick_skip;
   assign dispatch_start = dispatch && !pick_skip;
-
-  always_comb begin
-    free_engine = '0;
-    for (int engine = NUM_ENGINES - 1; engine >= 0; engine--) begin
-      if (!engine_busy[engine]) begin
-        free_engine = ENGINE_W'(engine);
-      end
-    end
-  end
 
   always_comb begin
     case (pick_desc.common.kind)
@@ -633,6 +626,9 @@ module mbst_sched
       .o_cause(slot_cause),
       .o_partition_running(partition_running),
       .o_engine_busy(engine_busy),
+      .o_idle(slots_idle),
+      .o_engine_free(engine_free),
+      .o_free_engine(free_engine),
       .o_weight_sum(weight_sum),
       .o_lock_hold(lock_hold),
       .o_parity_error(slots_parity_error)

@@ -48,6 +48,9 @@ module mbst_sched_slots
     output cause_e [NUM_SLOTS-1:0] o_cause,
     output logic [NUM_PARTITIONS-1:0] o_partition_running,
     output logic [NUM_ENGINES-1:0] o_engine_busy,
+    output logic o_idle,
+    output logic o_engine_free,
+    output logic [ENGINE_W-1:0] o_free_engine,
     output logic [SUM_W-1:0] o_weight_sum,
     output logic o_lock_hold,
     output logic o_parity_error
@@ -66,6 +69,13 @@ module mbst_sched_slots
   cause_e [NUM_SLOTS-1:0] cause_r;
   logic [NUM_SLOTS-1:0] abort_r;
   logic [NUM_PARTITIONS-1:0] partition_running_r;
+
+  // slot summary for dispatch
+  logic [NUM_SLOTS-1:0] busy_nxt;
+  logic [ENGINE_W-1:0] free_engine_nxt;
+  logic idle_r;
+  logic engines_full_r;
+  logic [ENGINE_W-1:0] free_engine_r;
 
   // running weight with parity
   logic [SUM_W-1:0] weight_sum_r;
@@ -118,6 +128,19 @@ module mbst_sched_slots
       end
     end
 
+    always_comb begin
+      if (i_start && i_start_slot == SLOT_W'(slot)) begin
+        busy_nxt[slot] = 1'b1;
+      end else if (i_retry && i_retry_slot == SLOT_W'(slot)) begin
+        busy_nxt[slot] = busy_r[slot];
+      end else if ((i_release && i_release_slot == SLOT_W'(slot)) ||
+                   (i_cancel && i_cancel_slot == SLOT_W'(slot))) begin
+        busy_nxt[slot] = 1'b0;
+      end else begin
+        busy_nxt[slot] = busy_r[slot];
+      end
+    end
+
     assign lock_abort[slot] = busy_r[slot] && at_speed_lbist &&
         (cause_r[slot] == CAUSE_LOCK_LOSS || cause_r[slot] == CAUSE_LOCK_TIMEOUT ||
          cause_r[slot] == CAUSE_CLKSEL_TIMEOUT);
@@ -136,6 +159,7 @@ module mbst_sched_slots
         cause_r[slot]        <= CAUSE_NONE;
         abort_r[slot]        <= 1'b0;
       end else begin
+        busy_r[slot]  <= busy_nxt[slot];
         abort_r[slot] <= running[slot] && abort_cause[slot] != CAUSE_NONE;
 
         if (i_start && i_start_slot == SLOT_W'(slot)) begin
@@ -144,7 +168,6 @@ module mbst_sched_slots
           if (i_start_retry) begin
             run_r[slot] <= 1'b1;
           end else begin
-            busy_r[slot]         <= 1'b1;
             run_r[slot]          <= 1'b0;
             entry_r[slot]        <= i_start_entry;
             kind_r[slot]         <= i_start_kind;
@@ -159,7 +182,6 @@ module mbst_sched_slots
           cause_r[slot]   <= i_retry_cause;
         end else if ((i_release && i_release_slot == SLOT_W'(slot)) ||
                      (i_cancel && i_cancel_slot == SLOT_W'(slot))) begin
-          busy_r[slot]    <= 1'b0;
           pending_r[slot] <= 1'b0;
           cause_r[slot]   <= CAUSE_NONE;
         end else if (running[slot] && cause_r[slot] == CAUSE_NONE) begin
@@ -186,10 +208,37 @@ module mbst_sched_slots
     end
   end
 
+  // slot summary
+  // The dispatch stage needs to know whether any slot is busy and which
+  // engine is the lowest free one. Both are registered from the next busy
+  // state, which gives the same values a cycle earlier in flops and keeps wide
+  // trees over the busy flops out of the dispatch logic, where scan patterns
+  // could not control them.
+  always_comb begin
+    free_engine_nxt = '0;
+    for (int engine = NUM_ENGINES - 1; engine >= 0; engine--) begin
+      if (!busy_nxt[SLOT_ENGINE_BASE+engine]) begin
+        free_engine_nxt = ENGINE_W'(engine);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r         <= 1'b1;
+      engines_full_r <= 1'b0;
+      free_engine_r  <= '0;
+    end else begin
+      idle_r         <= !(|busy_nxt);
+      engines_full_r <= &busy_nxt[SLOT_ENGINE_BASE+:NUM_ENGINES];
+      free_engine_r  <= free_engine_nxt;
+    end
+  end
+
   // running weight
   // With no run in progress the sum restarts from zero, so a corrupted sum
   // cannot hold off dispatch for the rest of the session.
-  assign weight_base = |busy_r ? weight_sum_r : '0;
+  assign weight_base = idle_r ? '0 : weight_sum_r;
   assign weight_add = first_start ? SUM_W'(i_start_weight) : '0;
   // Both release sources select their weight from registered slot numbers and
   // only gate it late, because the dropped-retry decision is near the end of
@@ -224,6 +273,9 @@ module mbst_sched_slots
   assign o_cause = cause_r;
   assign o_partition_running = partition_running_r;
   assign o_engine_busy = busy_r[SLOT_ENGINE_BASE+:NUM_ENGINES];
+  assign o_idle = idle_r;
+  assign o_engine_free = !engines_full_r;
+  assign o_free_engine = free_engine_r;
   assign o_weight_sum = weight_sum_r;
   assign o_lock_hold = |lock_abort;
   assign o_parity_error = weight_check_r && !weight_check_seen_r;
@@ -249,6 +301,17 @@ module mbst_sched_slots
         end
       end
     end
+  end
+
+  // the slot summary follows the busy flops
+  assert property (@(posedge i_clk) disable iff (!checking) idle_r == !(|busy_r));
+  assert property (@(posedge i_clk) disable iff (!checking)
+      engines_full_r == &busy_r[SLOT_ENGINE_BASE+:NUM_ENGINES]);
+  assert property (@(posedge i_clk) disable iff (!checking)
+      !engines_full_r |-> !busy_r[SLOT_W'(SLOT_ENGINE_BASE)+SLOT_W'(free_engine_r)]);
+  for (genvar engine = 0; engine < NUM_ENGINES - 1; engine++) begin : g_lowest
+    assert property (@(posedge i_clk) disable iff (!checking)
+        !engines_full_r && ENGINE_W'(engine) < free_engine_r |-> busy_r[SLOT_ENGINE_BASE+engine]);
   end
 
   // the running sum is the weight of the busy slots
