@@ -73,7 +73,7 @@ module mbst_sched
   logic session_done_r;
   logic [SCAN_W-1:0] entries_r;
   logic [SCAN_W-1:0] scan_r;
-  logic active;
+  logic active_r;
   logic session_start;
   logic online_start;
   logic online_accept;
@@ -216,7 +216,6 @@ module mbst_sched
   logic unused_inputs;
 
   // session state machine
-  assign active = state_r == SESSION_OFFLINE || state_r == SESSION_ONLINE;
   assign online_accept = ONLINE_EN && i_online_cmd.valid &&
       (i_online_cmd.target < ONLINE_TARGET_W'(NUM_PARTITIONS) ||
        (OSC_EN && i_online_cmd.target == ONLINE_TARGET_W'(ONLINE_TARGET_CLOCK)));
@@ -269,6 +268,7 @@ module mbst_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r          <= SESSION_RESET;
+      active_r         <= 1'b0;
       session_online_r <= 1'b0;
       session_target_r <= '0;
       session_end_r    <= 1'b0;
@@ -277,6 +277,8 @@ module mbst_sched
       scan_r           <= '0;
     end else begin
       state_r        <= state_nxt;
+      // kept in its own flop, which scan sets more often than a state decode
+      active_r       <= state_nxt == SESSION_OFFLINE || state_nxt == SESSION_ONLINE;
       session_end_r  <= end_now;
       session_done_r <= done_now;
       if (session_start) begin
@@ -344,8 +346,8 @@ module mbst_sched
   assign refill_inflight = FILL_W'(read1_valid_r && !read1_retry_r) +
       FILL_W'(read2_valid_r && !read2_retry_r);
 
-  assign retry_read = active && |retry_candidates && !retry_inflight && !write_r;
-  assign refill_read = active && !scan_done && !write_r && !retry_read &&
+  assign retry_read = active_r && |retry_candidates && !retry_inflight && !write_r;
+  assign refill_read = active_r && !scan_done && !write_r && !retry_read &&
       (window_fill + refill_inflight) < FILL_W'(WINDOW_DEPTH);
 
   always_ff @(posedge i_clk) begin
@@ -478,7 +480,7 @@ module mbst_sched
         (at_speed_lbist && (lock_event_now || lock_event_r));
   end
 
-  assign issue_open = active && !issued_r && !retry_inflight;
+  assign issue_open = active_r && !issued_r && !retry_inflight;
 
   always_comb begin
     pick = '0;
@@ -712,7 +714,7 @@ module mbst_sched
   // A reservation is taken at dispatch and returned in the push cycle, when the
   // queue level counts the record. All are returned before a session ends, so
   // the count is cleared outside sessions to drop a corrupted value.
-  assign reservations_nxt = !active ? '0 :
+  assign reservations_nxt = !active_r ? '0 :
       reservations_r + RQ_LEVEL_W'(dispatch) - RQ_LEVEL_W'(o_push_valid);
 
   always_ff @(posedge i_clk) begin
@@ -763,7 +765,7 @@ module mbst_sched
         end
       end
 
-      if (active) begin
+      if (active_r) begin
         for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
           if (!quiesce_mark_r[partition] &&
               (i_quiesce_lost[partition] || i_quiesce_timeout[partition])) begin
@@ -775,7 +777,7 @@ module mbst_sched
 
       if (end_now) begin
         window_request_r <= '0;
-      end else if (active) begin
+      end else if (active_r) begin
         window_request_r <= window_request_r | window_want;
       end
 
@@ -849,6 +851,9 @@ module mbst_sched
       outstanding_count = outstanding_count + (RQ_LEVEL_W + 1)'(outstanding_r[entry]);
     end
   end
+
+  assert property (@(posedge i_clk) disable iff (!checking)
+      active_r == (state_r == SESSION_OFFLINE || state_r == SESSION_ONLINE));
 
   // one record per dispatched entry
   assert property (@(posedge i_clk) disable iff (!checking) dispatch |-> !outstanding_r[pick_entry]);

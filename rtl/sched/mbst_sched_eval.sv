@@ -55,11 +55,15 @@ module mbst_sched_eval
   logic [NUM_PARTITIONS-1:0] window_want;
 
   logic [DEPTH-1:0] ready_r;
+  logic reservation_free_r;
   logic [DEPTH-1:0] skip_r;
   cause_e [DEPTH-1:0] skip_cause_r;
   logic [NUM_PARTITIONS-1:0] window_want_r;
 
   // result reservation
+  // The reservation check is registered apart from the candidate verdicts and
+  // applied at the output. A free reservation is rare in scan patterns, and
+  // folded into every verdict it would hide most of this logic from test.
   assign reservation_free = (RESERVE_W'(i_rq_level) + RESERVE_W'(i_reservations)) <
       RESERVE_W'(RQ_DEPTH);
 
@@ -125,7 +129,7 @@ module mbst_sched_eval
       end
     end
 
-    assign ready[position] = i_valid[position] && reservation_free && !blocked[position] &&
+    assign ready[position] = i_valid[position] && !blocked[position] &&
         (skip[position] || (slot_free && window_ok && fits_budget && lock_ok));
 
     // window requests from candidates that can still start
@@ -147,19 +151,21 @@ module mbst_sched_eval
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ready_r       <= '0;
-      skip_r        <= '0;
-      skip_cause_r  <= '0;
-      window_want_r <= '0;
+      ready_r            <= '0;
+      reservation_free_r <= 1'b0;
+      skip_r             <= '0;
+      skip_cause_r       <= '0;
+      window_want_r      <= '0;
     end else begin
-      ready_r       <= ready;
-      skip_r        <= skip;
-      skip_cause_r  <= skip_cause;
-      window_want_r <= window_want;
+      ready_r            <= ready;
+      reservation_free_r <= reservation_free;
+      skip_r             <= skip;
+      skip_cause_r       <= skip_cause;
+      window_want_r      <= window_want;
     end
   end
 
-  assign o_ready = ready_r;
+  assign o_ready = reservation_free_r ? ready_r : '0;
   assign o_skip = skip_r;
   assign o_skip_cause = skip_cause_r;
   assign o_window_want = window_want_r;
