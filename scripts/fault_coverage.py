@@ -68,6 +68,40 @@ EQUIVALENT = {
 }
 
 
+def drop_unread_aliases(circuit):
+    """Removes the forks that only give a net another name and feed nothing.
+
+    The netlist's assign statements become forks in kyupy. One that nothing reads keeps its stem
+    from ever being scheduled, so the lines behind that stem would read no simulated value."""
+    ios = set(circuit.io_nodes)
+    removed = 0
+    while True:
+        empty = [
+            fork
+            for fork in circuit.forks.values()
+            if fork not in ios and not any(line is not None for line in fork.outs)
+        ]
+        if not empty:
+            return removed
+        for fork in empty:
+            for line in [line for line in fork.ins if line is not None]:
+                line.remove()
+            fork.remove()
+            removed += 1
+
+
+def clock_lines(circuit):
+    """The clock input line and every fork branch below it, which the simulation leaves out."""
+    stack = [line for node in circuit.io_nodes if node.name == CLOCK for line in node.outs if line is not None]
+    lines = []
+    while stack:
+        line = stack.pop()
+        lines.append(line.index)
+        if line.reader.kind == "__fork__":
+            stack += [branch for branch in line.reader.outs if branch is not None]
+    return np.array(lines, dtype=np.int64)
+
+
 def synthesize(unit, out):
     netlist = out / f"mbst_{unit}.v"
     script = out / f"mbst_{unit}.ys"
@@ -234,18 +268,26 @@ def run_unit(unit, out, jobs):
 
     circuit = verilog.load(netlist, tlib=YOSYS_CELLS)
     circuit.resolve_tlib_cells(YOSYS_CELLS)
+
+    # node removal renumbers nodes, so the flop order is taken from the netlist first
+    flop_order = [node.name for node in circuit.s_nodes if "dff" in node.kind.lower()]
+    aliases = drop_unread_aliases(circuit)
     first = logic_sim.LogicSim(circuit, sims=FIRST_PATTERNS, m=2)
     full = logic_sim.LogicSim(circuit, sims=PATTERNS, m=2)
     if not np.array_equal(first.ops, full.ops):
         sys.exit("error: the two simulators scheduled the netlist differently")
+    reads = full.ops[:, 2:6].ravel()
+    reads = reads[reads < len(circuit.lines)]
+    reads = reads[~np.isin(reads, clock_lines(circuit))]
+    unplaced = np.count_nonzero(full.c_locs[reads] < 0)
+    if unplaced:
+        sys.exit(f"error: {unplaced} gate inputs of mbst_{unit} read a line that is never simulated")
 
     # pseudo-inputs: input ports in port-list order without the clock, then flops in netlist order
     nodes = circuit.s_nodes
-    pseudo_inputs = [
-        index
-        for index, node in enumerate(nodes)
-        if (node.kind == "input" and node.name != CLOCK) or "dff" in node.kind.lower()
-    ]
+    flop_index = {node.name: index for index, node in enumerate(nodes) if "dff" in node.kind.lower()}
+    pseudo_inputs = [index for index, node in enumerate(nodes) if node.kind == "input" and node.name != CLOCK]
+    pseudo_inputs += [flop_index[name] for name in flop_order]
     length = load_patterns(full, pseudo_inputs)
     first.s[0, :, 0] = full.s[0, :, 0, : FIRST_PATTERNS // 8]
     passes = []
@@ -304,7 +346,7 @@ def run_unit(unit, out, jobs):
     flops = sum(1 for node in nodes if "dff" in node.kind.lower())
     print(
         f"mbst_{unit}: {len(circuit.cells) - flops} gates, {flops} flops, {len(pseudo_inputs)} pseudo-inputs"
-        f" in {CHAINS} chains of {length}"
+        f" in {CHAINS} chains of {length}, {aliases} unread net aliases dropped"
     )
     print(
         f"mbst_{unit}: {len(faults)} collapsed faults, {len(faults) - len(undetected)} detected,"

@@ -459,12 +459,10 @@ module mbst_sched
   );
 
   // dispatch
-  // Verdicts are a cycle old. An event in this or the last cycle may have
-  // changed the verdict of a candidate it concerns, so such a candidate is
-  // held until a fresh verdict is ready. A quiesce event concerns the tests of
-  // its partition and a lock event the at-speed LBIST. Holding only those keeps
-  // the dispatch logic free of the wide OR over all 35 event inputs, which
-  // scan patterns could not set low.
+  // Verdicts are a cycle old, so a candidate that an event of this or the last
+  // cycle concerns is held until a fresh verdict is ready. Holding only those
+  // keeps an OR of all 35 event inputs, which scan cannot set low, out of the
+  // dispatch path.
   assign lock_event_now = i_lock_lost || i_lock_timeout || i_clksel_timeout;
   assign quiesce_event_now = i_quiesce_lost | i_quiesce_timeout;
 

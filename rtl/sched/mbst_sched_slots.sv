@@ -209,11 +209,8 @@ module mbst_sched_slots
   end
 
   // slot summary
-  // The dispatch stage needs to know whether any slot is busy and which
-  // engine is the lowest free one. Both are registered from the next busy
-  // state, which gives the same values a cycle earlier in flops and keeps wide
-  // trees over the busy flops out of the dispatch logic, where scan patterns
-  // could not control them.
+  // Registered from the next busy state, so the flops hold exactly what trees
+  // over the busy flops would give. Scan could not control those trees.
   always_comb begin
     free_engine_nxt = '0;
     for (int engine = NUM_ENGINES - 1; engine >= 0; engine--) begin
