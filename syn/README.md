@@ -100,7 +100,11 @@ unmapped into gates, so they carry faults like other logic. The RAM wrappers
 stay black boxes, and their ports become ports of the unit, so RAM read data
 is a pseudo-input. kyupy 0.0.5 reads only flat gate-level Verilog in the cell
 libraries it knows (GSC180, two Nangate libraries and two SAED libraries), so
-the script gives it a library of the Yosys gate cells.
+the script gives it a library of the Yosys gate cells. kyupy reads every
+assign statement of the netlist as a fork, and it never schedules the driver
+of a net that has a fork nothing reads. The script removes those forks first,
+and it stops with an error if any gate input other than the clock still reads
+a line without a simulated value.
 
 The units are taken as full scan. Every flop is a pseudo-input and a
 pseudo-output, as kyupy's logic simulator treats flops, so each pattern is one
@@ -172,14 +176,14 @@ not part of `make test`. The gate counts are kyupy's, after it splits each
 
 | Unit | Simulated gates | Flops | Collapsed faults | Detected | Coverage |
 |---|---|---|---|---|---|
-| `mbst_march` | 135,068 | 11,329 | 413,962 | 395,678 | 95.58% |
-| `mbst_sched` | 25,977 | 2,723 | 73,960 | 60,148 | 81.33% |
+| `mbst_march` | 135,068 | 11,329 | 414,004 | 395,919 | 95.63% |
+| `mbst_sched` | 27,152 | 2,745 | 74,600 | 72,066 | 96.60% |
 
-`mbst_sched` misses the 90% target. Most of its undetected faults sit on the
-dispatch path, nearest to `o_start`, `o_abort`, the window descriptors and the
-verdict registers of `u_eval`. A dispatch needs every one of the 35 lock,
-clock-select and quiesce event inputs low at once, which random patterns
-almost never give.
+The last run took 27 minutes on a heavily shared machine. Both units meet
+the 90% target. The largest class left in `mbst_sched` lies behind the
+candidate verdicts of `u_eval` (`ready_r`), followed by the per-slot
+registers written at a start (`weight_r`, `slot_entry`), because a start
+reaches one given slot in few patterns.
 
 The largest class in `mbst_march` lies in the cone of the lowest-failing-bit
 encoders of the compare pipelines (`fail_low_bit`). A priority encoder over
