@@ -179,7 +179,7 @@ not part of `make test`. The gate counts are kyupy's, after it splits each
 | `mbst_march` | 135,068 | 11,329 | 414,004 | 395,919 | 95.63% |
 | `mbst_sched` | 27,152 | 2,745 | 74,600 | 72,066 | 96.60% |
 
-The last run took 27 minutes on a heavily shared machine. Both units meet
+The last run took about 28 minutes on a heavily shared machine. Both units meet
 the 90% target. The largest class left in `mbst_sched` lies behind the
 candidate verdicts of `u_eval` (`ready_r`), followed by the per-slot
 registers written at a start (`weight_r`, `slot_entry`), because a start
