@@ -9,22 +9,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from model import records as rec
 from model.sched import Cycle, Entry, SchedModel, session_entries
 
-# config_t, most significant field first
-CONFIG_FIELDS = [
-    ("budget", 12),
-    ("quiesce_debounce", 16),
-    ("quiesce_timeout", 16),
-    ("lock_timeout", 16),
-    ("clksel_timeout", 16),
-    ("reset_policy", 32),
-    ("fault_class", 34),
-    ("fault_irq_enable", 17),
-    ("session_irq_enable", 1),
-    ("queue_irq_enable", 1),
-    ("queue_threshold", 7),
-    ("fuse_program_enable", 1),
-]
-BOOT_STATUS_FIELDS = rec.Layout(23, [("done", 0, 1), ("valid", 1, 1), ("entries", 15, 8)])
+BOOT_STATUS_FIELDS = rec.BOOT_STATUS_PORT_LAYOUT
 SESSION_LIMIT = 40000
 TRACE_DIR = Path(__file__).resolve().parents[3] / "build" / "model"
 LAG = 3
@@ -56,11 +41,7 @@ def describe(view):
     return " ".join(words)
 
 
-def pack_config(**values):
-    word = 0
-    for name, width in CONFIG_FIELDS:
-        word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
-    return word
+pack_config = rec.pack_config
 
 
 FAIL_CAUSES = {

@@ -1,0 +1,102 @@
+Verification
+============
+
+Mirach-BIST is verified in simulation with cocotb on Verilator against one
+transaction-level reference model in ``dv/model``, with galois confirming the
+PRPG and MISR polynomials and zlib computing the record CRCs. The top-level
+environment in ``dv/env`` drives ``mbst_top`` only through its ports: the
+flash is served over AXI, firmware is an APB agent, and the partitions, clock
+controllers, PLL, oscillator, fuses and collared SRAM macros are Python
+models. Unit testbenches in ``dv/unit`` exist for the units whose corner
+cases the top reaches slowly, and take their expected values from the same
+model. Proofs are described in the formal verification document.
+
+Every simulation build has Verilator assertions on, starts from a random
+initial state drawn from the test's seed, and records line, branch and user
+coverage.
+
+Make targets
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Target
+     - Does
+   * - ``make test``
+     - every unit, model and top-level test of both builds, in parallel
+       workers (``TESTS`` selects a subset by pytest expression)
+   * - ``make test-slow``
+     - the long forms of tests whose short forms run in ``make test``
+   * - ``make coverage``
+     - merges the coverage that the last ``make test`` left under
+       ``build/`` and checks it against the targets below
+   * - ``make formal``
+     - the SymbiYosys proofs and the Verilator runs of the same properties
+   * - ``make mutants``
+     - the deliberate one-line test bugs of ``dv/mutants/mutants.csv``
+
+Coverage
+--------
+
+The target is 90% of the RTL's lines and 90% of its branches, merged over
+every test of both builds, and every cover point below hit at least once.
+``make coverage`` fails on a missing or unparsable coverage file, on a figure
+below target, on a missed cover point and on an exclusion that matches
+nothing. Exclusions are listed in ``dv/cover/exclusions.txt``, each with its
+reason. The report is written to ``build/coverage/report.txt``.
+
+The cover points are concurrent ``cover property`` statements in
+``dv/cover/mbst_top_cover.sv``, which is bound into ``mbst_top`` in every
+top-level build. They observe the record push of the scheduler, the session
+state, the boot status and the ports, so they count what the top level
+reached, not what a unit test drove.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Group
+     - Cover points
+   * - Record status by kind
+     - each of pass, retried, fail, timeout and skipped for LBIST, MBIST,
+       trim and trace (``cp_<kind>_<status>``)
+   * - Retries
+     - a second run that passes, fails or times out
+   * - Skip causes
+     - target timed out, over budget, quiesce timeout, quiesce loss, lock
+       timeout
+   * - Abort and failure causes
+     - lock loss, quiesce loss, watchdog, capture timeout, clock-select
+       timeout
+   * - Session modes
+     - off-line, on-line for a partition, on-line for the clock unit, bypass
+   * - Boot outcomes
+     - stored schedule, and the fallback for each boot cause (AXI error,
+       header CRC, header field, record CRC, record type, range, off-line
+       count, watchdog)
+   * - Repair outcomes
+     - none, repaired, unrepairable and disabled in an MBIST record, CAM
+       overflow, a fuse program request
+   * - Trim and trace outcomes
+     - trim out of tolerance or with an invalid window, trace out of limits
+       or with an invalid window
+   * - Resets in mid-traffic
+     - a core reset during a session, an APB transfer, an AXI burst, the
+       fuse load, a march and a scan shift, and a ref, osc or pll reset
+       while an oscillator test runs
+
+Random regression
+-----------------
+
+``top_random`` draws a schedule per seed from a fixed list of seeds. The
+schedule mixes every test kind over random targets, with weights against the
+budget, retry flags and injected scan and memory faults, and runs with AXI
+backpressure, APB traffic and random quiesce behaviour. Every record is
+checked against the model. The port monitors of ``dv/env/monitors.py`` run
+in every top-level test and check the invariants that the ports show: the
+running weights stay within the budget, no LBIST of a partition overlaps
+MBIST of its group, every scheduled test yields one record and runs at most
+twice, and on-line scan activity happens only while quiesce is acknowledged
+and the clamps are on.
