@@ -15,6 +15,7 @@ from .flash import Flash
 from .fuse import FuseController
 from .lines import LineMonitor
 from .memory import MemoryBank
+from .monitors import PortMonitors
 from .scan import ScanBank
 
 CORE_PERIOD_PS = 2_500
@@ -108,6 +109,7 @@ class Bench:
         self.pll = Pll(self)
         self.osc = Oscillator(self)
         self.lines = LineMonitor(self)
+        self.monitors = PortMonitors(self)
 
     # errors found by the checks, reported together at the end of a test
     def error(self, message):
@@ -116,6 +118,7 @@ class Bench:
         self.errors.append(f"cycle {self.cycle}: {message}")
 
     def check(self):
+        self.monitors.finish()
         assert not self.errors, f"{len(self.errors)} check failures, first: " + "; ".join(self.errors[:5])
 
     def start_task(self, coroutine):
@@ -143,6 +146,7 @@ class Bench:
         self.fuses.start()
         self.pll.start()
         self.lines.start()
+        self.monitors.start()
         self.start_task(self._core_loop())
 
         await self.cycles(reset_cycles)
