@@ -208,7 +208,7 @@ class PortMonitors:
         self.after_loss &= scan_en
         for partition in bits(scan_rise):
             self.scan_rise[partition] = now
-        self.captured = (self.captured | cap_rise) & ~scan_fall
+        self.captured = (self.captured & ~scan_fall) | cap_rise
         self.pending = (self.pending | scan_rise) & scan_en
 
         shift = dut.o_shift.value.to_unsigned() if self.pending or self.after_loss else 0

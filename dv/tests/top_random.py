@@ -1,0 +1,738 @@
+import json
+import logging
+import os
+import random
+from collections import Counter
+from dataclasses import replace
+from pathlib import Path
+
+import cocotb
+
+from env import offline
+from env.bench import PLL_OBS_PERIOD_PS, Bench
+from env.flash import Flash
+from env.scenario import LbistEntry, MbistEntry, Scenario, TraceEntry, TrimEntry, record_status
+from env.scoreboard import compare
+from model import image, march
+from model import records as rec
+
+CYCLE_NS = 2.5
+OSC_WINDOW = 256
+SESSION_LIMIT = 600_000
+log = logging.getLogger("cocotb.random")
+
+MATS_PLUS = (
+    (march.UP, ((0, 0),)),
+    (march.UP, ((1, 0), (0, 1))),
+    (march.DOWN, ((1, 1), (0, 0))),
+)
+PROGRAMS = {"builtin": (True, march.MARCH_C_MINUS, 0), "mats": (False, MATS_PLUS, 0),
+            "march_c": (False, march.MARCH_C_MINUS, 8)}
+QUIESCE_MODES = ("normal", "chatter", "late", "timeout", "drop")
+LOCKED_WRITES = (rec.REG_BUDGET, rec.REG_RQ_THRESHOLD, rec.REG_FAULT_IRQ_EN, rec.REG_FAULT_CLASS1,
+                 rec.REG_QUIESCE_CFG, rec.REG_CLOCK_CFG, rec.REG_FUSE_CTRL)
+IDLE_WRITES = (rec.REG_BUDGET, rec.REG_QUIESCE_CFG, rec.REG_CLOCK_CFG)
+CAUSE_NAMES = {
+    rec.CAUSE_OVER_BUDGET: "over budget",
+    rec.CAUSE_TARGET_TIMED_OUT: "target timed out",
+    rec.CAUSE_QUIESCE_TIMEOUT: "quiesce timeout",
+    rec.CAUSE_QUIESCE_LOSS: "quiesce loss",
+    rec.CAUSE_LOCK_TIMEOUT: "lock timeout",
+    rec.CAUSE_NONE: "none",
+}
+
+
+class RandomFlash(Flash):
+    """Boot flash whose AXI channels pause in random bursts, at rates drawn per seed."""
+
+    def __init__(self, bench, rates):
+        super().__init__(bench)
+        self.rates = iter(rates)
+
+    def _pauses(self, rate):
+        rate = next(self.rates, rate)
+        rng = self.bench.rng
+        while True:
+            if rng.random() < rate:
+                for _ in range(rng.randint(1, 12)):
+                    yield True
+            yield False
+
+
+class Item:
+    def __init__(self, entry, role="normal", session=None):
+        self.entry = entry
+        self.role = role
+        self.session = session
+
+
+class OnlineSession:
+    def __init__(self, target, mode):
+        self.target = target
+        self.mode = mode
+        self.indexes = []
+        self.drop = None
+        self.threshold = 0
+
+
+class Plan:
+    """A seeded schedule: one off-line session and up to three on-line sessions, with the role
+    that decides each entry's record."""
+
+    def __init__(self, seed, bench):
+        self.rng = random.Random(seed)
+        self.bench = bench
+        rng = self.rng
+        self.budget = rng.randint(6, 24)
+        self.debounce = rng.randint(8, 40)
+        self.quiesce_units = rng.randint(2, 3)
+        policy = sum(rng.choice((0, 0, 1, 2)) << (2 * partition) for partition in range(rec.NUM_PARTITIONS))
+        self.scenario = Scenario(rec.DEFAULT_BUILD, budget=self.budget, reset_policy=policy,
+                                 quiesce_debounce=self.debounce, quiesce_timeout=self.quiesce_units)
+        self.scenario.fuse_codes = (rng.randrange(32), rng.randrange(128), rng.randrange(16))
+        self.scenario.trim_table = [rng.randint(5, 11) for _ in range(rec.TRIM_TABLE_ENTRIES)]
+        self.items = []
+        self.partitions = {}
+        self.groups = {}
+        self.running_groups = set()
+        self.sig_next = 0
+        self.trim_used = False
+        self.online = []
+        self.flash_rates = (rng.uniform(0, 0.8), rng.uniform(0, 0.8))
+
+        fresh = list(range(rec.NUM_PARTITIONS))
+        rng.shuffle(fresh)
+        online_targets = fresh[: rng.randint(1, 2)]
+        self.fresh = set(online_targets)
+        self._offline()
+        for target in online_targets:
+            self._online_partition(target)
+        if rng.random() < 0.6:
+            self._online_clock()
+        self._tables()
+
+    # profiles shared by every entry on a partition or group
+    def lbist_profile(self, partition, clean=False):
+        if partition not in self.partitions:
+            rng = self.rng
+            length = rng.randint(4, 12)
+            faults = ()
+            if not clean and rng.random() < 0.35:
+                faults = ((rng.randrange(rec.NUM_CHAINS), rng.randrange(length), rng.randint(0, 1)),)
+            self.partitions[partition] = {"length": length, "faults": faults, "at_speed": rng.random() < 0.25}
+        return self.partitions[partition]
+
+    def mbist_profile(self, group, clean=False, long=False):
+        if group not in self.groups:
+            rng = self.rng
+            if long:
+                address_bits, column_bits, first, last = 8, 2, 0, 0
+            else:
+                address_bits = rng.randint(2, 5)
+                column_bits = rng.randint(0, min(2, address_bits))
+                first = rng.randint(0, 3)
+                last = min(rec.GROUP_MACROS - 1, first + rng.randint(0, 2))
+            faults = {}
+            if not clean and rng.random() < 0.4:
+                for _ in range(rng.randint(1, 3)):
+                    cell = march.stuck_at(rng.randrange(1 << address_bits), rng.randrange(rec.MEM_DATA_WIDTH),
+                                          rng.randint(0, 1))
+                    faults.setdefault(rng.randint(first, last), []).append(cell)
+            self.groups[group] = {
+                "address_bits": address_bits,
+                "column_bits": column_bits,
+                "first_macro": first,
+                "last_macro": last,
+                "latency": rng.randint(1, 3),
+                "background": rng.randrange(4),
+                "fast_row": rng.random() < 0.5,
+                "data_width": rng.choice((rec.MEM_DATA_WIDTH, rec.MEM_DATA_WIDTH, rng.randint(1, rec.MEM_DATA_WIDTH))),
+                "faults": faults,
+            }
+        return self.groups[group]
+
+    # entries
+    def lbist(self, partition, weight, retry=False, patterns=None, watchdog=None, online=False, clean=False):
+        rng = self.rng
+        profile = self.lbist_profile(partition, clean)
+        length = profile["length"]
+        patterns = patterns or rng.randint(3, 14)
+        interval_log = rng.choice([k for k in range(5) if length << k >= 8])
+        if patterns > 32:
+            interval_log = 4
+        base = self.sig_next
+        self.sig_next += -(-patterns >> interval_log)
+        assert self.sig_next <= rec.SIG_DEPTH, "signature RAM overfilled"
+        if watchdog is None:
+            cycles = (patterns + 1) * length * 4 + patterns * 60 + (3_000 if profile["at_speed"] else 0)
+            watchdog = 2 * cycles // rec.WDOG_UNIT_CYCLES + 2
+        return LbistEntry(partition, seed=rng.getrandbits(64) | 1, patterns=patterns, length=length,
+                          interval_log=interval_log, sig_base=base, two_pulses=rng.random() < 0.3,
+                          at_speed=profile["at_speed"], retry=retry, weight=weight, watchdog=watchdog,
+                          offline=not online, online=online, faults=profile["faults"])
+
+    def mbist(self, group, weight, retry=False, repair=None, watchdog=None, online=False, clean=False, long=False):
+        rng = self.rng
+        profile = self.mbist_profile(group, clean, long)
+        builtin, elements, start = PROGRAMS[rng.choice(tuple(PROGRAMS))]
+        if repair is None:
+            repair = rng.random() < 0.5
+        if watchdog is None:
+            macros = profile["last_macro"] - profile["first_macro"] + 1
+            cycles = macros * (10 << profile["address_bits"]) + 64 * macros + (8_000 if repair else 0)
+            watchdog = 2 * cycles // rec.WDOG_UNIT_CYCLES + 4
+        fields = {name: value for name, value in profile.items() if name != "faults"}
+        return MbistEntry(group, repair=repair, retry=retry, builtin=builtin, elements=elements, program_start=start,
+                          weight=weight, watchdog=watchdog, offline=not online, online=online,
+                          faults=profile["faults"], **fields)
+
+    def trim(self, weight, retry=False, watchdog=64, online=False, passing=True):
+        entry = TrimEntry(target_count=0, window=OSC_WINDOW, reciprocal=683, tolerance=6 if passing else 0,
+                          weight=weight, watchdog=watchdog, offline=not online, online=online, retry=retry)
+        entry.passing = passing
+        self.trim_used = True
+        return entry
+
+    def trace(self, weight, retry=False, watchdog=32, online=False, passing=True):
+        high = 0xFFFFF if passing else self.rng.randint(10, 200)
+        entry = TraceEntry(window=OSC_WINDOW, samples=3, osc_high=high, weight=weight, watchdog=watchdog,
+                           offline=not online, online=online, retry=retry)
+        entry.passing = passing
+        return entry
+
+    def add(self, entry, role="normal", session=None):
+        index = self.scenario.add(entry)
+        self.items.append(Item(entry, role, session))
+        return index
+
+    def _target_free(self, kind, exclude):
+        rng = self.rng
+        choices = [p for p in range(rec.NUM_PARTITIONS) if p not in exclude and p not in self.fresh]
+        if kind == rec.KIND_MBIST:
+            choices = [g for g in choices if g not in self.running_groups]
+        return rng.choice(choices) if choices else None
+
+    def _offline(self):
+        rng = self.rng
+        budget = self.budget
+        osc_weight = rng.randint(1, budget)
+        timeout_kind = rng.choice((None, None, rec.KIND_LBIST, rec.KIND_MBIST, rec.KIND_TRIM, rec.KIND_TRACE))
+        reserved = set()
+        timeout_target = None
+        if timeout_kind in (rec.KIND_LBIST, rec.KIND_MBIST):
+            timeout_target = self._target_free(rec.KIND_MBIST, reserved)
+            reserved.add(timeout_target)
+        if rng.random() < 0.5:
+            self._pass_over_block(reserved)
+        count = rng.randint(7, 12)
+        timeout_at = rng.randrange(count) if timeout_kind is not None else None
+
+        for position in range(count):
+            if position == timeout_at:
+                self._timeout_group(timeout_kind, timeout_target, osc_weight)
+                continue
+            over = rng.random() < 0.1
+            weight = rng.randint(budget + 1, min(255, budget + 40)) if over else rng.randint(1, budget)
+            role = "over" if over else "normal"
+            kinds = [rec.KIND_LBIST, rec.KIND_MBIST]
+            if timeout_kind not in (rec.KIND_TRIM, rec.KIND_TRACE):
+                kinds += [rec.KIND_TRACE]
+                if not self.trim_used and rng.random() < 0.3:
+                    kinds.append(rec.KIND_TRIM)
+            kind = rng.choice(kinds)
+            if kind == rec.KIND_LBIST:
+                partition = self._target_free(rec.KIND_LBIST, reserved)
+                self.add(self.lbist(partition, weight, retry=rng.random() < 0.5), role)
+            elif kind == rec.KIND_MBIST:
+                group = self._target_free(rec.KIND_MBIST, reserved)
+                if group is None:
+                    continue
+                if not over:
+                    self.running_groups.add(group)
+                self.add(self.mbist(group, weight, retry=rng.random() < 0.5), role)
+            elif kind == rec.KIND_TRIM:
+                weight = weight if over else osc_weight
+                self.add(self.trim(weight, retry=rng.random() < 0.5, passing=rng.random() < 0.6), role)
+            else:
+                weight = weight if over else osc_weight
+                self.add(self.trace(weight, retry=rng.random() < 0.5, passing=rng.random() < 0.7), role)
+
+    def _pass_over_block(self, reserved):
+        """A long LBIST, then an entry that needs the whole budget, then five short ones, so that
+        younger entries pass the waiting one until the limit of four stops them."""
+        rng = self.rng
+        budget = self.budget
+        partition = self._target_free(rec.KIND_LBIST, reserved)
+        reserved.add(partition)
+        length = self.lbist_profile(partition)["length"]
+        self.add(self.lbist(partition, rng.randint(1, budget - 4), patterns=-(-3_000 // (4 * length))))
+        heavy = self._target_free(rec.KIND_LBIST, reserved)
+        reserved.add(heavy)
+        self.add(self.lbist(heavy, budget))
+        for _ in range(5):
+            group = self._target_free(rec.KIND_MBIST, reserved)
+            if group is not None and rng.random() < 0.5:
+                self.running_groups.add(group)
+                self.add(self.mbist(group, 1))
+            else:
+                target = self._target_free(rec.KIND_LBIST, reserved)
+                self.add(self.lbist(target, 1))
+                group = target
+            reserved.add(group)
+
+    def _timeout_group(self, kind, target, osc_weight):
+        """An entry whose watchdog expires on every run, followed by entries on the same target,
+        with the same weight, which must then be skipped."""
+        rng = self.rng
+        weight = osc_weight if kind in (rec.KIND_TRIM, rec.KIND_TRACE) else rng.randint(1, self.budget)
+        retry = rng.random() < 0.5
+        followers = rng.randint(1, 2)
+        if kind == rec.KIND_LBIST:
+            length = self.lbist_profile(target)["length"]
+            patterns = -(-2_400 // (4 * length))
+            self.add(self.lbist(target, weight, retry=retry, patterns=patterns, watchdog=1), "timeout")
+            for _ in range(followers):
+                self.add(self.lbist(target, weight), "follower")
+        elif kind == rec.KIND_MBIST:
+            self.running_groups.add(target)
+            self.add(self.mbist(target, weight, retry=retry, repair=True, watchdog=1, clean=True, long=True), "timeout")
+            for _ in range(followers):
+                self.add(self.mbist(target, weight), "follower")
+        elif kind == rec.KIND_TRIM:
+            self.add(self.trim(weight, retry=retry, watchdog=1), "timeout")
+            self.add(self.trace(weight), "follower")
+        else:
+            self.add(self.trace(weight, retry=retry, watchdog=1), "timeout")
+            for _ in range(followers):
+                self.add(self.trace(weight), "follower")
+
+    def _online_partition(self, target):
+        rng = self.rng
+        mode = rng.choice(QUIESCE_MODES)
+        session = OnlineSession(target, mode)
+        clean = mode in ("drop", "timeout")
+        kinds = rng.choice(((rec.KIND_LBIST,), (rec.KIND_MBIST,), (rec.KIND_LBIST, rec.KIND_MBIST),
+                            (rec.KIND_MBIST, rec.KIND_LBIST)))
+        planned = []
+        for kind in kinds:
+            weight = rng.randint(1, self.budget)
+            if kind == rec.KIND_LBIST:
+                entry = self.lbist(target, weight, retry=rng.random() < 0.5, online=True, clean=clean)
+            else:
+                self.running_groups.add(target)
+                entry = self.mbist(target, weight, retry=rng.random() < 0.5, repair=True if clean else None,
+                                   online=True, clean=clean)
+            planned.append((entry, "normal"))
+        if rng.random() < 0.4:
+            weight = rng.randint(self.budget + 1, min(255, self.budget + 40))
+            planned.insert(rng.randint(0, len(planned)), (self.lbist(target, weight, online=True, clean=clean), "over"))
+        session.indexes = [self.add(entry, role, session) for entry, role in planned]
+        if mode == "drop":
+            runnable = [index for index in session.indexes if self.items[index].role == "normal"]
+            session.drop = rng.choice(runnable)
+            entry = self.items[session.drop].entry
+            if entry.kind == rec.KIND_LBIST:
+                session.threshold = rng.randint(2, (entry.patterns + 1) * entry.length // 2)
+            else:
+                session.threshold = rng.randint(1, 1 << entry.address_bits)
+        self.online.append(session)
+
+    def _online_clock(self):
+        rng = self.rng
+        session = OnlineSession(rec.ONLINE_TARGET_CLOCK, "clock")
+        weight = rng.randint(1, self.budget)
+        choices = [self.trace(weight, retry=rng.random() < 0.5, online=True, passing=rng.random() < 0.6)
+                   for _ in range(rng.randint(1, 2))]
+        if not self.trim_used:
+            choices.insert(rng.randint(0, len(choices)), self.trim(weight, online=True, passing=rng.random() < 0.7))
+        for entry in choices:
+            session.indexes.append(self.add(entry, "normal", session))
+        self.online.append(session)
+
+    def _tables(self):
+        rng = self.rng
+        scenario = self.scenario
+        for partition in rng.sample(sorted(self.partitions), min(2, len(self.partitions))):
+            scenario.xmasks[partition] = rng.getrandbits(rec.NUM_CHAINS) & rng.getrandbits(rec.NUM_CHAINS)
+        for index in rng.sample(range(rec.RANGE_ENTRIES), rng.randint(0, 3)):
+            first = rng.randint(0, 8)
+            scenario.ranges[index] = rec.pack_range(first=first, last=first + rng.randint(0, 6),
+                                                    chain=rng.randrange(rec.NUM_CHAINS),
+                                                    partition=rng.randrange(rec.NUM_PARTITIONS))
+        words = []
+        for group in sorted(self.running_groups):
+            profile = self.groups[group]
+            if rng.random() < 0.3:
+                macro = group * rec.GROUP_MACROS + rng.randint(profile["first_macro"], profile["last_macro"])
+                rows = 1 << (profile["address_bits"] - profile["column_bits"])
+                words.append(image.fuse_word(macro, rows=[rng.randrange(rows)], columns=[rng.randrange(144)]))
+        if rng.random() < 0.2:
+            words.append(image.corrupt_fuse_crc(image.fuse_word(rng.randrange(256), rows=[1])))
+        rng.shuffle(words)
+        scenario.fuse_words = words
+
+    def choose_trim_targets(self):
+        """Move each trim target until the model's outcome does not hinge on a single count. A
+        failing trim aims outside the oscillator's range, so its fine code ends clamped."""
+        osc = self.bench.osc
+        scenario = self.scenario
+        for item in self.items:
+            entry = item.entry
+            if entry.kind != rec.KIND_TRIM:
+                continue
+            for _ in range(400):
+                if entry.passing:
+                    entry.target_count = self.rng.randint(700, 1600)
+                else:
+                    entry.target_count = self.rng.choice((self.rng.randint(20, 150), self.rng.randint(2_500, 4_000)))
+                result = entry.prediction(osc, scenario.trim_table, scenario.fuse_codes[2])
+                if result.passed == entry.passing and entry.robust(osc, scenario.trim_table, scenario.fuse_codes[2]):
+                    break
+            else:
+                raise AssertionError(f"no robust trim target for a {'passing' if entry.passing else 'failing'} trim")
+
+
+class Prediction:
+    """Expected records of one session, with loose checks for the oscillator details."""
+
+    def __init__(self, plan, codes):
+        self.plan = plan
+        self.codes = codes
+        self.expected = {}
+        self.checks = {}
+
+    def session(self, indexes, online, dropped=None, quiesce_timeout=False):
+        """An over-budget entry of an on-line session is skipped for its weight before the window
+        opens, so neither a quiesce timeout nor a loss reaches it."""
+        after_drop = False
+        for index in indexes:
+            item = self.plan.items[index]
+            role = item.role
+            if role == "over":
+                pass
+            elif quiesce_timeout:
+                role = "quiesce timeout"
+            elif after_drop:
+                role = "after drop"
+            elif index == dropped:
+                role = "dropped"
+                after_drop = True
+            self.expected[index] = self.record(index, item.entry, role, int(online))
+
+    def record(self, index, entry, role, online):
+        kind = entry.kind
+        target = entry.target if kind in (rec.KIND_LBIST, rec.KIND_MBIST) else 0
+        skips = {"over": rec.CAUSE_OVER_BUDGET, "follower": rec.CAUSE_TARGET_TIMED_OUT,
+                 "quiesce timeout": rec.CAUSE_QUIESCE_TIMEOUT, "after drop": rec.CAUSE_QUIESCE_LOSS}
+        if role in skips:
+            return rec.ResultRecord(index, kind, target, rec.STATUS_SKIPPED, 0, skips[role], online, 0)
+        if role == "dropped":
+            return rec.ResultRecord(index, kind, target, rec.STATUS_FAIL, 1, rec.CAUSE_QUIESCE_LOSS, online, 0)
+        if role == "timeout":
+            runs = 2 if entry.retry else 1
+            if kind in (rec.KIND_TRIM, rec.KIND_TRACE):
+                # the detail of an aborted oscillator run is not specified
+                self.checks[index] = (("detail",), lambda record: [])
+                self.codes = self.plan.scenario.fuse_codes if kind == rec.KIND_TRIM else self.codes
+            return rec.ResultRecord(index, kind, target, rec.STATUS_TIMEOUT, runs, rec.CAUSE_WATCHDOG, online, 0)
+
+        scenario = self.plan.scenario
+        if kind == rec.KIND_LBIST:
+            expected = entry.expect(index, scenario)
+        elif kind == rec.KIND_MBIST:
+            expected = entry.expect(index, scenario, scenario.build)
+        elif kind == rec.KIND_TRIM:
+            expected = self.trim(index, entry)
+        else:
+            expected = self.trace(index, entry)
+        return replace(expected, online=online)
+
+    def trim(self, index, entry):
+        scenario = self.plan.scenario
+        result = entry.prediction(self.plan.bench.osc, scenario.trim_table, scenario.fuse_codes[2])
+        status, runs = record_status(result.status(), entry.retry, result.status())
+        wanted = (result.coarse, result.fine, result.temp, result.windows)
+
+        def check(record):
+            detail = record.detail_fields()
+            problems = []
+            seen = (detail["coarse"], detail["fine"], detail["temp"], detail["windows"])
+            if seen != wanted:
+                problems.append(f"trim codes and windows {seen}, model {wanted}")
+            if abs(detail["count"] - result.median) > 2:
+                problems.append(f"final median {detail['count']}, model {result.median}")
+            if record.detail >> 44:
+                problems.append("detail bits above the window count are set")
+            return problems
+
+        self.checks[index] = (("detail",), check)
+        self.codes = (result.coarse, result.fine, result.temp) if result.passed else scenario.fuse_codes
+        return rec.ResultRecord(index, rec.KIND_TRIM, 0, status, runs, result.cause, 0, result.detail())
+
+    def trace(self, index, entry):
+        codes = tuple(self.codes)
+        if entry.passing:
+            self.checks[index] = entry.check(codes, PLL_OBS_PERIOD_PS)
+            return entry.expect(index, codes, PLL_OBS_PERIOD_PS)
+
+        def check(record):
+            detail = record.detail_fields()
+            seen = (detail["coarse"], detail["fine"], detail["temp"])
+            return [] if seen == codes else [f"trace codes {seen}, in use {codes}"]
+
+        # which filtered count a failing trace reports depends on the filter start, which is not specified
+        self.checks[index] = (("detail",), check)
+        runs = 2 if entry.retry else 1
+        return rec.ResultRecord(index, rec.KIND_TRACE, 0, rec.STATUS_FAIL, runs, rec.CAUSE_LIMIT, 0, 0)
+
+
+class Traffic:
+    """Register traffic while a session runs: status and queue reads, writes while locked, broken
+    key sequences, writes to the idle registers and, in on-line sessions, pops."""
+
+    def __init__(self, bench, rng):
+        self.bench = bench
+        self.apb = bench.apb
+        self.rng = rng
+        self.locked = False
+        self.key_fault = False
+        self.problems = []
+        self.actions = Counter()
+
+    def expect(self, condition, message):
+        if not condition:
+            self.problems.append(f"cycle {self.bench.cycle}: {message}")
+
+    async def lock(self):
+        if not self.locked:
+            await self.apb.lock()
+            self.locked = True
+
+    async def unlock(self):
+        if self.locked:
+            await self.apb.unlock()
+            self.locked = False
+
+    async def run(self, pops):
+        """Traffic until the session is idle; returns the records popped meanwhile."""
+        records = []
+        started = self.bench.cycle
+        actions = [self.reads, self.locked_write, self.broken_key, self.wrong_key, self.idle_write]
+        while await self.apb.session_state() != rec.SESSION_IDLE:
+            if self.bench.cycle - started > SESSION_LIMIT:
+                raise AssertionError(f"session not idle within {SESSION_LIMIT} cycles")
+            if pops and self.rng.random() < 0.3:
+                await self.unlock()
+                record = await self.apb.pop()
+                if record is not None:
+                    records.append(record)
+                    self.actions["pop"] += 1
+            else:
+                action = self.rng.choice(actions)
+                self.actions[action.__name__] += 1
+                await action()
+            await self.bench.cycles(self.rng.randint(20, 400))
+        await self.unlock()
+        return records
+
+    async def reads(self):
+        addresses = [rec.REG_RQ_STATUS, rec.REG_SESSION_STATUS, rec.REG_FAULT_STATUS, rec.REG_BOOT_STATUS,
+                     rec.REG_RQ_DATA0, rec.REG_RQ_DATA1, rec.REG_RQ_DATA2, rec.REG_RQ_DATA3, rec.REG_ID]
+        for address in self.rng.sample(addresses, self.rng.randint(1, 4)):
+            value = await self.apb.read(address)
+            if address == rec.REG_ID:
+                self.expect(value == rec.ID_VALUE, f"ID reads {value:#x}")
+
+    async def locked_write(self):
+        await self.lock()
+        address = self.rng.choice(LOCKED_WRITES)
+        before = await self.apb.read(address)
+        await self.apb.write(address, before ^ self.rng.getrandbits(12), error=True)
+        after = await self.apb.read(address)
+        self.expect(after == before, f"register {address:#x} changed from {before:#x} to {after:#x} while locked")
+
+    async def broken_key(self):
+        await self.lock()
+        await self.apb.write(rec.REG_KEY, rec.KEY_FIRST)
+        if self.rng.random() < 0.5:
+            address = self.rng.choice(LOCKED_WRITES)
+            await self.apb.write(address, self.rng.getrandbits(32), error=True)
+        else:
+            await self.apb.write(rec.REG_KEY, self.rng.getrandbits(32) | 1)
+        await self.apb.write(rec.REG_KEY, rec.KEY_SECOND)
+        self.key_fault = True
+        self.expect(await self.apb.read(rec.REG_LOCK) == 1, "a broken key sequence unlocked the block")
+
+    async def wrong_key(self):
+        await self.apb.write(rec.REG_KEY, rec.KEY_SECOND)
+        self.key_fault = True
+        self.expect(await self.apb.read(rec.REG_LOCK) == int(self.locked), "a wrong first key changed the lock")
+
+    async def idle_write(self):
+        """Write an idle register with its own value while unlocked. A write made while the
+        session state reads busy before and after must return PSLVERR."""
+        await self.unlock()
+        address = self.rng.choice(IDLE_WRITES)
+        value = await self.apb.read(address)
+        before = await self.apb.session_state()
+        count = len(self.apb.transfers)
+        await self.apb.master.write(address, value, strb=0xF)
+        await self.bench.until(lambda: len(self.apb.transfers) > count, 8, "idle register write")
+        transfer = self.apb.transfers[count]
+        after = await self.apb.session_state()
+        if before != rec.SESSION_IDLE and after != rec.SESSION_IDLE:
+            self.expect(transfer.error == 1, f"write of {address:#x} returned OKAY while a session ran")
+
+
+def cover_points(plan, bench, records, modes):
+    statuses = Counter(f"{rec.KIND_NAMES[r.kind]} {rec.STATUS_NAMES[r.status]}" for r in records)
+    skips = Counter(CAUSE_NAMES.get(r.cause, str(r.cause)) for r in records if r.status == rec.STATUS_SKIPPED)
+    retries = sum(1 for r in records if r.runs == 2)
+
+    # first run of each entry seen at the ports, by session
+    sessions = {}
+    for index, item in enumerate(plan.items):
+        sessions[index] = id(item.session)
+    first = {}
+    for run in bench.monitors.runs:
+        if run.entry is not None and run.entry not in first:
+            first[run.entry] = run
+    weights = {index: item.entry.weight for index, item in enumerate(plan.items)}
+
+    budget_limited = 0
+    for index, run in first.items():
+        for other in bench.monitors.runs:
+            if other.entry in (None, index) or other.target == run.target:
+                continue
+            if other.end <= run.start <= other.end + 64 and weights[index] + weights[other.entry] > plan.budget:
+                budget_limited += 1
+                break
+
+    passed_over = 0
+    for index, run in first.items():
+        younger = [other for other, seen in first.items()
+                   if other > index and sessions[other] == sessions[index] and seen.start < run.start]
+        if len(younger) >= 4:
+            passed_over += 1
+    return {
+        "statuses": dict(sorted(statuses.items())),
+        "skip causes": dict(sorted(skips.items())),
+        "retries": retries,
+        "budget-limited starts": budget_limited,
+        "pass-over limit reached": passed_over,
+        "quiesce modes": dict(sorted(Counter(modes).items())),
+        "highest running weight": bench.monitors.highest,
+        "budget": plan.budget,
+    }
+
+
+async def online_session(bench, plan, session, traffic, prediction):
+    scan = bench.scan
+    saved_delay = scan.ack_delay
+    target = session.target
+    if session.mode == "chatter":
+        scan.chatter[target] = True
+    elif session.mode == "late":
+        high = plan.quiesce_units * rec.WDOG_UNIT_CYCLES - plan.debounce - 400
+        scan.ack_delay = (high // 2, high)
+    elif session.mode == "timeout":
+        scan.ack_delay = (10_000_000, 10_000_000)
+    if target < rec.NUM_PARTITIONS:
+        bench.online_mask = 1 << target
+
+    dropped = []
+
+    async def drop():
+        entry = plan.items[session.drop].entry
+        if entry.kind == rec.KIND_LBIST:
+            start = scan.shifts[target]
+            await bench.until(lambda: scan.shifts[target] - start >= session.threshold, SESSION_LIMIT, "on-line LBIST")
+        else:
+            start = bench.memory.reads[target]
+            await bench.until(lambda: bench.memory.reads[target] - start >= session.threshold, SESSION_LIMIT,
+                              "on-line MBIST")
+        scan.drop_ack(target)
+        dropped.append(bench.cycle)
+
+    dropper = cocotb.start_soon(drop()) if session.mode == "drop" else None
+    await bench.apb.write(rec.REG_SESSION_CTRL, rec.SESSION_CTRL_LAYOUT.pack(target=target, start=1))
+    records = await traffic.run(pops=True)
+    if dropper is not None:
+        await dropper
+    records += await bench.apb.drain()
+    scan.ack_delay = saved_delay
+    if target < rec.NUM_PARTITIONS:
+        scan.chatter[target] = False
+    bench.online_mask = 0
+
+    prediction.expected = {}
+    prediction.checks = {}
+    prediction.session(session.indexes, True, dropped=session.drop, quiesce_timeout=session.mode == "timeout")
+    problems = compare(records, prediction.expected, prediction.checks)
+
+    sources = offline.record_sources(records)
+    if session.mode == "timeout":
+        sources |= 1 << rec.FAULT_QUIESCE_TIMEOUT
+    if session.mode == "drop":
+        sources |= 1 << rec.FAULT_QUIESCE_LOSS
+    if traffic.key_fault:
+        sources |= 1 << rec.FAULT_KEY_SEQUENCE
+    seen = rec.FAULT_STATUS_LAYOUT.unpack(await bench.apb.fault_status())["sources"]
+    if seen != sources:
+        problems.append(f"FAULT_STATUS sources {seen:#x}, expected {sources:#x}")
+    if seen:
+        await bench.apb.write(rec.REG_FAULT_STATUS, seen)
+    traffic.key_fault = False
+    log.info("on-line session of target %d (%s): %d records, acknowledge dropped at %s", target, session.mode,
+             len(records), dropped)
+    return records, [f"on-line session of target {target} ({session.mode}): {p}" for p in problems]
+
+
+@cocotb.test(timeout_time=3_000_000 * CYCLE_NS, timeout_unit="ns")
+async def random_sessions(dut):
+    seed = int(os.environ.get("MBST_RANDOM_SEED", "1"))
+    bench = Bench(dut, seed=seed)
+    plan = Plan(seed, bench)
+    bench.flash = RandomFlash(bench, plan.flash_rates)
+    plan.choose_trim_targets()
+    for item in plan.items:
+        log.info("entry %d: %s %s target %d weight %d retry %d, %s", plan.items.index(item),
+                 rec.KIND_NAMES[item.entry.kind], "on-line" if item.entry.online else "off-line", item.entry.target,
+                 item.entry.weight, item.entry.retry, item.role)
+    log.info("budget %d, quiesce debounce %d, timeout %d, on-line sessions %s", plan.budget, plan.debounce,
+             plan.quiesce_units, [(session.target, session.mode) for session in plan.online])
+
+    traffic = Traffic(bench, random.Random(seed + 1))
+    await offline.start(bench, plan.scenario)
+    await offline.wait_boot(bench, 60_000)
+    popped = await traffic.run(pops=False)
+    assert not popped, "records popped during the off-line session"
+
+    prediction = Prediction(plan, plan.scenario.fuse_codes)
+    offline_entries = [index for index, item in enumerate(plan.items) if item.session is None]
+    prediction.session(offline_entries, False)
+    extra = 1 << rec.FAULT_KEY_SEQUENCE if traffic.key_fault else 0
+    if image.load_fuses(plan.scenario.fuse_words)[1]:
+        extra |= 1 << rec.FAULT_FUSE_CRC
+    records, problems = await offline.finish_session(bench, plan.scenario, prediction.expected, prediction.checks,
+                                                     extra_sources=extra)
+    problems = [f"off-line session: {problem}" for problem in problems]
+    traffic.key_fault = False
+    every = list(records)
+
+    modes = []
+    for session in plan.online:
+        modes.append(session.mode)
+        session_records, session_problems = await online_session(bench, plan, session, traffic, prediction)
+        every += session_records
+        problems += session_problems
+    problems += traffic.problems
+
+    cover = cover_points(plan, bench, every, modes)
+    cover["seed"] = seed
+    cover["register actions"] = dict(sorted(traffic.actions.items()))
+    text = json.dumps(cover, indent=1, sort_keys=True)
+    log.info("cover points:\n%s", text)
+    Path(os.environ.get("MBST_COVER_FILE", "cover.json")).write_text(text + "\n")
+    bench.monitors.finish()
+    offline.conclude(bench, problems)
