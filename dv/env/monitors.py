@@ -129,6 +129,7 @@ class PortMonitors:
     def _cold_reset(self):
         self.sessions = []
         self.record_index = 0
+        self.last_idle = -1
         self.words = {}
         self.released_at = None
         self._clear_ports()

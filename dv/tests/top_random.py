@@ -626,6 +626,24 @@ def cover_points(plan, bench, records, modes):
     }
 
 
+async def state_problems(bench, codes):
+    """Trim codes in use and partition ports once a session is idle."""
+    dut = bench.dut
+    problems = []
+    pins = (dut.o_trim_coarse.value.to_unsigned(), dut.o_trim_fine.value.to_unsigned(),
+            dut.o_trim_temp.value.to_unsigned())
+    if pins != tuple(codes):
+        problems.append(f"trim outputs {pins}, codes in use {tuple(codes)}")
+    status = rec.TRIM_STATUS_LAYOUT.unpack(await bench.apb.read(rec.REG_TRIM_STATUS))
+    if (status["coarse"], status["fine"], status["temp"]) != tuple(codes):
+        problems.append(f"TRIM_STATUS {status}, codes in use {tuple(codes)}")
+    for name in ("o_quiesce_req", "o_clamp", "o_part_rst_req"):
+        value = getattr(dut, name).value.to_unsigned()
+        if value:
+            problems.append(f"{name} = {value:#06x} with the session idle")
+    return problems
+
+
 async def online_session(bench, plan, session, traffic, prediction):
     scan = bench.scan
     saved_delay = scan.ack_delay
@@ -683,6 +701,7 @@ async def online_session(bench, plan, session, traffic, prediction):
     if seen:
         await bench.apb.write(rec.REG_FAULT_STATUS, seen)
     traffic.key_fault = False
+    problems += await state_problems(bench, prediction.codes)
     log.info("on-line session of target %d (%s): %d records, acknowledge dropped at %s", target, session.mode,
              len(records), dropped)
     return records, [f"on-line session of target {target} ({session.mode}): {p}" for p in problems]
@@ -716,6 +735,7 @@ async def random_sessions(dut):
         extra |= 1 << rec.FAULT_FUSE_CRC
     records, problems = await offline.finish_session(bench, plan.scenario, prediction.expected, prediction.checks,
                                                      extra_sources=extra)
+    problems += await state_problems(bench, prediction.codes)
     problems = [f"off-line session: {problem}" for problem in problems]
     traffic.key_fault = False
     every = list(records)
