@@ -66,7 +66,8 @@ class PortMonitors:
 
     The running tests are told apart by their port activity. An LBIST run is named by the scan-in
     word of its first shift, which is the phase-shifted seed, and an MBIST by its group, at the
-    lowest weight the session gives that group."""
+    lowest weight the session gives that group. A trim is counted only in the cycles its trial
+    codes change, and a trace, which shows nothing at these ports, not at all."""
 
     def __init__(self, bench):
         self.bench = bench
