@@ -1,9 +1,12 @@
 import logging
 
+import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 from cocotbext.apb import Apb4Bus, ApbMaster
 
 from model import records as rec
+
+from .ports import reader
 
 APB_SIGNALS = {
     "psel": "i_psel",
@@ -36,6 +39,7 @@ class Apb:
         self.gaps = (0, 3)
         self.transfers = []
         self.raw_active = False
+        self.pending = 0
 
     def start(self):
         bus = Apb4Bus(self.dut, None, signals=APB_SIGNALS, optional_signals=APB_OPTIONAL)
@@ -44,7 +48,36 @@ class Apb:
         self.master.log.setLevel(logging.WARNING)
         # the master would raise inside its own task; the monitor checks PSLVERR instead
         self.master.pslverr_present = False
+        self._park()
         self.bench.start_task(self._monitor())
+
+    # The master's bus process polls its queue at every clock edge. It is stopped while no
+    # transfer is queued and started again, one edge ahead of the transfer, by the next one.
+    def _park(self):
+        if self.master._run_coroutine_obj is not None:
+            self.master._run_coroutine_obj.cancel()
+            self.master._run_coroutine_obj = None
+
+    async def _resume(self):
+        await RisingEdge(self.dut.i_clk)
+        await self.master._run()
+
+    async def _transfer(self, request):
+        self.pending += 1
+        if self.master._run_coroutine_obj is None:
+            self.master._run_coroutine_obj = cocotb.start_soon(self._resume())
+        try:
+            return await request
+        finally:
+            self.pending -= 1
+            self.bench.start_task(self._park_when_idle())
+
+    async def _park_when_idle(self):
+        # the bus process clears the bus at the edge after the transfer
+        await RisingEdge(self.dut.i_clk)
+        await FallingEdge(self.dut.i_clk)
+        if not self.pending and not self.master.queue_tx:
+            self._park()
 
     async def _gap(self):
         low, high = self.gaps
@@ -68,22 +101,26 @@ class Apb:
     async def read(self, address, error=False):
         await self._gap()
         count = len(self.transfers)
-        value = await self.master.read(address)
+        value = await self._transfer(self.master.read(address))
         await self._completed(count, address, error)
         return value
 
     async def write(self, address, value, error=False, strobe=0xF):
         await self._gap()
         count = len(self.transfers)
-        await self.master.write(address, value, strb=strobe)
+        await self._transfer(self.master.write(address, value, strb=strobe))
         return await self._completed(count, address, error)
 
     async def _monitor(self):
         # setup cycle, then pready low in the first access cycle and high in the second
         dut = self.dut
+        psel = reader(dut.i_psel)
         while True:
             await FallingEdge(dut.i_clk)
-            if not int(dut.i_psel.value) or self.bench.core_in_reset:
+            if not psel():
+                await RisingEdge(dut.i_psel)
+                await FallingEdge(dut.i_clk)
+            if self.bench.core_in_reset:
                 continue
             transfer = Transfer()
             transfer.cycle = self.bench.cycle

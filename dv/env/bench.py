@@ -5,7 +5,8 @@ from cocotb.handle import Immediate
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import Event, FallingEdge, First, RisingEdge, Timer, ValueChange
+from cocotb.utils import get_sim_steps
 
 from model import records as rec
 
@@ -15,6 +16,7 @@ from .flash import Flash
 from .fuse import FuseController
 from .lines import LineMonitor
 from .memory import MemoryBank
+from .ports import reader, sim_steps
 from .scan import ScanBank
 
 CORE_PERIOD_PS = 2_500
@@ -57,6 +59,23 @@ RESETS = {
 }
 
 
+# outputs whose change wakes the core loop when it sleeps
+WATCHED = (
+    "o_part_rst_req",
+    "o_clamp",
+    "o_scan_en",
+    "o_shift",
+    "o_cap_req",
+    "o_quiesce_req",
+    "o_mem_en",
+    "o_rep_shift",
+    "o_rep_update",
+)
+
+# cycles after reset in which o_rready is checked every cycle
+RREADY_CYCLES = 64
+
+
 class Sample:
     """Outputs of one core cycle, read once at the falling edge."""
 
@@ -91,14 +110,17 @@ class Bench:
         self.rng = random.Random(seed)
         self.build = build
         self.log = logging.getLogger("cocotb.bench")
-        self.cycle = 0
         self.errors = []
         self.core_in_reset = True
-        self.cycles_out_of_reset = 0
+        self.last_reset_cycle = 0
         self.part_rst_history = [(0, ALL_PARTITIONS)]
         self.online_mask = 0
         self.sample = None
         self.clocks = {}
+        self.ports = {name: reader(getattr(dut, name)) for name in WATCHED}
+        self._first_rise = None
+        self._period = get_sim_steps(CORE_PERIOD_PS, "ps")
+        self._wake = Event()
 
         self.apb = Apb(self)
         self.flash = Flash(self)
@@ -121,6 +143,25 @@ class Bench:
     def start_task(self, coroutine):
         return cocotb.start_soon(coroutine)
 
+    @property
+    def cycle(self):
+        """Rising edges of i_clk so far, counted from the clock's start."""
+        if self._first_rise is None:
+            return 0
+        return max(0, (sim_steps() - self._first_rise) // self._period + 1)
+
+    def sample_cycle(self):
+        """The cycle whose falling edge is the next one to see the current values, or the
+        current cycle at its own falling edge."""
+        if self._first_rise is None:
+            return 0
+        elapsed = sim_steps() - self._first_rise
+        return max(0, elapsed // self._period + 1 + (elapsed % self._period > self._period // 2))
+
+    def wake(self):
+        """Called by the models when they schedule input changes from outside the core loop."""
+        self._wake.set()
+
     async def power_on(self, fuse_trim=0, reset_cycles=8):
         """Cold start of the testbench: every reset asserted, clocks started, then released."""
         dut = self.dut
@@ -136,6 +177,7 @@ class Bench:
         self.clocks["pll"] = Clock(dut.i_pll_obs_clk, PLL_OBS_PERIOD_PS, unit="ps")
         for clock in self.clocks.values():
             clock.start(start_high=False)
+        self._first_rise = sim_steps() + self._period // 2
         self.osc.start()
 
         self.apb.start()
@@ -161,6 +203,9 @@ class Bench:
         self.core_in_reset = not value
         if value:
             self.fuses.on_reset_release()
+        else:
+            self.flash.on_reset()
+        self.wake()
 
     async def core_reset(self, cycles=4):
         """Pulse i_rst_n alone; returns at the rising edge that ends the reset."""
@@ -185,8 +230,17 @@ class Bench:
         getattr(self.dut, reset).value = 1
 
     async def cycles(self, count):
-        for _ in range(count):
-            await RisingEdge(self.dut.i_clk)
+        """Return at the count-th rising edge of i_clk from now."""
+        if count <= 2 or self._first_rise is None:
+            for _ in range(count):
+                await RisingEdge(self.dut.i_clk)
+            return
+        # sleep until just before the last edge, then take that edge as a trigger
+        now = sim_steps()
+        since = (now - self._first_rise) % self._period
+        last = now + (self._period - since if since else self._period) + (count - 1) * self._period
+        await Timer(last - now - 1, "step")
+        await RisingEdge(self.dut.i_clk)
 
     async def until(self, predicate, limit, what):
         """Wait, sampling at falling edges, until predicate() holds; fail after limit cycles."""
@@ -196,28 +250,63 @@ class Bench:
                 return waited
         raise AssertionError(f"{what} not seen within {limit} cycles (cycle {self.cycle})")
 
-    async def _core_loop(self):
+    def _busy(self, sample):
+        if sample.in_reset or sample.cycle - self.last_reset_cycle <= RREADY_CYCLES:
+            return True
+        return bool(sample.mem_en | sample.rep_shift | sample.rep_update | sample.scan_en | sample.shift)
+
+    def _next_drive(self):
+        """First cycle in which the scan or memory model changes an input, None if none is due."""
+        due = [cycle for cycle in (self.scan.next_drive(), self.memory.next_drive()) if cycle is not None]
+        return min(due) if due else None
+
+    async def _idle(self):
+        """Sleep until a watched output changes, a model has an input due, or wake() is called.
+        Returns at a falling edge."""
         dut = self.dut
+        self._wake.clear()
+        triggers = [ValueChange(getattr(dut, name)) for name in WATCHED] + [self._wake.wait()]
+        due = self._next_drive()
+        if due is not None:
+            edge = self._first_rise + (due - 1) * self._period + self._period // 2
+            steps = edge - sim_steps() - 1
+            if steps <= 0:
+                await FallingEdge(dut.i_clk)
+                return
+            triggers.append(Timer(steps, "step"))
+        await First(*triggers)
+        await FallingEdge(dut.i_clk)
+
+    async def _core_loop(self):
+        # Inputs are driven at the falling edge, before the simulator evaluates it, as Immediate
+        # writes. The design samples them at the next rising edge just as if they had been
+        # written after the rising edge, and no extra evaluation of the model is needed.
+        dut = self.dut
+        ports = self.ports
+        falling = FallingEdge(dut.i_clk)
+        rready = reader(dut.o_rready)
         previous_reset = True
+        busy = True
         while True:
-            await RisingEdge(dut.i_clk)
-            self.cycle += 1
+            if busy:
+                await falling
+            else:
+                await self._idle()
             self.scan.drive()
             self.memory.drive()
 
-            await FallingEdge(dut.i_clk)
             sample = Sample()
             sample.cycle = self.cycle
             sample.in_reset = self.core_in_reset
-            sample.part_rst = dut.o_part_rst_req.value.to_unsigned()
-            sample.clamp = dut.o_clamp.value.to_unsigned()
-            sample.scan_en = dut.o_scan_en.value.to_unsigned()
-            sample.shift = dut.o_shift.value.to_unsigned()
-            sample.cap_req = dut.o_cap_req.value.to_unsigned()
-            sample.quiesce_req = dut.o_quiesce_req.value.to_unsigned()
-            sample.mem_en = dut.o_mem_en.value.to_unsigned()
-            sample.rep_shift = dut.o_rep_shift.value.to_unsigned()
-            sample.rep_update = dut.o_rep_update.value.to_unsigned()
+            sample.part_rst = ports["o_part_rst_req"]()
+            sample.clamp = ports["o_clamp"]()
+            sample.scan_en = ports["o_scan_en"]()
+            sample.shift = ports["o_shift"]()
+            sample.cap_req = ports["o_cap_req"]()
+            sample.quiesce_req = ports["o_quiesce_req"]()
+            sample.mem_en = ports["o_mem_en"]()
+            sample.rep_shift = ports["o_rep_shift"]()
+            sample.rep_update = ports["o_rep_update"]()
             self.sample = sample
             if sample.part_rst != self.part_rst_history[-1][1]:
                 self.part_rst_history.append((sample.cycle, sample.part_rst))
@@ -226,15 +315,14 @@ class Bench:
             if sample.in_reset and previous_reset:
                 self._check_in_reset(sample)
             if sample.in_reset:
-                self.cycles_out_of_reset = 0
-            else:
-                self.cycles_out_of_reset += 1
-                if 2 <= self.cycles_out_of_reset <= 64 and int(dut.o_rready.value) != 1:
-                    self.error("o_rready low after reset ended")
+                self.last_reset_cycle = sample.cycle
+            elif 2 <= sample.cycle - self.last_reset_cycle <= RREADY_CYCLES and rready() != 1:
+                self.error("o_rready low after reset ended")
             previous_reset = sample.in_reset
 
             self.scan.sample(sample)
             self.memory.sample(sample)
+            busy = self._busy(sample)
 
     def _check_in_reset(self, sample):
         dut = self.dut

@@ -1,3 +1,4 @@
+from model import image, march
 from model import records as rec
 
 from .offline import wait_boot
@@ -41,3 +42,21 @@ async def boot_case(bench, name, data, boot, sources=None, limit=20_000):
         problems.append(f"{name}: o_fault_rec {bench.lines.level('o_fault_rec')} with sources {wanted:#x}")
     bench.log.info("%s: BOOT_STATUS %s", name, status)
     return problems
+
+
+def builtin_operations(group, count):
+    """First operations of the built-in March C- of a group on its first macro, as
+    (macro, address, write, data), data None for a read."""
+    desc = image.builtin_schedule(rec.DEFAULT_BUILD)[group]
+    test = march.MarchTest.from_desc(desc)
+    mask = (1 << test.data_width) - 1
+    operations = []
+    for down, ops in test.elements:
+        for address in march.address_sequence(test.address_bits, test.column_bits, test.fast_row, down):
+            for is_read, inverted in ops:
+                data = march.background_word(address, test.column_bits, test.background, test.data_width)
+                data ^= mask if inverted else 0
+                operations.append((test.first_macro, address, 0 if is_read else 1, None if is_read else data))
+                if len(operations) == count:
+                    return operations
+    return operations

@@ -1,3 +1,11 @@
+import ast
+import os
+import re
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+import pytest
+
 from model import records as rec
 
 # small enough that a boot watchdog test runs in reasonable time
@@ -11,8 +19,51 @@ BUILDS = {
 }
 
 
-def run(module, build="default", seed=1, testcase=None):
+def cocotb_tests(module):
+    """Names of the cocotb tests of a module, in source order."""
+    tree = ast.parse(Path(module).read_text())
+    return [
+        node.name
+        for node in tree.body
+        if isinstance(node, ast.AsyncFunctionDef)
+        and any(ast.unparse(decorator).startswith("cocotb.test") for decorator in node.decorator_list)
+    ]
+
+
+def items(module, together=(), slow=()):
+    """One pytest parameter per cocotb test of a module, so that xdist spreads them over workers.
+
+    Each group in `together` runs in one simulation because its tests share results, and the
+    tests named in `slow` are marked for make test-slow."""
+    groups = [list(group) for group in together]
+    grouped = {name for group in groups for name in group}
+    groups += [[name] for name in cocotb_tests(module) if name not in grouped]
+    return [
+        pytest.param(group, id=group[0], marks=[pytest.mark.slow] if set(group) & set(slow) else [])
+        for group in groups
+    ]
+
+
+def run(module, build="default", seed=1, tests=None):
+    """Run a cocotb module on a top-level build, or only the named tests of it with all their
+    parametrized variants.
+
+    cocotb passes a filter that matches no test, so the results file is read back and every
+    name must have run."""
     import runner
 
     parameters, _ = BUILDS[build]
-    runner.run([module], parameters=parameters, name=f"top/{build}", seed=seed, testcase=testcase)
+    env = {}
+    if tests:
+        env["COCOTB_TEST_FILTER"] = r"\.(" + "|".join(re.escape(name) for name in tests) + r")(/.*)?$"
+    runner.run([module], parameters=parameters, name=f"top/{build}", seed=seed, env=env)
+    if tests:
+        ran = tests_run(runner.BUILD_ROOT / "top" / build / Path(module).stem)
+        missing = [name for name in tests if not any(test.split("/")[0] == name for test in ran)]
+        assert not missing, f"cocotb ran {sorted(ran)}, not {missing}"
+
+
+def tests_run(folder):
+    item = os.environ["PYTEST_CURRENT_TEST"].rsplit(":", 1)[-1].split(" ")[0]
+    tree = ElementTree.parse(folder / f"{item}.result.xml")
+    return {case.get("name") for case in tree.iter("testcase")}

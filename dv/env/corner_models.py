@@ -1,11 +1,12 @@
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ValueChange
+from cocotb.triggers import ValueChange
 
 from model import image, march
 from model import records as rec
 
 from .bench import PLL_OBS_PERIOD_PS
 from .memory import REPAIR_BITS, REPAIR_MASK, MemoryBank
+from .ports import reader
 from .scan import ScanBank, bits
 
 
@@ -114,11 +115,9 @@ class FactoryMemoryBank(MemoryBank):
         super()._access(s)
         if not self.op_limit:
             return
-        dut = self.dut
-        write = dut.o_mem_we.value.to_unsigned()
-        select = dut.o_mem_sel.value.to_unsigned()
-        address = dut.o_mem_addr.value.to_unsigned()
-        wdata = dut.o_mem_wdata.value.to_unsigned() if write & s.mem_en else 0
+        write = self.write_port()
+        select = self.select_port()
+        address = self.address_port()
         for group in bits(s.mem_en):
             if len(self.ops[group]) >= self.op_limit:
                 continue
@@ -129,7 +128,7 @@ class FactoryMemoryBank(MemoryBank):
                     (select >> (4 * group)) & 0xF,
                     (address >> (rec.MEM_ADDR_WIDTH * group)) & ((1 << rec.MEM_ADDR_WIDTH) - 1),
                     we,
-                    (wdata >> (rec.MEM_DATA_WIDTH * group)) & ((1 << rec.MEM_DATA_WIDTH) - 1) if we else None,
+                    self.wdata_ports[group]() if we else None,
                 )
             )
 
@@ -213,8 +212,8 @@ class GatedPll:
 
 
 class SignalLog:
-    """Every change of chosen ports as (cycle, value), sampled at the falling edge of i_clk,
-    so an input shows in the cycle at whose end the design samples it."""
+    """Every change of chosen ports as (cycle, value), dated by the falling edge of i_clk that
+    first sees it, so an input shows in the cycle at whose end the design samples it."""
 
     def __init__(self, bench, names):
         self.bench = bench
@@ -224,19 +223,23 @@ class SignalLog:
         self.last = {}
 
     def start(self):
-        self.bench.start_task(self._run())
+        for name, handle in self.handles.items():
+            self._record(name, reader(handle))
+            self.bench.start_task(self._watch(name, handle))
         return self
 
-    async def _run(self):
+    def _record(self, name, read):
+        value = read()
+        if self.last.get(name) != value:
+            self.last[name] = value
+            self.changes[name].append((self.bench.sample_cycle(), value))
+
+    async def _watch(self, name, handle):
+        read = reader(handle)
+        change = ValueChange(handle)
         while True:
-            await FallingEdge(self.bench.dut.i_clk)
-            cycle = self.bench.cycle
-            for name, handle in self.handles.items():
-                value = handle.value
-                value = value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
-                if self.last.get(name) != value:
-                    self.last[name] = value
-                    self.changes[name].append((cycle, value))
+            await change
+            self._record(name, read)
 
     def bit_changes(self, name, bit=0, since=0):
         """Changes of one bit as (cycle, value), from cycle `since` on; the first sample is the

@@ -1,9 +1,12 @@
 import logging
+import random
 
-from cocotb.triggers import Event, FallingEdge, RisingEdge
+from cocotb.triggers import Event, FallingEdge, First, RisingEdge
 from cocotbext.axi import AxiReadBus
 from cocotbext.axi.axi_channels import AxiARBus, AxiRBus
 from cocotbext.axi.axi_ram import AxiRamRead
+
+from .ports import reader
 
 
 class FlashArBus(AxiARBus):
@@ -65,6 +68,8 @@ class Flash:
         self.stall_cycles = None
         self.late_beats_sent = False
         self.backpressure = True
+        self.rng = random.Random(f"flash {bench.seed}")
+        self.outstanding = 0
 
     def start(self):
         bus = AxiReadBus.from_channels(FlashArBus(self.dut), FlashRBus(self.dut))
@@ -72,16 +77,25 @@ class Flash:
         self.read_if.log.setLevel(logging.WARNING)
         self.read_if.ar_channel.log.setLevel(logging.WARNING)
         self.read_if.r_channel.log.setLevel(logging.WARNING)
-        if self.backpressure:
-            self.read_if.ar_channel.set_pause_generator(self._pauses(0.4))
-            self.read_if.r_channel.set_pause_generator(self._pauses(0.3))
         self.load(self.image)
         self.bench.start_task(self._check_requests())
 
     def _pauses(self, rate):
-        rng = self.bench.rng
         while True:
-            yield rng.random() < rate
+            yield self.rng.random() < rate
+
+    # The pause generators run a process at every clock edge, so backpressure is applied only
+    # from the first request of a fetch until its last beat has been taken.
+    def _pause(self, on):
+        for channel, rate in ((self.read_if.ar_channel, 0.4), (self.read_if.r_channel, 0.3)):
+            if on:
+                channel.set_pause_generator(self._pauses(rate))
+            else:
+                channel.clear_pause_generator()
+                channel.pause = False
+
+    def on_reset(self):
+        self.outstanding = 0
 
     def load(self, image, fill=0xFF):
         """Image at FLASH_BASE 0, erased flash after it."""
@@ -92,10 +106,28 @@ class Flash:
 
     async def _check_requests(self):
         dut = self.dut
+        arvalid = reader(dut.o_arvalid)
+        arready = reader(dut.i_arready)
+        rvalid = reader(dut.i_rvalid)
+        rready = reader(dut.o_rready)
+        rlast = reader(dut.i_rlast)
         while True:
             await FallingEdge(dut.i_clk)
-            if not (int(dut.o_arvalid.value) and int(dut.i_arready.value)):
+            if rvalid() and rready() and rlast() and self.outstanding:
+                self.outstanding -= 1
+            if not arvalid():
+                if not self.outstanding:
+                    if self.backpressure:
+                        self._pause(False)
+                    await RisingEdge(dut.o_arvalid)
+                    if self.backpressure:
+                        self._pause(True)
+                elif not rvalid():
+                    await First(RisingEdge(dut.i_rvalid), RisingEdge(dut.o_arvalid))
                 continue
+            if not arready():
+                continue
+            self.outstanding += 1
             address = dut.o_araddr.value.to_unsigned()
             length = dut.o_arlen.value.to_unsigned()
             fixed = {

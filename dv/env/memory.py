@@ -1,11 +1,14 @@
 import heapq
+import random
+
+from cocotb.handle import Immediate
 
 from model import march
 from model import records as rec
 
+from .ports import reader
 from .scan import bits
 
-DATA_MASK = (1 << rec.MEM_DATA_WIDTH) - 1
 REPAIR_BITS = 62
 REPAIR_MASK = (1 << REPAIR_BITS) - 1
 CHAIN_BITS = REPAIR_BITS * rec.GROUP_MACROS
@@ -33,10 +36,19 @@ class MemoryBank:
         self.first_access = [None] * count
         self.last_access = [None] * count
         self.rdata = [0] * count
-        self.rdata_dirty = False
+        self.rdata_dirty = set()
         self.delivered = set()
         self._pending = []
         self._sequence = 0
+        self.rng = random.Random(f"memory {bench.seed}")
+        dut = self.dut
+        self.rdata_ports = [dut.i_mem_rdata[group] for group in range(count)]
+        self.wdata_ports = [reader(dut.o_mem_wdata[group]) for group in range(count)]
+        self.test_port = reader(dut.o_mem_test)
+        self.write_port = reader(dut.o_mem_we)
+        self.select_port = reader(dut.o_mem_sel)
+        self.address_port = reader(dut.o_mem_addr)
+        self.chain_port = reader(dut.o_rep_data)
 
     def configure(self, group, address_bits, column_bits=0, latency=1, faults=None, seed=None):
         """Macro geometry and read latency of a group as its test record programs them."""
@@ -67,9 +79,14 @@ class MemoryBank:
         # the controller reloads every chain from its first bit after a cold restart
         self.chain_shifts = [0] * rec.NUM_GROUPS
 
+    def next_drive(self):
+        """First cycle in which read data changes, None if nothing is pending."""
+        if self.delivered or self.rdata_dirty:
+            return self.bench.cycle + 1
+        return self._pending[0][0] if self._pending else None
+
     def drive(self):
         now = self.bench.cycle
-        rng = self.bench.rng
         fresh = set()
         while self._pending and self._pending[0][0] <= now:
             due, _, group, data = heapq.heappop(self._pending)
@@ -77,18 +94,15 @@ class MemoryBank:
                 self.bench.error(f"group {group} read data missed its cycle")
             self.rdata[group] = data
             fresh.add(group)
-            self.rdata_dirty = True
+            self.rdata_dirty.add(group)
         # data is valid for exactly its own cycle
         for group in self.delivered - fresh:
-            self.rdata[group] = rng.getrandbits(rec.MEM_DATA_WIDTH)
-            self.rdata_dirty = True
+            self.rdata[group] = self.rng.getrandbits(rec.MEM_DATA_WIDTH)
+            self.rdata_dirty.add(group)
         self.delivered = fresh
-        if self.rdata_dirty:
-            word = 0
-            for group in range(rec.NUM_GROUPS - 1, -1, -1):
-                word = (word << rec.MEM_DATA_WIDTH) | self.rdata[group]
-            self.dut.i_mem_rdata.value = word
-            self.rdata_dirty = False
+        for group in self.rdata_dirty:
+            self.rdata_ports[group].value = Immediate(self.rdata[group])
+        self.rdata_dirty.clear()
 
     def sample(self, s):
         if s.mem_en:
@@ -100,13 +114,11 @@ class MemoryBank:
 
     def _access(self, s):
         bench = self.bench
-        dut = self.dut
         enable = s.mem_en
-        test = dut.o_mem_test.value.to_unsigned()
-        write = dut.o_mem_we.value.to_unsigned() & enable
-        select = dut.o_mem_sel.value.to_unsigned()
-        address = dut.o_mem_addr.value.to_unsigned()
-        wdata = dut.o_mem_wdata.value.to_unsigned() if write else 0
+        test = self.test_port()
+        write = self.write_port() & enable
+        select = self.select_port()
+        address = self.address_port()
         if enable & ~test:
             bench.error(f"memory access {enable & ~test:#06x} with the collars out of test mode")
         if enable & s.part_rst:
@@ -126,7 +138,7 @@ class MemoryBank:
                 continue
             if write >> group & 1:
                 self.writes[group] += 1
-                macro.write(word_address, (wdata >> (rec.MEM_DATA_WIDTH * group)) & DATA_MASK)
+                macro.write(word_address, self.wdata_ports[group]())
             else:
                 self.reads[group] += 1
                 self._sequence += 1
@@ -138,7 +150,7 @@ class MemoryBank:
         if s.rep_shift & s.rep_update:
             bench.error(f"repair chain shift and update in one cycle {s.rep_shift & s.rep_update:#06x}")
         if s.rep_shift:
-            data = self.dut.o_rep_data.value.to_unsigned()
+            data = self.chain_port()
             for group in bits(s.rep_shift):
                 self.chain[group] = (self.chain[group] >> 1) | ((data >> group & 1) << (CHAIN_BITS - 1))
                 self.chain_shifts[group] += 1

@@ -1,10 +1,12 @@
 import heapq
 
 import numpy as np
+from cocotb.handle import Immediate
 
 from model import records as rec
 
-CHAIN_MASK = (1 << rec.NUM_CHAINS) - 1
+from .ports import reader
+
 SHIFT_SPACING = 4
 # cycles the controller may still shift after the quiesce acknowledge falls (synchronizer and abort)
 QUIESCE_GRACE = 8
@@ -19,10 +21,53 @@ def bits(vector):
         index += 1
 
 
-def last_flops(partition):
-    rows = np.arange(partition.chains)
-    out = partition.state[rows, partition.lengths - 1]
-    return int.from_bytes(np.packbits(out.astype(np.uint8), bitorder="little").tobytes(), "little")
+class Chains:
+    """The flops of a lbist.Partition held as one int per chain position, bit c of a word being
+    chain c, so that a shift is a list rotation. The partition's own capture function runs on
+    its numpy state, copied in and out around each capture."""
+
+    def __init__(self, model):
+        self.model = model
+        self.bytes = (model.chains + 7) // 8
+        self.lengths = sorted({int(length) for length in model.lengths})
+        self.out_masks = {
+            length: sum(1 << chain for chain in range(model.chains) if model.lengths[chain] == length)
+            for length in self.lengths
+        }
+        self.forced = {}
+        for (chain, flop), value in model.faults.items():
+            keep, force = self.forced.get(flop, (-1, 0))
+            self.forced[flop] = (keep & ~(1 << chain), force | value << chain)
+        self.load()
+
+    def load(self):
+        """Take the words from the model's state."""
+        packed = np.packbits(self.model.state.T, axis=1, bitorder="little")
+        self.words = [int.from_bytes(row.tobytes(), "little") for row in packed]
+
+    def store(self):
+        """Write the words back into the model's state."""
+        raw = b"".join(word.to_bytes(self.bytes, "little") for word in self.words)
+        rows = np.frombuffer(raw, dtype=np.uint8).reshape(len(self.words), self.bytes)
+        bits = np.unpackbits(rows, axis=1, bitorder="little")[:, : self.model.chains]
+        self.model.state[:, :] = bits.T
+
+    def out(self):
+        if len(self.lengths) == 1:
+            return self.words[self.lengths[0] - 1]
+        return sum(self.words[length - 1] & mask for length, mask in self.out_masks.items())
+
+    def shift(self, scan_in):
+        words = self.words
+        words.pop()
+        words.insert(0, scan_in)
+        for flop, (keep, force) in self.forced.items():
+            words[flop] = words[flop] & keep | force
+
+    def capture(self, pulses):
+        self.store()
+        self.model.capture(pulses)
+        self.load()
 
 
 class ScanBank:
@@ -34,9 +79,13 @@ class ScanBank:
         self.dut = bench.dut
         count = rec.NUM_PARTITIONS
         self.models = [None] * count
+        self.chains = [None] * count
         self.at_speed = [False] * count
-        self.scan_out = 0
-        self.scan_out_dirty = False
+        self.scan_out = [0] * count
+        self.scan_out_dirty = set()
+        self.scan_in_ports = [reader(self.dut.o_scan_in[partition]) for partition in range(count)]
+        self.scan_out_ports = [self.dut.i_scan_out[partition] for partition in range(count)]
+        self.cap_two = reader(self.dut.o_cap_two)
         self.last_shift = [-SHIFT_SPACING] * count
         self.shifts = [0] * count
         self.shift_cycles = [[] for _ in range(count)]
@@ -72,19 +121,28 @@ class ScanBank:
         )
         model._force()
         self.models[partition] = model
+        self.chains[partition] = Chains(model)
         self.at_speed[partition] = at_speed
         self._update_scan_out(partition)
+        self.bench.wake()
 
     def _update_scan_out(self, partition):
-        model = self.models[partition]
-        word = last_flops(model) if model is not None else 0
-        shift = rec.NUM_CHAINS * partition
-        self.scan_out = (self.scan_out & ~(CHAIN_MASK << shift)) | (word << shift)
-        self.scan_out_dirty = True
+        chains = self.chains[partition]
+        word = chains.out() if chains is not None else 0
+        if word != self.scan_out[partition]:
+            self.scan_out[partition] = word
+            self.scan_out_dirty.add(partition)
+
+    def next_drive(self):
+        """First cycle in which an input of the bank changes, None if nothing is pending."""
+        if self.scan_out_dirty:
+            return self.bench.cycle + 1
+        return self._events[0][0] if self._events else None
 
     def _schedule(self, cycle, kind, partition, value):
         self._sequence += 1
         heapq.heappush(self._events, (cycle, self._sequence, kind, partition, value))
+        self.bench.wake()
 
     def _cancel(self, kind, partition):
         self._events = [event for event in self._events if not (event[2] == kind and event[3] == partition)]
@@ -119,12 +177,12 @@ class ScanBank:
                     self.ack &= ~(1 << partition)
                 ack_changed = True
         if cap_changed:
-            self.dut.i_cap_done.value = self.cap_done
+            self.dut.i_cap_done.value = Immediate(self.cap_done)
         if ack_changed:
-            self.dut.i_quiesce_ack.value = self.ack
-        if self.scan_out_dirty:
-            self.dut.i_scan_out.value = self.scan_out
-            self.scan_out_dirty = False
+            self.dut.i_quiesce_ack.value = Immediate(self.ack)
+        for partition in self.scan_out_dirty:
+            self.scan_out_ports[partition].value = Immediate(self.scan_out[partition])
+        self.scan_out_dirty.clear()
 
     def sample(self, s):
         bench = self.bench
@@ -142,7 +200,6 @@ class ScanBank:
             bench.error(f"test activity {(active | s.mem_en) & ~online:#06x} outside the on-line target")
 
         if s.shift:
-            scan_in = self.dut.o_scan_in.value.to_unsigned()
             for partition in bits(s.shift):
                 if s.cycle - self.last_shift[partition] < SHIFT_SPACING:
                     bench.error(f"partition {partition} shift strobes {s.cycle - self.last_shift[partition]} cycles apart")
@@ -152,11 +209,11 @@ class ScanBank:
                 if online >> partition & 1 and not self.ack >> partition & 1:
                     if s.cycle - self.ack_low_since[partition] > QUIESCE_GRACE:
                         bench.error(f"partition {partition} shifts without the quiesce acknowledge")
-                model = self.models[partition]
-                if model is None:
+                chains = self.chains[partition]
+                if chains is None:
                     bench.error(f"shift on partition {partition} without a chain model")
                     continue
-                model.shift((scan_in >> (rec.NUM_CHAINS * partition)) & CHAIN_MASK)
+                chains.shift(self.scan_in_ports[partition]())
                 self._update_scan_out(partition)
 
         self._sample_capture(s)
@@ -172,7 +229,7 @@ class ScanBank:
             bench.error(f"scan enable high during the capture handshake {s.scan_en & (busy | s.cap_req):#06x}")
         if not (rising or falling):
             return
-        two = self.dut.o_cap_two.value.to_unsigned() if rising else 0
+        two = self.cap_two() if rising else 0
         for partition in bits(rising):
             if self.cap_state[partition] != "idle":
                 bench.error(f"partition {partition} capture request before capture-done fell")
@@ -182,11 +239,11 @@ class ScanBank:
             pulses = 2 if two >> partition & 1 else 1
             self.captures[partition].append(s.cycle)
             self.capture_pulses[partition].append(pulses)
-            model = self.models[partition]
-            if model is None:
+            chains = self.chains[partition]
+            if chains is None:
                 bench.error(f"capture on partition {partition} without a chain model")
             else:
-                model.capture(pulses)
+                chains.capture(pulses)
                 self._update_scan_out(partition)
             self.cap_state[partition] = "request"
             mode = self.cap_mode[partition]

@@ -15,6 +15,11 @@ def record_status(first_status, retry, second_status=None):
     return rec.STATUS_FAIL, 2
 
 
+# Partition models and signatures depend only on the entry, and tests that repeat a schedule
+# would otherwise build them again, so both are kept for the whole simulation.
+MODEL_CACHE = {}
+
+
 @dataclass
 class LbistEntry:
     partition: int
@@ -63,14 +68,21 @@ class LbistEntry:
 
     def partition_model(self, faulty=True):
         seed = self.capture_seed if self.capture_seed is not None else self.partition + 1
-        model = lbist.Partition(self.length, seed=seed)
-        if faulty:
-            for chain, flop, value in self.faults:
+        faults = tuple(self.faults) if faulty else ()
+        key = ("partition", self.length, seed, faults)
+        if key not in MODEL_CACHE:
+            model = lbist.Partition(self.length, seed=seed)
+            for chain, flop, value in faults:
                 model.inject(chain, flop, value)
-        return model
+            MODEL_CACHE[key] = model
+        return MODEL_CACHE[key].copy()
 
     def signatures(self, scenario):
-        return lbist.signatures_for(self.partition_model(faulty=False), self.test(scenario))
+        test = self.test(scenario)
+        key = ("signatures", self.desc(), self.capture_seed, test.xmask, tuple(test.range_masks))
+        if key not in MODEL_CACHE:
+            MODEL_CACHE[key] = tuple(lbist.signatures_for(self.partition_model(faulty=False), test))
+        return list(MODEL_CACHE[key])
 
     def records(self, scenario):
         return image.signature_records(self.sig_base, self.signatures(scenario))
@@ -78,9 +90,16 @@ class LbistEntry:
     def configure(self, bench):
         bench.scan.configure(self.partition, self.partition_model(), at_speed=self.at_speed)
 
-    def expect(self, entry, scenario):
+    def outcome(self, scenario):
+        """(status, cause, detail) of one run in the model."""
         test = self.test(scenario)
-        status, cause, detail = lbist.lbist_outcome(self.partition_model(), test, self.signatures(scenario))
+        key = ("outcome", self.desc(), self.capture_seed, tuple(self.faults), test.xmask, tuple(test.range_masks))
+        if key not in MODEL_CACHE:
+            MODEL_CACHE[key] = lbist.lbist_outcome(self.partition_model(), test, self.signatures(scenario))
+        return MODEL_CACHE[key]
+
+    def expect(self, entry, scenario):
+        status, cause, detail = self.outcome(scenario)
         status, runs = record_status(status, self.retry, status)
         return rec.ResultRecord(entry, rec.KIND_LBIST, self.partition, status, runs, cause, 0, detail)
 

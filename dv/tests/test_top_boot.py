@@ -1,9 +1,12 @@
 from pathlib import Path
 
+import pytest
+
 from env import builds
 
-HERE = Path(__file__).resolve().parent
+MODULE = Path(__file__).resolve().parent / "top_boot.py"
 
 
-def test_top_boot():
-    builds.run(HERE / "top_boot.py", seed=2)
+@pytest.mark.parametrize("tests", builds.items(MODULE))
+def test_top_boot(tests):
+    builds.run(MODULE, seed=2, tests=tests)

@@ -1,9 +1,12 @@
 from pathlib import Path
 
+import pytest
+
 from env import builds
 
-HERE = Path(__file__).resolve().parent
+MODULE = Path(__file__).resolve().parent / "top_corner.py"
 
 
-def test_top_corner():
-    builds.run(HERE / "top_corner.py", seed=10)
+@pytest.mark.parametrize("tests", builds.items(MODULE))
+def test_top_corner(tests):
+    builds.run(MODULE, seed=10, tests=tests)

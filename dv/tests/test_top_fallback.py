@@ -1,11 +1,13 @@
-import pytest
 from pathlib import Path
+
+import pytest
 
 from env import builds
 
-HERE = Path(__file__).resolve().parent
+MODULE = Path(__file__).resolve().parent / "top_fallback.py"
+SLOW = ("fallback_fails_faulty_group",)
 
 
-@pytest.mark.slow
-def test_top_fallback():
-    builds.run(HERE / "top_fallback.py", seed=6)
+@pytest.mark.parametrize("tests", builds.items(MODULE, slow=SLOW))
+def test_top_fallback(tests):
+    builds.run(MODULE, seed=6, tests=tests)

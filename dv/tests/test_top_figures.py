@@ -1,9 +1,12 @@
 from pathlib import Path
 
+import pytest
+
 from env import builds
 
-HERE = Path(__file__).resolve().parent
+MODULE = Path(__file__).resolve().parent / "top_figures.py"
 
 
-def test_top_figures():
-    builds.run(HERE / "top_figures.py", seed=5)
+@pytest.mark.parametrize("tests", builds.items(MODULE))
+def test_top_figures(tests):
+    builds.run(MODULE, seed=5, tests=tests)

@@ -1,9 +1,12 @@
 from pathlib import Path
 
+import pytest
+
 from env import builds
 
-HERE = Path(__file__).resolve().parent
+MODULE = Path(__file__).resolve().parent / "top_main.py"
 
 
-def test_top_main():
-    builds.run(HERE / "top_main.py")
+@pytest.mark.parametrize("tests", builds.items(MODULE))
+def test_top_main(tests):
+    builds.run(MODULE, tests=tests)

@@ -1,9 +1,12 @@
 from pathlib import Path
 
+import pytest
+
 from env import builds
 
-HERE = Path(__file__).resolve().parent
+MODULE = Path(__file__).resolve().parent / "top_reduced.py"
 
 
-def test_top_reduced():
-    builds.run(HERE / "top_reduced.py", build="reduced", seed=7)
+@pytest.mark.parametrize("tests", builds.items(MODULE))
+def test_top_reduced(tests):
+    builds.run(MODULE, build="reduced", seed=7, tests=tests)

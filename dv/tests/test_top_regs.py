@@ -1,9 +1,12 @@
 from pathlib import Path
 
+import pytest
+
 from env import builds
 
-HERE = Path(__file__).resolve().parent
+MODULE = Path(__file__).resolve().parent / "top_regs.py"
 
 
-def test_top_regs():
-    builds.run(HERE / "top_regs.py", seed=4)
+@pytest.mark.parametrize("tests", builds.items(MODULE))
+def test_top_regs(tests):
+    builds.run(MODULE, seed=4, tests=tests)

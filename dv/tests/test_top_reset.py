@@ -1,9 +1,12 @@
 from pathlib import Path
 
+import pytest
+
 from env import builds
 
-HERE = Path(__file__).resolve().parent
+MODULE = Path(__file__).resolve().parent / "top_reset.py"
 
 
-def test_top_reset():
-    builds.run(HERE / "top_reset.py", seed=3)
+@pytest.mark.parametrize("tests", builds.items(MODULE))
+def test_top_reset(tests):
+    builds.run(MODULE, seed=3, tests=tests)

@@ -1,11 +1,15 @@
-import pytest
 from pathlib import Path
+
+import pytest
 
 from env import builds
 
-HERE = Path(__file__).resolve().parent
+MODULE = Path(__file__).resolve().parent / "top_review.py"
+# the summary reads the results of every offset
+TOGETHER = [("completions_meet_watchdog", "completions_meet_watchdog_summary")]
+SLOW = ("fallback_trace_requests_pll",)
 
 
-@pytest.mark.slow
-def test_top_review():
-    builds.run(HERE / "top_review.py", seed=9)
+@pytest.mark.parametrize("tests", builds.items(MODULE, together=TOGETHER, slow=SLOW))
+def test_top_review(tests):
+    builds.run(MODULE, seed=9, tests=tests)

@@ -3,6 +3,7 @@ import logging
 import cocotb
 
 from env import offline
+from env.bootcheck import builtin_operations
 from env.corner_models import SignalLog
 from env.corner_session import (
     WINDOW_PORTS,
@@ -258,24 +259,6 @@ async def cam_overflow_on_fuse_repaired_macro(dut):
         problems.append(f"group {group} chain never updated")
     assert not problems, "\n  ".join(problems)
     bench.check()
-
-
-def builtin_operations(group, count):
-    """First operations of the built-in March C- of a group on its first macro, as
-    (macro, address, write, data), data None for a read."""
-    desc = image.builtin_schedule(rec.DEFAULT_BUILD)[group]
-    test = march.MarchTest.from_desc(desc)
-    mask = (1 << test.data_width) - 1
-    operations = []
-    for down, ops in test.elements:
-        for address in march.address_sequence(test.address_bits, test.column_bits, test.fast_row, down):
-            for is_read, inverted in ops:
-                data = march.background_word(address, test.column_bits, test.background, test.data_width)
-                data ^= mask if inverted else 0
-                operations.append((test.first_macro, address, 0 if is_read else 1, None if is_read else data))
-                if len(operations) == count:
-                    return operations
-    return operations
 
 
 @cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")

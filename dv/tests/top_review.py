@@ -23,7 +23,6 @@ from env.corner_session import (
 from env.scenario import LbistEntry, MbistEntry, Scenario, TraceEntry, TrimEntry
 from env.scoreboard import FIELDS, compare
 from model import image, march
-from model import lbist as lbist_model
 from model import records as rec
 
 CYCLE_NS = 2.5
@@ -32,7 +31,7 @@ log = logging.getLogger("cocotb.review")
 
 
 def lbist_pass_record(index, entry, scenario, status=rec.STATUS_PASS, runs=1):
-    done, cause, detail = lbist_model.lbist_outcome(entry.partition_model(), entry.test(scenario), entry.signatures(scenario))
+    done, cause, detail = entry.outcome(scenario)
     assert done == rec.DONE_PASS, f"the model fails entry {index}"
     return rec.ResultRecord(index, rec.KIND_LBIST, entry.partition, status, runs, cause, 0, detail)
 
@@ -200,7 +199,7 @@ TRACE_ENTRY = rec.NUM_GROUPS
 
 @cocotb.test(timeout_time=1_500_000 * CYCLE_NS, timeout_unit="ns")
 async def fallback_trace_requests_pll(dut):
-    """SR-3: blank flash, so the built-in schedule runs, with a PLL whose observation clock
+    """SR-3, long form: blank flash, so the built-in schedule runs, with a PLL whose observation clock
     runs only while it is requested and locked. The built-in trace passes."""
     bench = corner_bench(dut, seed=33)
     scenario = Scenario()
@@ -243,6 +242,37 @@ async def fallback_trace_requests_pll(dut):
     falls = signals.edges("o_pll_req", 0, 0)
     if len(rises) != 1 or len(falls) != 1:
         problems.append(f"PLL request changes {requests}, expected one request for the trace")
+    if len(pll.starts) != 1:
+        problems.append(f"PLL clock started at {pll.starts}")
+    lock_rises = signals.edges("i_pll_lock", 0, 1)
+    if rises and lock_rises and lock_rises[0] < rises[0]:
+        problems.append("lock before the PLL request")
+    assert not problems, "\n  ".join(problems)
+    bench.check()
+
+
+@cocotb.test(timeout_time=300_000 * CYCLE_NS, timeout_unit="ns")
+async def stored_trace_requests_pll(dut):
+    """SR-3, short form: the built-in trace entry stored as the only test of a flash schedule,
+    with the same gated PLL. Nothing else requests the PLL, and the trace passes."""
+    bench = corner_bench(dut, seed=37)
+    boot = image.boot(BLANK_FLASH, rec.DEFAULT_BUILD)
+    trace = TraceEntry(window=1024, samples=3, watchdog=0xFFFF)
+    assert trace.desc() == boot.schedule[TRACE_ENTRY], "the trace entry differs from the built-in trace"
+    scenario = Scenario()
+    scenario.add(trace)
+    codes = scenario.fuse_codes
+    pll = GatedPll(bench)
+    await start(bench, scenario)
+    await pll.stop_now()
+    signals = SignalLog(bench, CLOCK_PORTS).start()
+    expected = {0: trace.expect(0, codes, PLL_OBS_PERIOD_PS)}
+    _, problems = await finish_offline(bench, scenario, expected, {0: trace.check(codes, PLL_OBS_PERIOD_PS)})
+
+    rises = signals.edges("o_pll_req", 0, 1)
+    falls = signals.edges("o_pll_req", 0, 0)
+    if len(rises) != 1 or len(falls) != 1:
+        problems.append(f"PLL request changes {signals.bit_changes('o_pll_req')}, expected one request for the trace")
     if len(pll.starts) != 1:
         problems.append(f"PLL clock started at {pll.starts}")
     lock_rises = signals.edges("i_pll_lock", 0, 1)

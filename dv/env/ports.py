@@ -1,0 +1,19 @@
+from cocotb import simulator
+
+
+def reader(handle):
+    """A function returning the port's value as an int.
+
+    The value property builds a LogicArray on every read, which costs 10 to 30 times as much as
+    the raw GPI read used here. The simulator is two-state, so the bit string holds only 0 and 1.
+    """
+    raw = handle._handle
+    width = len(handle)
+    if width < 32:
+        return raw.get_signal_val_long
+    return lambda: int(raw.get_signal_val_binstr(), 2)
+
+
+def sim_steps():
+    high, low = simulator.get_sim_time()
+    return high << 32 | low
