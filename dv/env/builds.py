@@ -9,7 +9,7 @@ import pytest
 from model import records as rec
 
 # small enough that a boot watchdog test runs in reasonable time
-BOOT_WATCHDOG_CYCLES = 200_000
+BOOT_WATCHDOG_CYCLES = 50_000
 
 DEFAULT = {"BOOT_WATCHDOG_CYCLES": BOOT_WATCHDOG_CYCLES}
 REDUCED = {**DEFAULT, "ONLINE_EN": 0, "REPAIR_EN": 0, "OSC_EN": 0}

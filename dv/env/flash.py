@@ -46,8 +46,7 @@ class FlashRead(AxiRamRead):
         if flash.stall_beat is not None and beat == flash.stall_beat:
             if flash.stall_cycles is None:
                 await Event().wait()
-            for _ in range(flash.stall_cycles):
-                await RisingEdge(flash.dut.i_clk)
+            await flash.bench.cycles(flash.stall_cycles)
             flash.late_beats_sent = True
         if flash.error_beat is not None and beat == flash.error_beat:
             raise FlashError(f"error beat {beat}")
