@@ -48,7 +48,7 @@ def run(module, build="default", seed=1, tests=None):
     """Run a cocotb module on a top-level build, or only the named tests of it with all their
     parametrized variants.
 
-    cocotb passes a filter that matches no test, so the results file is read back and every
+    A filter that matches no test passes in cocotb, so the results file is read back and every
     name must have run."""
     import runner
 
