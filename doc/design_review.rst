@@ -26,7 +26,7 @@ First review
      - Every record carries a CRC-32 and all are checked before the schedule
        is valid. The built-in schedule uses a constant March C- program of
        its own.
-     - ``top_fallback.fallback_fails_faulty_group`` (run by ``make test-slow``), ``top_boot.boot_checks_select_fallback``, ``tb_boot.test_record_crc``
+     - ``top_fallback.fallback_runs_builtin_march``, ``top_boot.boot_checks_select_fallback``, ``tb_boot.test_record_crc``, and the long form ``top_fallback.fallback_fails_faulty_group`` (``make test-slow``)
    * - DR-2
      - A retried LBIST finished in time but waited behind other completions,
        and its watchdog expired meanwhile, giving two records or a timeout
@@ -34,7 +34,7 @@ First review
      - high
      - The slot is the only source of a run's end. Expiry is an abort
        request, and the watchdog stops when the slot raises completion.
-     - ``tb_sched_model.dr2_expiry_behind_completions``, ``top_review.completions_meet_watchdog`` (``make test-slow``)
+     - ``tb_sched_model.dr2_expiry_behind_completions``, ``top_review.completions_meet_watchdog``, ``top_review.completions_meet_watchdog_summary``, the port monitors' one-record check
    * - DR-3
      - With N not a multiple of 2^k the last patterns were never compared,
        N below 2^k compared nothing, and a signature base near the end read
@@ -87,14 +87,14 @@ First review
      - medium
      - An interval must be at least 32 cycles. A compare waits for its
        signature, and an assertion checks that it never has to.
-     - ``top_review.all_partitions_shortest_interval`` (``make test-slow``), ``tb_resp.compare_waits_for_signature``
+     - ``top_review.all_partitions_shortest_interval``, ``tb_resp.compare_waits_for_signature``
    * - DR-10
      - Fuse repair in the collars was cleared by the partition's scan and
        resets and never reloaded.
      - high
      - The collar repair registers are outside the scan chains and are
        cleared only by power-on reset, stated as an integration rule.
-     - ``top_review.fuse_repair_survives_resets`` (``make test-slow``)
+     - ``top_review.fuse_repair_survives_resets``
    * - DR-11
      - The built-in schedule held an oscillator trace in builds without the
        oscillator unit.
@@ -127,8 +127,10 @@ Second review
      - high
      - A chain shift is never interrupted and the collars apply a chain only
        at its update pulse. A window closes only when no run on its
-       partition is in progress.
-     - ``top_review.quiesce_loss_during_repair_shift`` (``make test-slow``), which fails on the record detail and is listed in ``KNOWN_ISSUES.md``
+       partition is in progress. A retry that cannot start keeps the first
+       run's detail, so the record names the first failing read of the run
+       that allocated the repair.
+     - ``top_review.quiesce_loss_during_repair_shift``, ``test_sched_smoke.quiesce_loss_before_retry``, ``tb_sched_model.quiesce_loss_before_retry``
    * - SR-2
      - A new repair was sent to the fuses before the second run had verified
        it, so a defective spare could be programmed for good.
@@ -136,14 +138,14 @@ Second review
      - A fuse program request is held until the second run passes, dropped
        when it fails or is aborted, and never made for a repair allocated in
        the second run.
-     - ``top_review.fuse_program_after_verified_repair`` (``make test-slow``), ``tb_bira`` fuse program cases
+     - ``top_review.fuse_program_after_verified_repair``, ``tb_bira`` fuse program cases
    * - SR-3
      - Trace measures the PLL but only LBIST requested it, so the fallback
        trace failed on a good chip.
      - high
      - The oscillator unit is a second PLL requester, and PLL windows start
        only after lock is qualified.
-     - ``top_review.fallback_trace_requests_pll`` (``make test-slow``), ``tb_clk`` oscillator requester case
+     - ``top_review.stored_trace_requests_pll``, ``tb_clk`` oscillator requester case, and the long form ``top_review.fallback_trace_requests_pll`` (``make test-slow``)
    * - SR-4
      - An abort during capture dropped the request early, so a late capture
        corrupted the retry or a partition was released in capture.
@@ -151,10 +153,68 @@ Second review
      - An aborted run completes its capture handshake. A handshake that does
        not end within 4,096 cycles is reported and keeps the partition in
        reset.
-     - ``top_review.abort_in_late_capture_delays_retry``, ``top_review.capture_done_never_comes`` (``make test-slow``), ``top_corner.watchdog_in_last_capture_of_retry``, formal ``clk_capture``
+     - ``top_review.abort_in_late_capture_delays_retry``, ``top_review.capture_done_never_comes``, ``top_corner.watchdog_in_last_capture_of_retry``, formal ``clk_capture``
    * - SR-5
      - An aborted trim left the oscillator on a trial code.
      - medium
      - Any trim that does not pass, watchdog aborts and invalid windows
        included, returns the trim outputs to the fuse codes.
-     - ``top_review.aborted_trim_returns_fuse_codes`` (``make test-slow``), ``tb_osc.abort_mid_trim``
+     - ``top_review.aborted_trim_returns_fuse_codes``, ``tb_osc.abort_mid_trim``
+
+Code review
+-----------
+
+The landed design was reviewed against its specification. These rows are the
+defects that review found, each fixed in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CR-1
+     - The fuse word CRC check and the spare allocation of ``mbst_bira`` took
+       about 4.4 ns and 4.1 ns, so the repair unit missed 400 MHz.
+     - high
+     - The CRC result is registered before the fuse program state, and the
+       allocation enumerates its row candidates over several cycles with
+       registered outputs.
+     - ``make synth``, ``tb_bira_alloc``, ``tb_bira``
+   * - CR-2
+     - A stuck column fails about half of all March C- reads, and the fault
+       CAM took three cycles plus one per failing bit for every failing
+       word, so the march slowed by a large factor on exactly the macros
+       that need repair.
+     - high
+     - A failing read that changes nothing in the CAM is taken in one cycle.
+       Only a read that writes the CAM holds the fail queue, for a bounded
+       number of cycles given in the interface specification.
+     - ``test_bira_rate`` (unit figure), ``top_repair_rate`` (top figure)
+   * - CR-3
+     - When only the oscillator unit waited for the PLL and lock timed out,
+       its run ended only by its watchdog.
+     - medium
+     - A lock timeout ends a trace waiting for the PLL at once as skipped
+       with cause lock timeout, and the trim outputs return to the fuse
+       codes.
+     - ``tb_osc.trace_lock_timeout``, ``top_osc_lock``
+   * - CR-4
+     - ``mbst_top`` carried no assertions, so a violation of a port-level
+       invariant inside a passing test went unseen.
+     - medium
+     - Concurrent assertions at the end of ``mbst_top`` check the scan and
+       memory exclusion, on-line scan only with quiesce and clamps, exit
+       through reset, and no transfer during reset.
+     - every top-level test
+   * - CR-5
+     - The scheduler's dispatch needed all 35 lock, clock-select and
+       quiesce event inputs low at once, so random scan patterns could not
+       test it (81.33% stuck-at coverage).
+     - medium
+     - A quiesce event holds only its partition's entries and a lock event
+       only at-speed LBIST, and the slot summaries are registered.
+     - ``make fault-coverage``, ``test_sched_smoke``
