@@ -50,6 +50,13 @@ sched_rtl=(
   "$root/rtl/sched/mbst_sched_eval.sv" "$root/rtl/sched/mbst_sched_slots.sv"
   "$root/rtl/sched/mbst_sched_record.sv" "$root/rtl/sched/mbst_sched.sv"
 )
+part_rtl=(
+  "$root/rtl/common/mbst_sync.sv" "$root/rtl/part/mbst_part_channel.sv" "$root/rtl/part/mbst_part.sv"
+)
+regs_rtl=(
+  "$root/rtl/common/mbst_ram_1r1w.sv" "$root/rtl/regs/mbst_result_queue.sv"
+  "$root/rtl/regs/mbst_regs.sv"
+)
 simulations=(
   "result_queue contract|mbst_formal_result_queue_tb||$root/rtl/common/mbst_ram_1r1w.sv $root/rtl/regs/mbst_result_queue.sv"
   "result_queue free|mbst_formal_result_queue_tb|-GCONTRACT_ENV=0 +define+SYNTHESIS|$root/rtl/common/mbst_ram_1r1w.sv $root/rtl/regs/mbst_result_queue.sv"
@@ -59,6 +66,9 @@ simulations=(
   "clk_capture progress|mbst_formal_clk_capture_tb|-GTIMEOUT_CYCLES=9 -GDONE_BEHAVES=1 -GDONE_DELAY=3|$root/rtl/clk/mbst_clk_capture.sv"
   "part_channel online|mbst_formal_part_channel_tb||$root/rtl/part/mbst_part_channel.sv"
   "part_channel offline|mbst_formal_part_channel_tb|-GONLINE_EN=0|$root/rtl/part/mbst_part_channel.sv"
+  "part online|mbst_formal_part_tb||${part_rtl[*]}"
+  "part offline|mbst_formal_part_tb|-GONLINE_EN=0|${part_rtl[*]}"
+  "regs|mbst_formal_regs_tb||${regs_rtl[*]}"
   "sched_eval|mbst_formal_sched_eval_tb||$root/rtl/sched/mbst_sched_eval.sv"
   "sched|mbst_formal_sched_tb||${sched_rtl[*]}"
 )

@@ -1,0 +1,201 @@
+module mbst_formal_regs_tb
+  import mbst_pkg::*;
+#(
+    parameter int CYCLES = 400000
+);
+
+  logic                              clk;
+  logic                              rst_n;
+  logic                              psel;
+  logic                              penable;
+  logic                              pwrite;
+  logic           [  APB_ADDR_W-1:0] paddr;
+  logic           [  APB_DATA_W-1:0] pwdata;
+  logic           [APB_DATA_W/8-1:0] pstrb;
+  logic                              push_want;
+  logic                              push_valid;
+  result_record_t                    push_record;
+  result_record_t                    token;
+  logic                              pick_want;
+  logic                              token_pick;
+
+  mbst_formal_regs u_harness (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_psel             (psel),
+      .i_penable          (penable),
+      .i_pwrite           (pwrite),
+      .i_paddr            (paddr),
+      .i_pwdata           (pwdata),
+      .i_pstrb            (pstrb),
+      .i_pprot            (3'd0),
+      .i_fault_status     ('0),
+      .i_inject_status    (2'd0),
+      .i_session_event    (1'b0),
+      .i_boot_status      ('0),
+      .i_boot_config_valid(1'b0),
+      .i_boot_config      ('0),
+      .i_session_state    (SESSION_IDLE),
+      .i_session_target   ('0),
+      .i_push_valid       (push_valid),
+      .i_push_record      (push_record),
+      .i_fuse_load_done   (1'b0),
+      .i_fuse_bad_count   (8'd0),
+      .i_trim_codes       ('0),
+      .i_token            (token),
+      .i_token_pick       (token_pick)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  function automatic result_record_t random_record();
+    return result_record_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+  endfunction
+
+  // one APB transfer, setup phase, access phase until o_pready, one idle cycle
+  task automatic transfer(input logic write, input logic [APB_ADDR_W-1:0] address,
+                          input logic [APB_DATA_W-1:0] data, output logic [APB_DATA_W-1:0] rdata,
+                          output logic error);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= address;
+    pwdata  <= data;
+    pstrb   <= '1;
+    @(posedge clk);
+    penable <= 1'b1;
+    do begin
+      @(posedge clk);
+    end while (!u_harness.pready);
+    rdata = u_harness.prdata;
+    error = u_harness.pslverr;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // stimulus
+  // After each reset the firmware unlocks the block and drains the queue as
+  // the interface specifies: the status, the four record words, then the
+  // pop. It sometimes pops without looking, reads out of turn or locks the
+  // block again, so pops of an empty queue and refused pops occur too. The
+  // push rate changes every few thousand cycles, so the queue swings between
+  // empty and full.
+  logic                  counting;
+  int                    push_rate;
+  int                    tokens;
+  int                    head_reads;
+  int                    empty_pops;
+  int                    full_cycles;
+  int                    refused_pops;
+  logic [APB_DATA_W-1:0] rdata;
+  logic                  error;
+  logic                  unused_rdata;
+
+  assign unused_rdata = ^rdata;
+
+  initial begin
+    counting = 1'b0;
+    refused_pops = 0;
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    token = random_record();
+    repeat (4) @(posedge clk);
+    rst_n    <= 1'b1;
+    counting <= 1'b1;
+    forever begin
+      // reset and unlock
+      if ($urandom_range(299) == 0) begin
+        rst_n <= 1'b0;
+        token <= random_record();
+        @(posedge clk);
+        rst_n <= 1'b1;
+        @(posedge clk);
+      end
+      if ($urandom_range(99) == 0) begin
+        transfer(1'b1, REG_LOCK, 32'd1, rdata, error);
+      end
+      if (u_harness.u_dut.locked_r) begin
+        transfer(1'b1, REG_KEY, KEY_FIRST, rdata, error);
+        transfer(1'b1, REG_KEY, KEY_SECOND, rdata, error);
+      end
+
+      // drain one record
+      case ($urandom_range(
+          9
+      ))
+        0: begin
+          transfer(1'b1, REG_RQ_POP, $urandom(), rdata, error);
+          refused_pops += int'(error);
+        end
+        1: transfer(1'b0, REG_RQ_DATA0 + APB_ADDR_W'(4 * $urandom_range(3)), '0, rdata, error);
+        default: begin
+          transfer(1'b0, REG_RQ_STATUS, '0, rdata, error);
+          if (!rdata[8] || $urandom_range(9) == 0) begin
+            for (int word = 0; word < 4; word++) begin
+              transfer(1'b0, REG_RQ_DATA0 + APB_ADDR_W'(4 * word), '0, rdata, error);
+            end
+            transfer(1'b1, REG_RQ_POP, $urandom(), rdata, error);
+          end
+        end
+      endcase
+      repeat ($urandom_range(3)) @(posedge clk);
+    end
+  end
+
+  // scheduler side
+  always_ff @(posedge clk) begin
+    if (!counting) begin
+      push_rate <= 30;
+    end else if ($urandom_range(2999) == 0) begin
+      push_rate <= $urandom_range(100);
+    end
+    push_want   <= $urandom_range(99) < push_rate;
+    pick_want   <= $urandom_range(19) == 0;
+    push_record <= $urandom_range(19) == 0 ? token : random_record();
+  end
+
+  // The scheduler never pushes into a full queue. The token is only picked
+  // on a push that carries it.
+  assign push_valid = push_want && u_harness.rq_level != RQ_LEVEL_W'(RQ_DEPTH);
+  assign token_pick = pick_want && push_record == token;
+
+  // case counts and the end of the run
+  int cycle;
+
+  always_ff @(posedge clk) begin
+    if (!counting) begin
+      cycle       <= 0;
+      tokens      <= 0;
+      head_reads  <= 0;
+      empty_pops  <= 0;
+      full_cycles <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (rst_n) begin
+        tokens      <= tokens + int'(u_harness.token_pop);
+        head_reads  <= head_reads + int'(u_harness.data_read && u_harness.token_head_r);
+        empty_pops  <= empty_pops + int'(u_harness.pop_write && u_harness.empty_r);
+        full_cycles <= full_cycles + int'(u_harness.rq_level == RQ_LEVEL_W'(RQ_DEPTH));
+      end
+      if (cycle == CYCLES) begin
+        $display("registers: %0d tokens, %0d head reads, %0d empty pops, %0d refused, %0d full",
+                 tokens, head_reads, empty_pops, refused_pops, full_cycles);
+        if (tokens == 0 || head_reads == 0 || empty_pops == 0 || refused_pops == 0 ||
+            full_cycles == 0) begin
+          $fatal(1, "registers: stimulus missed a case");
+        end
+        $finish;
+      end
+    end
+  end
+
+endmodule
