@@ -3,7 +3,8 @@ module mbst_formal_sched
 #(
     parameter bit ONLINE_EN = 1'b1,
     parameter bit REPAIR_EN = 1'b1,
-    parameter bit OSC_EN = 1'b1
+    parameter bit OSC_EN = 1'b1,
+    parameter bit RETRY_ENV = 1'b0
 ) (
     input logic                              i_clk,
     input logic                              i_rst_n,
@@ -30,7 +31,6 @@ module mbst_formal_sched
 
   localparam int SUM_W = BUDGET_W + 1;
   localparam int TAKEN_W = SLOT_W + 1;
-  localparam int RECORD_W = $bits(result_record_t);
   localparam logic [RQ_LEVEL_W-1:0] DEPTH = RQ_LEVEL_W'(RQ_DEPTH);
 
   logic           [      NUM_SLOTS-1:0] start_valid;
@@ -50,6 +50,15 @@ module mbst_formal_sched
   logic           [ONLINE_TARGET_W-1:0] session_target;
   logic                                 session_done;
   fault_vec_t                           fault_events;
+  logic                                 sched_write;
+
+  // The proof ties the schedule write off, so the RAM keeps its arbitrary
+  // first content and the solver sees no write path.
+`ifdef FORMAL
+  assign sched_write = 1'b0;
+`else
+  assign sched_write = i_sched_write;
+`endif
 
   mbst_sched #(
       .ONLINE_EN(ONLINE_EN),
@@ -60,7 +69,7 @@ module mbst_formal_sched
       .i_rst_n            (i_rst_n),
       .i_config           (i_config),
       .i_online_cmd       (i_online_cmd),
-      .i_sched_write      (i_sched_write),
+      .i_sched_write      (sched_write),
       .i_sched_write_index(i_sched_write_index),
       .i_sched_write_desc (i_sched_write_desc),
       .i_boot_status      (i_boot_status),
@@ -115,29 +124,39 @@ module mbst_formal_sched
   // A slot is taken by the start of a first run and given back by the record
   // of its entry, so a failed first run keeps it through the retry. The sums
   // are kept as running totals, updated at each start and record.
-  logic                                    checking_r;
-  logic [     NUM_SLOTS-1:0]               taken_r;
-  logic [     NUM_SLOTS-1:0][ ENTRY_W-1:0] taken_entry_r;
-  logic [     NUM_SLOTS-1:0][WEIGHT_W-1:0] taken_weight_r;
-  logic [     NUM_SLOTS-1:0][  PART_W-1:0] taken_target_r;
-  logic [     NUM_SLOTS-1:0]               running_r;
-  logic [     NUM_SLOTS-1:0]               record_match;
-  logic [NUM_PARTITIONS-1:0]               lbist_taken_r;
-  logic [NUM_PARTITIONS-1:0]               group_taken_r;
-  logic [         SUM_W-1:0]               weight_r;
-  logic [       TAKEN_W-1:0]               count_r;
-  logic                                    first_start;
-  logic                                    start_partition;
-  logic                                    start_engine;
-  logic                                    record_taken;
-  logic [        SLOT_W-1:0]               record_slot;
-  logic                                    record_engine;
-  logic                                    record_lbist;
-  logic [         SUM_W-1:0]               weight_nxt;
-  logic [       TAKEN_W-1:0]               count_nxt;
+  logic                                          checking_r;
+  logic       [     NUM_SLOTS-1:0]               taken_r;
+  logic       [     NUM_SLOTS-1:0][ ENTRY_W-1:0] taken_entry_r;
+  logic       [     NUM_SLOTS-1:0][WEIGHT_W-1:0] taken_weight_r;
+  logic       [     NUM_SLOTS-1:0][  PART_W-1:0] taken_target_r;
+  test_kind_e [     NUM_SLOTS-1:0]               taken_kind_r;
+  logic       [     NUM_SLOTS-1:0]               running_r;
+  logic       [     NUM_SLOTS-1:0]               retried_r;
+  logic       [     NUM_SLOTS-1:0]               record_match;
+  logic       [     NUM_SLOTS-1:0]               skip_match;
+  logic       [     NUM_SLOTS-1:0]               retry_allowed;
+  logic       [   MAX_ENTRIES-1:0]               seen_r;
+  logic       [NUM_PARTITIONS-1:0]               lbist_taken_r;
+  logic       [NUM_PARTITIONS-1:0]               group_taken_r;
+  logic       [         SUM_W-1:0]               weight_r;
+  logic       [       TAKEN_W-1:0]               count_r;
+  logic                                          first_start;
+  logic                                          start_partition;
+  logic                                          start_engine;
+  logic                                          in_session;
+  logic                                          retry_start;
+  logic                                          run_record;
+  logic                                          skip_record;
+  logic                                          record_taken;
+  logic       [        SLOT_W-1:0]               record_slot;
+  logic                                          record_engine;
+  logic                                          record_lbist;
+  logic       [        PART_W-1:0]               record_target;
+  logic       [         SUM_W-1:0]               weight_nxt;
+  logic       [       TAKEN_W-1:0]               count_nxt;
 
   // signals the properties do not use, some read by the environment or the testbench
-  logic                                    unused_signals;
+  logic                                          unused_signals;
 
   assign unused_signals = ^{
     start.online,
@@ -145,10 +164,13 @@ module mbst_formal_sched
     window_request,
     partition_busy,
     session_online,
-    session_end,
     partition_failed,
     partition_tested,
-    push_record[RECORD_W-1:ENTRY_W],
+    push_record.detail,
+    push_record.reserved,
+    push_record.online,
+    push_record.cause,
+    push_record.status,
     session_state,
     session_target,
     session_done,
@@ -156,7 +178,11 @@ module mbst_formal_sched
     running_r
   };
 
+  assign in_session = session_state == SESSION_OFFLINE || session_state == SESSION_ONLINE;
   assign first_start = |start_valid && !start.run;
+  assign retry_start = |start_valid && start.run;
+  assign run_record = push_valid && push_record.runs != 2'd0;
+  assign skip_record = push_valid && push_record.runs == 2'd0;
   assign start_engine = start.desc.common.kind == KIND_MBIST;
   assign start_partition = start.desc.common.kind == KIND_LBIST || start_engine;
 
@@ -172,24 +198,34 @@ module mbst_formal_sched
   assign record_taken = |record_match;
   assign record_lbist = record_slot < SLOT_W'(SLOT_ENGINE_BASE);
   assign record_engine = !record_lbist && record_slot < SLOT_W'(SLOT_OSC);
+  assign record_target = record_lbist || record_engine ? taken_target_r[record_slot] : '0;
 
   assign weight_nxt = weight_r + (first_start ? SUM_W'(start.desc.common.weight) : '0) -
       (record_taken ? SUM_W'(taken_weight_r[record_slot]) : '0);
   assign count_nxt = count_r + TAKEN_W'(first_start) - TAKEN_W'(record_taken);
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
-    assign record_match[slot] = push_valid && taken_r[slot] &&
+    assign record_match[slot] = run_record && taken_r[slot] &&
         push_record.entry == taken_entry_r[slot];
+    assign skip_match[slot] = skip_record && taken_r[slot] &&
+        push_record.entry == taken_entry_r[slot];
+    assign retry_allowed[slot] = taken_r[slot] && !retried_r[slot] && !running_r[slot] &&
+        start.entry == taken_entry_r[slot];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         taken_r[slot]   <= 1'b0;
         running_r[slot] <= 1'b0;
+        retried_r[slot] <= 1'b0;
       end else begin
         if (start_valid[slot] && !start.run) begin
-          taken_r[slot] <= 1'b1;
+          taken_r[slot]   <= 1'b1;
+          retried_r[slot] <= 1'b0;
         end else if (record_match[slot]) begin
           taken_r[slot] <= 1'b0;
+        end
+        if (start_valid[slot] && start.run) begin
+          retried_r[slot] <= 1'b1;
         end
         if (start_valid[slot]) begin
           running_r[slot] <= 1'b1;
@@ -204,6 +240,21 @@ module mbst_formal_sched
         taken_entry_r[slot]  <= start.entry;
         taken_weight_r[slot] <= start.desc.common.weight;
         taken_target_r[slot] <= start.desc.common.target;
+        taken_kind_r[slot]   <= start.desc.common.kind;
+      end
+    end
+  end
+
+  // entries dispatched in this session, by their start or skip record
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !in_session) begin
+      seen_r <= '0;
+    end else begin
+      if (first_start) begin
+        seen_r[start.entry] <= 1'b1;
+      end
+      if (skip_record) begin
+        seen_r[push_record.entry] <= 1'b1;
       end
     end
   end
@@ -252,6 +303,22 @@ module mbst_formal_sched
       reservations_fit :
       assert ((RQ_LEVEL_W + 1)'(level_r) + (RQ_LEVEL_W + 1)'(count_r) <=
               (RQ_LEVEL_W + 1)'(RQ_DEPTH));
+
+      // one record per dispatched or skipped entry
+      dispatch_once :
+      assert (!((first_start && seen_r[start.entry]) ||
+                (skip_record && seen_r[push_record.entry])));
+      record_of_started : assert (!(run_record && !record_taken));
+      record_of_skipped : assert (!(|skip_match));
+      record_fields :
+      assert (!(record_taken && (push_record.kind != taken_kind_r[record_slot] ||
+                                 push_record.target != record_target)));
+      records_before_end : assert (!(session_end && |taken_r));
+
+      // at most two runs per entry
+      retry_after_first_run : assert (!(retry_start && |(start_valid & ~retry_allowed)));
+      record_counts_runs :
+      assert (!(record_taken && push_record.runs != (retried_r[record_slot] ? 2'd2 : 2'd1)));
     end
   end
 
@@ -280,10 +347,10 @@ module mbst_formal_sched
   end
 
   // environment
-  // Reset comes first and is not repeated. The schedule RAM starts with any
-  // content, so boot writes nothing. The budget changes only at boot and in
-  // the idle state. A slot completes only a run it was started on and holds the
-  // completion until it is taken. The watchdog runs only on a started slot.
+  // Reset comes first and is not repeated. The budget changes only at boot
+  // and in the idle state. A slot completes only a run it was started on and
+  // holds the completion until it is taken. The watchdog runs only on a
+  // started slot.
   always_comb begin
     if (initial_r) begin
       assume (!i_rst_n);
@@ -297,7 +364,6 @@ module mbst_formal_sched
         assume (i_config == config_r);
       end
     end
-    assume (!i_sched_write);
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       if (i_done_valid[slot] || i_watchdog_expired[slot]) begin
         assume (running_r[slot]);
@@ -308,13 +374,45 @@ module mbst_formal_sched
     end
   end
 
+  // narrowed environment of the retry proof
+  // One entry per session, no clock or quiesce events, an empty queue that
+  // is not popped and zero details. The unrolled problem grows too fast past
+  // 15 cycles without these limits.
+  if (RETRY_ENV) begin : g_retry_env
+    always_comb begin
+      assume (i_boot_status.entries <= (ENTRY_W + 1)'(1));
+      assume (!i_lock_lost && !i_lock_timeout && !i_clksel_timeout);
+      assume (i_quiesce_lost == '0 && i_quiesce_timeout == '0);
+      assume (i_initial_level == '0 && !i_pop);
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        assume (i_done[slot].detail == '0);
+      end
+    end
+  end
+
   // reachability
+  logic two_runs_recorded_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      two_runs_recorded_r <= 1'b0;
+    end else if (record_taken && push_record.runs == 2'd2) begin
+      two_runs_recorded_r <= 1'b1;
+    end
+  end
+
   always_comb begin
     if (checking_r && i_rst_n) begin
-      cover (count_r == TAKEN_W'(3));
-      cover (count_r > TAKEN_W'(1) && weight_r == SUM_W'(i_config.budget));
-      cover (push_valid && level_r == DEPTH - RQ_LEVEL_W'(1));
-      cover (|start_valid && start.run);
+      cover (retry_start);
+      if (RETRY_ENV) begin
+        cover (record_taken && push_record.runs == 2'd2);
+        cover (session_end && two_runs_recorded_r);
+      end else begin
+        cover (count_r == TAKEN_W'(3));
+        cover (count_r > TAKEN_W'(1) && weight_r == SUM_W'(i_config.budget));
+        cover (push_valid && level_r == DEPTH - RQ_LEVEL_W'(1));
+        cover (skip_record);
+      end
     end
   end
 `else
@@ -337,6 +435,24 @@ module mbst_formal_sched
   reservations_fit_a :
   assert property ((RQ_LEVEL_W + 1)'(level_r) + (RQ_LEVEL_W + 1)'(count_r) <=
                    (RQ_LEVEL_W + 1)'(RQ_DEPTH));
+
+  // records and runs
+  dispatch_once_a :
+  assert property ((first_start |-> !seen_r[start.entry]) and
+                   (skip_record |-> !seen_r[push_record.entry]));
+  record_of_started_a :
+  assert property (run_record |-> record_taken);
+  record_of_skipped_a :
+  assert property (skip_match == '0);
+  record_fields_a :
+  assert property (record_taken |-> push_record.kind == taken_kind_r[record_slot] &&
+                   push_record.target == record_target);
+  records_before_end_a :
+  assert property (session_end |-> taken_r == '0);
+  retry_after_first_run_a :
+  assert property (retry_start |-> (start_valid & ~retry_allowed) == '0);
+  record_counts_runs_a :
+  assert property (record_taken |-> push_record.runs == (retried_r[record_slot] ? 2'd2 : 2'd1));
 `endif
 
 endmodule

@@ -79,6 +79,8 @@ module mbst_formal_sched_tb
   int   session_count;
   int   start_count;
   int   retry_count;
+  int   two_run_count;
+  int   skip_count;
   int   pop_rate;
   int   entries;
   int   countdown     [     NUM_SLOTS];
@@ -221,9 +223,11 @@ module mbst_formal_sched_tb
       // firmware drains the queue
       pop <= $urandom_range(99) < pop_rate;
     end
-    $display("scheduler: %0d sessions, %0d starts, %0d retry starts", session_count, start_count,
-             retry_count);
-    if (session_count == 0 || start_count == 0 || retry_count == 0) begin
+    $display(
+        "scheduler: %0d sessions, %0d starts, %0d retry starts, %0d two-run records, %0d skips",
+        session_count, start_count, retry_count, two_run_count, skip_count);
+    if (session_count == 0 || start_count == 0 || retry_count == 0 || two_run_count == 0 ||
+        skip_count == 0) begin
       $fatal(1, "scheduler: stimulus missed a case");
     end
     $finish;
@@ -235,10 +239,15 @@ module mbst_formal_sched_tb
       session_count <= 0;
       start_count   <= 0;
       retry_count   <= 0;
+      two_run_count <= 0;
+      skip_count    <= 0;
     end else if (rst_n) begin
       session_count <= session_count + int'(u_harness.session_done);
-      start_count   <= start_count + int'(u_harness.first_start);
-      retry_count   <= retry_count + int'(|u_harness.start_valid && u_harness.start.run);
+      start_count <= start_count + int'(u_harness.first_start);
+      retry_count <= retry_count + int'(u_harness.retry_start);
+      two_run_count <= two_run_count +
+          int'(u_harness.record_taken && u_harness.push_record.runs == 2'd2);
+      skip_count <= skip_count + int'(u_harness.skip_record);
     end
   end
 

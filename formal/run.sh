@@ -16,6 +16,23 @@ summary=$build/summary.txt
 failed=0
 start_all=$(date +%s)
 
+# reduced package for the scheduler retry proof
+# The constants are rewritten in a copy of the package, and each rewrite is
+# checked, so a renamed constant stops the run instead of proving the
+# full-size design under the reduced name.
+reduced=$build/reduced
+mkdir -p "$reduced"
+sed -e 's/^\(  localparam int NUM_PARTITIONS = \)16;/\14;/' \
+  -e 's/^\(  localparam int NUM_ENGINES = \)8;/\12;/' \
+  -e 's/^\(  localparam int MAX_ENTRIES = \)128;/\116;/' \
+  "$root/rtl/common/mbst_pkg.sv" > "$reduced/mbst_pkg.sv"
+for constant in "NUM_PARTITIONS = 4" "NUM_ENGINES = 2" "MAX_ENTRIES = 16"; do
+  grep -q "localparam int $constant;" "$reduced/mbst_pkg.sv" || {
+    echo "error: the reduced package lacks $constant" >&2
+    exit 1
+  }
+done
+
 # proofs
 # sby returns non-zero for a failed, unknown or timed-out task, and every
 # task leaves its status word in its own work folder.
