@@ -1,9 +1,10 @@
 Formal verification
 ===================
 
-Five blocks are proved with SymbiYosys where simulation reaches their corner
-cases poorly: the result queue, the slot watchdog, the capture channel, the
-scheduler and the partition channel. Each proof runs on a small harness in
+Seven blocks are proved with SymbiYosys where simulation reaches their corner
+cases poorly: the result queue, its pop path through the register block, the
+slot watchdog, the capture channel, the scheduler, the partition channel and
+the partition unit around the channels. Each proof runs on a small harness in
 ``formal/`` (``mbst_formal_<unit>.sv``) that instantiates one unit, keeps a
 reference model of it written from the interface specification, and states
 every property twice. The immediate assertion is what Yosys proves. The same
@@ -15,11 +16,14 @@ The testbenches use a fixed seed, run between 200,000 and 2,000,000 cycles,
 and fail if a case they count, such as an expiry, a stuck channel or a
 retry, never occurs.
 
-``make formal`` runs every task of every ``formal/*.sby`` file and then every
-testbench, prints one line per task with its result and time, prints the
-total time, and writes the same lines to ``build/formal/summary.txt``. It
+``make formal`` runs every task of every ``formal/*.sby`` file and then the
+testbenches side by side, prints one line per task with its result and
+time, prints the total time, and writes the same lines to
+``build/formal/summary.txt``. The number of parallel tasks is taken from
+``NUM_CORES`` and defaults to every core. It
 fails on any result other than a pass. An unknown result, an unreached cover
-and a task that runs past its limit of 300 s count as failures.
+and a task that runs past its limit count as failures. The limit is 600 s
+for the scheduler tasks and 300 s for the others.
 
 Method
 ------
@@ -40,12 +44,36 @@ count is zero and must leave with the pop taken at that point. Since the
 token's position and value are arbitrary, this covers every record: nothing
 is lost, duplicated, reordered or corrupted.
 
+The register block is checked with the same token, pushed at the scheduler
+port and followed to the APB side. A pop is the ``o_pready`` cycle of a
+write to ``RQ_POP`` without PSLVERR, and the requester holds the address
+until then, so the harness reads the completed access from the ports. The
+read data of an access is taken in the cycle before ``o_pready``, so a read
+of ``RQ_DATA0`` to ``RQ_DATA3`` is compared with the token whenever the
+token was the head in that cycle. A firmware loop that reads the four words
+and then pops therefore sees every record once, in push order.
+
+The partition harness models the two-flop synchronizer of the quiesce
+acknowledge and counts the consecutive cycles in which its output was high.
+An on-line window is one that is open while ``o_quiesce_req`` is high. A
+partition counts as in test from a cycle with its clamps on and its reset
+released until the next cycle with its reset asserted.
+
+The scheduler is too large for an unbounded proof, so its properties are
+checked from reset for a bound. At full size the bound reaches the first
+records but no retry. The retry tasks run the same harness on a reduced copy
+of the package in a narrowed environment, given in the table of sizes below,
+which can be checked deep enough for a complete retry and the session end
+after it. ``formal/run.sh`` writes that copy to ``build/formal/reduced/``
+before the proofs and stops if any constant it rewrites is not found.
+
 Properties
 ----------
 
 The result column gives the outcome of the last run of ``make formal``.
 Unbounded proofs are by k-induction, and bounded ones count clock cycles
-from reset.
+from reset. Of the two bounds given for the scheduler, the first is the
+full-size check and the second the check of the reduced configuration.
 
 .. list-table::
    :header-rows: 1
@@ -184,26 +212,109 @@ from reset.
      - smtbmc, Yices
      - unbounded
      - pass
+   * - ``online_window_quiesced``
+     - an on-line window is open only with the clamps on, the reset
+       released and the synchronized acknowledge high for more than the
+       debounce count (at least 1) of consecutive cycles before
+     - ``mbst_part``
+     - smtbmc, Yices
+     - unbounded
+     - pass
+   * - ``window_clamped``
+     - every open window has its clamps on and its reset released
+     - ``mbst_part``
+     - smtbmc, Yices
+     - unbounded
+     - pass
+   * - ``unclamp_in_reset``
+     - the clamps fall only with the partition reset asserted in that cycle
+       and the one before
+     - ``mbst_part``
+     - smtbmc, Yices
+     - unbounded
+     - pass
+   * - ``quiesce_drop_after_reset``
+     - the quiesce request falls only with the clamps off in that cycle and
+       the one before, and with the reset asserted since the partition was
+       last in test
+     - ``mbst_part``
+     - smtbmc, Yices
+     - unbounded
+     - pass
+   * - ``closed_at_release``
+     - every window is closed when the session hand-off ends
+     - ``mbst_part``
+     - smtbmc, Yices
+     - unbounded
+     - pass
+   * - ``level_counts``
+     - ``o_rq_level`` equals pushes minus completed pop writes
+     - ``mbst_regs``
+     - smtbmc, Yices
+     - unbounded
+     - pass
+   * - ``token_read_at_head``
+     - a read of ``RQ_DATA0`` to ``RQ_DATA3`` while a record is the head
+       returns that record's word, so records are read in push order, each
+       until its pop
+     - ``mbst_regs``
+     - smtbmc, Yices
+     - unbounded
+     - pass
+   * - ``empty_reads_zero``, ``empty_pop_refused``
+     - an empty queue reads as 0 and a pop of it returns PSLVERR
+     - ``mbst_regs``
+     - smtbmc, Yices
+     - unbounded
+     - pass
    * - ``weight_within_budget``
      - the weights of the tests in progress, from start to record, never
        exceed the budget
      - ``mbst_sched``
      - smtbmc, Yices
-     - bounded, 15 cycles
+     - bounded, 15 and 22 cycles
      - pass
    * - ``one_test_per_partition``, ``lbist_apart_from_mbist``
      - a test starts only on a partition with no test in progress, so LBIST
        of partition p never runs with MBIST of group p
      - ``mbst_sched``
      - smtbmc, Yices
-     - bounded, 15 cycles
+     - bounded, 15 and 22 cycles
      - pass
    * - ``push_not_full``, ``reservations_fit``
      - the queue level plus the tests in progress never exceeds 64, so no
        record is pushed into a full queue
      - ``mbst_sched``
      - smtbmc, Yices
-     - bounded, 15 cycles
+     - bounded, 15 and 22 cycles
+     - pass
+   * - ``dispatch_once``
+     - an entry is started or skipped at most once per session
+     - ``mbst_sched``
+     - smtbmc, Yices
+     - bounded, 14 and 22 cycles
+     - pass
+   * - ``record_of_started``, ``record_of_skipped``, ``record_fields``
+     - a record with runs is pushed only for an entry in progress and ends
+       it, and carries the kind and target of its start, and a skip record
+       names no entry in progress
+     - ``mbst_sched``
+     - smtbmc, Yices
+     - bounded, 14 and 22 cycles
+     - pass
+   * - ``records_before_end``
+     - no entry is left without its record at the session end
+     - ``mbst_sched``
+     - smtbmc, Yices
+     - bounded, 14 and 22 cycles
+     - pass
+   * - ``retry_after_first_run``, ``record_counts_runs``
+     - a second run starts only on the slot of its entry, after the first
+       run's completion was taken and at most once, and the record counts
+       the runs started
+     - ``mbst_sched``
+     - smtbmc, Yices
+     - bounded, 14 and 22 cycles
      - pass
 
 Several of these are also stated inside the units and run in every unit and
@@ -246,27 +357,80 @@ Sizes and environments
      - Reset first. Busy rises only after a cycle with the window open,
        which holds because a dispatch needs an open window and is held off
        in the cycle of a quiesce loss and at the session end.
+   * - ``mbst_part``
+     - 2 partitions, ``GLOBAL_RESET_CYCLES`` 4, ``ONLINE_EN`` 1 and 0
+     - Reset first. The quiesce debounce and timeout are fixed, because
+       they are written only between sessions and every window loads them
+       again. No window is requested from the session end until
+       ``o_release_done``. Everything else is free.
+   * - ``mbst_regs``
+     - as built
+     - Reset first, and free after it. The requester holds an access until
+       ``o_pready``. The scheduler never pushes into a full queue, as the
+       scheduler proof shows. Keys, locks and all other inputs are free.
    * - ``mbst_sched_eval``
      - as built, 4 candidates, pass limit 4
      - Reset first. The running weight is within the budget, as the
        scheduler keeps it, so the sum cannot wrap.
    * - ``mbst_sched``
      - as built, 25 slots and a 128-entry schedule RAM
-     - One reset at the start. The schedule RAM starts with any content and
-       boot writes nothing, so every schedule, words with bad parity
-       included, is available from the first cycle. Boot status and repair
-       ready are constant, and the budget changes only at boot and while
-       idle. A slot raises done only for a run it was started on and holds
-       it until taken, and the watchdog expires only on a started slot. The
-       queue starts at any level up to 64 and is popped at will. Windows,
-       lock and quiesce events, on-line commands and the release are free.
+     - One reset at the start. The schedule write is tied off, so the
+       schedule RAM keeps any first content and every schedule, words with
+       bad parity included, is available from the first cycle. Boot status
+       and repair ready are constant, and the budget changes only at boot
+       and while idle. A slot raises done only for a run it was started on
+       and holds it until taken, and the watchdog expires only on a started
+       slot. The queue starts at any level up to 64 and is popped at will.
+       Windows, lock and quiesce events, on-line commands and the release
+       are free.
+   * - ``mbst_sched``, retry tasks
+     - 4 partitions, 2 engines, 16 entries, so 7 slots
+     - As above, with at most one entry in the schedule, no lock, lock
+       timeout, clock-select timeout or quiesce event, a queue that starts
+       empty and is not popped, and zero details. With two entries, or with
+       the events, pops and details left free, each further cycle took
+       more than a minute from cycle 17 to 19 on, too slow for the run.
 
-The scheduler is too large for an unbounded proof, so it is checked for 15
-cycles from reset, and its slowest property takes about 3 minutes. The cover task
-reaches a push at a queue level of 63 at cycle 8, two tests that fill the
-budget exactly at cycle 11 and three tests in progress at cycle 13. The
-first start of a second run needs 16 cycles, so retries lie beyond the bound
-and are covered by the random testbench only.
+Cycles are counted from 0, the reset cycle, so a bound of 15 cycles checks
+cycles 0 to 14. At full size the cover task reaches a skip record and a
+push at a queue level of 63 at cycle 8, two tests that fill the budget
+exactly at cycle 11, three tests in progress at cycle 13 and the start of a
+second run at cycle 15, one cycle past the full-size bound. In the reduced
+configuration the retry cover task reaches the start of a second run at
+cycle 15, the record of an entry with two runs at cycle 19 and the session
+end after it at cycle 21. The 22-cycle check therefore includes a complete
+retry, its record and the ``records_before_end`` check at the session end
+that follows.
+
+Run time
+--------
+
+The last ``make formal`` ran with ``NUM_CORES=4`` and took 493 s in all.
+Every other proof task took 24 s or less, and every testbench 54 s or less,
+build included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Task
+     - Check
+     - Time
+   * - ``sched`` ``invariants``
+     - budget, exclusion and reservation properties, full size, 15 cycles
+     - 282 s
+   * - ``sched`` ``retry``
+     - all scheduler properties, reduced configuration, 22 cycles
+     - 199 s
+   * - ``sched`` ``records``
+     - record and run properties, full size, 14 cycles
+     - 123 s
+   * - ``sched`` ``cover``
+     - full-size reachability, 16 cycles
+     - 76 s
+   * - ``sched`` ``retry_cover``
+     - reduced reachability, 22 cycles
+     - 43 s
 
 Defect found by the proofs
 --------------------------
@@ -305,8 +469,11 @@ timeout of 9 cycles against a handshake of at most 9.
 Not covered
 -----------
 
-The queue path of ``mbst_regs`` (pop by an APB write) and the session
-sequencing of ``mbst_part`` around the channels are not proved. The
-scheduler's invariants hold only up to the bound above. The capture channel
-is proved at a small timeout; the timer width is the only part that depends
-on it.
+The scheduler's properties hold only up to the bounds above. A retry is
+checked only in the reduced configuration and the narrowed environment, so a
+retry deferred by a lock event, a retry cancelled by a quiesce loss or a
+parity error, and a retry that meets a second entry are covered by the
+random testbench only. The capture channel is proved at a small timeout, and
+the timer width is the only part that depends on it. The partition unit is
+proved with 2 partitions, and its channels do not interact except through
+the shared session phase.

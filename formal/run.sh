@@ -89,25 +89,48 @@ simulations=(
   "sched_eval|mbst_formal_sched_eval_tb||$root/rtl/sched/mbst_sched_eval.sv"
   "sched|mbst_formal_sched_tb||${sched_rtl[*]}"
 )
-for entry in "${simulations[@]}"; do
-  IFS='|' read -r label top options sources <<< "$entry"
-  harness=${top%_tb}
-  work=$build/sim/${label// /_}
-  log=$work.log
-  mkdir -p "$work"
+# The simulations are built and run side by side, up to one per core, and
+# their lines are printed in list order once all have finished.
+simulate() {
+  local label=$1 top=$2 options=$3 sources=$4
+  local harness=${top%_tb}
+  local work=$build/sim/${label// /_}
+  local begin status
   begin=$(date +%s)
   status=PASS
+  mkdir -p "$work"
+  rm -f "$work.result"
   # shellcheck disable=SC2086
-  if ! verilator --binary --assert --timing -Wall -Wno-UNUSEDPARAM -j "$jobs" $options \
+  if ! verilator --binary --assert --timing -Wall -Wno-UNUSEDPARAM -j 1 $options \
       --top-module "$top" --Mdir "$work" -o sim \
-      "$pkg" $sources "$root/formal/$harness.sv" "$root/formal/$top.sv" > "$log" 2>&1; then
+      "$pkg" $sources "$root/formal/$harness.sv" "$root/formal/$top.sv" > "$work.log" 2>&1; then
     status=ERROR
-  elif ! "$work/sim" +verilator+seed+1 >> "$log" 2>&1; then
+  elif ! "$work/sim" +verilator+seed+1 >> "$work.log" 2>&1; then
     status=FAIL
   fi
   printf '%-8s %-14s %-26s %5ss\n' "$status" "verilator" "$label" "$(($(date +%s) - begin))" \
-    | tee -a "$summary"
-  [[ $status == PASS ]] || failed=1
+    > "$work.result"
+}
+
+for entry in "${simulations[@]}"; do
+  IFS='|' read -r label top options sources <<< "$entry"
+  while (($(jobs -rp | wc -l) >= jobs)); do
+    wait -n || true
+  done
+  simulate "$label" "$top" "$options" "$sources" &
+done
+wait
+
+for entry in "${simulations[@]}"; do
+  IFS='|' read -r label _ <<< "$entry"
+  result=$build/sim/${label// /_}.result
+  if [[ -f $result ]]; then
+    line=$(< "$result")
+  else
+    line=$(printf '%-8s %-14s %-26s %5ss' ERROR verilator "$label" 0)
+  fi
+  echo "$line" | tee -a "$summary"
+  [[ $line == PASS* ]] || failed=1
 done
 
 echo "total $(($(date +%s) - start_all))s" | tee -a "$summary"
