@@ -13,55 +13,43 @@ import runner
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
+from model import records as rec
+
 # build sizes and encodings from the package
-NUM_PARTITIONS = 16
-NUM_ENGINES = 8
-SLOT_ENGINE_BASE = 16
-SLOT_OSC = 24
-NUM_SLOTS = 25
-RQ_DEPTH = 64
+NUM_PARTITIONS = rec.NUM_PARTITIONS
+NUM_ENGINES = rec.NUM_ENGINES
+SLOT_ENGINE_BASE = rec.SLOT_ENGINE_BASE
+SLOT_OSC = rec.SLOT_OSC
+NUM_SLOTS = rec.NUM_SLOTS
+RQ_DEPTH = rec.RQ_DEPTH
 
-KIND_LBIST, KIND_MBIST, KIND_TRIM, KIND_TRACE = range(4)
-PASS, RETRIED, FAIL, TIMEOUT, SKIPPED = range(5)
-DONE_PASS, DONE_FAIL, DONE_ABORTED, DONE_SKIPPED = range(4)
-CAUSE_NONE = 0
-CAUSE_MISMATCH = 1
-CAUSE_WATCHDOG = 2
-CAUSE_LOCK_LOSS = 3
-CAUSE_LOCK_TIMEOUT = 4
-CAUSE_QUIESCE_TIMEOUT = 5
-CAUSE_QUIESCE_LOSS = 6
-CAUSE_TARGET_TIMED_OUT = 7
-CAUSE_OVER_BUDGET = 8
-CAUSE_TOLERANCE = 10
-CAUSE_LIMIT = 12
-CAUSE_CLKSEL_TIMEOUT = 13
+KIND_LBIST, KIND_MBIST, KIND_TRIM, KIND_TRACE = rec.KIND_LBIST, rec.KIND_MBIST, rec.KIND_TRIM, rec.KIND_TRACE
+PASS, RETRIED, FAIL = rec.STATUS_PASS, rec.STATUS_RETRIED, rec.STATUS_FAIL
+TIMEOUT, SKIPPED = rec.STATUS_TIMEOUT, rec.STATUS_SKIPPED
+DONE_PASS, DONE_FAIL, DONE_ABORTED, DONE_SKIPPED = rec.DONE_PASS, rec.DONE_FAIL, rec.DONE_ABORTED, rec.DONE_SKIPPED
+CAUSE_NONE = rec.CAUSE_NONE
+CAUSE_MISMATCH = rec.CAUSE_MISMATCH
+CAUSE_WATCHDOG = rec.CAUSE_WATCHDOG
+CAUSE_LOCK_LOSS = rec.CAUSE_LOCK_LOSS
+CAUSE_LOCK_TIMEOUT = rec.CAUSE_LOCK_TIMEOUT
+CAUSE_QUIESCE_TIMEOUT = rec.CAUSE_QUIESCE_TIMEOUT
+CAUSE_QUIESCE_LOSS = rec.CAUSE_QUIESCE_LOSS
+CAUSE_TARGET_TIMED_OUT = rec.CAUSE_TARGET_TIMED_OUT
+CAUSE_OVER_BUDGET = rec.CAUSE_OVER_BUDGET
+CAUSE_TOLERANCE = rec.CAUSE_TOLERANCE
+CAUSE_LIMIT = rec.CAUSE_LIMIT
+CAUSE_CLKSEL_TIMEOUT = rec.CAUSE_CLKSEL_TIMEOUT
 
-SESSION_OFFLINE, SESSION_IDLE, SESSION_ONLINE = 2, 3, 4
+SESSION_OFFLINE, SESSION_IDLE, SESSION_ONLINE = rec.SESSION_OFFLINE, rec.SESSION_IDLE, rec.SESSION_ONLINE
 
-FAULT_LBIST_FAIL, FAULT_LBIST_TIMEOUT = 0, 1
-FAULT_MBIST_FAIL, FAULT_MBIST_TIMEOUT = 2, 3
-FAULT_OSC_FAIL, FAULT_OSC_TIMEOUT = 4, 5
-FAULT_PARITY = 15
+FAULT_LBIST_FAIL, FAULT_LBIST_TIMEOUT = rec.FAULT_LBIST_FAIL, rec.FAULT_LBIST_TIMEOUT
+FAULT_MBIST_FAIL, FAULT_MBIST_TIMEOUT = rec.FAULT_MBIST_FAIL, rec.FAULT_MBIST_TIMEOUT
+FAULT_OSC_FAIL, FAULT_OSC_TIMEOUT = rec.FAULT_OSC_FAIL, rec.FAULT_OSC_TIMEOUT
+FAULT_PARITY = rec.FAULT_PARITY
 
-DESC_W = 192
-DONE_W = 103
-
-# config_t fields, most significant first
-CONFIG_FIELDS = [
-    ("budget", 12),
-    ("quiesce_debounce", 16),
-    ("quiesce_timeout", 16),
-    ("lock_timeout", 16),
-    ("clksel_timeout", 16),
-    ("reset_policy", 32),
-    ("fault_class", 34),
-    ("fault_irq_enable", 17),
-    ("session_irq_enable", 1),
-    ("queue_irq_enable", 1),
-    ("queue_threshold", 7),
-    ("fuse_program_enable", 1),
-]
+DESC_W = rec.DESC_W
+DONE_W = rec.DONE_W
+pack_config = rec.pack_config
 
 OK = (DONE_PASS, CAUSE_NONE, 0)
 MISMATCH = (DONE_FAIL, CAUSE_MISMATCH, 0)
@@ -77,13 +65,6 @@ ABORT_EVENTS = {
 }
 
 
-def pack_config(**values):
-    word = 0
-    for name, width in CONFIG_FIELDS:
-        word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
-    return word
-
-
 @dataclass
 class Entry:
     kind: int
@@ -97,6 +78,8 @@ class Entry:
     cycles: int = 0
     # outcome per run: (done status, cause, new_repair), or (abort event, delay)
     runs: list = field(default_factory=lambda: [OK])
+    # the partition loses its quiesce once the first run's completion is taken
+    lost_before_retry: int = 0
 
     def desc(self, index):
         common = (
@@ -166,6 +149,10 @@ def model_records(entries, budget, selected, quiesce=None, repair_en=True, osc_e
                 status = {DONE_PASS: PASS, DONE_FAIL: FAIL, DONE_SKIPPED: SKIPPED}[done]
                 detail = detail_of(index, run)
                 retry = done == DONE_FAIL and (entry.retry or (new_repair and repair_en))
+            if run == 0 and retry and entry.lost_before_retry:
+                records[index] = (entry.kind, target, FAIL, 1, CAUSE_QUIESCE_LOSS, detail)
+                lost = True
+                break
             if run == 0 and retry:
                 continue
             if status == PASS and run == 1:
@@ -350,6 +337,9 @@ class Bench:
                 outcome = ("aborted",)
             if self.retried(state.entry, state.run, outcome):
                 self.retries.add(state.entry)
+                item = self.entries[state.entry]
+                if item.lost_before_retry:
+                    self.events.append((self.cycle + 2, "quiesce_lost", item.target))
             else:
                 del self.holding[state.entry]
                 self.released_at[slot] = self.cycle
@@ -750,6 +740,35 @@ async def online_quiesce(dut):
 
 
 @cocotb.test()
+async def quiesce_loss_before_retry(dut):
+    """The partition loses its quiesce after a first run that allocated a new
+    repair, before the verifying run starts. The retry is dropped, and the
+    record keeps the first run's detail with cause quiesce loss. A later test
+    of the partition is skipped."""
+    budget = 8
+    entries = [
+        Entry(KIND_MBIST, 1, 1),
+        Entry(KIND_MBIST, 10, 2, offline=0, online=1, runs=[(DONE_FAIL, CAUSE_MISMATCH, 1), OK],
+              lost_before_retry=1),
+        Entry(KIND_LBIST, 10, 2, offline=0, online=1),
+        Entry(KIND_LBIST, 11, 2, offline=0, online=1, retry=1, runs=[MISMATCH, OK], lost_before_retry=1),
+    ]
+    bench = await start_bench(dut, entries, budget, seed=37)
+    await offline_session(bench)
+    check_session(bench, model_records(entries, budget, offline), online=0)
+
+    for target in (10, 11):
+        await bench.online_session(target)
+        expected = model_records(entries, budget, online_for(target))
+        check_session(bench, expected, online=1)
+        first = min(expected)
+        assert expected[first][4] == CAUSE_QUIESCE_LOSS and expected[first][5] != 0
+        tested, failed = partition_status(entries, expected)
+        assert int(dut.o_partition_tested.value) == tested
+        assert int(dut.o_partition_failed.value) == failed
+
+
+@cocotb.test()
 async def queue_backpressure(dut):
     """An on-line session that finds the result queue nearly full waits for
     firmware to pop records, skips included."""
@@ -795,7 +814,7 @@ def flip_schedule_bit(dut, index, bit):
 async def schedule_parity(dut):
     """A schedule word with bad parity is dispatched as a skip. A retry whose
     descriptor reads back with bad parity is dropped, and the entry ends with
-    the outcome of its first run and no detail."""
+    the outcome and detail of its first run."""
     budget = 8
     entries = [
         Entry(KIND_MBIST, 1, 1),
@@ -810,7 +829,7 @@ async def schedule_parity(dut):
     await offline_session(bench)
     expected = model_records(entries, budget, offline)
     expected[1] = (KIND_LBIST, 2, SKIPPED, 0, CAUSE_NONE, 0)
-    expected[2] = (KIND_MBIST, 3, FAIL, 1, CAUSE_MISMATCH, 0)
+    expected[2] = (KIND_MBIST, 3, FAIL, 1, CAUSE_MISMATCH, detail_of(2, 0))
     check_session(bench, expected, online=0, parity=True)
     tested, failed = partition_status(entries, expected)
     assert int(dut.o_partition_tested.value) == tested
@@ -878,12 +897,13 @@ DEFAULT_TESTS = [
     "aborts_and_timeouts",
     "clock_events",
     "online_quiesce",
+    "quiesce_loss_before_retry",
     "queue_backpressure",
     "schedule_parity",
     "window_parity",
 ]
 
-SOURCES = ["rtl/common/mbst_pkg.sv", "rtl/common/mbst_ram_1p.sv", "rtl/sched/sched.f"]
+SOURCES = ["rtl/common/common.f", "rtl/sched/sched.f"]
 
 BUILDS = {
     "default": ({}, DEFAULT_TESTS),
