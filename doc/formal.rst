@@ -405,9 +405,9 @@ that follows.
 Run time
 --------
 
-The last ``make formal`` ran with ``NUM_CORES=4`` and took 493 s in all.
-Every other proof task took 24 s or less, and every testbench 54 s or less,
-build included.
+The last ``make formal`` ran with ``NUM_CORES=4`` and took 500 s in all.
+Every proof task not listed below took 22 s or less, and every testbench
+48 s or less, build included.
 
 .. list-table::
    :header-rows: 1
@@ -416,21 +416,24 @@ build included.
    * - Task
      - Check
      - Time
-   * - ``sched`` ``invariants``
-     - budget, exclusion and reservation properties, full size, 15 cycles
-     - 282 s
    * - ``sched`` ``retry``
      - all scheduler properties, reduced configuration, 22 cycles
-     - 199 s
+     - 291 s
+   * - ``sched`` ``invariants``
+     - budget, exclusion and reservation properties, full size, 15 cycles
+     - 206 s
    * - ``sched`` ``records``
      - record and run properties, full size, 14 cycles
-     - 123 s
+     - 128 s
    * - ``sched`` ``cover``
      - full-size reachability, 16 cycles
-     - 76 s
+     - 94 s
+   * - ``sched_eval`` ``prove``
+     - evaluation stage, unbounded
+     - 89 s
    * - ``sched`` ``retry_cover``
      - reduced reachability, 22 cycles
-     - 43 s
+     - 54 s
 
 Defect found by the proofs
 --------------------------
