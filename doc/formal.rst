@@ -474,9 +474,8 @@ Not covered
 
 The scheduler's properties hold only up to the bounds above. A retry is
 checked only in the reduced configuration and the narrowed environment, so a
-retry deferred by a lock event, a retry cancelled by a quiesce loss or a
-parity error, and a retry that meets a second entry are covered by the
-random testbench only. The capture channel is proved at a small timeout, and
+retry deferred by a lock event, a retry cancelled by a quiesce loss and a
+retry that meets a second entry are covered by the random testbench only. The capture channel is proved at a small timeout, and
 the timer width is the only part that depends on it. The partition unit is
 proved with 2 partitions, and its channels do not interact except through
 the shared session phase.
