@@ -16,6 +16,23 @@ summary=$build/summary.txt
 failed=0
 start_all=$(date +%s)
 
+# reduced package for the scheduler retry proof
+# The constants are rewritten in a copy of the package, and each rewrite is
+# checked, so a renamed constant stops the run instead of proving the
+# full-size design under the reduced name.
+reduced=$build/reduced
+mkdir -p "$reduced"
+sed -e 's/^\(  localparam int NUM_PARTITIONS = \)16;/\14;/' \
+  -e 's/^\(  localparam int NUM_ENGINES = \)8;/\12;/' \
+  -e 's/^\(  localparam int MAX_ENTRIES = \)128;/\116;/' \
+  "$root/rtl/common/mbst_pkg.sv" > "$reduced/mbst_pkg.sv"
+for constant in "NUM_PARTITIONS = 4" "NUM_ENGINES = 2" "MAX_ENTRIES = 16"; do
+  grep -q "localparam int $constant;" "$reduced/mbst_pkg.sv" || {
+    echo "error: the reduced package lacks $constant" >&2
+    exit 1
+  }
+done
+
 # proofs
 # sby returns non-zero for a failed, unknown or timed-out task, and every
 # task leaves its status word in its own work folder.
@@ -51,6 +68,13 @@ sched_rtl=(
   "$root/rtl/sched/mbst_sched_slots.sv" "$root/rtl/sched/mbst_sched_record.sv"
   "$root/rtl/sched/mbst_sched.sv"
 )
+part_rtl=(
+  "$root/rtl/common/mbst_sync.sv" "$root/rtl/part/mbst_part_channel.sv" "$root/rtl/part/mbst_part.sv"
+)
+regs_rtl=(
+  "$root/rtl/common/mbst_ram_1r1w.sv" "$root/rtl/regs/mbst_result_queue.sv"
+  "$root/rtl/regs/mbst_regs.sv"
+)
 simulations=(
   "result_queue contract|mbst_formal_result_queue_tb||$root/rtl/common/mbst_ram_1r1w.sv $root/rtl/regs/mbst_result_queue.sv"
   "result_queue free|mbst_formal_result_queue_tb|-GCONTRACT_ENV=0 +define+SYNTHESIS|$root/rtl/common/mbst_ram_1r1w.sv $root/rtl/regs/mbst_result_queue.sv"
@@ -60,28 +84,54 @@ simulations=(
   "clk_capture progress|mbst_formal_clk_capture_tb|-GTIMEOUT_CYCLES=9 -GDONE_BEHAVES=1 -GDONE_DELAY=3|$root/rtl/clk/mbst_clk_capture.sv"
   "part_channel online|mbst_formal_part_channel_tb||$root/rtl/part/mbst_part_channel.sv"
   "part_channel offline|mbst_formal_part_channel_tb|-GONLINE_EN=0|$root/rtl/part/mbst_part_channel.sv"
+  "part online|mbst_formal_part_tb||${part_rtl[*]}"
+  "part offline|mbst_formal_part_tb|-GONLINE_EN=0|${part_rtl[*]}"
+  "regs|mbst_formal_regs_tb||${regs_rtl[*]}"
   "sched_eval|mbst_formal_sched_eval_tb||$root/rtl/sched/mbst_sched_eval.sv"
   "sched|mbst_formal_sched_tb||${sched_rtl[*]}"
 )
-for entry in "${simulations[@]}"; do
-  IFS='|' read -r label top options sources <<< "$entry"
-  harness=${top%_tb}
-  work=$build/sim/${label// /_}
-  log=$work.log
-  mkdir -p "$work"
+# The simulations are built and run side by side, up to one per core, and
+# their lines are printed in list order once all have finished.
+simulate() {
+  local label=$1 top=$2 options=$3 sources=$4
+  local harness=${top%_tb}
+  local work=$build/sim/${label// /_}
+  local begin status
   begin=$(date +%s)
   status=PASS
+  mkdir -p "$work"
+  rm -f "$work.result"
   # shellcheck disable=SC2086
-  if ! verilator --binary --assert --timing -Wall -Wno-UNUSEDPARAM -j "$jobs" $options \
+  if ! verilator --binary --assert --timing -Wall -Wno-UNUSEDPARAM -j 1 $options \
       --top-module "$top" --Mdir "$work" -o sim \
-      "$pkg" $sources "$root/formal/$harness.sv" "$root/formal/$top.sv" > "$log" 2>&1; then
+      "$pkg" $sources "$root/formal/$harness.sv" "$root/formal/$top.sv" > "$work.log" 2>&1; then
     status=ERROR
-  elif ! "$work/sim" +verilator+seed+1 >> "$log" 2>&1; then
+  elif ! "$work/sim" +verilator+seed+1 >> "$work.log" 2>&1; then
     status=FAIL
   fi
   printf '%-8s %-14s %-26s %5ss\n' "$status" "verilator" "$label" "$(($(date +%s) - begin))" \
-    | tee -a "$summary"
-  [[ $status == PASS ]] || failed=1
+    > "$work.result"
+}
+
+for entry in "${simulations[@]}"; do
+  IFS='|' read -r label top options sources <<< "$entry"
+  while (($(jobs -rp | wc -l) >= jobs)); do
+    wait -n || true
+  done
+  simulate "$label" "$top" "$options" "$sources" &
+done
+wait
+
+for entry in "${simulations[@]}"; do
+  IFS='|' read -r label _ <<< "$entry"
+  result=$build/sim/${label// /_}.result
+  if [[ -f $result ]]; then
+    line=$(< "$result")
+  else
+    line=$(printf '%-8s %-14s %-26s %5ss' ERROR verilator "$label" 0)
+  fi
+  echo "$line" | tee -a "$summary"
+  [[ $line == PASS* ]] || failed=1
 done
 
 echo "total $(($(date +%s) - start_all))s" | tee -a "$summary"
