@@ -374,8 +374,8 @@ lock counts as qualified after 1,024 consecutive cycles of the synchronized
 qualify within the lock timeout (``CLOCK_CFG`` register, units of 1,024
 cycles) the lock-timeout fault is raised, every running at-speed LBIST ends
 as skipped, a trace that waits for its PLL windows ends as described under
-Oscillator trace, and the request is dropped until every requester has let
-go.
+Oscillator trace, and the request is dropped.
+
 After qualification and while an at-speed LBIST runs, ``o_clk_sel_req``
 rises and the controller waits for the synchronized ``i_clk_sel_ack``
 within the clock-select timeout (cycles). No at-speed capture is requested
@@ -389,6 +389,15 @@ cycle right after the clock-select acknowledge, is a loss of lock. It
 raises the lock-loss fault, aborts every running at-speed LBIST (status
 fail, cause lock loss), and runs the restore handshake (``o_clk_sel_req``
 falls, the acknowledge is awaited low, ``o_pll_req`` falls).
+
+After a lock timeout, or after the restore handshake of a loss of lock,
+``o_pll_req`` stays low until every requester that held it in the cycle of
+the event has let go. These are the at-speed LBISTs running at that time and
+the oscillator unit if it needed the PLL then. A need raised after the event
+does not prolong the wait, so a trace that reaches its PLL windows while an
+aborted LBIST finishes its capture handshake waits only for that LBIST. Once
+the requesters of the event have let go, a need that is still present raises
+``o_pll_req`` again, and lock is qualified afresh under a new lock timeout.
 
 Quiesce
 ~~~~~~~

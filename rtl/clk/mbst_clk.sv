@@ -39,6 +39,7 @@ module mbst_clk #(
   localparam int UNIT_W = $clog2(mbst_pkg::WDOG_UNIT_CYCLES);
   localparam int LOCK_TIMER_W = 16 + UNIT_W;
   localparam int SELECT_TIMER_W = 16;
+  localparam int REQUESTERS = NUM_PARTITIONS + 1;
 
   typedef enum logic [2:0] {
     PLL_IDLE     = 3'd0,
@@ -102,6 +103,8 @@ module mbst_clk #(
   logic [SELECT_TIMER_W-1:0] select_timer_nxt;
   logic select_hold_r;
   logic select_hold_nxt;
+  logic [REQUESTERS-1:0] held_r;
+  logic [REQUESTERS-1:0] held_nxt;
   logic pll_req_r;
   logic pll_ready_r;
   logic clk_sel_req_r;
@@ -112,6 +115,8 @@ module mbst_clk #(
 
   logic at_speed_any;
   logic pll_needed;
+  logic [REQUESTERS-1:0] requesters;
+  logic [REQUESTERS-1:0] held_now;
   logic qualified;
   logic lock_expired;
   logic select_expired;
@@ -121,6 +126,8 @@ module mbst_clk #(
 
   assign at_speed_any = |i_at_speed;
   assign pll_needed = at_speed_any || i_osc_pll_need;
+  assign requesters = {i_osc_pll_need, i_at_speed};
+  assign held_now = held_r & requesters;
   assign qualified = lock_sync && (stable_r == STABLE_LAST);
   assign lock_expired = lock_timer_r == '0;
   assign select_expired = select_timer_r == '0;
@@ -198,12 +205,21 @@ module mbst_clk #(
         end
       end
       PLL_BLOCKED: begin
-        if (!pll_needed) begin
+        if (held_now == '0) begin
           state_nxt = PLL_IDLE;
         end
       end
       default: state_nxt = PLL_BLOCKED;
     endcase
+  end
+
+  // only the requesters present at a lock event keep the request blocked, so an oscillator
+  // need that arrives after the event is served once they have let go
+  always_comb begin
+    held_nxt = held_now;
+    if (lock_lost_nxt || lock_timeout_nxt) begin
+      held_nxt = requesters;
+    end
   end
 
   // consecutive lock cycles, counted only while locking
@@ -250,6 +266,7 @@ module mbst_clk #(
       lock_timer_r     <= '0;
       select_timer_r   <= '0;
       select_hold_r    <= 1'b0;
+      held_r           <= '0;
       pll_req_r        <= 1'b0;
       pll_ready_r      <= 1'b0;
       clk_sel_req_r    <= 1'b0;
@@ -263,6 +280,7 @@ module mbst_clk #(
       lock_timer_r <= lock_timer_nxt;
       select_timer_r <= select_timer_nxt;
       select_hold_r <= select_hold_nxt;
+      held_r <= held_nxt;
       pll_req_r <= (state_nxt != PLL_IDLE) && (state_nxt != PLL_BLOCKED);
       pll_ready_r <= (state_nxt == PLL_LOCKED) || (state_nxt == PLL_SELECT) ||
           (state_nxt == PLL_SWITCHED) || (state_nxt == PLL_DESELECT);
@@ -353,8 +371,10 @@ module mbst_clk #(
   assert property (o_lock_lost |-> !o_pll_ready && !o_clock_ready);
   assert property (o_lock_timeout |-> !o_pll_req && !o_pll_ready);
 
-  // no new request after a lock timeout or loss until every requester has dropped
-  assert property ((state_r == PLL_BLOCKED) && pll_needed |=> !o_pll_req);
+  // no new request after a lock timeout or loss until the requesters of the event have dropped
+  assert property ((state_r == PLL_BLOCKED) |=> !o_pll_req);
+  assert property ((state_r == PLL_BLOCKED) && (held_now != '0) |=> state_r == PLL_BLOCKED);
+  assert property ((state_r == PLL_BLOCKED) && (held_now == '0) |=> state_r == PLL_IDLE);
 `endif
 
 endmodule

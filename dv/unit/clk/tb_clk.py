@@ -86,6 +86,7 @@ class ClockModel:
         self.pll = "off"
         self.select = "off"
         self.select_hold = False
+        self.held = 0
         self.stable = 0
         self.elapsed = 0
         self.select_elapsed = 0
@@ -109,6 +110,10 @@ class ClockModel:
         pulses = dict.fromkeys(self.pulses, 0)
         timed_out = False
 
+        # requesters present at a lock event, each one cleared as it lets go
+        requesters = inputs["at_speed"] | (inputs["osc_need"] << NUM_PARTITIONS)
+        self.held &= requesters
+
         if self.pll == "off":
             if need:
                 self.pll = "locking"
@@ -126,9 +131,11 @@ class ClockModel:
                 elif self.elapsed > self.lock_limit:
                     pulses["lock_timeout"] = 1
                     self.pll = "blocked"
+                    self.held = requesters
         elif self.pll == "locked":
             if not lock:
                 pulses["lock_lost"] = 1
+                self.held = requesters
                 self.pll = "blocked" if self.select == "off" else "restore"
                 self.select = "off"
                 self.select_elapsed = 0
@@ -164,7 +171,7 @@ class ClockModel:
                 timed_out = True
                 self.pll = "blocked"
         elif self.pll == "blocked":
-            if not need:
+            if not self.held:
                 self.pll = "off"
 
         if timed_out:
@@ -462,6 +469,18 @@ class Script:
             bench.inputs[key] = value
 
 
+class TraceNeed:
+    """Oscillator trace: drops its PLL need the cycle after a lock timeout, as a skipped trace does."""
+
+    def __init__(self):
+        self.stops = 0
+
+    def step(self, bench, out):
+        if out["lock_timeout"] and bench.inputs["osc_need"]:
+            bench.inputs["osc_need"] = 0
+            self.stops += 1
+
+
 async def start(dut, **config):
     random.seed(cocotb.RANDOM_SEED)
     bench = Bench(dut, **config)
@@ -670,3 +689,49 @@ async def stale_done_after_reset(dut):
     # the capture cut by the reset is repeated, so the controller sees one more
     for controller, sequencer in zip(controllers, sequencers):
         assert sequencer.acks == 3 and len(controller.captures) == 4
+
+
+@cocotb.test()
+async def osc_need_during_lock_loss_restore(dut):
+    """A trace that needs the PLL while an aborted at-speed LBIST still holds it gets a fresh request."""
+    bench = await start(dut)
+    pll = Pll(delay=30, pattern=[(1, 1300), (0, 4)])
+    bench.agents = [pll, ClockSelect(delay=10),
+                    Script([(5, "at_speed", 1 << 6), (1500, "osc_need", 1), (1800, "at_speed", 0),
+                            (3300, "osc_need", 0)])]
+    await bench.run(1600)
+    pll.pattern = []
+    await bench.run(1900)
+    bench.check()
+    assert bench.count("lock_lost") == 1 and bench.count("clock_ready") == 1
+    lost = edges(bench.out_trace, "lock_lost")[0][0]
+    assert all(out["pll_req"] == 0 for out in bench.out_trace[lost + 20:1800])
+    assert bench.count("pll_req") == 2 and bench.count("pll_ready") == 2
+    request = edges(bench.out_trace, "pll_req")[2][0]
+    ready = edges(bench.out_trace, "pll_ready")[2][0]
+    assert 1800 < request <= 1800 + 3
+    assert ready - request >= LOCK_STABLE_CYCLES
+    assert all(out["clk_sel_req"] == 0 for out in bench.out_trace[request:])
+    assert bench.out_trace[-1]["pll_req"] == 0
+
+
+@cocotb.test()
+async def osc_need_during_lock_timeout_hold(dut):
+    """After a lock timeout the request comes back for a trace that arrived later, and a second
+    timeout ends that trace and drops the request."""
+    bench = await start(dut, lock_timeout=2)
+    trace = TraceNeed()
+    bench.agents = [Pll(never=True), ClockSelect(),
+                    Script([(5, "at_speed", 1 << 9), (1000, "osc_need", 1), (2400, "osc_need", 1),
+                            (2700, "at_speed", 0)]), trace]
+    await bench.run(5400)
+    bench.check()
+    assert bench.count("lock_timeout") == 2 and trace.stops == 2
+    assert bench.count("pll_req") == 2 and bench.count("pll_ready") == 0
+    first = edges(bench.out_trace, "lock_timeout")[0][0]
+    assert all(out["pll_req"] == 0 for out in bench.out_trace[first:2700])
+    request = edges(bench.out_trace, "pll_req")[2][0]
+    assert 2700 < request <= 2700 + 3
+    second = edges(bench.out_trace, "lock_timeout")[2][0]
+    assert 2 * TIMEOUT_UNIT <= second - request <= 2 * TIMEOUT_UNIT + 8
+    assert all(out["pll_req"] == 0 for out in bench.out_trace[second:])
