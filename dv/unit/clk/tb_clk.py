@@ -705,6 +705,7 @@ async def osc_need_during_lock_loss_restore(dut):
     bench.check()
     assert bench.count("lock_lost") == 1 and bench.count("clock_ready") == 1
     lost = edges(bench.out_trace, "lock_lost")[0][0]
+    assert lost + 20 < 1500
     assert all(out["pll_req"] == 0 for out in bench.out_trace[lost + 20:1800])
     assert bench.count("pll_req") == 2 and bench.count("pll_ready") == 2
     request = edges(bench.out_trace, "pll_req")[2][0]
@@ -729,6 +730,7 @@ async def osc_need_during_lock_timeout_hold(dut):
     assert bench.count("lock_timeout") == 2 and trace.stops == 2
     assert bench.count("pll_req") == 2 and bench.count("pll_ready") == 0
     first = edges(bench.out_trace, "lock_timeout")[0][0]
+    assert 1000 < first < 2400
     assert all(out["pll_req"] == 0 for out in bench.out_trace[first:2700])
     request = edges(bench.out_trace, "pll_req")[2][0]
     assert 2700 < request <= 2700 + 3
