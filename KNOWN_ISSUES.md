@@ -3,16 +3,18 @@
 Each line is a failing test, a missed or unmeasured target, a feature not
 yet built, or a weakness found by review, with its reason.
 
-- SR-1 record detail: `top_review.quiesce_loss_during_repair_shift` fails. A quiesce loss during the soft-repair chain shift of an on-line MBIST gives the expected status, cause and run count and a safe partition sequence, but the record detail is zero where the specification keeps the first failing read of an aborted march run. The scheduler ends a retry that cannot start with a zero detail, and the two rules meet in this case; the specification has to settle which one applies.
-- Slow tests outside `make test`: `top_fallback` (DR-1, about 13 minutes) and `top_review` (second-review cases, DR-2, DR-9 and DR-10, about 16 minutes) run only with `make test-slow`, because they would take the CI test stage far past its ten-minute aim. CI does not run them.
-- Coverage target: `make coverage` (90% of lines and branches and the test plan's cover points) is not built yet.
+- Long forms outside `make test`: `top_fallback.fallback_fails_faulty_group` (DR-1) and `top_review.fallback_trace_requests_pll` (SR-3) march all 16 groups of 4,096-word macros and run only with `make test-slow`. Their short forms run in `make test`. The long forms were not rerun after the top-level environment was made faster.
+- `make test` time: the aim is ten minutes on this machine. The last full run took 59 minutes, on a machine loaded about six times over by other builds, so the figure on a quiet machine is not known.
+- Simulation speed: the Verilator model runs at about 900 cycles per CPU second with all four clocks, most of it in logic driven by the inputs, which Verilator evaluates again at every clock edge. The environment adds under 10%.
 - Undriven nets: Yosys `read_slang` ties undriven nets to x, so `make elab` cannot see them. They are caught by `make lint` (Verilator UNDRIVEN and the slang checks in `rtl/lint/slang.f`).
-- Formal depth: the whole-scheduler proof is bounded at 15 cycles from reset, so retries (first at cycle 16) are covered by simulation only. The pop path of the result queue through `mbst_regs` and the session sequencing of `mbst_part` are not proved. The capture channel is proved at a small timeout.
-- Oscillator after a lock timeout: when only the oscillator unit waits for the PLL and lock times out, `mbst_osc` sees no event and its run ends only by its watchdog.
-- Repair throughput: the fault CAM takes 3 + (failing bits) cycles per failing word plus its handshake, so a heavily failing macro stalls the march engine. Fault-free marches are not affected.
-- Trace mode is built and tested at unit level and by the fallback trace at the top, but has no reference-model prediction; the top-level expectation of a trace is written in the environment.
-- Top-level simulation speed is about 1,000 to 3,000 cycles per second, which limits how many full-size macros the top-level tests can march.
-- Timing of `mbst_bira`: `make synth` gives -1,871.8 ps of setup slack before placement, on the path from the fuse word register through the CRC check into the fuse program state (about 4.4 ns) and from the spare allocation into the engines' new-column registers (about 4.1 ns). Both need another pipeline stage. Every other unit has positive slack.
-- Scan fault coverage of `mbst_sched`: `make fault-coverage` measures 81.33% against the 90% target (`mbst_march` reaches 95.58%). Most undetected faults lie on the dispatch path, which needs all 35 lock, clock-select and quiesce event inputs low at once, a state random patterns almost never give.
-- Layout: `make pnr` has been run on `mbst_fault` and `mbst_osc` only (both routed, no DRC violation, positive setup and hold slack at both corners). The other nine units have not been laid out, and the gate-level check of the synthesized netlist in Icarus has not been built.
-- eqy proofs of the equivalent mutants (m04, m13, m19, m24, configs in `formal/eqy/`) were run when the rows were settled; CI does not rerun them.
+- Formal depth: the scheduler proof is bounded, at 15 cycles from reset at full size (14 for the record properties), and at 22 cycles on a reduced package (4 partitions, 2 engines, 16 entries) with one entry per session, no clock or quiesce events and an unpopped queue, which includes one complete retry. Deferred and cancelled retries, and retries beside other entries, are covered by simulation only. The capture channel is proved at a small timeout and the partition unit at 2 partitions.
+- Oscillator at a lock loss: a trace that is between two PLL windows when lock is lost still holds the PLL request, so the clock unit waits for it to let go while it waits for PLL ready, and the run ends only by its watchdog. A window in flight at the loss is invalid and ends the trace at once. Found by reading the code, not simulated.
+- Lock timeout undoes a good trim: a lock timeout that ends a waiting trace returns the trim outputs to the fuse codes, also after an earlier passing trim in the same session.
+- Repair throughput: a failing read that writes the fault CAM holds the fail queue for up to 9 cycles, plus 5 for the first read of a macro, and the repair RAM port can add up to 24 cycles under contention, which no test covers. Reads that change nothing in the CAM are taken one per cycle.
+- First-run detail of the scheduler: the detail kept between the runs of a retried test is a 25 by 96 RAM that the wrapper builds from about 2,400 flops.
+- Port monitors: the oscillator unit's weight counts only in cycles where the trim codes change, and a trace is not seen at the ports. An MBIST counts at the lowest weight its session gives the group.
+- Random regression: `top_random` runs six seeds on the default build only, without PLL lock-loss or lock-timeout events.
+- Memory fault classes at the top (`top_memory_faults`, 252 cases) run on the default build only, with fuse programming off.
+- Top-level clock unit case: the release of the lock-event block in `mbst_clk` is tested at unit level only (`tb_clk`), because a trace reaching its PLL windows inside the capture wind-down of an aborted LBIST needs timing the top-level simulation does not reach reliably.
+- Layout: `make pnr` has been run to completion on `mbst_fault` and `mbst_osc` only. A run of `mbst_regs` stopped in clock tree synthesis, where hold repair reached the flow's buffer limit on the write-data pins of the register-file macros and on flops fed from input ports. The gate-level check of the synthesized netlist in Icarus is not built.
+- Response testbench constant: `tb_resp` keeps the shift strobe period of four cycles as a local number, because the package has no constant for it.
