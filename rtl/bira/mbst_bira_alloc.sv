@@ -23,14 +23,15 @@ module mbst_bira_alloc #(
 
   import mbst_pkg::*;
 
-  // Candidates are listed by size, then in lexicographic order of the row
-  // positions: the empty set, every single row, every pair of rows.
-  localparam int PAIRS = CAM_DEPTH * (CAM_DEPTH - 1) / 2;
-  localparam int CANDIDATES = 1 + CAM_DEPTH + PAIRS;
-  localparam int CANDIDATE_W = $clog2(CANDIDATES);
   localparam int POSITION_W = $clog2(CAM_DEPTH);
   localparam int COUNT_W_LOCAL = $clog2(CAM_DEPTH + 1);
+  localparam logic [POSITION_W-1:0] LAST_ENTRY = POSITION_W'(CAM_DEPTH - 1);
 
+  // A candidate names its rows by CAM entries. Entries are in age order, so
+  // entry pairs in lexicographic order visit the row subsets in the order of
+  // the row list. A candidate whose entry repeats the row of an older entry,
+  // or is empty, leaves the same entries as one tried before it and can never
+  // be the first to fit, so such candidates need no filter.
   typedef struct packed {
     logic [1:0] size;
     logic [POSITION_W-1:0] first;
@@ -39,166 +40,161 @@ module mbst_bira_alloc #(
 
   typedef enum logic [1:0] {
     ALLOC_IDLE,
-    ALLOC_PREPARE,
+    ALLOC_MATCH,
     ALLOC_SEARCH
   } alloc_state_e;
 
-  typedef struct packed {
-    logic [CAM_DEPTH-1:0][CAM_DEPTH-1:0] position_onehot;
-    logic [CAM_DEPTH-1:0][CAM_DEPTH-1:0] same_bit;
-    logic [CAM_DEPTH-1:0][ROW_W-1:0] position_row;
-    logic [COUNT_W_LOCAL-1:0] row_total;
-  } row_list_t;
-
-  function automatic candidate_t [CANDIDATES-1:0] candidate_table();
-    candidate_t [CANDIDATES-1:0] table_entries;
-    int index;
-    table_entries = '0;
-    for (int first = 0; first < CAM_DEPTH; first++) begin
-      table_entries[1+first].size  = 2'd1;
-      table_entries[1+first].first = POSITION_W'(first);
-    end
-    index = 1 + CAM_DEPTH;
-    for (int first = 0; first < CAM_DEPTH; first++) begin
-      for (int second = first + 1; second < CAM_DEPTH; second++) begin
-        table_entries[index].size = 2'd2;
-        table_entries[index].first = POSITION_W'(first);
-        table_entries[index].second = POSITION_W'(second);
-        index = index + 1;
+  function automatic candidate_t next_candidate(input candidate_t current);
+    candidate_t following;
+    following = current;
+    case (current.size)
+      2'd0: begin
+        following.size  = 2'd1;
+        following.first = '0;
       end
-    end
-    return table_entries;
-  endfunction
-
-  localparam candidate_t [CANDIDATES-1:0] CANDIDATE_TABLE = candidate_table();
-
-  // distinct rows in order of their earliest entry, and equal bits
-  function automatic row_list_t row_list(input logic [CAM_DEPTH-1:0] valid,
-                                         input logic [CAM_DEPTH-1:0][ROW_W-1:0] rows,
-                                         input logic [CAM_DEPTH-1:0][BIT_W-1:0] bits);
-    row_list_t list;
-    logic [CAM_DEPTH-1:0] first_row;
-    logic [CAM_DEPTH-1:0][COUNT_W_LOCAL-1:0] rank;
-    logic [COUNT_W_LOCAL-1:0] count;
-    list  = '0;
-    count = '0;
-    for (int entry = 0; entry < CAM_DEPTH; entry++) begin
-      first_row[entry] = valid[entry];
-      for (int earlier = 0; earlier < entry; earlier++) begin
-        if (valid[earlier] && rows[earlier] == rows[entry]) begin
-          first_row[entry] = 1'b0;
+      2'd1: begin
+        if (current.first != LAST_ENTRY) begin
+          following.first = current.first + 1'b1;
+        end else begin
+          following.size   = 2'd2;
+          following.first  = '0;
+          following.second = POSITION_W'(1);
         end
       end
-      rank[entry] = count;
-      if (first_row[entry]) begin
-        list.position_row[count[POSITION_W-1:0]] = rows[entry];
-        count = count + 1'b1;
-      end
-    end
-    list.row_total = count;
-    for (int entry = 0; entry < CAM_DEPTH; entry++) begin
-      for (int other = 0; other < CAM_DEPTH; other++) begin
-        if (valid[entry] && first_row[other] && rows[other] == rows[entry]) begin
-          list.position_onehot[entry] = CAM_DEPTH'(1) << rank[other];
+      default: begin
+        if (current.second != LAST_ENTRY) begin
+          following.second = current.second + 1'b1;
+        end else begin
+          following.first  = current.first + 1'b1;
+          following.second = current.first + POSITION_W'(2);
         end
-        list.same_bit[entry][other] = other < entry && bits[other] == bits[entry];
       end
-    end
-    return list;
+    endcase
+    return following;
   endfunction
 
   alloc_state_e state_r;
-  logic [CANDIDATE_W-1:0] index_r;
-  logic [CANDIDATE_W-1:0] last_index;
 
-  // row list, registered at the start of the search
-  row_list_t list_r;
+  // CAM copy and match tables
   logic [CAM_DEPTH-1:0] valid_r;
+  logic [CAM_DEPTH-1:0][ROW_W-1:0] row_r;
+  logic [CAM_DEPTH-1:0][BIT_W-1:0] bit_r;
   logic [FREE_ROW_W-1:0] free_rows_r;
   logic [FREE_COLUMN_W-1:0] free_columns_r;
+  logic [CAM_DEPTH-1:0][CAM_DEPTH-1:0] same_row;
+  logic [CAM_DEPTH-1:0][CAM_DEPTH-1:0] same_row_r;
+  logic [CAM_DEPTH-1:0][CAM_DEPTH-1:0] same_bit;
+  logic [CAM_DEPTH-1:0][CAM_DEPTH-1:0] same_bit_r;
 
-  // candidate evaluation
-  candidate_t current;
-  logic [CAM_DEPTH-1:0] chosen;
-  logic legal;
+  // enumeration
+  logic issue_r;
+  candidate_t candidate_r;
+  logic last_candidate;
+
+  // stage 1: entries left after the candidate rows
   logic [CAM_DEPTH-1:0] remaining;
+  logic stage1_valid_r;
+  logic stage1_last_r;
+  candidate_t stage1_candidate_r;
+  logic [CAM_DEPTH-1:0] stage1_remaining_r;
+
+  // stage 2: one entry per distinct bit, and the column count
   logic [CAM_DEPTH-1:0] distinct;
   logic [COUNT_W_LOCAL-1:0] distinct_count;
   logic fits;
-  logic result_valid_r;
-  logic result_fits_r;
-  logic [CANDIDATE_W-1:0] result_index_r;
-  logic search_done;
-  candidate_t result_r;
-  logic [CAM_DEPTH-1:0] result_distinct_r;
+  logic stage2_valid_r;
+  logic stage2_last_r;
+  logic stage2_fits_r;
+  candidate_t stage2_candidate_r;
+  logic [CAM_DEPTH-1:0] stage2_distinct_r;
+  logic finish;
 
-  // evaluation of one candidate a cycle
-  assign current = CANDIDATE_TABLE[index_r];
+  // results
+  logic done_r;
+  logic success_r;
+  spare_row_t [SPARE_ROWS-1:0] rows_r;
+  logic [CAM_DEPTH-1:0] column_entries_r;
 
+  // match tables
   always_comb begin
-    chosen = '0;
-    if (current.size >= 2'd1) begin
-      chosen[current.first] = 1'b1;
-    end
-    if (current.size == 2'd2) begin
-      chosen[current.second] = 1'b1;
-    end
-    legal = (FREE_ROW_W + 1)'(current.size) <= (FREE_ROW_W + 1)'(free_rows_r)
-      && (current.size == 2'd0 || COUNT_W_LOCAL'(current.first) < list_r.row_total)
-      && (current.size != 2'd2 || COUNT_W_LOCAL'(current.second) < list_r.row_total);
-    distinct_count = '0;
     for (int entry = 0; entry < CAM_DEPTH; entry++) begin
-      remaining[entry] = valid_r[entry] && !(|(list_r.position_onehot[entry] & chosen));
+      for (int other = 0; other < CAM_DEPTH; other++) begin
+        same_row[entry][other] = valid_r[other] && row_r[other] == row_r[entry];
+        same_bit[entry][other] = other < entry && bit_r[other] == bit_r[entry];
+      end
     end
-    for (int entry = 0; entry < CAM_DEPTH; entry++) begin
-      distinct[entry] = remaining[entry] && !(|(list_r.same_bit[entry] & remaining));
-      distinct_count  = distinct_count + COUNT_W_LOCAL'(distinct[entry]);
-    end
-    fits = legal && (COUNT_W_LOCAL + 1)'(distinct_count) <= (COUNT_W_LOCAL + 1)'(free_columns_r);
   end
 
-  // The search ends after the last candidate that the free rows allow.
+  // The search ends after the last candidate that the free rows allow, so no
+  // candidate has more rows than are free.
   always_comb begin
     case (free_rows_r)
-      FREE_ROW_W'(0): last_index = '0;
-      FREE_ROW_W'(1): last_index = CANDIDATE_W'(CAM_DEPTH);
-      default: last_index = CANDIDATE_W'(CANDIDATES - 1);
+      FREE_ROW_W'(0): last_candidate = 1'b1;
+      FREE_ROW_W'(1): last_candidate = candidate_r.size == 2'd1 && candidate_r.first == LAST_ENTRY;
+      default:
+      last_candidate = candidate_r.size == 2'd2 && candidate_r.second == LAST_ENTRY
+          && candidate_r.first == LAST_ENTRY - POSITION_W'(1);
     endcase
   end
 
-  assign search_done = state_r == ALLOC_SEARCH && result_valid_r
-      && (result_fits_r || result_index_r == last_index);
+  // stage 1
+  always_comb begin
+    for (int entry = 0; entry < CAM_DEPTH; entry++) begin
+      remaining[entry] = valid_r[entry]
+          && !(candidate_r.size != 2'd0 && same_row_r[entry][candidate_r.first])
+          && !(candidate_r.size == 2'd2 && same_row_r[entry][candidate_r.second]);
+    end
+  end
 
+  // stage 2
+  always_comb begin
+    distinct_count = '0;
+    for (int entry = 0; entry < CAM_DEPTH; entry++) begin
+      distinct[entry] = stage1_remaining_r[entry] && !(|(same_bit_r[entry] & stage1_remaining_r));
+      distinct_count  = distinct_count + COUNT_W_LOCAL'(distinct[entry]);
+    end
+    fits = (COUNT_W_LOCAL + 1)'(distinct_count) <= (COUNT_W_LOCAL + 1)'(free_columns_r);
+  end
+
+  // Candidates leave stage 2 in enumeration order, so the first one that fits
+  // wins and the younger ones still in the pipeline are dropped.
+  assign finish = stage2_valid_r && (stage2_fits_r || stage2_last_r);
+
+  // control
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= ALLOC_IDLE;
-      index_r <= '0;
-      result_valid_r <= 1'b0;
-      result_fits_r <= 1'b0;
-      result_index_r <= '0;
+      issue_r <= 1'b0;
+      stage1_valid_r <= 1'b0;
+      stage2_valid_r <= 1'b0;
+      done_r <= 1'b0;
+      success_r <= 1'b0;
     end else begin
+      done_r <= 1'b0;
       case (state_r)
         ALLOC_IDLE: begin
           if (i_start) begin
-            state_r <= ALLOC_PREPARE;
+            state_r <= ALLOC_MATCH;
           end
-          result_valid_r <= 1'b0;
         end
-        ALLOC_PREPARE: begin
-          index_r <= '0;
+        ALLOC_MATCH: begin
+          issue_r <= 1'b1;
           state_r <= ALLOC_SEARCH;
         end
         ALLOC_SEARCH: begin
-          if (search_done) begin
+          if (finish) begin
+            issue_r <= 1'b0;
+            stage1_valid_r <= 1'b0;
+            stage2_valid_r <= 1'b0;
+            done_r <= 1'b1;
+            success_r <= stage2_fits_r;
             state_r <= ALLOC_IDLE;
-            result_valid_r <= 1'b0;
           end else begin
-            result_valid_r <= 1'b1;
-            result_fits_r  <= fits;
-            result_index_r <= index_r;
-            if (index_r != last_index) begin
-              index_r <= index_r + 1'b1;
+            if (last_candidate) begin
+              issue_r <= 1'b0;
             end
+            stage1_valid_r <= issue_r;
+            stage2_valid_r <= stage1_valid_r;
           end
         end
         default: state_r <= ALLOC_IDLE;
@@ -206,33 +202,52 @@ module mbst_bira_alloc #(
     end
   end
 
+  // datapath
   always_ff @(posedge i_clk) begin
     if (state_r == ALLOC_IDLE && i_start) begin
       valid_r <= i_entry_valid;
-      list_r <= row_list(i_entry_valid, i_entry_row, i_entry_bit);
+      row_r <= i_entry_row;
+      bit_r <= i_entry_bit;
       free_rows_r <= i_free_rows;
       free_columns_r <= i_free_columns;
     end
-    if (state_r == ALLOC_SEARCH && !search_done) begin
-      result_r <= current;
-      result_distinct_r <= distinct;
+
+    if (state_r == ALLOC_MATCH) begin
+      same_row_r  <= same_row;
+      same_bit_r  <= same_bit;
+      candidate_r <= '0;
+    end else if (issue_r) begin
+      candidate_r <= next_candidate(candidate_r);
+    end
+
+    stage1_last_r <= last_candidate;
+    stage1_candidate_r <= candidate_r;
+    stage1_remaining_r <= remaining;
+
+    stage2_last_r <= stage1_last_r;
+    stage2_fits_r <= fits;
+    stage2_candidate_r <= stage1_candidate_r;
+    stage2_distinct_r <= distinct;
+
+    if (finish) begin
+      rows_r <= '0;
+      column_entries_r <= '0;
+      if (stage2_fits_r) begin
+        column_entries_r <= stage2_distinct_r;
+        if (stage2_candidate_r.size != 2'd0) begin
+          rows_r[0] <= '{valid: 1'b1, row: row_r[stage2_candidate_r.first]};
+        end
+        if (stage2_candidate_r.size == 2'd2) begin
+          rows_r[1] <= '{valid: 1'b1, row: row_r[stage2_candidate_r.second]};
+        end
+      end
     end
   end
 
-  // result
-  assign o_done = search_done;
-  assign o_success = result_fits_r;
-  assign o_column_entries = result_distinct_r;
-
-  always_comb begin
-    o_rows = '0;
-    if (result_r.size >= 2'd1) begin
-      o_rows[0] = '{valid: 1'b1, row: list_r.position_row[result_r.first]};
-    end
-    if (result_r.size == 2'd2) begin
-      o_rows[1] = '{valid: 1'b1, row: list_r.position_row[result_r.second]};
-    end
-  end
+  assign o_done = done_r;
+  assign o_success = success_r;
+  assign o_rows = rows_r;
+  assign o_column_entries = column_entries_r;
 
 `ifndef SYNTHESIS
   a_start_idle :
@@ -241,8 +256,13 @@ module mbst_bira_alloc #(
 
   a_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == ALLOC_SEARCH |-> index_r <= last_index)
+    state_r == ALLOC_SEARCH && issue_r |-> candidate_r.size <= 2'd2
+        && (candidate_r.size != 2'd2 || candidate_r.first < candidate_r.second))
   else $error("mbst_bira_alloc: search ran past its last candidate");
+
+  a_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done)
+  else $error("mbst_bira_alloc: done held for more than one cycle");
 `endif
 
 endmodule

@@ -56,6 +56,10 @@ module mbst_bira_fuse #(
   fuse_word_t word_r;
   logic [31:0] word_crc;
   logic word_good;
+  logic check_valid_r;
+  logic check_good_r;
+  logic [WORD_INDEX_W-1:0] check_macro_r;
+  logic [95:0] check_data_r;
   logic load_done_r;
   logic [7:0] bad_count_r;
   logic crc_fault_r;
@@ -68,6 +72,7 @@ module mbst_bira_fuse #(
       loading_r <= 1'b1;
       ready_r <= 1'b0;
       word_valid_r <= 1'b0;
+      check_valid_r <= 1'b0;
       load_done_r <= 1'b0;
       bad_count_r <= '0;
       crc_fault_r <= 1'b0;
@@ -78,13 +83,14 @@ module mbst_bira_fuse #(
       end
       ready_r <= loading_r && !load_end;
       word_valid_r <= ready_r && i_fuse_valid;
-      if (word_valid_r && !word_good) begin
+      check_valid_r <= word_valid_r;
+      if (check_valid_r && !check_good_r) begin
         crc_fault_r <= 1'b1;
         if (bad_count_r != 8'hFF) begin
           bad_count_r <= bad_count_r + 1'b1;
         end
       end
-      if (!loading_r && !word_valid_r) begin
+      if (!loading_r && !word_valid_r && !check_valid_r) begin
         load_done_r <= 1'b1;
       end
     end
@@ -96,6 +102,9 @@ module mbst_bira_fuse #(
     end
   end
 
+  // The CRC result is registered before it reaches the write request, because
+  // the request feeds the repair RAM arbiter and through its grants the
+  // program state, a path that cannot take the CRC tree in the same cycle.
   mbst_bira_crc #(
       .BYTES(12)
   ) u_crc (
@@ -106,15 +115,23 @@ module mbst_bira_fuse #(
   // Words naming a macro beyond the build are dropped like corrupt ones.
   assign word_good = word_crc == word_r.crc && int'(word_r.macro) < WORDS;
 
+  always_ff @(posedge i_clk) begin
+    if (word_valid_r) begin
+      check_good_r  <= word_good;
+      check_macro_r <= WORD_INDEX_W'(word_r.macro);
+      check_data_r  <= word_r[95:0];
+    end
+  end
+
   // The load has the top priority on the repair RAM and runs before any
   // other requester, so every write is granted in its own cycle.
-  assign o_write_req = word_valid_r && word_good;
-  assign o_write_addr = WORD_INDEX_W'(word_r.macro);
-  assign o_write_data = word_r[95:0];
+  assign o_write_req  = check_valid_r && check_good_r;
+  assign o_write_addr = check_macro_r;
+  assign o_write_data = check_data_r;
   assign o_fuse_ready = ready_r;
-  assign o_load_done = load_done_r;
-  assign o_bad_count = bad_count_r;
-  assign o_crc_fault = crc_fault_r;
+  assign o_load_done  = load_done_r;
+  assign o_bad_count  = bad_count_r;
+  assign o_crc_fault  = crc_fault_r;
 
   // program requests
   program_state_e program_state_r;
