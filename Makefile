@@ -123,7 +123,22 @@ synth:
 	STA_OUT=$(SYN_BUILD) STA_NETLIST=$(SYN_BUILD)/mbst_top.v STA_LIBS="$(call corner_libs,SS) $(MACRO_LIBS)" \
 		sta -no_init -exit syn/sta.tcl 2>&1 | grep -v 'Warning 1212' | tee $(SYN_BUILD)/sta.log
 
+# One unit mapped as in make synth and timed on its own, with its ports
+# constrained like top-level ports, for example make synth-bira.
+SYN_PATHS ?= 3
+
+.PRECIOUS: $(SYN_BUILD)/%.v
+
+synth-%: $(SYN_BUILD)/%.v
+	$(call need,sta)
+	STA_OUT=$(SYN_BUILD) STA_UNIT=$* STA_NETLIST=$< STA_PATHS=$(SYN_PATHS) \
+		STA_LIBS="$(call corner_libs,SS) $(MACRO_LIBS)" \
+		sta -no_init -exit syn/sta_unit.tcl 2>&1 | grep -v 'Warning 1212' | tee $(SYN_BUILD)/$*_sta.log
+
 $(SYN_BUILD)/%.v: $(RTL) syn/synth.tcl
+	$(call need,yosys)
+	$(call need_flow)
+	mkdir -p $(SYN_BUILD)
 	$(SYN_ENV) SYN_UNIT=$* TMPDIR=/tmp nice yosys -q -l $(SYN_BUILD)/$*.log -c syn/synth.tcl \
 		|| { tail -n 30 $(SYN_BUILD)/$*.log; exit 1; }
 

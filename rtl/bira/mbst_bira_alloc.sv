@@ -25,13 +25,9 @@ module mbst_bira_alloc #(
 
   localparam int POSITION_W = $clog2(CAM_DEPTH);
   localparam int COUNT_W_LOCAL = $clog2(CAM_DEPTH + 1);
-  localparam logic [POSITION_W-1:0] LAST_ENTRY = POSITION_W'(CAM_DEPTH - 1);
 
-  // A candidate names its rows by CAM entries. Entries are in age order, so
-  // entry pairs in lexicographic order visit the row subsets in the order of
-  // the row list. A candidate whose entry repeats the row of an older entry,
-  // or is empty, leaves the same entries as one tried before it and can never
-  // be the first to fit, so such candidates need no filter.
+  // Candidates are listed by size, then in lexicographic order of the row
+  // positions: the empty set, every single row, every pair of rows.
   typedef struct packed {
     logic [1:0] size;
     logic [POSITION_W-1:0] first;
@@ -41,54 +37,41 @@ module mbst_bira_alloc #(
   typedef enum logic [1:0] {
     ALLOC_IDLE,
     ALLOC_MATCH,
+    ALLOC_RANK,
     ALLOC_SEARCH
   } alloc_state_e;
 
-  function automatic candidate_t next_candidate(input candidate_t current);
-    candidate_t following;
-    following = current;
-    case (current.size)
-      2'd0: begin
-        following.size  = 2'd1;
-        following.first = '0;
-      end
-      2'd1: begin
-        if (current.first != LAST_ENTRY) begin
-          following.first = current.first + 1'b1;
-        end else begin
-          following.size   = 2'd2;
-          following.first  = '0;
-          following.second = POSITION_W'(1);
-        end
-      end
-      default: begin
-        if (current.second != LAST_ENTRY) begin
-          following.second = current.second + 1'b1;
-        end else begin
-          following.first  = current.first + 1'b1;
-          following.second = current.first + POSITION_W'(2);
-        end
-      end
-    endcase
-    return following;
-  endfunction
-
   alloc_state_e state_r;
 
-  // CAM copy and match tables
+  // CAM copy
   logic [CAM_DEPTH-1:0] valid_r;
   logic [CAM_DEPTH-1:0][ROW_W-1:0] row_r;
   logic [CAM_DEPTH-1:0][BIT_W-1:0] bit_r;
   logic [FREE_ROW_W-1:0] free_rows_r;
   logic [FREE_COLUMN_W-1:0] free_columns_r;
+
+  // match tables
   logic [CAM_DEPTH-1:0][CAM_DEPTH-1:0] same_row;
   logic [CAM_DEPTH-1:0][CAM_DEPTH-1:0] same_row_r;
   logic [CAM_DEPTH-1:0][CAM_DEPTH-1:0] same_bit;
   logic [CAM_DEPTH-1:0][CAM_DEPTH-1:0] same_bit_r;
+  logic [CAM_DEPTH-1:0] oldest;
+  logic [CAM_DEPTH-1:0] oldest_r;
+
+  // row list: entries by row position, and the row at each position
+  logic [CAM_DEPTH-1:0][CAM_DEPTH-1:0] in_position;
+  logic [CAM_DEPTH-1:0][CAM_DEPTH-1:0] in_position_r;
+  logic [CAM_DEPTH-1:0][ROW_W-1:0] position_row;
+  logic [CAM_DEPTH-1:0][ROW_W-1:0] position_row_r;
+  logic [COUNT_W_LOCAL-1:0] row_total;
+  logic one_row_r;
+  logic two_rows_r;
+  logic [POSITION_W-1:0] last_position_r;
 
   // enumeration
   logic issue_r;
   candidate_t candidate_r;
+  candidate_t following;
   logic last_candidate;
 
   // stage 1: entries left after the candidate rows
@@ -118,22 +101,69 @@ module mbst_bira_alloc #(
   // match tables
   always_comb begin
     for (int entry = 0; entry < CAM_DEPTH; entry++) begin
+      oldest[entry] = valid_r[entry];
       for (int other = 0; other < CAM_DEPTH; other++) begin
         same_row[entry][other] = valid_r[other] && row_r[other] == row_r[entry];
         same_bit[entry][other] = other < entry && bit_r[other] == bit_r[entry];
+        if (other < entry && same_row[entry][other]) begin
+          oldest[entry] = 1'b0;
+        end
       end
     end
   end
 
-  // The search ends after the last candidate that the free rows allow, so no
-  // candidate has more rows than are free.
+  // row positions, in order of each row's oldest entry
   always_comb begin
-    case (free_rows_r)
-      FREE_ROW_W'(0): last_candidate = 1'b1;
-      FREE_ROW_W'(1): last_candidate = candidate_r.size == 2'd1 && candidate_r.first == LAST_ENTRY;
-      default:
-      last_candidate = candidate_r.size == 2'd2 && candidate_r.second == LAST_ENTRY
-          && candidate_r.first == LAST_ENTRY - POSITION_W'(1);
+    logic [CAM_DEPTH-1:0][COUNT_W_LOCAL-1:0] rank;
+    row_total = '0;
+    for (int entry = 0; entry < CAM_DEPTH; entry++) begin
+      rank[entry] = row_total;
+      row_total   = row_total + COUNT_W_LOCAL'(oldest_r[entry]);
+    end
+    in_position  = '0;
+    position_row = '0;
+    for (int other = 0; other < CAM_DEPTH; other++) begin
+      for (int position = 0; position < CAM_DEPTH; position++) begin
+        if (oldest_r[other] && rank[other] == COUNT_W_LOCAL'(position)) begin
+          position_row[position] = position_row[position] | row_r[other];
+          for (int entry = 0; entry < CAM_DEPTH; entry++) begin
+            in_position[entry][position] = in_position[entry][position] | same_row_r[entry][other];
+          end
+        end
+      end
+    end
+  end
+
+  // Only positions that hold a row are enumerated, and only as many rows as
+  // are free, so every candidate is one the exhaustive search tries.
+  always_comb begin
+    following = candidate_r;
+    last_candidate = 1'b0;
+    case (candidate_r.size)
+      2'd0: begin
+        following.size  = 2'd1;
+        following.first = '0;
+        last_candidate  = !one_row_r;
+      end
+      2'd1: begin
+        if (candidate_r.first != last_position_r) begin
+          following.first = candidate_r.first + 1'b1;
+        end else begin
+          following.size   = 2'd2;
+          following.first  = '0;
+          following.second = POSITION_W'(1);
+          last_candidate   = !two_rows_r;
+        end
+      end
+      default: begin
+        if (candidate_r.second != last_position_r) begin
+          following.second = candidate_r.second + 1'b1;
+        end else begin
+          following.first  = candidate_r.first + 1'b1;
+          following.second = candidate_r.first + POSITION_W'(2);
+          last_candidate   = candidate_r.first + 1'b1 == last_position_r;
+        end
+      end
     endcase
   end
 
@@ -141,8 +171,8 @@ module mbst_bira_alloc #(
   always_comb begin
     for (int entry = 0; entry < CAM_DEPTH; entry++) begin
       remaining[entry] = valid_r[entry]
-          && !(candidate_r.size != 2'd0 && same_row_r[entry][candidate_r.first])
-          && !(candidate_r.size == 2'd2 && same_row_r[entry][candidate_r.second]);
+          && !(candidate_r.size != 2'd0 && in_position_r[entry][candidate_r.first])
+          && !(candidate_r.size == 2'd2 && in_position_r[entry][candidate_r.second]);
     end
   end
 
@@ -178,6 +208,9 @@ module mbst_bira_alloc #(
           end
         end
         ALLOC_MATCH: begin
+          state_r <= ALLOC_RANK;
+        end
+        ALLOC_RANK: begin
           issue_r <= 1'b1;
           state_r <= ALLOC_SEARCH;
         end
@@ -213,11 +246,20 @@ module mbst_bira_alloc #(
     end
 
     if (state_r == ALLOC_MATCH) begin
-      same_row_r  <= same_row;
-      same_bit_r  <= same_bit;
+      same_row_r <= same_row;
+      same_bit_r <= same_bit;
+      oldest_r   <= oldest;
+    end
+
+    if (state_r == ALLOC_RANK) begin
+      in_position_r <= in_position;
+      position_row_r <= position_row;
+      one_row_r <= free_rows_r != '0 && row_total != '0;
+      two_rows_r <= free_rows_r > FREE_ROW_W'(1) && row_total > COUNT_W_LOCAL'(1);
+      last_position_r <= POSITION_W'(row_total - 1'b1);
       candidate_r <= '0;
     end else if (issue_r) begin
-      candidate_r <= next_candidate(candidate_r);
+      candidate_r <= following;
     end
 
     stage1_last_r <= last_candidate;
@@ -235,10 +277,10 @@ module mbst_bira_alloc #(
       if (stage2_fits_r) begin
         column_entries_r <= stage2_distinct_r;
         if (stage2_candidate_r.size != 2'd0) begin
-          rows_r[0] <= '{valid: 1'b1, row: row_r[stage2_candidate_r.first]};
+          rows_r[0] <= '{valid: 1'b1, row: position_row_r[stage2_candidate_r.first]};
         end
         if (stage2_candidate_r.size == 2'd2) begin
-          rows_r[1] <= '{valid: 1'b1, row: row_r[stage2_candidate_r.second]};
+          rows_r[1] <= '{valid: 1'b1, row: position_row_r[stage2_candidate_r.second]};
         end
       end
     end
@@ -256,8 +298,10 @@ module mbst_bira_alloc #(
 
   a_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == ALLOC_SEARCH && issue_r |-> candidate_r.size <= 2'd2
-        && (candidate_r.size != 2'd2 || candidate_r.first < candidate_r.second))
+    state_r == ALLOC_SEARCH && issue_r |-> (FREE_ROW_W + 1)'(candidate_r.size) <= (FREE_ROW_W + 1)'(
+      free_rows_r
+  ) && (candidate_r.size == 2'd0 || candidate_r.first <= last_position_r) && (candidate_r.size != 2'd2
+      || candidate_r.first < candidate_r.second && candidate_r.second <= last_position_r))
   else $error("mbst_bira_alloc: search ran past its last candidate");
 
   a_done_pulse :
