@@ -3,12 +3,13 @@
 Mirach-BIST is implemented on the ASAP7 PDK with the RVT standard cells and the
 platform's fake RAM macros, using OpenROAD-flow-scripts (ORFS) found through
 `FLOW_HOME`. The RAM wrappers map every array over 4,096 bits to the macros when
-`MBST_ASAP7_MACROS` is defined, and both flows define it. Three make targets
+`MBST_ASAP7_MACROS` is defined, and both flows define it. Four make targets
 cover implementation, and none of them runs in the per-landing CI.
 
 | Target | Does |
 |---|---|
 | `make synth` | maps the full default design and times it before placement |
+| `make synth-<unit>` | maps one unit as `make synth` does and times it alone |
 | `make pnr` | takes units through the stock ORFS flow, one at a time |
 | `make fault-coverage` | measures random-pattern stuck-at coverage of `mbst_march` and `mbst_sched` with kyupy |
 
@@ -68,6 +69,14 @@ endpoint) in `build/syn/sta.log`, with the full paths in
 the reset nets drive every flop of their domain without a buffer, so this run
 adds false paths from the four reset ports, and reset timing is checked only
 in the layout.
+
+`make synth-<unit>` (for example `make synth-bira`) builds the same unit
+netlist and times the unit as the top, so its ports take the delays of
+top-level ports. Paths between flops, from inputs and to outputs are reported
+as separate groups, `SYN_PATHS` of each (by default 3), in
+`build/syn/<unit>_sta.log`. The full paths are written to
+`build/syn/<unit>_setup_paths.txt` and every endpoint's worst slack to
+`build/syn/<unit>_setup_endpoints.txt`.
 
 ## Layout
 
@@ -150,12 +159,35 @@ it in Yosys. The design has 574,715 cells, of which 81,995 are flops, and
 | `mbst_bira` | 139,160 | 14,303 | 19,097.3 | -1,871.8 |
 | `mbst_osc` | 8,193 | 1,346 | 1,180.5 | 1,033.1 |
 
-`mbst_bira` misses timing before placement. Its worst paths run from the fuse
-word register through the CRC check into the fuse program state
-(`g_repair.u_fuse`), about 4.4 ns, and from the spare allocation into
-`new_columns_r` of the engines, about 4.1 ns. The paths to the top-level
-outputs have 1,641.7 ps of slack, and every hold check passes with ideal
-clocks.
+`mbst_bira` missed timing in that run, by 1,871.8 ps, on the paths from the
+fuse word register through the CRC check into the fuse program state
+(`g_repair.u_fuse`) and from the spare allocation into `new_columns_r` of the
+engines. The paths to the top-level outputs had 1,641.7 ps of slack, and
+every hold check passed with ideal clocks.
+
+The fuse CRC is now a parity tree per bit with its result registered before
+the write request, and the allocator is pipelined with registered outputs.
+`make synth-bira` then gives the figures below (Yosys took 1,258 seconds).
+Every endpoint meets setup, and the total negative slack is zero.
+
+| Cells | Flops | Area (µm²) | Setup, flops (ps) | Setup, inputs (ps) | Setup, outputs (ps) | Hold (ps) |
+|---|---|---|---|---|---|---|
+| 144,065 | 16,617 | 20,275.1 | 129.8 | 1,356.8 | 1,642.2 | 47.9 |
+
+The three worst paths start at the round-robin pointer of the repair RAM
+arbiter (`g_repair.last_r`) and reach the fuse program state through the
+program read grant.
+
+| Endpoint | Arrival (ps) | Slack (ps) |
+|---|---|---|
+| `g_repair.u_fuse.prog_valid_r` | 2,360.9 | 129.8 |
+| `g_repair.u_fuse.program_state_r[0]` | 2,345.8 | 144.9 |
+| `g_repair.u_fuse.program_state_r[3]` | 2,326.6 | 152.5 |
+
+The next groups of endpoints are the CAM registers of the engines (481.7 ps)
+and `new_columns_r` (532.7 ps, from its own lowest-bit search). The
+allocator's worst path has 1,665.1 ps of slack and the fuse CRC check
+1,677.0 ps.
 
 Two units have been laid out, each with `make pnr PNR_UNITS=<unit>`. Both
 route every net with no DRC violation and meet setup and hold at both corners.
