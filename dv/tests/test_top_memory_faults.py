@@ -1,0 +1,51 @@
+from collections import Counter
+from pathlib import Path
+
+from env import builds
+from model import records as rec
+from top_memory_faults import BUILTIN, PROGRAMS, coverage, draw_cases, table, variants
+
+HERE = Path(__file__).resolve().parent
+
+
+def test_memory_fault_cases_model():
+    cases = draw_cases()
+    outcomes = {case.number: case.outcome() for case in cases}
+    print("\n".join(table(cases, outcomes)))
+
+    # every value of every dimension is drawn
+    counts = coverage(cases)
+    assert set(counts["class"]) == {variant.name for variant in variants()}
+    assert set(counts["direction"]) == {"-", "below", "above"}
+    assert set(counts["distance"]) == {"-", "near", "far"}
+    assert set(counts["order"]) == set(PROGRAMS)
+    assert set(counts["addressing"]) == {"fast row", "fast column"}
+    assert len(counts["background"]) == 4
+    assert set(counts["latency"]) == {1, 2, 3}
+    assert set(counts["data width"]) == {"full", "narrow"}
+    assert set(counts["retry"]) == {False, True}
+    assert set(counts["repair"]) == {False, True}
+    assert max(Counter(case.boot for case in cases).values()) <= rec.MAX_OFFLINE_TESTS
+
+    # the weaker programs let some of their own cases through
+    for program in PROGRAMS:
+        passed = [outcomes[case.number]["status"] == rec.STATUS_PASS for case in cases if case.program == program]
+        print(f"{' '.join(program)}: {sum(passed)} of {len(passed)} cases escape")
+        if program[0] in ("MATS+", "March X"):
+            assert any(passed) and not all(passed), f"{program}: {sum(passed)} of {len(passed)} cases escape"
+
+    # the same faults under each program of the ladder: every step finds faults the one below misses
+    ladder = [(("MATS+", order), ("March X", order)) for order in ("up", "down")]
+    ladder += [(("March X", order), BUILTIN) for order in ("up", "down")]
+    detected = {}
+    for case in cases:
+        for program in {program for step in ladder for program in step}:
+            detected[case.number, program] = case.outcome(program=program)["status"] != rec.STATUS_PASS
+    for weak, strong in ladder:
+        gaps = [case.number for case in cases if detected[case.number, strong] and not detected[case.number, weak]]
+        assert gaps, f"{weak} finds every fault that {strong} finds"
+        print(f"{' '.join(weak)}: {len(gaps)} of {len(cases)} faults found by {' '.join(strong)} only")
+
+
+def test_top_memory_faults():
+    builds.run(HERE / "top_memory_faults.py", seed=17)
