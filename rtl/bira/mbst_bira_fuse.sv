@@ -42,10 +42,11 @@ module mbst_bira_fuse #(
   localparam int MACRO_INDEX_W = GROUP_MACROS > 1 ? $clog2(GROUP_MACROS) : 1;
   localparam int GROUP_INDEX_W = NUM_GROUPS > 1 ? $clog2(NUM_GROUPS) : 1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PROGRAM_IDLE,
     PROGRAM_READ,
     PROGRAM_WAIT,
+    PROGRAM_CHECK,
     PROGRAM_HOLD
   } program_state_e;
 
@@ -142,8 +143,10 @@ module mbst_bira_fuse #(
   logic [MACRO_INDEX_W-1:0] pick_macro;
   logic [GROUP_MACROS-1:0] group_bits;
   logic [WORD_INDEX_W-1:0] pick;
+  logic [WORDS-1:0] clear_r;
   logic pick_cancel;
   logic cancelled_r;
+  logic read_ok_r;
   logic prog_valid_r;
   fuse_word_t prog_data_r;
 
@@ -171,17 +174,24 @@ module mbst_bira_fuse #(
   // A newer repair of the picked macro replaces a verified one that was not
   // yet sent, and is only sent after its own verifying run. A read already
   // granted still returns its data, which is then dropped.
-  assign pick_cancel = i_program_clear[pick_r];
+  // The clears come from the engines' commits, which follow the repair RAM
+  // grant of the same cycle, so they are registered before the picked macro
+  // is selected. The read result waits in PROGRAM_CHECK for the clear of its
+  // own cycle.
+  assign pick_cancel = clear_r[pick_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       program_state_r <= PROGRAM_IDLE;
       pending_r <= '0;
+      clear_r <= '0;
       pick_r <= '0;
       cancelled_r <= 1'b0;
+      read_ok_r <= 1'b0;
       prog_valid_r <= 1'b0;
     end else begin
       pending_r <= (pending_r & ~i_program_clear) | i_program_set;
+      clear_r   <= i_program_clear;
       case (program_state_r)
         PROGRAM_IDLE: begin
           if (|group_any) begin
@@ -204,12 +214,16 @@ module mbst_bira_fuse #(
             cancelled_r <= 1'b1;
           end
           if (i_read_valid) begin
-            if (i_read_ok && !cancelled_r && !pick_cancel) begin
-              prog_valid_r <= 1'b1;
-              program_state_r <= PROGRAM_HOLD;
-            end else begin
-              program_state_r <= PROGRAM_IDLE;
-            end
+            read_ok_r <= i_read_ok;
+            program_state_r <= PROGRAM_CHECK;
+          end
+        end
+        PROGRAM_CHECK: begin
+          if (read_ok_r && !cancelled_r && !pick_cancel) begin
+            prog_valid_r <= 1'b1;
+            program_state_r <= PROGRAM_HOLD;
+          end else begin
+            program_state_r <= PROGRAM_IDLE;
           end
         end
         PROGRAM_HOLD: begin
