@@ -166,28 +166,29 @@ engines. The paths to the top-level outputs had 1,641.7 ps of slack, and
 every hold check passed with ideal clocks.
 
 The fuse CRC is now a parity tree per bit with its result registered before
-the write request, and the allocator is pipelined with registered outputs.
-`make synth-bira` then gives the figures below (Yosys took 1,258 seconds).
-Every endpoint meets setup, and the total negative slack is zero.
+the write request, the engines' program clears are registered in the fuse
+unit, and the allocator is pipelined with registered outputs. With the
+line-rate fault capture also in place, `make synth-bira` gives the figures
+below (Yosys took 701 seconds). Every endpoint meets setup, and the total
+negative slack is zero.
 
 | Cells | Flops | Area (µm²) | Setup, flops (ps) | Setup, inputs (ps) | Setup, outputs (ps) | Hold (ps) |
 |---|---|---|---|---|---|---|
-| 144,065 | 16,617 | 20,275.1 | 129.8 | 1,356.8 | 1,642.2 | 47.9 |
+| 185,033 | 19,531 | 25,284.0 | 424.5 | 1,386.9 | 1,642.2 | 47.9 |
 
 The three worst paths start at the round-robin pointer of the repair RAM
-arbiter (`g_repair.last_r`) and reach the fuse program state through the
-program read grant.
+arbiter (`g_repair.last_r`) and pass through an engine's commit into the
+pending program requests of the fuse unit.
 
 | Endpoint | Arrival (ps) | Slack (ps) |
 |---|---|---|
-| `g_repair.u_fuse.prog_valid_r` | 2,360.9 | 129.8 |
-| `g_repair.u_fuse.program_state_r[0]` | 2,345.8 | 144.9 |
-| `g_repair.u_fuse.program_state_r[3]` | 2,326.6 | 152.5 |
+| `g_repair.u_fuse.pending_r[220]` | 2,067.1 | 424.5 |
+| `g_repair.u_fuse.pending_r[236]` | 2,067.1 | 424.5 |
+| `g_repair.u_fuse.pending_r[92]` | 2,066.0 | 425.6 |
 
-The next groups of endpoints are the CAM registers of the engines (481.7 ps)
-and `new_columns_r` (532.7 ps, from its own lowest-bit search). The
-allocator's worst path has 1,665.1 ps of slack and the fuse CRC check
-1,677.0 ps.
+The worst paths into other registers have these slacks: the registered
+clears 444.4 ps, the CAM 527.8 ps, `new_columns_r` 627.9 ps, the fuse program
+state 810.7 ps, the fuse CRC check 1,655.4 ps and the allocator 1,678.2 ps.
 
 Two units have been laid out, each with `make pnr PNR_UNITS=<unit>`. Both
 route every net with no DRC violation and meet setup and hold at both corners.
