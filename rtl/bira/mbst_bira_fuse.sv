@@ -42,10 +42,11 @@ module mbst_bira_fuse #(
   localparam int MACRO_INDEX_W = GROUP_MACROS > 1 ? $clog2(GROUP_MACROS) : 1;
   localparam int GROUP_INDEX_W = NUM_GROUPS > 1 ? $clog2(NUM_GROUPS) : 1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PROGRAM_IDLE,
     PROGRAM_READ,
     PROGRAM_WAIT,
+    PROGRAM_CHECK,
     PROGRAM_HOLD
   } program_state_e;
 
@@ -56,6 +57,10 @@ module mbst_bira_fuse #(
   fuse_word_t word_r;
   logic [31:0] word_crc;
   logic word_good;
+  logic check_valid_r;
+  logic check_good_r;
+  logic [WORD_INDEX_W-1:0] check_macro_r;
+  logic [95:0] check_data_r;
   logic load_done_r;
   logic [7:0] bad_count_r;
   logic crc_fault_r;
@@ -68,6 +73,7 @@ module mbst_bira_fuse #(
       loading_r <= 1'b1;
       ready_r <= 1'b0;
       word_valid_r <= 1'b0;
+      check_valid_r <= 1'b0;
       load_done_r <= 1'b0;
       bad_count_r <= '0;
       crc_fault_r <= 1'b0;
@@ -78,13 +84,14 @@ module mbst_bira_fuse #(
       end
       ready_r <= loading_r && !load_end;
       word_valid_r <= ready_r && i_fuse_valid;
-      if (word_valid_r && !word_good) begin
+      check_valid_r <= word_valid_r;
+      if (check_valid_r && !check_good_r) begin
         crc_fault_r <= 1'b1;
         if (bad_count_r != 8'hFF) begin
           bad_count_r <= bad_count_r + 1'b1;
         end
       end
-      if (!loading_r && !word_valid_r) begin
+      if (!loading_r && !word_valid_r && !check_valid_r) begin
         load_done_r <= 1'b1;
       end
     end
@@ -96,6 +103,9 @@ module mbst_bira_fuse #(
     end
   end
 
+  // The CRC result is registered before it reaches the write request, because
+  // the request feeds the repair RAM arbiter and through its grants the
+  // program state, a path that cannot take the CRC tree in the same cycle.
   mbst_bira_crc #(
       .BYTES(12)
   ) u_crc (
@@ -106,15 +116,23 @@ module mbst_bira_fuse #(
   // Words naming a macro beyond the build are dropped like corrupt ones.
   assign word_good = word_crc == word_r.crc && int'(word_r.macro) < WORDS;
 
+  always_ff @(posedge i_clk) begin
+    if (word_valid_r) begin
+      check_good_r  <= word_good;
+      check_macro_r <= WORD_INDEX_W'(word_r.macro);
+      check_data_r  <= word_r[95:0];
+    end
+  end
+
   // The load has the top priority on the repair RAM and runs before any
   // other requester, so every write is granted in its own cycle.
-  assign o_write_req = word_valid_r && word_good;
-  assign o_write_addr = WORD_INDEX_W'(word_r.macro);
-  assign o_write_data = word_r[95:0];
+  assign o_write_req  = check_valid_r && check_good_r;
+  assign o_write_addr = check_macro_r;
+  assign o_write_data = check_data_r;
   assign o_fuse_ready = ready_r;
-  assign o_load_done = load_done_r;
-  assign o_bad_count = bad_count_r;
-  assign o_crc_fault = crc_fault_r;
+  assign o_load_done  = load_done_r;
+  assign o_bad_count  = bad_count_r;
+  assign o_crc_fault  = crc_fault_r;
 
   // program requests
   program_state_e program_state_r;
@@ -125,8 +143,10 @@ module mbst_bira_fuse #(
   logic [MACRO_INDEX_W-1:0] pick_macro;
   logic [GROUP_MACROS-1:0] group_bits;
   logic [WORD_INDEX_W-1:0] pick;
+  logic [WORDS-1:0] clear_r;
   logic pick_cancel;
   logic cancelled_r;
+  logic read_ok_r;
   logic prog_valid_r;
   fuse_word_t prog_data_r;
 
@@ -154,17 +174,24 @@ module mbst_bira_fuse #(
   // A newer repair of the picked macro replaces a verified one that was not
   // yet sent, and is only sent after its own verifying run. A read already
   // granted still returns its data, which is then dropped.
-  assign pick_cancel = i_program_clear[pick_r];
+  // The clears come from the engines' commits, which follow the repair RAM
+  // grant of the same cycle, so they are registered before the picked macro
+  // is selected. The read result waits in PROGRAM_CHECK for the clear of its
+  // own cycle.
+  assign pick_cancel = clear_r[pick_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       program_state_r <= PROGRAM_IDLE;
       pending_r <= '0;
+      clear_r <= '0;
       pick_r <= '0;
       cancelled_r <= 1'b0;
+      read_ok_r <= 1'b0;
       prog_valid_r <= 1'b0;
     end else begin
       pending_r <= (pending_r & ~i_program_clear) | i_program_set;
+      clear_r   <= i_program_clear;
       case (program_state_r)
         PROGRAM_IDLE: begin
           if (|group_any) begin
@@ -187,12 +214,16 @@ module mbst_bira_fuse #(
             cancelled_r <= 1'b1;
           end
           if (i_read_valid) begin
-            if (i_read_ok && !cancelled_r && !pick_cancel) begin
-              prog_valid_r <= 1'b1;
-              program_state_r <= PROGRAM_HOLD;
-            end else begin
-              program_state_r <= PROGRAM_IDLE;
-            end
+            read_ok_r <= i_read_ok;
+            program_state_r <= PROGRAM_CHECK;
+          end
+        end
+        PROGRAM_CHECK: begin
+          if (read_ok_r && !cancelled_r && !pick_cancel) begin
+            prog_valid_r <= 1'b1;
+            program_state_r <= PROGRAM_HOLD;
+          end else begin
+            program_state_r <= PROGRAM_IDLE;
           end
         end
         PROGRAM_HOLD: begin
