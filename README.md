@@ -62,8 +62,8 @@ ASAP7 and verified with cocotb on Verilator against a Python reference model.
 | Path | Contents |
 |---|---|
 | `rtl/` | one folder per unit, `rtl/common` (package, RAM and synchronizer wrappers), `rtl/mbst.f` |
-| `dv/` | cocotb tests (`dv/unit`, `dv/tests`), environment (`dv/env`), reference model (`dv/model`) |
-| `doc/` | interface specification, architecture, design review |
+| `dv/` | cocotb tests (`dv/unit`, `dv/tests`), environment and port monitors (`dv/env`), reference model (`dv/model`), cover points (`dv/cover`) |
+| `doc/` | interface specification, architecture, verification, formal proofs, design review |
 | `sw/mbst_regs.h` | register header for firmware |
 | `syn/` | elaboration script, synthesis and layout configuration |
 | `scripts/` | phase-shifter table generator and tool scripts |
@@ -73,13 +73,17 @@ ASAP7 and verified with cocotb on Verilator against a Python reference model.
 ```
 make setup            # Python venv with the pinned test packages
 make lint elab test   # lint, elaboration and tests of the default and reduced builds
+make coverage         # merged line, branch and cover-point coverage of the last make test
+make formal           # SymbiYosys proofs and the Verilator runs of the same properties
 make mutants          # the 30 deliberate test bugs of dv/mutants/mutants.csv
 ```
 
 `.ci/run` installs the system packages and runs `make setup` followed by
-the two commands above. `make test TESTS=expr` runs a subset, and
-`make test-slow` runs the long top-level tests that CI leaves out. `make
-formal`, `make synth`, `make pnr` and `make fault-coverage` run outside CI.
+the targets above. `make test TESTS=expr` runs a subset (for example
+`TESTS=top_random` for the seeded random regression), and `make test-slow`
+runs the long forms of two top-level tests whose short forms run in `make
+test`. `make synth`, `make synth-<unit>`, `make pnr` and `make
+fault-coverage` run outside CI.
 
 ## Measured results
 
@@ -91,9 +95,11 @@ by a run that is not listed.
 | March C- on 4,096 words, read latency 1 / 2 / 3 | at most 10N + 32 | 10N + 16 / 17 / 18 | `make test` (dv/unit/march) |
 | LBIST per-pattern overhead | at most 4 cycles | within 4 (printed by the test) | `make test` (dv/unit/prpg) |
 | Trim within ±0.5% in at most 32 windows, 40 seeded runs, 1,024 counts, ±3 noise, 2% outliers | at least 95% | 39 of 40, 30 windows each | `make test` (dv/unit/osc) |
-| LBIST per-pattern overhead at the top level, 16 partitions at the shortest legal interval | at most 4 cycles | 1 cycle | `make test-slow` (top_review) |
+| LBIST per-pattern overhead at the top level, 16 partitions at the shortest legal interval | at most 4 cycles | 1 cycle | `make test` (top_review) |
 | March C- at the top level, N = 4,096, read latency 1 / 2 / 3, first access to last read data | at most 10N + 32 | 10N + 1 / 2 / 3 | `make test` (top_figures) |
-| Stuck-at coverage with 16,384 PRPG patterns, full scan, `mbst_march` / `mbst_sched` | at least 90% | 95.58% / 81.33% (missed) | `make fault-coverage` |
+| March C- with repair, N = 4,096, one stuck-at column (3 CAM writes), start to last read data | at most 10N + 32 + 16 per CAM write | 10N + 6 | `make test` (dv/unit/bira, bira_rate) |
+| The same at the top level, first access to last read data, first / verifying run | at most 10N + 80 / 10N + 32 | 10N + 1 / 10N + 1 | `make test` (top_repair_rate) |
+| Stuck-at coverage with 16,384 PRPG patterns, full scan, `mbst_march` / `mbst_sched` | at least 90% | 95.63% / 96.60% | `make fault-coverage` |
 | Worst setup slack before placement, slow corner, 2.5 ns | at least 0 | -1,871.8 ps in `mbst_bira` (missed), all other units positive | `make synth` |
 
 `syn/README.md` gives the synthesis, layout and coverage runs in full. Only
