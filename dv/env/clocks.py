@@ -1,5 +1,9 @@
+import math
+import random
+
 from cocotb.clock import Clock
-from cocotb.triggers import First, RisingEdge, Timer, ValueChange
+from cocotb.triggers import Event, First, RisingEdge, Timer, ValueChange
+from cocotb.utils import get_sim_time
 
 from model import trim
 
@@ -16,6 +20,7 @@ class Pll:
         self.dut = bench.dut
         self.mode = "normal"
         self.lock_delay = (100, 300)
+        self.chatter_pulses = 4
         self.select_delay = (4, 16)
         self.lock = 0
         self.selected = False
@@ -54,7 +59,7 @@ class Pll:
         if self.mode == "never":
             return
         if self.mode == "chatter":
-            for _ in range(4):
+            for _ in range(self.chatter_pulses):
                 self._set_lock(1)
                 await self.bench.cycles(rng.randint(20, 600))
                 self._set_lock(0)
@@ -143,3 +148,140 @@ class Oscillator:
             await Timer(self.jitter_interval_ns, "ns")
             if self.jitter and self.codes is not None:
                 self._retune(*self.codes, jitter=rng.uniform(-self.jitter, self.jitter))
+
+
+class NoisyOscillator(Oscillator):
+    """i_osc_clk following model(coarse, fine, temp) counts per window, with phase noise that
+    moves a window count by up to +-noise, and seeded phase steps (outliers) at a given rate
+    per window. The clock is retuned only at its own falling edges, so the edge times are
+    known exactly and any window count can be recomputed from the segment list."""
+
+    def __init__(self, bench, model, window, noise=3, outlier_rate=0.0, outlier_span=(30, 80), seed=1, signal="i_osc_clk"):
+        super().__init__(bench)
+        self.signal = getattr(bench.dut, signal)
+        self.follow_codes = signal == "i_osc_clk"
+        self.planned = []
+        self.model = model
+        self.window = window
+        self.noise = noise
+        self.outlier_rate = outlier_rate
+        self.outlier_span = outlier_span
+        self.segment_ps = (400_000, 800_000)
+        self.burst_ps = 250_000
+        self.rng = random.Random(seed)
+        self.on_codes = None
+        self.segments = []
+        self.bursts = []
+        self.changes = []
+        self._changed = Event()
+        self._cycles = 0
+        self._phase = 0.0
+        self._slip = 0
+        self._next_burst = None
+
+    def frequency(self, coarse, fine, temp):
+        """Cycles per ps."""
+        return max(1.0, self.model.ideal(coarse, fine, temp)) / (self.window * REF_PERIOD_PS)
+
+    def start(self):
+        self.codes = (0, 64, 8)
+        self._plan_burst(0)
+        if self.follow_codes:
+            self.bench.start_task(self._watch())
+        self.bench.start_task(self._drive())
+
+    def step_at(self, time, step):
+        """A phase step of step cycles (an outlier) starting at time (ps)."""
+        self.planned.append((time, step))
+        self.planned.sort()
+
+    def _plan_burst(self, now):
+        if self.outlier_rate:
+            mean = self.window * REF_PERIOD_PS / self.outlier_rate
+            self._next_burst = now + self.rng.expovariate(1.0 / mean)
+
+    async def _watch(self):
+        dut = self.dut
+        while True:
+            await First(ValueChange(dut.o_trim_coarse), ValueChange(dut.o_trim_fine), ValueChange(dut.o_trim_temp))
+            try:
+                codes = self._read_codes()
+            except ValueError:
+                continue
+            now = get_sim_time("ps")
+            self.history.append((self.bench.cycle, codes))
+            self.changes.append((now, codes))
+            if self.on_codes is not None:
+                self.on_codes(now, codes)
+            self.codes = codes
+            self._changed.set()
+
+    async def _drive(self):
+        codes = self.codes
+        while True:
+            now = get_sim_time("ps")
+            frequency = self.frequency(*codes)
+            duration = self.rng.uniform(*self.segment_ps)
+            step = None
+            if self.planned and self.planned[0][0] <= now:
+                step = self.planned.pop(0)[1]
+            elif self.planned:
+                duration = min(duration, max(self.planned[0][0] - now, 1_000))
+            if step is None and self._next_burst is not None and now >= self._next_burst:
+                low, high = self.outlier_span
+                step = self.rng.choice((-1, 1)) * self.rng.randint(low, high)
+                self._plan_burst(now + self.burst_ps)
+            if step is not None:
+                duration = self.burst_ps
+                step = max(step, 4 - int(frequency * duration))
+                self._slip += step
+                self.bursts.append((now, duration, step))
+            error = self.rng.uniform(-self.noise / 2, self.noise / 2)
+            cycles = max(1, round(self._phase + frequency * duration + self._slip + error - self._cycles))
+            period = max(2, round(duration / cycles))
+            self._start_segment(now, period, cycles)
+
+            self._changed.clear()
+            await First(Timer(cycles * period, "ps"), self._changed.wait())
+            elapsed = get_sim_time("ps") - now
+            if elapsed < cycles * period:
+                # codes changed: finish the period in flight and retune at its falling edge
+                done = math.ceil(elapsed / period)
+                if done * period > elapsed:
+                    await Timer(done * period - elapsed, "ps")
+                self.segments[-1] = (now, period, self.segments[-1][2], done)
+                cycles = done
+            self._cycles += cycles
+            self._phase += frequency * cycles * period
+            codes = self.codes
+
+    def _start_segment(self, now, period, cycles):
+        if self.clock is not None:
+            self.clock.stop()
+        self.period = period
+        self.segments.append((now, period, self._cycles, cycles))
+        self.clock = Clock(self.signal, period, unit="ps", period_high=period // 2, impl="gpi")
+        self.clock.start(start_high=False)
+
+    def edges(self, time):
+        """Rising edges of i_osc_clk up to and including time (ps)."""
+        low, high = 0, len(self.segments)
+        while high - low > 1:
+            middle = (low + high) // 2
+            if self.segments[middle][0] <= time:
+                low = middle
+            else:
+                high = middle
+        start, period, before, cycles = self.segments[low]
+        if time < start:
+            return before
+        first = start + period - period // 2
+        if time < first:
+            return before
+        return before + min(cycles, (time - first) // period + 1)
+
+    def count(self, start, end):
+        return self.edges(end) - self.edges(start)
+
+    def ideal_count(self, coarse, fine, temp):
+        return self.model.ideal(coarse, fine, temp)
