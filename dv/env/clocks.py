@@ -208,7 +208,7 @@ class NoisyOscillator(Oscillator):
                 codes = self._read_codes()
             except ValueError:
                 continue
-            now = get_sim_time("ps")
+            now = int(get_sim_time("ps"))
             self.history.append((self.bench.cycle, codes))
             self.changes.append((now, codes))
             if self.on_codes is not None:
@@ -219,7 +219,7 @@ class NoisyOscillator(Oscillator):
     async def _drive(self):
         codes = self.codes
         while True:
-            now = get_sim_time("ps")
+            now = int(get_sim_time("ps"))
             frequency = self.frequency(*codes)
             duration = self.rng.uniform(*self.segment_ps)
             step = None
@@ -243,7 +243,7 @@ class NoisyOscillator(Oscillator):
 
             self._changed.clear()
             await First(Timer(cycles * period, "ps"), self._changed.wait())
-            elapsed = get_sim_time("ps") - now
+            elapsed = int(get_sim_time("ps")) - now
             if elapsed < cycles * period:
                 # codes changed: finish the period in flight and retune at its falling edge
                 done = math.ceil(elapsed / period)

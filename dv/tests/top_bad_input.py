@@ -31,7 +31,7 @@ async def trim_and_trace_records_out_of_range(dut):
         ("trim window 65,537", image.set_payload_field(good, trim_index, "window", rec.MAX_WINDOW + 1)),
         ("trace two samples", image.set_payload_field(good, trace_index, "samples", 2)),
         ("trace window 255", image.set_payload_field(good, trace_index, "window", rec.MIN_WINDOW - 1)),
-        ("trace oscillator low above high", image.set_payload_field(good, trace_index, "osc_low", 0xFFFFF)),
+        ("trace oscillator low above high", image.set_payload_field(image.set_payload_field(good, trace_index, "osc_low", 900), trace_index, "osc_high", 899)),
         ("trace pll low above high", image.set_payload_field(image.set_payload_field(good, trace_index, "pll_low", 700), trace_index, "pll_high", 699)),
     ]
 

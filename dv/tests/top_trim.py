@@ -63,7 +63,7 @@ def scenario_for(targets, watchdog=64):
 
 async def ref_phase(dut):
     await RisingEdge(dut.i_ref_clk)
-    return get_sim_time("ps") % REF_PS
+    return int(get_sim_time("ps")) % REF_PS
 
 
 def first_edge(time, phase):
@@ -234,7 +234,6 @@ async def trim_runs(dut, seed, count, first_run=0):
         entry = scenario.entries[run]
         name = f"run {first_run + run}"
         after = runs[run + 1][0][0] if run + 1 < len(runs) else None
-        bench.osc.model = models[run]
         replay = RunReplay(bench.osc, changes, after, phase, entry, FUSE_CODES)
         record = by_entry.get(run)
         seen = record.detail_fields() if record else {"count": -1}
@@ -373,7 +372,7 @@ async def trace_outliers_and_limits(dut):
     for name, osc_steps, pll_steps in trace_cases(osc_count, pll_count):
         locks = len(bench.pll.lock_changes)
         await bench.apb.write(rec.REG_SESSION_CTRL, rec.SESSION_CTRL_LAYOUT.pack(target=rec.ONLINE_TARGET_CLOCK, start=1))
-        origin = get_sim_time("ps")
+        origin = int(get_sim_time("ps"))
         for index, step in osc_steps.items():
             bench.osc.step_at(window_middle(origin, index), step)
 
@@ -383,7 +382,7 @@ async def trace_outliers_and_limits(dut):
             await bench.cycles(100)
             rises = [cycle for cycle, value in bench.pll.lock_changes[locks:] if value]
             if rises and pll_origin is None:
-                pll_origin = get_sim_time("ps") - (bench.cycle - rises[0]) * CORE_PS + LOCK_QUALIFY_PS
+                pll_origin = int(get_sim_time("ps")) - (bench.cycle - rises[0]) * CORE_PS + LOCK_QUALIFY_PS
                 for index, step in pll_steps.items():
                     pll.step_at(window_middle(pll_origin, index), step)
             if await bench.apb.session_state() == rec.SESSION_IDLE:
