@@ -1,5 +1,6 @@
+import concurrent.futures
 import json
-import os
+import multiprocessing
 from pathlib import Path
 
 import pytest
@@ -10,6 +11,7 @@ from model import trace
 
 HERE = Path(__file__).resolve().parent
 RUNS = 40
+SHARES = 2
 
 
 def test_trace_model_filters_one_outlier():
@@ -41,17 +43,49 @@ def test_top_trace():
     builds.run(HERE / "top_trim.py", seed=8, testcase="trace_outliers_and_limits")
 
 
+def run_share(first, count, folder):
+    """One share of the trim runs in a simulator process of its own."""
+    import sys
+
+    import runner
+
+    sys.path.insert(0, str(HERE))
+    parameters, _ = builds.BUILDS["default"]
+    simulator = runner.build(parameters=parameters, name="top/default")
+    results = folder / f"runs_{first}.json"
+    env = {"TRIM_RESULTS": str(results), "TRIM_RUNS": str(count), "TRIM_FIRST_RUN": str(first)}
+    try:
+        simulator.test(
+            test_module=["top_trim"],
+            hdl_toplevel=runner.TOP,
+            testcase="trim_target_runs",
+            seed=9 + first,
+            extra_env=env,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{9 + first}"],
+            test_dir=simulator.build_dir / f"top_trim_{first}",
+        )
+    except SystemExit as error:
+        return f"runs {first} to {first + count - 1}: simulation failed ({error})"
+    return None
+
+
 @pytest.mark.slow
 def test_top_trim_figure(tmp_path):
-    results = tmp_path / "trim_figure.json"
-    os.environ["TRIM_RESULTS"] = str(results)
-    os.environ["TRIM_RUNS"] = str(RUNS)
-    try:
-        builds.run(HERE / "top_trim.py", seed=9, testcase="trim_target_runs")
-    finally:
-        del os.environ["TRIM_RESULTS"], os.environ["TRIM_RUNS"]
-    figure = json.loads(results.read_text())
-    print("\n".join(figure["lines"]))
-    print(f"{figure['good']} of {figure['runs']} trims within +-0.5% of target in at most 32 windows")
-    assert figure["runs"] == RUNS
-    assert figure["good"] >= 0.95 * RUNS, f"{figure['good']} of {RUNS} trims within +-0.5% in at most 32 windows"
+    # two simulator processes, because one top-level process takes too long for 40 trims
+    shares = [(first, RUNS // SHARES) for first in range(0, RUNS, RUNS // SHARES)]
+    context = multiprocessing.get_context("fork")
+    with concurrent.futures.ProcessPoolExecutor(SHARES, mp_context=context) as pool:
+        failures = list(pool.map(run_share, *zip(*shares), [tmp_path] * SHARES))
+    good = 0
+    runs = 0
+    for first, _ in shares:
+        results = tmp_path / f"runs_{first}.json"
+        assert results.exists(), f"runs from {first}: no results written"
+        share = json.loads(results.read_text())
+        print("\n".join(share["lines"]))
+        good += share["good"]
+        runs += share["runs"]
+    print(f"{good} of {runs} trims within +-0.5% of target in at most 32 windows")
+    assert runs == RUNS
+    assert good >= 0.95 * RUNS, f"{good} of {RUNS} trims within +-0.5% in at most 32 windows"
+    assert not any(failures), "; ".join(failure for failure in failures if failure)

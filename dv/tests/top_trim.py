@@ -423,6 +423,6 @@ async def trace_outliers_and_limits(dut):
             await bench.apb.write(rec.REG_FAULT_STATUS, sources)
         if trim_outputs(dut) != FUSE_CODES:
             problems.append(f"{name}: trim outputs {trim_outputs(dut)} after a trace")
-        if dut.o_pll_req.value.to_unsigned():
+        if int(dut.o_pll_req.value):
             problems.append(f"{name}: PLL request still up after the trace")
     offline.conclude(bench, problems)
