@@ -245,7 +245,7 @@ class NoisyOscillator(Oscillator):
             await First(Timer(cycles * period, "ps"), self._changed.wait())
             elapsed = int(get_sim_time("ps")) - now
             if elapsed < cycles * period:
-                # codes changed: finish the period in flight and retune at its falling edge
+                # retune at the end of the period in flight
                 done = math.ceil(elapsed / period)
                 if done * period > elapsed:
                     await Timer(done * period - elapsed, "ps")
@@ -264,7 +264,7 @@ class NoisyOscillator(Oscillator):
         self.clock.start(start_high=False)
 
     def edges(self, time):
-        """Rising edges of i_osc_clk up to and including time (ps)."""
+        """Rising edges of the clock up to and including time (ps)."""
         low, high = 0, len(self.segments)
         while high - low > 1:
             middle = (low + high) // 2

@@ -4,6 +4,7 @@ from env import bootcheck, offline
 from env.bench import Bench
 from env.corner_session import aborted_record, empty_offline, run_online, skipped_record
 from env.scenario import LbistEntry, MbistEntry, Scenario, TraceEntry, TrimEntry
+from env.scoreboard import compare
 from model import image, march
 from model import records as rec
 
@@ -133,8 +134,6 @@ async def chattering_quiesce_acknowledge(dut):
     bench.start_task(watch_clamp())
     await run_online(bench, partition, 40_000)
     records = await bench.apb.drain()
-    from env.scoreboard import compare
-
     expected = {
         0: skipped_record(0, lbist, rec.CAUSE_QUIESCE_TIMEOUT, online=1),
         1: skipped_record(1, mbist, rec.CAUSE_QUIESCE_TIMEOUT, online=1),

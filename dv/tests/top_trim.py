@@ -28,9 +28,9 @@ RECIPROCAL = round(4096 / FINE_STEP)
 SETTLE_REF = 64 * CORE_PS // REF_PS
 GROUPS = [trim.COARSE_WINDOWS] * trim.COARSE_BITS + [trim.FINE_WINDOWS] * 3
 
-# Window placement inside a group of constant codes, in reference cycles: the first window
-# opens HEAD cycles after the codes change and the next every STRIDE cycles. The interface
-# leaves the handshake gaps open, so every pair in these ranges is tried.
+# Window placement inside a group of constant codes, in reference cycles. The first window
+# opens HEAD cycles after the codes change and the next ones every STRIDE cycles. The
+# handshake gaps are not specified, so every pair in these ranges is tried.
 HEAD = range(SETTLE_REF, SETTLE_REF + 25)
 STRIDE = range(WINDOW, WINDOW + 11)
 NOMINAL = (SETTLE_REF + 6, WINDOW + 4)
@@ -40,7 +40,8 @@ log = logging.getLogger("cocotb.trim")
 
 
 def run_oscillator(seed):
-    """One chip: oscillator curve drawn from the seed, around 1,024 counts per window."""
+    """Oscillator curve of one chip, drawn from the seed. It runs near 400 MHz, so that the
+    shortest window carries about 1,024 counts."""
     rng = random.Random(seed)
     return trim.Oscillator(
         base=rng.uniform(280, 360),
@@ -86,13 +87,12 @@ class RunReplay:
     """The trim search of one run, from the codes seen at the ports and the counts the
     oscillator gave in every window placement that fits the group timing."""
 
-    def __init__(self, oscillator, changes, after, phase, entry, fuse_codes):
+    def __init__(self, oscillator, changes, after, phase, entry):
         self.oscillator = oscillator
         self.changes = changes
         self.after = after
         self.phase = phase
         self.entry = entry
-        self.fuse_codes = fuse_codes
         self.problems = []
         self.groups = []
         self._build()
@@ -234,7 +234,7 @@ async def trim_runs(dut, seed, count, first_run=0):
         entry = scenario.entries[run]
         name = f"run {first_run + run}"
         after = runs[run + 1][0][0] if run + 1 < len(runs) else None
-        replay = RunReplay(bench.osc, changes, after, phase, entry, FUSE_CODES)
+        replay = RunReplay(bench.osc, changes, after, phase, entry)
         record = by_entry.get(run)
         seen = record.detail_fields() if record else {"count": -1}
         result = replay.model(seen["count"], TABLE, FUSE_CODES[2])
