@@ -373,7 +373,9 @@ lock counts as qualified after 1,024 consecutive cycles of the synchronized
 ``i_pll_lock`` high, and any low cycle restarts the count. If lock does not
 qualify within the lock timeout (``CLOCK_CFG`` register, units of 1,024
 cycles) the lock-timeout fault is raised, every running at-speed LBIST ends
-as skipped, and the request is dropped until every requester has let go.
+as skipped, a trace that waits for its PLL windows ends as described under
+Oscillator trace, and the request is dropped until every requester has let
+go.
 After qualification and while an at-speed LBIST runs, ``o_clk_sel_req``
 rises and the controller waits for the synchronized ``i_clk_sel_ack``
 within the clock-select timeout (cycles). No at-speed capture is requested
@@ -507,16 +509,28 @@ first of: schedule parity error (cause none), target timed out, quiesce
 timeout or loss, over budget. When several abort requests reach a slot in
 the same cycle, the cause recorded is the first of: quiesce loss, lock
 loss, clock-select timeout, lock timeout, watchdog. A slot that reports its
-own pass or fail in the cycle of an abort keeps its own status. No entry is
-dispatched in the cycle of a quiesce or lock event or in the cycle after
-it. After a lock loss, lock timeout or clock-select timeout, no at-speed
-LBIST is started until the records of every at-speed LBIST that the event
-aborted have been pushed, because the PLL request must fall before it can
-rise again. Younger entries of other kinds can be dispatched meanwhile,
-within the limit of four pass-overs. A retry that cannot start (its descriptor reads back with
-bad parity, or its partition lost quiesce between the runs) ends the entry
-with one run and a zero detail, keeping the first run's status and cause in
-the first case and as fail with cause quiesce loss in the second.
+own pass or fail in the cycle of an abort keeps its own status.
+
+A quiesce timeout or loss holds the entries of its partition, and a lock
+loss, lock timeout or clock-select timeout holds the at-speed LBIST
+entries. A held entry is not dispatched in the cycle of the event or in the
+cycle after it. Nothing is dispatched in a cycle where the oldest eligible
+entry is held, and entries that the event does not hold can be dispatched
+in the cycle of the event. After a lock loss, lock timeout or clock-select
+timeout, no at-speed LBIST is started until the records of every at-speed
+LBIST that the event aborted have been pushed, because the PLL request must
+fall before it can rise again. Younger entries of other kinds can be
+dispatched meanwhile, within the limit of four pass-overs.
+
+A retry that cannot start ends the entry with one run, and its record
+carries the detail of the first run. This happens when the descriptor reads
+back with bad parity, and the record then keeps the first run's status and
+cause. It also happens when the partition loses quiesce after the first run
+has completed, and the record is then fail with cause quiesce loss. A
+quiesce loss during the soft-repair chain shift that ends a march run with
+a new repair is one such case. Whether the loss reaches the scheduler
+before or after that run completes, the record names the first failing read
+of the run that allocated the repair, and the verifying run is not started.
 
 Every test watchdog starts when its run starts, is restarted for a retry,
 and expires ``watchdog`` times 1,024 cycles later unless the run has
@@ -561,7 +575,7 @@ record in the result queue.
      - 0
    * - 127:32
      - detail
-     - kind-specific, from the last run, 0 for a skip without a run
+     - kind-specific, from the last run started, 0 for a skip without a run
 
 .. list-table::
    :header-rows: 1
@@ -1374,6 +1388,15 @@ trace fails with cause trace limit at the first filtered count outside its
 low and high limits, and with cause invalid window on an invalid window.
 Otherwise it passes. The record carries the trim codes in use and the last
 filtered count, which is the failing one on a fail.
+
+A lock timeout while the trace waits for lock ends the run at once with
+status skipped and cause lock timeout, without a retry. Its record has the
+usual detail, so the count is the last filtered oscillator count and the
+windows used are the oscillator windows. The trim outputs return to the
+fuse codes, also when an earlier trim had passed. The clock unit raises the
+lock-timeout fault, and no oscillator test fault is raised. A lock timeout
+during a trim or during the oscillator windows of a trace has no effect on
+the oscillator unit.
 
 Counter domains
 ---------------

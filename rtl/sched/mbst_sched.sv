@@ -73,7 +73,7 @@ module mbst_sched
   logic session_done_r;
   logic [SCAN_W-1:0] entries_r;
   logic [SCAN_W-1:0] scan_r;
-  logic active;
+  logic active_r;
   logic session_start;
   logic online_start;
   logic online_accept;
@@ -139,19 +139,23 @@ module mbst_sched
   cause_e [NUM_SLOTS-1:0] slot_cause;
   logic [NUM_PARTITIONS-1:0] partition_running;
   logic [NUM_ENGINES-1:0] engine_busy;
+  logic slots_idle;
+  logic engine_free;
   logic [SUM_W-1:0] weight_sum;
   logic lock_hold;
   logic slots_parity_error;
 
   // dispatch
-  logic event_now;
   logic lock_event_now;
-  logic event_r;
   logic lock_event_r;
+  logic [NUM_PARTITIONS-1:0] quiesce_event_now;
+  logic [NUM_PARTITIONS-1:0] quiesce_event_r;
+  logic [WINDOW_DEPTH-1:0] window_held;
   logic issued_r;
   logic issue_open;
   logic [POSITION_W-1:0] pick;
   logic pick_found;
+  logic pick_held;
   test_desc_t pick_desc;
   logic [ENTRY_W-1:0] pick_entry;
   logic pick_skip;
@@ -178,12 +182,14 @@ module mbst_sched
   logic retry_issue;
   result_status_e cancel_status;
   cause_e cancel_cause;
+  logic [DETAIL_W-1:0] retry_detail;
 
   // records
   logic record_busy;
   logic [SLOT_W-1:0] record_slot;
   logic record_retry;
   cause_e record_retry_cause;
+  logic [DETAIL_W-1:0] record_retry_detail;
   logic record_release;
   logic record_timed_out;
   test_kind_e record_timed_out_kind;
@@ -210,13 +216,12 @@ module mbst_sched
   logic unused_inputs;
 
   // session state machine
-  assign active = state_r == SESSION_OFFLINE || state_r == SESSION_ONLINE;
   assign online_accept = ONLINE_EN && i_online_cmd.valid &&
       (i_online_cmd.target < ONLINE_TARGET_W'(NUM_PARTITIONS) ||
        (OSC_EN && i_online_cmd.target == ONLINE_TARGET_W'(ONLINE_TARGET_CLOCK)));
   assign scan_done = scan_r >= entries_r;
   assign drained = scan_done && !read1_valid_r && !read2_valid_r && window_fill == '0 &&
-      !(|slot_busy) && !record_busy && !o_push_valid;
+      slots_idle && !record_busy && !o_push_valid;
 
   always_comb begin
     state_nxt = state_r;
@@ -263,6 +268,7 @@ module mbst_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r          <= SESSION_RESET;
+      active_r         <= 1'b0;
       session_online_r <= 1'b0;
       session_target_r <= '0;
       session_end_r    <= 1'b0;
@@ -271,6 +277,8 @@ module mbst_sched
       scan_r           <= '0;
     end else begin
       state_r        <= state_nxt;
+      // kept in its own flop, which scan sets more often than a state decode
+      active_r       <= state_nxt == SESSION_OFFLINE || state_nxt == SESSION_ONLINE;
       session_end_r  <= end_now;
       session_done_r <= done_now;
       if (session_start) begin
@@ -338,8 +346,8 @@ module mbst_sched
   assign refill_inflight = FILL_W'(read1_valid_r && !read1_retry_r) +
       FILL_W'(read2_valid_r && !read2_retry_r);
 
-  assign retry_read = active && |retry_candidates && !retry_inflight && !write_r;
-  assign refill_read = active && !scan_done && !write_r && !retry_read &&
+  assign retry_read = active_r && |retry_candidates && !retry_inflight && !write_r;
+  assign refill_read = active_r && !scan_done && !write_r && !retry_read &&
       (window_fill + refill_inflight) < FILL_W'(WINDOW_DEPTH);
 
   always_ff @(posedge i_clk) begin
@@ -434,9 +442,9 @@ module mbst_sched
       .i_weight_sum(weight_sum),
       .i_rq_level(i_rq_level),
       .i_reservations(reservations_r),
-      .i_any_busy(|slot_busy),
+      .i_any_busy(!slots_idle),
       .i_partition_running(partition_running),
-      .i_engine_free(!(&engine_busy)),
+      .i_engine_free(engine_free),
       .i_osc_busy(slot_busy[SLOT_OSC]),
       .i_lock_hold(lock_hold),
       .i_window_open(i_window_open),
@@ -451,12 +459,26 @@ module mbst_sched
   );
 
   // dispatch
-  // Verdicts are a cycle old. A dispatch or an abort source in the last two
-  // cycles may have changed what they were based on, so no entry is
-  // dispatched until a fresh verdict is ready.
+  // Verdicts are a cycle old, so a candidate that an event of this or the last
+  // cycle concerns is held until a fresh verdict is ready. Holding only those
+  // keeps an OR of all 35 event inputs, which scan cannot set low, out of the
+  // dispatch path.
   assign lock_event_now = i_lock_lost || i_lock_timeout || i_clksel_timeout;
-  assign event_now = lock_event_now || |i_quiesce_lost || |i_quiesce_timeout;
-  assign issue_open = active && !issued_r && !retry_inflight && !event_now && !event_r;
+  assign quiesce_event_now = i_quiesce_lost | i_quiesce_timeout;
+
+  for (genvar position = 0; position < WINDOW_DEPTH; position++) begin : g_held
+    logic partition_kind;
+    logic at_speed_lbist;
+
+    assign partition_kind = window_kind[position] == KIND_LBIST ||
+        window_kind[position] == KIND_MBIST;
+    assign at_speed_lbist = window_kind[position] == KIND_LBIST && window_at_speed[position];
+    assign window_held[position] = (partition_kind &&
+        (quiesce_event_now[window_target[position]] || quiesce_event_r[window_target[position]])) ||
+        (at_speed_lbist && (lock_event_now || lock_event_r));
+  end
+
+  assign issue_open = active_r && !issued_r && !retry_inflight;
 
   always_comb begin
     pick = '0;
@@ -472,22 +494,14 @@ module mbst_sched
   assign pick_desc = window_desc[pick];
   assign pick_entry = window_entry[pick];
   assign pick_skip = verdict_skip[pick];
+  assign pick_held = window_held[pick];
   assign pick_partition = pick_desc.common.kind == KIND_LBIST ||
       pick_desc.common.kind == KIND_MBIST;
 
   // a skip record waits while a completion holds the push path
-  assign dispatch = issue_open && pick_found && !(pick_skip && record_busy);
+  assign dispatch = issue_open && pick_found && !pick_held && !(pick_skip && record_busy);
   assign dispatch_skip = dispatch && pick_skip;
   assign dispatch_start = dispatch && !pick_skip;
-
-  always_comb begin
-    free_engine = '0;
-    for (int engine = NUM_ENGINES - 1; engine >= 0; engine--) begin
-      if (!engine_busy[engine]) begin
-        free_engine = ENGINE_W'(engine);
-      end
-    end
-  end
 
   always_comb begin
     case (pick_desc.common.kind)
@@ -523,7 +537,7 @@ module mbst_sched
       CAUSE_QUIESCE_TIMEOUT : CAUSE_QUIESCE_LOSS;
 
   // A retry whose descriptor reads back with bad parity, or whose partition
-  // lost its quiesce in the gap, ends with the first run's outcome.
+  // lost its quiesce in the gap, ends with the first run's outcome and detail.
   assign retry_cancel = retry_arrive && (read2_error_r || retry_quiesce);
   assign retry_defer = retry_arrive && !retry_cancel && slot_at_speed[retry_slot] &&
       (lock_hold || lock_event_now || lock_event_r);
@@ -542,10 +556,10 @@ module mbst_sched
   // start bus
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      start_valid_r <= '0;
-      issued_r      <= 1'b0;
-      event_r       <= 1'b0;
-      lock_event_r  <= 1'b0;
+      start_valid_r   <= '0;
+      issued_r        <= 1'b0;
+      lock_event_r    <= 1'b0;
+      quiesce_event_r <= '0;
     end else begin
       start_valid_r <= '0;
       if (dispatch_start) begin
@@ -553,9 +567,9 @@ module mbst_sched
       end else if (retry_issue) begin
         start_valid_r[retry_slot] <= 1'b1;
       end
-      issued_r     <= dispatch || retry_issue;
-      event_r      <= event_now;
-      lock_event_r <= lock_event_now;
+      issued_r        <= dispatch || retry_issue;
+      lock_event_r    <= lock_event_now;
+      quiesce_event_r <= quiesce_event_now;
     end
   end
 
@@ -612,6 +626,9 @@ module mbst_sched
       .o_cause(slot_cause),
       .o_partition_running(partition_running),
       .o_engine_busy(engine_busy),
+      .o_idle(slots_idle),
+      .o_engine_free(engine_free),
+      .o_free_engine(free_engine),
       .o_weight_sum(weight_sum),
       .o_lock_hold(lock_hold),
       .o_parity_error(slots_parity_error)
@@ -628,6 +645,7 @@ module mbst_sched
       side_record.status = cancel_status;
       side_record.runs   = 2'd1;
       side_record.cause  = cancel_cause;
+      side_record.detail = retry_detail;
     end else begin
       side_record.entry  = pick_entry;
       side_record.kind   = pick_desc.common.kind;
@@ -661,6 +679,7 @@ module mbst_sched
       .o_slot(record_slot),
       .o_retry(record_retry),
       .o_retry_cause(record_retry_cause),
+      .o_retry_detail(record_retry_detail),
       .o_release(record_release),
       .o_timed_out(record_timed_out),
       .o_timed_out_kind(record_timed_out_kind),
@@ -672,11 +691,28 @@ module mbst_sched
       .o_fault_events(record_events)
   );
 
+  // first-run details
+  // A slot's detail is written when its retry is granted and read with the
+  // retry descriptor. The read word stays on the output until the retry
+  // arrives, because no other retry read is issued while one is in flight.
+  mbst_ram_1r1w #(
+      .WIDTH(DETAIL_W),
+      .DEPTH(NUM_SLOTS)
+  ) u_detail (
+      .i_clk(i_clk),
+      .i_we(record_retry),
+      .i_waddr(record_slot),
+      .i_wdata(record_retry_detail),
+      .i_re(retry_read),
+      .i_raddr(retry_pick),
+      .o_rdata(retry_detail)
+  );
+
   // result reservations
   // A reservation is taken at dispatch and returned in the push cycle, when the
   // queue level counts the record. All are returned before a session ends, so
   // the count is cleared outside sessions to drop a corrupted value.
-  assign reservations_nxt = !active ? '0 :
+  assign reservations_nxt = !active_r ? '0 :
       reservations_r + RQ_LEVEL_W'(dispatch) - RQ_LEVEL_W'(o_push_valid);
 
   always_ff @(posedge i_clk) begin
@@ -727,7 +763,7 @@ module mbst_sched
         end
       end
 
-      if (active) begin
+      if (active_r) begin
         for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
           if (!quiesce_mark_r[partition] &&
               (i_quiesce_lost[partition] || i_quiesce_timeout[partition])) begin
@@ -739,7 +775,7 @@ module mbst_sched
 
       if (end_now) begin
         window_request_r <= '0;
-      end else if (active) begin
+      end else if (active_r) begin
         window_request_r <= window_request_r | window_want;
       end
 
@@ -813,6 +849,9 @@ module mbst_sched
       outstanding_count = outstanding_count + (RQ_LEVEL_W + 1)'(outstanding_r[entry]);
     end
   end
+
+  assert property (@(posedge i_clk) disable iff (!checking)
+      active_r == (state_r == SESSION_OFFLINE || state_r == SESSION_ONLINE));
 
   // one record per dispatched entry
   assert property (@(posedge i_clk) disable iff (!checking) dispatch |-> !outstanding_r[pick_entry]);
