@@ -1,9 +1,12 @@
 from pathlib import Path
 
+import pytest
+
 from env import builds
 
-HERE = Path(__file__).resolve().parent
+MODULE = Path(__file__).resolve().parent / "top_bad_input.py"
 
 
-def test_top_bad_input():
-    builds.run(HERE / "top_bad_input.py", seed=10)
+@pytest.mark.parametrize("tests", builds.items(MODULE))
+def test_top_bad_input(tests):
+    builds.run(MODULE, seed=10, tests=tests)

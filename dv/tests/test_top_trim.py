@@ -10,6 +10,7 @@ from model import records as rec
 from model import trace
 
 HERE = Path(__file__).resolve().parent
+MODULE = HERE / "top_trim.py"
 RUNS = 40
 SHARES = 2
 
@@ -40,7 +41,7 @@ def test_trace_model_pll_limit_and_invalid_window():
 
 
 def test_top_trace():
-    builds.run(HERE / "top_trim.py", seed=8, testcase="trace_outliers_and_limits")
+    builds.run(MODULE, seed=8, tests=["trace_outliers_and_limits"])
 
 
 def run_share(first, count, folder):
