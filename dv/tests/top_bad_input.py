@@ -87,8 +87,9 @@ async def chattering_pll_lock(dut):
     records, problems = await offline.finish_session(
         bench, scenario, expected, extra_sources=1 << rec.FAULT_LOCK_TIMEOUT
     )
-    if bench.pll.select_requests:
-        problems.append(f"clock select requested without a qualified lock: {bench.pll.select_requests}")
+    selects = [cycle for cycle, value in bench.pll.select_requests if value]
+    if selects:
+        problems.append(f"clock select requested without a qualified lock at cycles {selects}")
     if bench.scan.captures[partition]:
         problems.append(f"partition {partition} captured {len(bench.scan.captures[partition])} times")
     if int(dut.o_pll_req.value):
