@@ -90,3 +90,16 @@ def test_top_trim_figure(tmp_path):
     assert runs == RUNS
     assert good >= 0.95 * RUNS, f"{good} of {RUNS} trims within +-0.5% in at most 32 windows"
     assert not any(failures), "; ".join(failure for failure in failures if failure)
+
+
+def test_top_trim_short(tmp_path):
+    # the first runs of the figure, in make test; the 40-run figure is the slow form
+    count = 4
+    failure = run_share(0, count, tmp_path)
+    results = tmp_path / "runs_0.json"
+    assert results.exists(), "no results written"
+    share = json.loads(results.read_text())
+    print("\n".join(share["lines"]))
+    assert share["runs"] == count
+    assert share["good"] >= 0.95 * count, f"{share['good']} of {count} trims within +-0.5% in at most 32 windows"
+    assert failure is None, failure
