@@ -18,3 +18,7 @@ yet built, or a weakness found by review, with its reason.
 - Top-level clock unit case: the release of the lock-event block in `mbst_clk` is tested at unit level only (`tb_clk`), because a trace reaching its PLL windows inside the capture wind-down of an aborted LBIST needs timing the top-level simulation does not reach reliably.
 - Layout: `make pnr` has been run to completion on `mbst_fault` and `mbst_osc` only. A run of `mbst_regs` stopped in clock tree synthesis, where hold repair reached the flow's buffer limit on the write-data pins of the register-file macros and on flops fed from input ports. The gate-level check of the synthesized netlist in Icarus is not built.
 - Response testbench constant: `tb_resp` keeps the shift strobe period of four cycles as a local number, because the package has no constant for it.
+- eqy proofs of the equivalent mutants (m04, m13, m19, m24, configs in `formal/eqy/`) are not rerun by CI. m04 and m13 were proved again after their files changed; the files of m19 and m24 have not changed since their proofs.
+- Trace detail on an invalid window: the specification does not give the count that a trace ending on an invalid window reports. The model reports the last filtered count, and no test checks it.
+- Two trace predictions: `trim.run_trace` (unit tests) and `dv/model/trace.py` (top level) agree but are not yet one function.
+- The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its first four runs run in `make test` as `test_top_trim_short`.
