@@ -16,7 +16,7 @@ yet built, or a weakness found by review, with its reason.
 - Random regression: `top_random` runs six seeds on the default build only, without PLL lock-loss or lock-timeout events.
 - Memory fault classes at the top (`top_memory_faults`, 252 cases) run on the default build only, with fuse programming off.
 - Top-level clock unit case: the release of the lock-event block in `mbst_clk` is tested at unit level only (`tb_clk`), because a trace reaching its PLL windows inside the capture wind-down of an aborted LBIST needs timing the top-level simulation does not reach reliably.
-- Layout: `make pnr` has been run to completion on `mbst_fault` and `mbst_osc` only. A run of `mbst_regs` stopped in clock tree synthesis, where hold repair reached the flow's buffer limit on the write-data pins of the register-file macros and on flops fed from input ports. The gate-level check of the synthesized netlist in Icarus is not built.
+- Layout: `make pnr` has been run to completion on `mbst_fault`, `mbst_osc`, `mbst_clk` and `mbst_part` only, and the layout of `mbst_clk` predates its last change. A run of `mbst_regs` stopped in clock tree synthesis, where hold repair reached the flow's buffer limit on the write-data pins of the register-file macros and on flops fed from input ports. The other units, including the pipelined `mbst_bira`, have been synthesized and timed before placement only (`make synth`, every unit positive).
 - Response testbench constant: `tb_resp` keeps the shift strobe period of four cycles as a local number, because the package has no constant for it.
 - eqy proofs of the equivalent mutants (m04, m13, m19, m24, configs in `formal/eqy/`) are not rerun by CI. m04 and m13 were proved again after their files changed; the files of m19 and m24 have not changed since their proofs.
 - Trace detail on an invalid window: the specification does not give the count that a trace ending on an invalid window reports. The model reports the last filtered count, and no test checks it.

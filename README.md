@@ -95,15 +95,17 @@ by a run that is not listed.
 | March C- on 4,096 words, read latency 1 / 2 / 3 | at most 10N + 32 | 10N + 16 / 17 / 18 | `make test` (dv/unit/march) |
 | LBIST per-pattern overhead | at most 4 cycles | within 4 (printed by the test) | `make test` (dv/unit/prpg) |
 | Trim within ±0.5% in at most 32 windows, 40 seeded runs, 1,024 counts, ±3 noise, 2% outliers | at least 95% | 39 of 40, 30 windows each | `make test` (dv/unit/osc) |
+| The same through `mbst_top`, oscillator model following the trim ports | at least 95% | 40 of 40, 30 windows each, largest error 0.198% | `make test-slow` (top_trim) |
 | LBIST per-pattern overhead at the top level, 16 partitions at the shortest legal interval | at most 4 cycles | 1 cycle | `make test` (top_review) |
 | March C- at the top level, N = 4,096, read latency 1 / 2 / 3, first access to last read data | at most 10N + 32 | 10N + 1 / 2 / 3 | `make test` (top_figures) |
 | March C- with repair, N = 4,096, one stuck-at column (3 CAM writes), start to last read data | at most 10N + 32 + 16 per CAM write | 10N + 6 | `make test` (dv/unit/bira, bira_rate) |
 | The same at the top level, first access to last read data, first / verifying run | at most 10N + 80 / 10N + 32 | 10N + 1 / 10N + 1 | `make test` (top_repair_rate) |
 | Stuck-at coverage with 16,384 PRPG patterns, full scan, `mbst_march` / `mbst_sched` | at least 90% | 95.63% / 96.60% | `make fault-coverage` |
-| Worst setup slack before placement, slow corner, 2.5 ns | at least 0 | -1,871.8 ps in `mbst_bira` (missed), all other units positive | `make synth` |
+| Worst setup slack before placement, slow corner, 2.5 ns, per unit | at least 0 | 334.6 ps (`mbst_bira`) to 1,995.2 ps (`mbst_fault`), every unit positive | `make synth` |
 
-`syn/README.md` gives the synthesis, layout and coverage runs in full. Only
-`mbst_fault` and `mbst_osc` have been laid out.
+`syn/README.md` gives the synthesis, layout and scan coverage runs in full,
+with the slack of every unit. Only `mbst_fault`, `mbst_osc`, `mbst_clk` and
+`mbst_part` have been laid out.
 
 ## Known issues
 

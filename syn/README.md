@@ -143,31 +143,32 @@ classes are printed.
 
 ## Results
 
-These figures come from the runs made when the flows were set up.
-
-`make synth` took 11 minutes 43 seconds on 8 cores, 10 minutes 11 seconds of
-it in Yosys. The design has 574,715 cells, of which 81,995 are flops, and
-84,462 µm² of cell and macro area.
+The last `make synth` of the whole default design took 17 minutes on 8 cores
+shared with other work. The design has 632,581 cells, of which 89,759 are
+flops, and 92,395.2 µm² of cell and macro area. Every unit meets setup at the
+slow corner and 2.5 ns, and every hold check passes with ideal clocks (worst
+47.3 ps, at a macro address pin of the repair RAM).
 
 | Unit | Cells | Flops | Area (µm²) | Worst setup slack (ps) |
 |---|---|---|---|---|
 | `mbst_regs` | 3,785 | 698 | 1,018.6 | 1,152.2 |
 | `mbst_boot` | 14,867 | 3,255 | 2,342.7 | 944.2 |
-| `mbst_sched` | 19,631 | 2,918 | 5,815.0 | 1,002.7 |
+| `mbst_sched` | 31,665 | 5,436 | 7,593.7 | 1,059.9 |
 | `mbst_fault` | 4,663 | 747 | 654.0 | 1,995.2 |
 | `mbst_part` | 6,762 | 1,153 | 963.9 | 1,520.6 |
-| `mbst_clk` | 2,390 | 532 | 367.7 | 1,559.7 |
-| `mbst_prpg` | 30,666 | 5,744 | 4,630.9 | 1,915.7 |
-| `mbst_resp` | 137,392 | 17,802 | 19,594.8 | 1,361.8 |
+| `mbst_clk` | 2,449 | 549 | 378.1 | 1,526.2 |
+| `mbst_prpg` | 30,974 | 5,744 | 4,656.9 | 1,909.6 |
+| `mbst_resp` | 137,493 | 17,802 | 19,591.8 | 1,410.4 |
 | `mbst_march` | 207,206 | 33,497 | 28,796.1 | 803.6 |
-| `mbst_bira` | 139,160 | 14,303 | 19,097.3 | -1,871.8 |
-| `mbst_osc` | 8,193 | 1,346 | 1,180.5 | 1,033.1 |
+| `mbst_bira` | 184,599 | 19,531 | 25,224.5 | 334.6 |
+| `mbst_osc` | 8,118 | 1,347 | 1,174.9 | 1,021.5 |
 
-`mbst_bira` missed timing in that run, by 1,871.8 ps, on the paths from the
-fuse word register through the CRC check into the fuse program state
-(`g_repair.u_fuse`) and from the spare allocation into `new_columns_r` of the
-engines. The paths to the top-level outputs had 1,641.7 ps of slack, and
-every hold check passed with ideal clocks.
+The paths to the top-level outputs have 1,642.2 ps of slack. `mbst_sched` grew
+by the flops of the first-run detail store, which the RAM wrapper builds from
+flops at its size. An earlier run, before the repair unit was pipelined, gave
+-1,871.8 ps in `mbst_bira` on the paths from the fuse word register through
+the CRC check into the fuse program state (`g_repair.u_fuse`) and from the
+spare allocation into `new_columns_r` of the engines.
 
 The fuse CRC is now a parity tree per bit with its result registered before
 the write request, the engines' program clears are registered in the fuse
@@ -194,14 +195,19 @@ The worst paths into other registers have these slacks: the registered
 clears 444.4 ps, the CAM 527.8 ps, `new_columns_r` 627.9 ps, the fuse program
 state 810.7 ps, the fuse CRC check 1,655.4 ps and the allocator 1,678.2 ps.
 
-Two units have been laid out, each with `make pnr PNR_UNITS=<unit>`. Both
-route every net with no DRC violation and meet setup and hold at both corners.
-The other nine units have not been laid out yet.
+Four units have been laid out, each with `make pnr PNR_UNITS=<unit>`. Each
+routes every net with no DRC violation and meets setup and hold at both
+corners. `mbst_clk` and `mbst_part` were laid out from the design as it was
+before the clock unit's release of the lock-event block was added, so the
+layout of `mbst_clk` is one revision behind. Run times are wall-clock on a
+machine shared with other builds.
 
 | Unit | Run time | Nets | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
 |---|---|---|---|---|---|---|
 | `mbst_fault` | 17 min | 5,393 | 1,250.1 | 10.8 | 1,514.5 | 24.8 |
 | `mbst_osc` | 34 min | 10,195 | 1,234.5 | 14.0 | 1,506.8 | 19.4 |
+| `mbst_clk` | 90 min | 3,010 | 1,243.3 | 9.3 | 1,524.4 | 25.0 |
+| `mbst_part` | 34 min | 7,414 | 1,014.1 | 15.5 | 1,418.9 | 19.5 |
 
 `make fault-coverage` took 5 to 7 minutes on 8 cores over four runs, so it is
 not part of `make test`. The gate counts are kyupy's, after it splits each
