@@ -22,10 +22,18 @@ add_clock pll i_pll_obs_clk 2500
 add_clock osc i_osc_clk 40000
 
 # port delays
-# The maximum delays leave 70% of the cycle to the block. The minimum input
-# delay is the clock-to-output time of a flop next to the port, and the
-# minimum output delay of zero means the receiver's hold time is covered by
-# its own wire.
+# The maximum delays leave 70% of the cycle to the block, and the minimum
+# output delay of zero means the receiver's hold time is covered by its own
+# wire.
+#
+# The minimum input delay includes the clock insertion delay of the launching
+# flop outside the unit. After clock tree synthesis the unit's own flops and
+# macros are clocked 90 to 190 ps after the port edge, and an input launched
+# at the bare edge showed that lag as a hold violation on every input path.
+# With a balanced chip clock tree the launching flop lags by about as much.
+# The 90 ps are 60 ps of insertion, below the 70 ps of the shallowest unit
+# tree at the fast corner (mbst_clk), and 30 ps of clock-to-output, below the
+# 32 ps of DFFHQNx1 at the fast corner.
 proc port_delays {clock ports max_in min_in max_out min_out} {
   if {[llength [get_clocks -quiet $clock]] == 0} {
     return
@@ -61,10 +69,10 @@ foreach port [get_ports *] {
   }
 }
 
-port_delays core $core_ports 750 50 750 0
-port_delays ref i_ref_rst_n 3000 50 3000 0
-port_delays osc i_osc_rst_n 12000 50 12000 0
-port_delays pll i_pll_obs_rst_n 750 50 750 0
+port_delays core $core_ports 750 90 750 0
+port_delays ref i_ref_rst_n 3000 90 3000 0
+port_delays osc i_osc_rst_n 12000 90 12000 0
+port_delays pll i_pll_obs_rst_n 750 90 750 0
 
 # clock domain crossings
 # The four clocks come from independent sources. The only crossings are the
