@@ -36,8 +36,23 @@ every other port, including the asynchronous inputs, uses `core`.
 
 | Delay | Maximum | Minimum |
 |---|---|---|
-| input | 30% of the period | 50 ps |
+| input | 30% of the period | 90 ps |
 | output | 30% of the period | 0 |
+
+The minimum input delay includes the clock insertion delay of the launching
+flop outside the unit. After clock tree synthesis a unit's own flops and
+macros are clocked 90 to 190 ps after the edge at its clock port, and with a
+balanced chip clock tree the launching flop lags by about as much. An input
+launched at the bare edge turns that lag into a hold violation on every input
+path, and in `mbst_regs` hold repair then stopped at its limit of 1,065
+buffers. The 90 ps are 60 ps of insertion, below the 70 ps of the shallowest
+unit tree at the fast corner (`mbst_clk`), and 30 ps of clock-to-output,
+below the 32 ps of `DFFHQNx1` at the fast corner.
+
+The zero minimum output delay leaves out the receiving flop's insertion in the
+same way, so a reported output hold slack is optimistic by that insertion.
+With balanced trees the real margin is the clock-to-output and path delay of
+the unit less the receiver's hold time and the skew.
 
 There are two exceptions. The four clock groups are asynchronous, because the
 only crossings are per-bit synchronizers of Gray-coded counts and running
