@@ -103,7 +103,7 @@ SYN_ENV = SYN_OUT=$(SYN_BUILD) SYN_LIBS="$(call corner_libs,SS)" SYN_MACRO_LIBS=
 	SYN_DONT_USE='*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*' SYN_DRIVER_CELL=BUFx2_ASAP7_75t_R SYN_LOAD=3.898 \
 	SYN_PERIOD=2500 SYN_TIEHI='TIEHIx1_ASAP7_75t_R H' SYN_TIELO='TIELOx1_ASAP7_75t_R L'
 
-.PHONY: synth pnr fault-coverage
+.PHONY: synth pnr fault-coverage gate
 
 # The units are mapped in parallel, one Yosys run each, then joined into one
 # netlist of mbst_top for timing.
@@ -145,6 +145,15 @@ pnr-%:
 	PNR_RESULTS=$(PNR_BUILD)/$*/results/asap7/mbst_$*/base PNR_REPORTS=$(PNR_BUILD)/$*/reports/asap7/mbst_$*/base \
 		PNR_WC_LIBS="$(call corner_libs,SS) $(MACRO_LIBS)" PNR_BC_LIBS="$(call corner_libs,FF) $(MACRO_LIBS)" \
 		openroad -exit -no_init $(PNR_BUILD)/$*/src/syn/pnr_check.tcl 2>&1 | grep -v 'STA-1212' | tee $(PNR_BUILD)/$*/check.log
+
+# gate-level simulation of the netlist from make synth, in Icarus with the
+# platform's cell models
+gate:
+	$(call need,iverilog)
+	$(call need_flow)
+	@test -x $(VENV)/bin/python || { echo "error: $(VENV) is not set up, run make setup" >&2; exit 1; }
+	@test -f $(SYN_BUILD)/mbst_top.v || { echo "error: $(SYN_BUILD)/mbst_top.v is missing, run make synth" >&2; exit 1; }
+	nice $(VENV)/bin/python dv/gate/run.py --netlist $(SYN_BUILD)/mbst_top.v
 
 fault-coverage:
 	$(call need,yosys)

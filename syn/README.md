@@ -4,12 +4,14 @@ Mirach-BIST is implemented on the ASAP7 PDK with the RVT standard cells and the
 platform's fake RAM macros, using OpenROAD-flow-scripts (ORFS) found through
 `FLOW_HOME`. The RAM wrappers map every array over 4,096 bits to the macros when
 `MBST_ASAP7_MACROS` is defined, and both flows define it. Three make targets
-cover implementation, and none of them runs in the per-landing CI.
+cover implementation, and a fourth simulates the synthesized netlist. None of
+them runs in the per-landing CI.
 
 | Target | Does |
 |---|---|
 | `make synth` | maps the full default design and times it before placement |
 | `make pnr` | takes units through the stock ORFS flow, one at a time |
+| `make gate` | simulates the netlist of `make synth` in Icarus Verilog |
 | `make fault-coverage` | measures random-pattern stuck-at coverage of `mbst_march` and `mbst_sched` with kyupy |
 
 ## Constraints
@@ -106,6 +108,39 @@ Units past 40,000 cells are laid out at reduced sizes, set in `config.mk`.
 
 The full-width compare and crossbar of `mbst_march` are timed by `make synth`
 only.
+
+## Gate-level simulation
+
+`make gate` runs cocotb tests on `build/syn/mbst_top.v` in Icarus Verilog,
+with the platform's RVT cell models and `empty.v` from `FLOW_HOME` and the
+macro models of `rtl/common/asap7_models`. It does not run `make synth`, and
+it fails when the netlist is missing. The tests run twice, with two models of
+`DFFHQx4_ASAP7_75t_R`, the only flop in the netlist.
+
+| Start | Flop model | Tests |
+|---|---|---|
+| `x` | the platform's, every flop unknown at time 0 | `outputs_known_after_reset`, `bypass_boot_and_id` |
+| `random` | `dv/gate/dff_random.v`, a random value at time 0 | `bypass_boot_and_id` |
+
+`outputs_known_after_reset` drives every input low and holds the four resets
+for six oscillator cycles. Every control output must be 0 or 1 by the end of
+the reset and again 64 core cycles after the resets are released. The data
+outputs, which matter only while their valid or enable output is asserted
+(`o_prdata`, the AXI address fields, `o_scan_in`, `o_mem_sel`, `o_mem_addr`,
+`o_mem_wdata`, `o_rep_data` and `o_fuse_prog_data`), are listed in the log
+but not checked.
+
+`bypass_boot_and_id` applies the same reset from the start and then runs the
+top-level testbench of `dv/env` on the netlist. It boots from a flash image
+with a bypass header, compares the boot status with the reference model,
+waits for the partitions to be released and reads the ID and build
+registers. The simulation runs at about 5 core cycles per second.
+
+Note that the cell models give X whenever an XOR-based select sees X on its
+unused input, where silicon settles to 0 or 1. A register without reset that
+feeds such a select shows X in the `x` start even though the design does not
+depend on its value, so a failure there is traced before it is taken as a
+design fault.
 
 ## Scan fault coverage
 
