@@ -111,16 +111,11 @@ only.
 
 ## Gate-level simulation
 
-`make gate` runs cocotb tests on `build/syn/mbst_top.v` in Icarus Verilog,
-with the platform's RVT cell models and `empty.v` from `FLOW_HOME` and the
-macro models of `rtl/common/asap7_models`. It does not run `make synth`, and
-it fails when the netlist is missing. The tests run twice, with two models of
-`DFFHQx4_ASAP7_75t_R`, the only flop in the netlist.
-
-| Start | Flop model | Tests |
-|---|---|---|
-| `x` | the platform's, every flop unknown at time 0 | `outputs_known_after_reset`, `bypass_boot_and_id` |
-| `random` | `dv/gate/dff_random.v`, a random value at time 0 | `bypass_boot_and_id` |
+`make gate` runs two cocotb tests on `build/syn/mbst_top.v` in Icarus
+Verilog, with the platform's RVT cell models and `empty.v` from `FLOW_HOME`
+and the macro models of `rtl/common/asap7_models`. It does not run `make
+synth`, and it fails when the netlist is missing. The platform's model of
+`DFFHQx4_ASAP7_75t_R`, the only flop in the netlist, starts at X.
 
 `outputs_known_after_reset` drives every input low and holds the four resets
 for six oscillator cycles. Every control output must be 0 or 1 by the end of
@@ -130,7 +125,7 @@ outputs, which matter only while their valid or enable output is asserted
 `o_mem_wdata`, `o_rep_data` and `o_fuse_prog_data`), are listed in the log
 but not checked.
 
-`bypass_boot_and_id` applies the same reset from the start and then runs the
+`bypass_boot_and_id` applies the same reset from X and then runs the
 top-level testbench of `dv/env` on the netlist. It boots from a flash image
 with a bypass header, compares the boot status with the reference model,
 waits for the partitions to be released and reads the ID and build
@@ -138,9 +133,9 @@ registers. The simulation runs at about 5 core cycles per second.
 
 Note that the cell models give X whenever an XOR-based select sees X on its
 unused input, where silicon settles to 0 or 1. A register without reset that
-feeds such a select shows X in the `x` start even though the design does not
-depend on its value, so a failure there is traced before it is taken as a
-design fault.
+feeds such a select shows X in simulation even though the design does not
+depend on its value, so a failure is traced before it is taken as a design
+fault.
 
 ## Scan fault coverage
 
@@ -209,7 +204,41 @@ clocks.
 
 Two units have been laid out, each with `make pnr PNR_UNITS=<unit>`. Both
 route every net with no DRC violation and meet setup and hold at both corners.
-The other nine units have not been laid out yet.
+The other nine units have not been laid out yet. Both were laid out with the
+earlier minimum input delay of 50 ps, which only makes their input hold
+checks harder.
+
+A layout of `mbst_regs` with the 50 ps minimum input delay stopped in clock
+tree synthesis, after hold repair had inserted 1,065 buffers and left 635
+endpoints at up to -120.7 ps. Every violating path started at an input port,
+mostly `i_push_record` into the write data of the result-queue macros and
+`i_boot_config` into the `o_config` flops. The paths between flops and into
+the macros met hold at both corners with the propagated clock, and the
+macro clock pins had been balanced against the flops. Clock tree synthesis
+and hold repair were repeated on the placed design of that run with the 90 ps
+delay, using placement parasitics. Hold repair inserted 651 buffers and met
+hold at both corners (0.3 ps at WC, 0.2 ps at BC) with setup slack of
+1,058.6 ps at WC. The full layout of `mbst_regs` has not been run with the
+new constraint.
+
+`make gate` was run on the netlist of a `make synth` run that took 24 minutes
+40 seconds on a loaded machine (604,609 cells, 84,651 flops). The Icarus
+compile takes about 80 seconds.
+
+| Test | Result |
+|---|---|
+| `outputs_known_after_reset` | passed, every control output known from the second core cycle in reset |
+| `bypass_boot_and_id` | failed, the boot status becomes X after the header |
+
+The boot fails because of the XOR-based select described above. The CRC
+state register `state_r` of `mbst_boot_crc` has no reset, and
+the first beat of a record replaces it through the select on `first_term_r`.
+In the netlist bit 19 of the new state stays X although `first_term_r` is 1,
+so the CRC check, the boot configuration and then `o_fault_rec` and
+`o_fault_unrec` become X. A reset on `state_r` would remove it. A run with
+flops that start at random values, as the RTL tests do, was tried with a
+behavioural flop model, but Icarus did not finish compiling it within 20
+minutes.
 
 | Unit | Run time | Nets | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
 |---|---|---|---|---|---|---|
