@@ -4,13 +4,15 @@ Mirach-BIST is implemented on the ASAP7 PDK with the RVT standard cells and the
 platform's fake RAM macros, using OpenROAD-flow-scripts (ORFS) found through
 `FLOW_HOME`. The RAM wrappers map every array over 4,096 bits to the macros when
 `MBST_ASAP7_MACROS` is defined, and both flows define it. Four make targets
-cover implementation, and none of them runs in the per-landing CI.
+cover implementation, and a fifth simulates the synthesized netlist. None of
+them runs in the per-landing CI.
 
 | Target | Does |
 |---|---|
 | `make synth` | maps the full default design and times it before placement |
 | `make synth-<unit>` | maps one unit as `make synth` does and times it alone |
 | `make pnr` | takes units through the stock ORFS flow, one at a time |
+| `make gate` | simulates the netlist of `make synth` in Icarus Verilog |
 | `make fault-coverage` | measures random-pattern stuck-at coverage of `mbst_march` and `mbst_sched` with kyupy |
 
 ## Constraints
@@ -37,8 +39,23 @@ every other port, including the asynchronous inputs, uses `core`.
 
 | Delay | Maximum | Minimum |
 |---|---|---|
-| input | 30% of the period | 50 ps |
+| input | 30% of the period | 90 ps |
 | output | 30% of the period | 0 |
+
+The minimum input delay includes the clock insertion delay of the launching
+flop outside the unit. After clock tree synthesis a unit's own flops and
+macros are clocked 90 to 190 ps after the edge at its clock port, and with a
+balanced chip clock tree the launching flop lags by about as much. An input
+launched at the bare edge turns that lag into a hold violation on every input
+path, and in `mbst_regs` hold repair then stopped at its limit of 1,065
+buffers. The 90 ps are 60 ps of insertion, below the 70 ps of the shallowest
+unit tree at the fast corner (`mbst_clk`), and 30 ps of clock-to-output,
+below the 32 ps of `DFFHQNx1` at the fast corner.
+
+The zero minimum output delay leaves out the receiving flop's insertion in the
+same way, so a reported output hold slack is optimistic by that insertion.
+With balanced trees the real margin is the clock-to-output and path delay of
+the unit less the receiver's hold time and the skew.
 
 There are two exceptions. The four clock groups are asynchronous, because the
 only crossings are per-bit synchronizers of Gray-coded counts and running
@@ -100,6 +117,34 @@ Units past 40,000 cells are laid out at reduced sizes, set in `config.mk`.
 
 The full-width compare and crossbar of `mbst_march` are timed by `make synth`
 only.
+
+## Gate-level simulation
+
+`make gate` runs two cocotb tests on `build/syn/mbst_top.v` in Icarus
+Verilog, with the platform's RVT cell models and `empty.v` from `FLOW_HOME`
+and the macro models of `rtl/common/asap7_models`. It does not run `make
+synth`, and it fails when the netlist is missing. The platform's model of
+`DFFHQx4_ASAP7_75t_R`, the only flop in the netlist, starts at X.
+
+`outputs_known_after_reset` drives every input low and holds the four resets
+for six oscillator cycles. Every control output must be 0 or 1 by the end of
+the reset and again 64 core cycles after the resets are released. The data
+outputs, which matter only while their valid or enable output is asserted
+(`o_prdata`, the AXI address fields, `o_scan_in`, `o_mem_sel`, `o_mem_addr`,
+`o_mem_wdata`, `o_rep_data` and `o_fuse_prog_data`), are listed in the log
+but not checked.
+
+`bypass_boot_and_id` applies the same reset from X and then runs the
+top-level testbench of `dv/env` on the netlist. It boots from a flash image
+with a bypass header, compares the boot status with the reference model,
+waits for the partitions to be released and reads the ID and build
+registers. The simulation runs at about 5 core cycles per second.
+
+Note that the cell models give X whenever an XOR-based select sees X on its
+unused input, where silicon settles to 0 or 1. A register without reset that
+feeds such a select shows X in simulation even though the design does not
+depend on its value, so a failure is traced before it is taken as a design
+fault.
 
 ## Scan fault coverage
 
@@ -199,8 +244,10 @@ Four units have been laid out, each with `make pnr PNR_UNITS=<unit>`. Each
 routes every net with no DRC violation and meets setup and hold at both
 corners. `mbst_clk` and `mbst_part` were laid out from the design as it was
 before the clock unit's release of the lock-event block was added, so the
-layout of `mbst_clk` is one revision behind. Run times are wall-clock on a
-machine shared with other builds.
+layout of `mbst_clk` is one revision behind. All four were laid out with the
+earlier minimum input delay of 50 ps, which only makes their input hold
+checks harder. Run times are wall-clock on a machine shared with other
+builds.
 
 | Unit | Run time | Nets | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
 |---|---|---|---|---|---|---|
@@ -208,6 +255,40 @@ machine shared with other builds.
 | `mbst_osc` | 34 min | 10,195 | 1,234.5 | 14.0 | 1,506.8 | 19.4 |
 | `mbst_clk` | 90 min | 3,010 | 1,243.3 | 9.3 | 1,524.4 | 25.0 |
 | `mbst_part` | 34 min | 7,414 | 1,014.1 | 15.5 | 1,418.9 | 19.5 |
+
+A layout of `mbst_regs` with the 50 ps minimum input delay stopped in clock
+tree synthesis, after hold repair had inserted 1,065 buffers and left 635
+endpoints at up to -120.7 ps. Every violating path started at an input port,
+mostly `i_push_record` into the write data of the result-queue macros and
+`i_boot_config` into the `o_config` flops. The paths between flops and into
+the macros met hold at both corners with the propagated clock, and the
+macro clock pins had been balanced against the flops. Clock tree synthesis
+and hold repair were repeated on the placed design of that run with the 90 ps
+delay, using placement parasitics. Hold repair inserted 651 buffers and met
+hold at both corners (0.3 ps at WC, 0.2 ps at BC) with setup slack of
+1,058.6 ps at WC. The full layout of `mbst_regs` has not been run with the
+new constraint.
+
+`make gate` was run on the netlist of a `make synth` run of an earlier
+revision, before the repair unit was pipelined and before the last scheduler
+and clock unit changes (604,609 cells, 84,651 flops, 24 minutes 40 seconds on
+a loaded machine). It has not been run on the current netlist. The Icarus
+compile takes about 80 seconds.
+
+| Test | Result |
+|---|---|
+| `outputs_known_after_reset` | passed, every control output known from the second core cycle in reset |
+| `bypass_boot_and_id` | failed, the boot status becomes X after the header |
+
+The boot fails because of the XOR-based select described above. The CRC
+state register `state_r` of `mbst_boot_crc` has no reset, and
+the first beat of a record replaces it through the select on `first_term_r`.
+In the netlist bit 19 of the new state stays X although `first_term_r` is 1,
+so the CRC check, the boot configuration and then `o_fault_rec` and
+`o_fault_unrec` become X. A reset on `state_r` would remove it. A run with
+flops that start at random values, as the RTL tests do, was tried with a
+behavioural flop model, but Icarus did not finish compiling it within 20
+minutes.
 
 `make fault-coverage` took 5 to 7 minutes on 8 cores over four runs, so it is
 not part of `make test`. The gate counts are kyupy's, after it splits each
