@@ -16,7 +16,9 @@ yet built, or a weakness found by review, with its reason.
 - Random regression: `top_random` runs six seeds on the default build only, without PLL lock-loss or lock-timeout events.
 - Memory fault classes at the top (`top_memory_faults`, 252 cases) run on the default build only, with fuse programming off.
 - Top-level clock unit case: the release of the lock-event block in `mbst_clk` is tested at unit level only (`tb_clk`), because a trace reaching its PLL windows inside the capture wind-down of an aborted LBIST needs timing the top-level simulation does not reach reliably.
-- Layout: `make pnr` has been run to completion on `mbst_fault`, `mbst_osc`, `mbst_clk` and `mbst_part` only, and the layout of `mbst_clk` predates its last change. A run of `mbst_regs` stopped in clock tree synthesis, where hold repair reached the flow's buffer limit on the write-data pins of the register-file macros and on flops fed from input ports. The other units, including the pipelined `mbst_bira`, have been synthesized and timed before placement only (`make synth`, every unit positive).
+- Layout: `make pnr` has been run to completion on `mbst_fault`, `mbst_osc`, `mbst_clk` and `mbst_part` only, all with the earlier minimum input delay of 50 ps, and the layout of `mbst_clk` predates its last change. A run of `mbst_regs` with 50 ps stopped in clock tree synthesis on input hold. With the present 90 ps, clock tree synthesis and hold repair on that placement met hold at both corners, but the full layout of `mbst_regs` has not been run. The other units, including the pipelined `mbst_bira`, have been synthesized and timed before placement only (`make synth`, every unit positive).
+- Gate-level boot: `make gate` test `bypass_boot_and_id` fails from an all-X start. The CRC state register `state_r` of `mbst_boot_crc` has no reset, and an XOR-mapped select in the netlist passes its X into the CRC check, the boot status and the fault lines. `outputs_known_after_reset` passes. Both ran on the netlist of an earlier revision, not the current one.
+- Output hold: the minimum output delay of zero leaves out the receiving flop's clock insertion, so the reported output hold slack is optimistic by that amount.
 - Response testbench constant: `tb_resp` keeps the shift strobe period of four cycles as a local number, because the package has no constant for it.
 - eqy proofs of the equivalent mutants (m04, m13, m19, m24, configs in `formal/eqy/`) are not rerun by CI. m04 and m13 were proved again after their files changed; the files of m19 and m24 have not changed since their proofs.
 - Trace detail on an invalid window: the specification does not give the count that a trace ending on an invalid window reports. The model reports the last filtered count, and no test checks it.
