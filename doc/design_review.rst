@@ -34,7 +34,7 @@ First review
      - high
      - The slot is the only source of a run's end. Expiry is an abort
        request, and the watchdog stops when the slot raises completion.
-     - ``tb_sched_model.dr2_expiry_behind_completions``, ``top_review.completions_meet_watchdog``, ``top_review.completions_meet_watchdog_summary``, the port monitors' one-record check
+     - ``tb_sched_model.dr2_expiry_behind_completions``, ``top_review.completions_meet_watchdog``, ``top_review.completions_meet_watchdog_summary``, the port monitors' one-record check, formal ``sched`` (retry)
    * - DR-3
      - With N not a multiple of 2^k the last patterns were never compared,
        N below 2^k compared nothing, and a signature base near the end read
@@ -51,7 +51,7 @@ First review
      - A core reset is a cold restart. Every partition is held in reset from
        its first cycle until the off-line session ends, except while its own
        window is open.
-     - ``top_reset.core_reset_mid_session``, ``top_reset.core_reset_idle_first_access``, formal ``part_channel``
+     - ``top_reset.core_reset_mid_session``, ``top_reset.core_reset_idle_first_access``, formal ``part_channel`` and ``part``
    * - DR-5
      - The temperature code came after the last measurement, a comparison
        search set only three fine bits, and the tolerance check made 35
@@ -183,7 +183,7 @@ defects that review found, each fixed in the design.
      - The CRC result is registered before the fuse program state, and the
        allocation enumerates its row candidates over several cycles with
        registered outputs.
-     - ``make synth``, ``tb_bira_alloc``, ``tb_bira``
+     - ``make synth`` (334.6 ps of slack), ``tb_bira_alloc``, ``tb_bira_crc``, ``tb_bira``
    * - CR-2
      - A stuck column fails about half of all March C- reads, and the fault
        CAM took three cycles plus one per failing bit for every failing
