@@ -218,3 +218,13 @@ defects that review found, each fixed in the design.
      - A quiesce event holds only its partition's entries and a lock event
        only at-speed LBIST, and the slot summaries are registered.
      - ``make fault-coverage``, ``test_sched_smoke``
+   * - CR-6
+     - A trace that reached its PLL windows while an aborted at-speed LBIST
+       still held the PLL after a lock loss or lock timeout kept the clock
+       unit blocked, and the trace ended only by its watchdog.
+     - medium
+     - Only the requesters present at the lock event keep the request
+       blocked. A later need gets a new request and lock qualification, or
+       ends by the lock-timeout rule.
+     - ``tb_clk.osc_need_during_lock_loss_restore``,
+       ``tb_clk.osc_need_during_lock_timeout_hold``
