@@ -111,6 +111,10 @@ class Apb:
         await self._transfer(self.master.write(address, value, strb=strobe))
         return await self._completed(count, address, error)
 
+    async def raw_write(self, address, value, strobe=0xF):
+        """A write whose PSLVERR the caller judges from the monitored transfer."""
+        await self._transfer(self.master.write(address, value, strb=strobe))
+
     async def _monitor(self):
         # setup cycle, then pready low in the first access cycle and high in the second
         dut = self.dut

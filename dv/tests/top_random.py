@@ -576,7 +576,7 @@ class Traffic:
         value = await self.apb.read(address)
         before = await self.apb.session_state()
         count = len(self.apb.transfers)
-        await self.apb.master.write(address, value, strb=0xF)
+        await self.apb.raw_write(address, value)
         await self.bench.until(lambda: len(self.apb.transfers) > count, 8, "idle register write")
         transfer = self.apb.transfers[count]
         after = await self.apb.session_state()
