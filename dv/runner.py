@@ -151,6 +151,10 @@ def run(
     if seed is None:
         seed = zlib.crc32(",".join(names).encode()) & 0x7FFFFFFF or 1
 
+    # Pytest items of one module share its folder, so each writes its coverage under its own name.
+    item = os.environ.get("PYTEST_CURRENT_TEST", "").rsplit("::", 1)[-1].split(" ")[0]
+    coverage_file = "coverage_" + re.sub(r"[^\w.-]", "_", item) + ".dat" if item else "coverage.dat"
+
     simulator = build(toplevel, sources, parameters, defines, name)
     simulator.test(
         test_module=names,
@@ -158,6 +162,6 @@ def run(
         testcase=testcase,
         seed=seed,
         extra_env=env or {},
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+verilator+coverage+file+{coverage_file}"],
         test_dir=simulator.build_dir / names[0],
     )

@@ -21,9 +21,9 @@ def fail(message):
 
 
 def data_files():
-    files = [path for path in BUILD.rglob("coverage.dat") if OUT not in path.parents and "mutants" not in path.parts]
+    files = [path for path in BUILD.rglob("coverage*.dat") if OUT not in path.parents and "mutants" not in path.parts]
     if not files:
-        fail("no coverage.dat under build/, run make test first")
+        fail("no coverage data under build/, run make test first")
     return sorted(files)
 
 
