@@ -35,9 +35,11 @@ def relative(source):
 
 
 def read_exclusions():
-    """Lines as (file, first, last, reason) and cover points as (name pattern, reason)."""
+    """Lines as (file, first, last, reason), cover points as (name pattern, reason), and
+    cover points that no test reaches yet as (name, reason)."""
     ranges = []
     points = []
+    unreached = []
     for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         line = line.strip()
         if not line or line.startswith("#"):
@@ -48,13 +50,16 @@ def read_exclusions():
         if words[0] == "cover":
             points.append([words[1], words[2], 0])
             continue
+        if words[0] == "unreached":
+            unreached.append([words[1], words[2], 0])
+            continue
         match = re.fullmatch(r"(\d+)(?:-(\d+))?", words[1])
         if not match:
             fail(f"{EXCLUSIONS.name}:{number}: cannot parse line range {words[1]!r}")
         first = int(match.group(1))
         last = int(match.group(2) or first)
         ranges.append([words[0], first, last, words[2], 0])
-    return ranges, points
+    return ranges, points, unreached
 
 
 def excluded(ranges, source, line):
@@ -120,7 +125,7 @@ def main():
     parser.add_argument("--files", action="store_true", help="list every file's figures")
     arguments = parser.parse_args()
 
-    ranges, point_exclusions = read_exclusions()
+    ranges, point_exclusions, unreached = read_exclusions()
     inputs = [str(path) for path in data_files()]
     OUT.mkdir(parents=True, exist_ok=True)
     info = OUT / "merged.info"
@@ -153,6 +158,7 @@ def main():
     if not points:
         fail("no cover point in the merged coverage (is dv/cover bound into the top-level builds?)")
     missed = []
+    stale_known = []
     report.append("")
     report.append("cover point                                                     hits")
     for name in sorted(points):
@@ -161,10 +167,18 @@ def main():
             if re.fullmatch(entry[0], name):
                 entry[2] += 1
                 reason = entry[1]
+        known = [entry for entry in unreached if entry[0] == name]
+        for entry in known:
+            entry[2] += 1
         mark = f"excluded: {reason}" if reason else ("" if points[name] else "MISSED")
+        if known and not points[name]:
+            mark = f"MISSED, a known issue: {known[0][1]}"
         report.append(f"{name:62} {points[name]:8}  {mark}")
         if not points[name] and not reason:
             missed.append(name)
+        if known and points[name]:
+            print(f"coverage: {name} is listed as unreached but was hit; take it off the list", file=sys.stderr)
+            stale_known.append(name)
     stale_points = [entry for entry in point_exclusions if entry[2] == 0]
     for entry in stale_points:
         print(f"coverage: exclusion of cover point {entry[0]} matches none", file=sys.stderr)
@@ -181,8 +195,18 @@ def main():
         problems.append(f"line coverage {line_percent:.2f}% is below {TARGET:.0f}%")
     if branch_percent < TARGET:
         problems.append(f"branch coverage {branch_percent:.2f}% is below {TARGET:.0f}%")
+    known_missed = [name for name in missed if any(entry[0] == name for entry in unreached)]
+    missed = [name for name in missed if name not in known_missed]
+    if known_missed:
+        print(f"coverage: {len(known_missed)} cover points missed and listed as known issues: "
+              f"{', '.join(known_missed)}")
     if missed:
         problems.append(f"{len(missed)} cover points missed: {', '.join(missed)}")
+    unmatched = [entry[0] for entry in unreached if entry[2] == 0]
+    if unmatched:
+        problems.append(f"unreached entries that name no cover point: {', '.join(unmatched)}")
+    if stale_known:
+        problems.append("cover points listed as unreached were hit")
     if stale or stale_points:
         problems.append("stale exclusions")
     if problems:

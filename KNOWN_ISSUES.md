@@ -4,7 +4,6 @@ Each line is a failing test, a missed or unmeasured target, a feature not
 yet built, or a weakness found by review, with its reason.
 
 - Long forms outside `make test`: `top_fallback.fallback_fails_faulty_group` (DR-1) and `top_review.fallback_trace_requests_pll` (SR-3) march all 16 groups of 4,096-word macros and run only with `make test-slow`. Their short forms run in `make test`. The long forms were not rerun after the top-level environment was made faster.
-- `make test` time: the aim is ten minutes on this machine. The last full run took 59 minutes, on a machine loaded about six times over by other builds, so the figure on a quiet machine is not known.
 - Simulation speed: the Verilator model runs at about 900 cycles per CPU second with all four clocks, most of it in logic driven by the inputs, which Verilator evaluates again at every clock edge. The environment adds under 10%.
 - Undriven nets: Yosys `read_slang` ties undriven nets to x, so `make elab` cannot see them. They are caught by `make lint` (Verilator UNDRIVEN and the slang checks in `rtl/lint/slang.f`).
 - Formal depth: the scheduler proof is bounded, at 15 cycles from reset at full size (14 for the record properties), and at 22 cycles on a reduced package (4 partitions, 2 engines, 16 entries) with one entry per session, no clock or quiesce events and an unpopped queue, which includes one complete retry. Deferred and cancelled retries, and retries beside other entries, are covered by simulation only. The capture channel is proved at a small timeout and the partition unit at 2 partitions.
@@ -24,3 +23,4 @@ yet built, or a weakness found by review, with its reason.
 - Trace detail on an invalid window: the specification does not give the count that a trace ending on an invalid window reports. The model reports the last filtered count, and no test checks it.
 - Two trace predictions: `trim.run_trace` (unit tests) and `dv/model/trace.py` (top level) agree but are not yet one function.
 - The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its first four runs run in `make test` as `test_top_trim_short`.
+- Cover points not reached: `cp_fail_clksel_timeout` (no top-level test lets the clock-select acknowledge time out, the clock unit testbench covers it), `cp_trace_invalid_window` (no top-level test resets a counter domain while a trace measures) and `cp_trim_skipped` (no top-level test makes a trim skip). `make coverage` reports them as missed and known, from the `unreached` lines of `dv/cover/exclusions.txt`. Line and branch coverage are 97.42% and 97.60%.

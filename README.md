@@ -101,6 +101,8 @@ by a run that is not listed.
 | March C- with repair, N = 4,096, one stuck-at column (3 CAM writes), start to last read data | at most 10N + 32 + 16 per CAM write | 10N + 6 | `make test` (dv/unit/bira, bira_rate) |
 | The same at the top level, first access to last read data, first / verifying run | at most 10N + 80 / 10N + 32 | 10N + 1 / 10N + 1 | `make test` (top_repair_rate) |
 | Stuck-at coverage with 16,384 PRPG patterns, full scan, `mbst_march` / `mbst_sched` | at least 90% | 95.63% / 96.60% | `make fault-coverage` |
+| Line / branch coverage of the RTL, every test of both builds merged | at least 90% / 90% | 97.42% / 97.60%, 62 of 65 cover points hit | `make coverage` |
+| `make test` wall time, 8 workers | about 10 minutes | 6 min 6 s (236 passed, 3 slow forms skipped) | `make test` |
 | Worst setup slack before placement, slow corner, 2.5 ns, per unit | at least 0 | 334.6 ps (`mbst_bira`) to 1,995.2 ps (`mbst_fault`), every unit positive | `make synth` |
 
 `syn/README.md` gives the synthesis, layout and scan coverage runs in full,
