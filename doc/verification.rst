@@ -45,7 +45,10 @@ every test of both builds, and every cover point below hit at least once.
 ``make coverage`` fails on a missing or unparsable coverage file, on a figure
 below target, on a missed cover point and on an exclusion that matches
 nothing. Exclusions are listed in ``dv/cover/exclusions.txt``, each with its
-reason. The report is written to ``build/coverage/report.txt``.
+reason. A cover point that no test reaches yet is listed there too, as
+``unreached`` with its reason. It is reported as missed and is entered in
+the known issues, and the target fails once such a point is hit, so that the
+line is removed. The report is written to ``build/coverage/report.txt``.
 
 The cover points are concurrent ``cover property`` statements in
 ``dv/cover/mbst_top_cover.sv``, which is bound into ``mbst_top`` in every
