@@ -95,7 +95,7 @@ def parse_info(path, ranges):
 
 
 def parse_points(path):
-    """User cover points of the merged data, by hierarchical name."""
+    """User cover points of the merged data, by their labels."""
     points = {}
     for number, text in enumerate(path.read_text(errors="replace").splitlines(), 1):
         if not text.startswith("C "):
@@ -158,6 +158,7 @@ def main():
     if not points:
         fail("no cover point in the merged coverage (is dv/cover bound into the top-level builds?)")
     missed = []
+    known_missed = []
     stale_known = []
     report.append("")
     report.append("cover point                                                     hits")
@@ -167,15 +168,20 @@ def main():
             if re.fullmatch(entry[0], name):
                 entry[2] += 1
                 reason = entry[1]
-        known = [entry for entry in unreached if entry[0] == name]
-        for entry in known:
-            entry[2] += 1
-        mark = f"excluded: {reason}" if reason else ("" if points[name] else "MISSED")
-        if known and not points[name]:
-            mark = f"MISSED, a known issue: {known[0][1]}"
-        report.append(f"{name:62} {points[name]:8}  {mark}")
-        if not points[name] and not reason:
+        known = next((entry for entry in unreached if entry[0] == name), None)
+        if known:
+            known[2] += 1
+        if reason:
+            mark = f"excluded: {reason}"
+        elif points[name]:
+            mark = ""
+        elif known:
+            mark = f"MISSED, a known issue: {known[1]}"
+            known_missed.append(name)
+        else:
+            mark = "MISSED"
             missed.append(name)
+        report.append(f"{name:62} {points[name]:8}  {mark}")
         if known and points[name]:
             print(f"coverage: {name} is listed as unreached but was hit; take it off the list", file=sys.stderr)
             stale_known.append(name)
@@ -187,7 +193,8 @@ def main():
     shown = report if arguments.files else report[-len(points) - 3:]
     print("\n".join(shown))
     print(f"coverage: {len(inputs)} runs merged, lines {line_percent:.2f}%, branches {branch_percent:.2f}%, "
-          f"cover points {len(points) - len(missed)} of {len(points)} hit or excluded (target {TARGET:.0f}%)")
+          f"cover points {len(points) - len(missed) - len(known_missed)} of {len(points)} hit or excluded "
+          f"(target {TARGET:.0f}%)")
     print(f"coverage: full report in {OUT.relative_to(ROOT) / 'report.txt'}")
 
     problems = []
@@ -195,8 +202,6 @@ def main():
         problems.append(f"line coverage {line_percent:.2f}% is below {TARGET:.0f}%")
     if branch_percent < TARGET:
         problems.append(f"branch coverage {branch_percent:.2f}% is below {TARGET:.0f}%")
-    known_missed = [name for name in missed if any(entry[0] == name for entry in unreached)]
-    missed = [name for name in missed if name not in known_missed]
     if known_missed:
         print(f"coverage: {len(known_missed)} cover points missed and listed as known issues: "
               f"{', '.join(known_missed)}")

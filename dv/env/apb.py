@@ -108,7 +108,7 @@ class Apb:
     async def write(self, address, value, error=False, strobe=0xF):
         await self._gap()
         count = len(self.transfers)
-        await self._transfer(self.master.write(address, value, strb=strobe))
+        await self.raw_write(address, value, strobe)
         return await self._completed(count, address, error)
 
     async def raw_write(self, address, value, strobe=0xF):
