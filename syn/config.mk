@@ -37,7 +37,10 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # floorplan
-export CORE_UTILIZATION = 40
+# mbst_prpg has more ports (5,708) than the perimeter of a 40% core has pin
+# positions (4,572), so its core is made larger.
+UTILIZATION_prpg = 20
+export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55

@@ -68,8 +68,12 @@ module mbst_boot_crc
   // state feedback
   assign state_nxt = (first_term_r ? INIT_ADVANCED : crc_advance(state_r, '0)) ^ data_term_r;
 
+  // The state is reset although every record's first beat replaces it, so
+  // that no unknown start value can reach the select in a netlist.
   always_ff @(posedge i_clk) begin
-    if (valid_term_r) begin
+    if (!i_rst_n) begin
+      state_r <= '0;
+    end else if (valid_term_r) begin
       state_r <= state_nxt;
     end
   end
