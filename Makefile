@@ -159,7 +159,7 @@ pnr-%:
 	rm -rf $(PNR_BUILD)/$*
 	mkdir -p $(PNR_BUILD)/$*/src
 	cp -r rtl syn $(PNR_BUILD)/$*/src
-	TMPDIR=/tmp nice $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(PNR_BUILD)/$*/src/syn/config.mk) \
+	TMPDIR=/tmp nice $(MAKE) -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(PNR_BUILD)/$*/src/syn/config.mk) \
 		MBST_SRC=$(abspath $(PNR_BUILD)/$*/src) UNIT=$* WORK_HOME=$(abspath $(PNR_BUILD)/$*) \
 		NUM_CORES=$$(nproc) > $(PNR_BUILD)/$*/flow.log 2>&1 \
 		|| { tail -n 30 $(PNR_BUILD)/$*/flow.log; exit 1; }
