@@ -3,9 +3,10 @@ from pathlib import Path
 
 from env import builds
 from model import records as rec
-from top_memory_faults import BUILTIN, PROGRAMS, coverage, draw_cases, table, variants
+from top_memory_faults import BUILTIN, PROGRAMS, coverage, draw_cases, reduced_cases, table, variants
 
 HERE = Path(__file__).resolve().parent
+MODULE = HERE / "top_memory_faults.py"
 
 
 def test_memory_fault_cases_model():
@@ -47,5 +48,27 @@ def test_memory_fault_cases_model():
         print(f"{' '.join(weak)}: {len(gaps)} of {len(cases)} faults found by {' '.join(strong)} only")
 
 
+def test_reduced_share_model():
+    cases = reduced_cases()
+    outcomes = {case.number: case.outcome() for case in cases}
+    print("\n".join(table(cases, outcomes)))
+
+    # every fault class, with and without retry, and nothing the repair logic would decide
+    counts = coverage(cases)
+    assert set(counts["class"]) == {variant.name for variant in variants()}
+    assert set(counts["retry"]) == {False, True}
+    assert not any(case.repair for case in cases)
+    assert any(case.repair for case in draw_cases() if case.number in outcomes)
+    for case in cases:
+        outcome = outcomes[case.number]
+        repair = rec.MBIST_DETAIL.get(outcome["detail"], "repair")
+        detected = outcome["status"] != rec.STATUS_PASS
+        assert repair == (rec.REPAIR_DISABLED if detected else rec.REPAIR_NONE), f"case {case.number}: outcome {repair}"
+
+
 def test_top_memory_faults():
-    builds.run(HERE / "top_memory_faults.py", seed=17)
+    builds.run(MODULE, seed=17, tests=["memory_faults"])
+
+
+def test_top_memory_faults_reduced():
+    builds.run(MODULE, build="reduced", seed=17, tests=["reduced_memory_faults"])

@@ -2,7 +2,7 @@ import logging
 import random
 import time
 from collections import Counter
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 import cocotb
 
@@ -16,6 +16,8 @@ CYCLE_NS = 2.5
 CASE_SEED = 4242
 MAX_CASES_PER_BOOT = 60
 BLOCK_MACROS = 4
+# the boot whose cases also run on the reduced build, one that draws every fault class
+REDUCED_BOOT = 2
 log = logging.getLogger("cocotb.top")
 
 BACKGROUND_NAMES = ("solid", "checkerboard", "row stripe", "column stripe")
@@ -394,8 +396,8 @@ class CaseEntry:
 class FaultScenario(Scenario):
     """One boot image: the programs loaded once, then one entry per case in entry order."""
 
-    def __init__(self, cases):
-        super().__init__(rec.DEFAULT_BUILD)
+    def __init__(self, cases, build=rec.DEFAULT_BUILD):
+        super().__init__(build)
         self.store = microcode_store()
         self.outcomes = {case.number: case.outcome(self.store) for case in cases}
         faults = {}
@@ -413,19 +415,16 @@ def boots():
     return sorted({case.boot for case in draw_cases()})
 
 
-@cocotb.test(timeout_time=400_000 * CYCLE_NS, timeout_unit="ns")
-@cocotb.parametrize(boot=boots())
-async def memory_faults(dut, boot):
-    started = time.monotonic()
-    every_case = draw_cases()
-    cases = [case for case in every_case if case.boot == boot]
-    if boot == 0:
-        for dimension, counts in coverage(every_case).items():
-            values = sorted(counts.items(), key=str)
-            log.info("%s: %s", dimension, ", ".join(f"{value} {count}" for value, count in values))
+def reduced_cases():
+    """The cases of one boot as the reduced build runs them, with repair cleared in the record
+    because a march test with repair enabled fails the range check there."""
+    return [replace(case, repair=False) for case in draw_cases() if case.boot == REDUCED_BOOT]
 
-    bench = Bench(dut, seed=70 + boot)
-    scenario = FaultScenario(cases)
+
+async def run_boot(dut, cases, build, seed, label):
+    started = time.monotonic()
+    bench = Bench(dut, seed=seed, build=build)
+    scenario = FaultScenario(cases, build)
     await offline.start(bench, scenario)
     await offline.wait_boot(bench, 20_000)
     await offline.wait_idle(bench, 300_000)
@@ -464,6 +463,10 @@ async def memory_faults(dut, boot):
                     f"{address:#x}, model {memory.main[address]:#x} ({len(differ)} words differ)"
                 )
 
+    # FUSE_CTRL stays at its reset value, so no repair goes to the fuses
+    if bench.fuses.programs:
+        problems.append(f"fuse program requests {[hex(data) for _, data in bench.fuses.programs]} with programming off")
+
     by_entry = {record.entry: record for record in records}
     for line in table(cases, outcomes, by_entry):
         log.info("%s", line)
@@ -472,7 +475,26 @@ async def memory_faults(dut, boot):
         bool(word.used_rows() or word.used_columns()) for words in bench.memory.active for word in words
     )
     log.info(
-        "boot %d: %d cases, %d escapes in the model, %d collars repaired, %d cycles, %.0f s",
-        boot, len(cases), missed, repaired, bench.cycle, time.monotonic() - started,
+        "%s: %d cases, %d escapes in the model, %d collars repaired, %d cycles, %.0f s",
+        label, len(cases), missed, repaired, bench.cycle, time.monotonic() - started,
     )
     offline.conclude(bench, problems)
+
+
+@cocotb.test(timeout_time=400_000 * CYCLE_NS, timeout_unit="ns")
+@cocotb.parametrize(boot=boots())
+async def memory_faults(dut, boot):
+    every_case = draw_cases()
+    if boot == 0:
+        for dimension, counts in coverage(every_case).items():
+            values = sorted(counts.items(), key=str)
+            log.info("%s: %s", dimension, ", ".join(f"{value} {count}" for value, count in values))
+    cases = [case for case in every_case if case.boot == boot]
+    await run_boot(dut, cases, rec.DEFAULT_BUILD, 70 + boot, f"boot {boot}")
+
+
+@cocotb.test(timeout_time=400_000 * CYCLE_NS, timeout_unit="ns")
+async def reduced_memory_faults(dut):
+    """The cases of one boot on the reduced build, which has no repair logic: detection and
+    the record detail match the model with repair not built."""
+    await run_boot(dut, reduced_cases(), rec.REDUCED_BUILD, 80 + REDUCED_BOOT, f"reduced build, boot {REDUCED_BOOT}")

@@ -1,0 +1,99 @@
+from pathlib import Path
+
+import pytest
+
+from env import builds
+from model import image
+from model import records as rec
+from top_fuse import macro_id, model, program_scenario, soft_repair_scenario
+
+MODULE = Path(__file__).resolve().parent / "top_fuse.py"
+
+
+def outcomes_of(scenario):
+    return {entry.group: model(entry, scenario) for entry in scenario.entries}
+
+
+def repair_field(outcome):
+    return rec.MBIST_DETAIL.get(outcome["detail"], "repair")
+
+
+def test_program_cases_model():
+    scenario, notes = program_scenario()
+    outcomes = outcomes_of(scenario)
+    assert sorted(outcomes) == list(range(rec.NUM_GROUPS))
+
+    # one repaired and verified macro per fault class
+    for group in range(12):
+        outcome = outcomes[group]
+        assert outcome["status"] == rec.STATUS_RETRIED and outcome["runs"] == 2, notes[group]
+        assert len(outcome["fuse_programs"]) == 1, notes[group]
+
+    # unrepairable alone, retried because the record asks for it
+    outcome = outcomes[12]
+    assert (outcome["status"], outcome["runs"], outcome["cause"]) == (rec.STATUS_FAIL, 2, rec.CAUSE_UNREPAIRABLE)
+    assert not outcome["run_results"][0].new_repair and not outcome["fuse_programs"]
+
+    # a new repair beside an unrepairable macro is verified, fails and is dropped
+    outcome = outcomes[13]
+    first = outcome["run_results"][0]
+    assert first.new_repair and first.outcomes[2].outcome == rec.REPAIR_UNREPAIRABLE
+    assert (outcome["status"], outcome["runs"], outcome["cause"]) == (rec.STATUS_FAIL, 2, rec.CAUSE_UNREPAIRABLE)
+    assert not outcome["fuse_programs"]
+
+    # the verifying run finds a fault of its own, and allocates a repair for it
+    outcome = outcomes[14]
+    first, second = outcome["run_results"]
+    assert first.new_repair and second.new_repair
+    assert (outcome["status"], outcome["runs"], outcome["cause"]) == (rec.STATUS_FAIL, 2, rec.CAUSE_MISMATCH)
+    assert repair_field(outcome) == rec.REPAIR_REPAIRED and not outcome["fuse_programs"]
+
+    # two macros of one test, each programmed once
+    outcome = outcomes[15]
+    assert outcome["status"] == rec.STATUS_RETRIED
+    assert sorted(rec.Repair.unpack(word).macro for word in outcome["fuse_programs"]) == [macro_id(15, 3), macro_id(15, 5)]
+
+
+def test_soft_repair_cases_model():
+    scenario, _ = soft_repair_scenario()
+    outcomes = outcomes_of(scenario)
+    repairs, corrupt = image.load_fuses(scenario.fuse_words)
+    assert corrupt == 2
+
+    # faults covered by the fuse spares
+    outcome = outcomes[2]
+    assert (outcome["status"], outcome["runs"], repair_field(outcome)) == (rec.STATUS_PASS, 1, rec.REPAIR_NONE)
+    assert not outcome["fuse_programs"]
+
+    # a corrupt word: repaired afresh and programmed with a row of its own
+    outcome = outcomes[5]
+    assert macro_id(5, 1) not in repairs
+    assert outcome["status"] == rec.STATUS_RETRIED
+    [word] = outcome["fuse_programs"]
+    assert rec.repair_crc_ok(word)
+    assert rec.Repair.unpack(word).rows == [4, None]
+
+    # the new column joins the fuse's row and column
+    outcome = outcomes[7]
+    [word] = outcome["fuse_programs"]
+    repair = rec.Repair.unpack(word)
+    assert (repair.macro, repair.rows, repair.columns) == (macro_id(7, 2), [2, None], [40, 90, None, None])
+
+    # CAM overflow on the fuse-repaired macro
+    outcome = outcomes[9]
+    analysis = outcome["run_results"][0].outcomes[3]
+    assert analysis.overflow and analysis.outcome == rec.REPAIR_UNREPAIRABLE
+    assert (outcome["status"], outcome["cause"]) == (rec.STATUS_FAIL, rec.CAUSE_UNREPAIRABLE)
+    assert not outcome["fuse_programs"]
+    kept = outcome["memories"][3].repair
+    assert (kept.rows, kept.columns) == (repairs[macro_id(9, 3)].rows, repairs[macro_id(9, 3)].columns)
+
+    # repair off in the record: the macro of the corrupt word fails
+    outcome = outcomes[11]
+    assert (outcome["status"], repair_field(outcome)) == (rec.STATUS_FAIL, rec.REPAIR_DISABLED)
+    assert rec.MBIST_DETAIL.get(outcome["detail"], "macro") == 3
+
+
+@pytest.mark.parametrize("tests", builds.items(MODULE))
+def test_top_fuse(tests):
+    builds.run(MODULE, seed=19, tests=tests)
