@@ -3,7 +3,7 @@ from pathlib import Path
 import pytest
 
 from env import builds
-from model import image
+from model import bira, image
 from model import records as rec
 from top_fuse import macro_id, model, program_scenario, soft_repair_scenario
 
@@ -18,9 +18,33 @@ def repair_field(outcome):
     return rec.MBIST_DETAIL.get(outcome["detail"], "repair")
 
 
+def allocator_problems(scenario, outcomes):
+    """Each macro analysis against the exhaustive allocator, where the CAM did not overflow: a
+    repair covers every failing cell, and unrepairable means that no assignment of the free
+    spares covers them."""
+    problems = []
+    repairs, _ = image.load_fuses(scenario.fuse_words)
+    for entry in scenario.entries:
+        existing = {number: repairs.get(macro_id(entry.group, number), rec.Repair.empty()) for number in range(rec.GROUP_MACROS)}
+        for run in outcomes[entry.group]["run_results"]:
+            for number, analysis in run.outcomes.items():
+                reads = run.run.failures_of(number)
+                if analysis.overflow:
+                    continue
+                if analysis.outcome == rec.REPAIR_UNREPAIRABLE:
+                    if bira.brute_force(existing[number], reads, entry.column_bits) is not None:
+                        problems.append(f"group {entry.group} macro {number}: unrepairable, the allocator finds spares")
+                elif not bira.covers(analysis.repair, reads, entry.column_bits):
+                    problems.append(f"group {entry.group} macro {number}: {analysis.repair} leaves cells uncovered")
+                if analysis.outcome == rec.REPAIR_REPAIRED:
+                    existing[number] = analysis.repair
+    return problems
+
+
 def test_program_cases_model():
     scenario, notes = program_scenario()
     outcomes = outcomes_of(scenario)
+    assert not allocator_problems(scenario, outcomes)
     assert sorted(outcomes) == list(range(rec.NUM_GROUPS))
 
     # one repaired and verified macro per fault class
@@ -57,6 +81,7 @@ def test_program_cases_model():
 def test_soft_repair_cases_model():
     scenario, _ = soft_repair_scenario()
     outcomes = outcomes_of(scenario)
+    assert not allocator_problems(scenario, outcomes)
     repairs, corrupt = image.load_fuses(scenario.fuse_words)
     assert corrupt == 2
 
