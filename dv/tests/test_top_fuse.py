@@ -113,6 +113,12 @@ def test_soft_repair_cases_model():
     kept = outcome["memories"][3].repair
     assert (kept.rows, kept.columns) == (repairs[macro_id(9, 3)].rows, repairs[macro_id(9, 3)].columns)
 
+    # the new row and column fill the lowest empty slots of the fuse word
+    outcome = outcomes[13]
+    [word] = outcome["fuse_programs"]
+    repair = rec.Repair.unpack(word)
+    assert (repair.rows, repair.columns) == ([3, 9], [7, 30, None, 100])
+
     # repair off in the record: the macro of the corrupt word fails
     outcome = outcomes[11]
     assert (outcome["status"], repair_field(outcome)) == (rec.STATUS_FAIL, rec.REPAIR_DISABLED)

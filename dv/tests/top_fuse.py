@@ -226,12 +226,22 @@ def soft_repair_scenario():
         faults={0: [march.stuck_at(7 << 1, 20, 1)], 3: [march.stuck_at(11, 55, 1)]},
     ))
 
+    # a fuse word with gaps in its slots: the new row and column take the lowest empty ones
+    group = 13
+    words.append(rec.Repair([None, 9], [None, 30, None, 100], macro_id(group, 6)).pack())
+    scenario.add(MbistEntry(
+        group, first_macro=6, last_macro=6, address_bits=6, column_bits=2, latency=1, repair=True,
+        background=rec.BG_COLUMN_STRIPE,
+        faults={6: [march.stuck_at(3 << 2 | 1, bit, 0) for bit in (10, 20, 50, 51, 52)]
+                + [march.stuck_at(12 << 2, 7, 1), march.stuck_at(9 << 2 | 2, 33, 1), march.stuck_at(5, 100, 0)]},
+    ))
+
     # words for untested groups, the last macro included, reach their collars only
     words += [image.fuse_word(macro_id(0, 7), rows=[100], columns=[1]), image.fuse_word(255, rows=[4095, 0])]
     random.Random(CASE_SEED).shuffle(words)
     scenario.fuse_words = words
     notes = {2: "covered by fuse", 5: "corrupt fuse word", 7: "fuse and new fault", 9: "CAM overflow after fuse",
-             11: "fuses without repair"}
+             11: "fuses without repair", 13: "fuse slots with gaps"}
     return scenario, notes
 
 
@@ -269,8 +279,10 @@ def program_problems(seen, outcomes, last_access):
     return problems
 
 
-async def run_fuse_boot(dut, scenario, notes, seed):
+async def run_fuse_boot(dut, scenario, notes, seed, program_delay=None):
     bench = Bench(dut, seed=seed)
+    if program_delay:
+        bench.fuses.program_delay = program_delay
     outcomes = {entry.group: model(entry, scenario) for entry in scenario.entries}
     repairs, corrupt = image.load_fuses(scenario.fuse_words)
     await offline.start(bench, scenario, fuse_program=True)
@@ -296,7 +308,14 @@ async def run_fuse_boot(dut, scenario, notes, seed):
     extra = 1 << rec.FAULT_FUSE_CRC if corrupt else 0
     records, session_problems = await offline.finish_session(bench, scenario, expected, extra_sources=extra)
     problems += session_problems
+    requests = sum(len(outcome["fuse_programs"]) for outcome in outcomes.values())
+    for _ in range(20):
+        if len(bench.fuses.programs) >= requests:
+            break
+        await bench.cycles(500)
     await bench.cycles(500)
+    if int(dut.o_fuse_prog_valid.value):
+        problems.append("a fuse program request is still waiting at the end")
 
     problems += program_problems(bench.fuses.programs, outcomes, bench.memory.last_access)
     for entry in scenario.entries:
@@ -323,9 +342,10 @@ async def run_fuse_boot(dut, scenario, notes, seed):
 @cocotb.test(timeout_time=300_000 * CYCLE_NS, timeout_unit="ns")
 async def fuse_program_requests(dut):
     """With fuse programming on, every repair that its verifying run passes is programmed once,
-    and nothing of a test that stays failed."""
+    and nothing of a test that stays failed. The fuse controller takes each request late, so
+    that requests of several engines wait together."""
     scenario, notes = program_scenario()
-    await run_fuse_boot(dut, scenario, notes, seed=91)
+    await run_fuse_boot(dut, scenario, notes, seed=91, program_delay=(20, 90))
 
 
 @cocotb.test(timeout_time=300_000 * CYCLE_NS, timeout_unit="ns")
