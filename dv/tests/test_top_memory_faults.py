@@ -3,7 +3,18 @@ from pathlib import Path
 
 from env import builds
 from model import records as rec
-from top_memory_faults import BUILTIN, PROGRAMS, coverage, draw_cases, reduced_cases, table, variants
+from model import march
+from top_memory_faults import (
+    BUILTIN,
+    PROGRAMS,
+    coverage,
+    covering_fuse_word,
+    draw_cases,
+    microcode_store,
+    reduced_cases,
+    table,
+    variants,
+)
 
 HERE = Path(__file__).resolve().parent
 MODULE = HERE / "top_memory_faults.py"
@@ -64,6 +75,26 @@ def test_reduced_share_model():
         repair = rec.MBIST_DETAIL.get(outcome["detail"], "repair")
         detected = outcome["status"] != rec.STATUS_PASS
         assert repair == (rec.REPAIR_DISABLED if detected else rec.REPAIR_NONE), f"case {case.number}: outcome {repair}"
+
+    # the fuse words offered to the reduced build would hide most of the faults it finds
+    hidden = []
+    detected = [case for case in cases if outcomes[case.number]["status"] != rec.STATUS_PASS]
+    for case in detected:
+        test = march.MarchTest.from_desc(case.desc(), microcode_store())
+        memories = {}
+        for number in range(case.first_macro, case.last_macro + 1):
+            repair = rec.Repair.unpack(covering_fuse_word(case)) if number == case.macro else None
+            memories[number] = march.Macro(
+                case.geometry.address_bits,
+                column_bits=case.geometry.column_bits,
+                repair=repair,
+                seed=case.geometry.seed * 31 + number,
+            )
+        memories[case.macro].inject(case.fault)
+        if march.mbist_test(memories, test, retry=case.retry)["status"] == rec.STATUS_PASS:
+            hidden.append(case.number)
+    print(f"{len(hidden)} of {len(detected)} detected faults hidden by their fuse word")
+    assert len(hidden) * 4 >= len(detected) * 3
 
 
 def test_top_memory_faults():

@@ -415,16 +415,25 @@ def boots():
     return sorted({case.boot for case in draw_cases()})
 
 
+def covering_fuse_word(case):
+    """A fuse word whose spares would hide the case's fault, if a build took it."""
+    fault = case.fault
+    address, bit = (fault.address, 0) if fault.cell is None else fault.cell
+    row = address >> case.geometry.column_bits
+    return image.fuse_word(case.group * rec.GROUP_MACROS + case.macro, rows=[row], columns=[bit])
+
+
 def reduced_cases():
     """The cases of one boot as the reduced build runs them, with repair cleared in the record
     because a march test with repair enabled fails the range check there."""
     return [replace(case, repair=False) for case in draw_cases() if case.boot == REDUCED_BOOT]
 
 
-async def run_boot(dut, cases, build, seed, label):
+async def run_boot(dut, cases, build, seed, label, fuse_words=()):
     started = time.monotonic()
     bench = Bench(dut, seed=seed, build=build)
     scenario = FaultScenario(cases, build)
+    scenario.fuse_words = list(fuse_words)
     await offline.start(bench, scenario)
     await offline.wait_boot(bench, 20_000)
     await offline.wait_idle(bench, 300_000)
@@ -463,6 +472,9 @@ async def run_boot(dut, cases, build, seed, label):
                     f"{address:#x}, model {memory.main[address]:#x} ({len(differ)} words differ)"
                 )
 
+    if not build.repair_en and bench.fuses.accepted:
+        problems.append(f"{len(bench.fuses.accepted)} fuse words taken by a build without repair")
+
     # FUSE_CTRL stays at its reset value, so no repair goes to the fuses
     if bench.fuses.programs:
         problems.append(f"fuse program requests {[hex(data) for _, data in bench.fuses.programs]} with programming off")
@@ -496,5 +508,8 @@ async def memory_faults(dut, boot):
 @cocotb.test(timeout_time=400_000 * CYCLE_NS, timeout_unit="ns")
 async def reduced_memory_faults(dut):
     """The cases of one boot on the reduced build, which has no repair logic: detection and
-    the record detail match the model with repair not built."""
-    await run_boot(dut, reduced_cases(), rec.REDUCED_BUILD, 80 + REDUCED_BOOT, f"reduced build, boot {REDUCED_BOOT}")
+    the record detail match the model with repair not built. The fuse controller offers a word
+    that would hide each fault, and the build must not take it."""
+    cases = reduced_cases()
+    words = [covering_fuse_word(case) for case in cases]
+    await run_boot(dut, cases, rec.REDUCED_BUILD, 80 + REDUCED_BOOT, f"reduced build, boot {REDUCED_BOOT}", words)
