@@ -104,11 +104,13 @@ def test_soft_repair_cases_model():
     repair = rec.Repair.unpack(word)
     assert (repair.macro, repair.rows, repair.columns) == (macro_id(7, 2), [2, None], [40, 90, None, None])
 
-    # CAM overflow on the fuse-repaired macro
+    # CAM overflow on the fuse-repaired macro, and a repair of the next macro that is dropped
     outcome = outcomes[9]
-    analysis = outcome["run_results"][0].outcomes[3]
-    assert analysis.overflow and analysis.outcome == rec.REPAIR_UNREPAIRABLE
+    first, second = outcome["run_results"]
+    assert first.outcomes[3].overflow and first.outcomes[3].outcome == rec.REPAIR_UNREPAIRABLE
+    assert first.outcomes[4].outcome == rec.REPAIR_REPAIRED and second.outcomes[3].overflow
     assert (outcome["status"], outcome["cause"]) == (rec.STATUS_FAIL, rec.CAUSE_UNREPAIRABLE)
+    assert rec.MBIST_DETAIL.get(outcome["detail"], "cam_overflow") == 1
     assert not outcome["fuse_programs"]
     kept = outcome["memories"][3].repair
     assert (kept.rows, kept.columns) == (repairs[macro_id(9, 3)].rows, repairs[macro_id(9, 3)].columns)

@@ -204,7 +204,8 @@ def soft_repair_scenario():
         fast_row=True, faults={2: [march.stuck_at(2 << 2 | 3, 100, 1), march.stuck_at(29, 90, 1)]},
     ))
 
-    # nine cells overflow the CAM of a fuse-repaired macro, and the fuse word stays
+    # Nine cells overflow the CAM of a fuse-repaired macro, and the fuse word stays. The next
+    # macro starts with a clear CAM and takes a repair, which the failing verifying run drops.
     group = 9
     words.append(image.fuse_word(macro_id(group, 3), rows=[5], columns=[17]))
     cells = {1: (1, 2, 3), 2: (4, 5, 6), 7: (7, 8, 9)}
@@ -212,7 +213,7 @@ def soft_repair_scenario():
     overflow += [march.stuck_at(5 << 2, 44, 0), march.stuck_at(33, 17, 1)]
     scenario.add(MbistEntry(
         group, first_macro=2, last_macro=4, address_bits=6, column_bits=2, latency=2, repair=True,
-        faults={3: overflow},
+        faults={3: overflow, 4: [march.stuck_at(50, 2, 1)]},
     ))
 
     # repair off in the record: a corrupt word leaves its fault, a valid one covers its own
