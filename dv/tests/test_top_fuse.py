@@ -25,7 +25,9 @@ def allocator_problems(scenario, outcomes):
     problems = []
     repairs, _ = image.load_fuses(scenario.fuse_words)
     for entry in scenario.entries:
-        existing = {number: repairs.get(macro_id(entry.group, number), rec.Repair.empty()) for number in range(rec.GROUP_MACROS)}
+        existing = {
+            number: repairs.get(macro_id(entry.group, number), rec.Repair.empty()) for number in range(rec.GROUP_MACROS)
+        }
         for run in outcomes[entry.group]["run_results"]:
             for number, analysis in run.outcomes.items():
                 reads = run.run.failures_of(number)
@@ -75,7 +77,8 @@ def test_program_cases_model():
     # two macros of one test, each programmed once
     outcome = outcomes[15]
     assert outcome["status"] == rec.STATUS_RETRIED
-    assert sorted(rec.Repair.unpack(word).macro for word in outcome["fuse_programs"]) == [macro_id(15, 3), macro_id(15, 5)]
+    programmed = sorted(rec.Repair.unpack(word).macro for word in outcome["fuse_programs"])
+    assert programmed == [macro_id(15, 3), macro_id(15, 5)]
 
 
 def test_soft_repair_cases_model():
