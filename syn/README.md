@@ -144,7 +144,10 @@ Note that the cell models give X whenever an XOR-based select sees X on its
 unused input, where silicon settles to 0 or 1. A register without reset that
 feeds such a select shows X in simulation even though the design does not
 depend on its value, so a failure is traced before it is taken as a design
-fault.
+fault. The CRC state register `state_r` of `mbst_boot_crc` is reset for this
+reason. Every record's first beat replaces it, but in an earlier netlist its
+unknown start value passed such a select into the CRC check and made the boot
+status X.
 
 ## Scan fault coverage
 
@@ -188,16 +191,18 @@ classes are printed.
 
 ## Results
 
-The last `make synth` of the whole default design took 17 minutes on 8 cores
-shared with other work. The design has 632,581 cells, of which 89,759 are
-flops, and 92,395.2 µm² of cell and macro area. Every unit meets setup at the
-slow corner and 2.5 ns, and every hold check passes with ideal clocks (worst
-47.3 ps, at a macro address pin of the repair RAM).
+The last `make synth` of the whole default design ran on revision 9ae4222,
+with the boot CRC state reset. Its Yosys runs took 835 seconds with
+`SYN_JOBS=3` on 8 cores shared with a layout and other work. The design has
+632,687 cells, of which 89,759 are flops, and 92,402.9 µm² of cell and macro
+area. Every unit meets setup at the slow corner and 2.5 ns with zero total
+negative slack, and every hold check passes with ideal clocks (worst 47.3 ps,
+at an address pin of the signature RAM macro of `mbst_resp`).
 
 | Unit | Cells | Flops | Area (µm²) | Worst setup slack (ps) |
 |---|---|---|---|---|
 | `mbst_regs` | 3,785 | 698 | 1,018.6 | 1,152.2 |
-| `mbst_boot` | 14,867 | 3,255 | 2,342.7 | 944.2 |
+| `mbst_boot` | 14,973 | 3,255 | 2,350.4 | 932.3 |
 | `mbst_sched` | 31,665 | 5,436 | 7,593.7 | 1,059.9 |
 | `mbst_fault` | 4,663 | 747 | 654.0 | 1,995.2 |
 | `mbst_part` | 6,762 | 1,153 | 963.9 | 1,520.6 |
@@ -208,7 +213,9 @@ slow corner and 2.5 ns, and every hold check passes with ideal clocks (worst
 | `mbst_bira` | 184,599 | 19,531 | 25,224.5 | 334.6 |
 | `mbst_osc` | 8,118 | 1,347 | 1,174.9 | 1,021.5 |
 
-The paths to the top-level outputs have 1,642.2 ps of slack. `mbst_sched` grew
+The paths to the top-level outputs have 1,642.2 ps of slack. The reset of the
+boot CRC state added 106 cells to `mbst_boot`, and its worst path now ends at
+that register (`u_crc.state_r[19]`). `mbst_sched` grew
 by the flops of the first-run detail store, which the RAM wrapper builds from
 flops at its size. An earlier run, before the repair unit was pipelined, gave
 -1,871.8 ps in `mbst_bira` on the paths from the fuse word register through
@@ -269,26 +276,25 @@ hold at both corners (0.3 ps at WC, 0.2 ps at BC) with setup slack of
 1,058.6 ps at WC. The full layout of `mbst_regs` has not been run with the
 new constraint.
 
-`make gate` was run on the netlist of a `make synth` run of an earlier
-revision, before the repair unit was pipelined and before the last scheduler
-and clock unit changes (604,609 cells, 84,651 flops, 24 minutes 40 seconds on
-a loaded machine). It has not been run on the current netlist. The Icarus
-compile takes about 80 seconds.
+`make gate` was run on the netlist of that `make synth` run. The Icarus
+compile took 85 seconds and the two tests 261 seconds of simulation.
 
 | Test | Result |
 |---|---|
-| `outputs_known_after_reset` | passed, every control output known from the second core cycle in reset |
-| `bypass_boot_and_id` | failed, the boot status becomes X after the header |
+| `outputs_known_after_reset` | passed, every control output known from the second core cycle in reset and 64 cycles after release |
+| `bypass_boot_and_id` | passed, boot seen done at cycle 31 of the testbench, test ended at cycle 1,041 (4.6 cycles per second) |
 
-The boot fails because of the XOR-based select described above. The CRC
-state register `state_r` of `mbst_boot_crc` has no reset, and
-the first beat of a record replaces it through the select on `first_term_r`.
-In the netlist bit 19 of the new state stays X although `first_term_r` is 1,
-so the CRC check, the boot configuration and then `o_fault_rec` and
-`o_fault_unrec` become X. A reset on `state_r` would remove it. A run with
-flops that start at random values, as the RTL tests do, was tried with a
-behavioural flop model, but Icarus did not finish compiling it within 20
-minutes.
+At the end of the reset the data outputs `o_araddr` (29 bits), `o_arlen`,
+`o_fuse_prog_data` and `o_scan_in` are X, and 64 cycles after the release
+`o_fuse_prog_data` and `o_scan_in` still are. Their registers have no reset
+and are written before their qualifier is asserted. The fuse unit loads
+`prog_data_r` from the repair RAM before it raises `o_fuse_prog_valid`, and a
+PRPG channel loads its seed into `prpg_r` at the start of a test, before
+`scan_in_r` is shifted out.
+
+A run with flops that start at random values, as the RTL tests do, was tried
+with a behavioural flop model on an earlier netlist, but Icarus did not finish
+compiling it within 20 minutes.
 
 `make fault-coverage` took 5 to 7 minutes on 8 cores over four runs, so it is
 not part of `make test`. The gate counts are kyupy's, after it splits each
