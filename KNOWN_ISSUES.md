@@ -16,7 +16,7 @@ yet built, or a weakness found by review, with its reason.
 - Memory fault classes at the top: the 252 cases of `top_memory_faults` run on the default build with fuse programming off. The 51 cases of one boot, which cover every class, also run on the reduced build with repair cleared. With fuse programming on, `top_fuse` tests one drawn placement of each class, not the full set. Cases where the specification is silent are not tested: when `FUSE_CTRL` is read relative to the verifying run, two fuse words for one macro, a fuse word with a valid CRC and reserved bits set, a spare column number of 144 or more, and a core reset while a program request waits.
 - Top-level clock unit case: the release of the lock-event block in `mbst_clk` is tested at unit level only (`tb_clk`), because a trace reaching its PLL windows inside the capture wind-down of an aborted LBIST needs timing the top-level simulation does not reach reliably.
 - Layout: `make pnr` has been run to completion on `mbst_fault`, `mbst_osc`, `mbst_clk` and `mbst_part` only, all with the earlier minimum input delay of 50 ps, and the layout of `mbst_clk` predates its last change. A run of `mbst_regs` with 50 ps stopped in clock tree synthesis on input hold. With the present 90 ps, clock tree synthesis and hold repair on that placement met hold at both corners, but the full layout of `mbst_regs` has not been run. The other units, including the pipelined `mbst_bira`, have been synthesized and timed before placement only (`make synth`, every unit positive).
-- Gate-level boot: `make gate` test `bypass_boot_and_id` fails from an all-X start. The CRC state register `state_r` of `mbst_boot_crc` has no reset, and an XOR-mapped select in the netlist passes its X into the CRC check, the boot status and the fault lines. `outputs_known_after_reset` passes. Both ran on the netlist of an earlier revision, not the current one.
+- Gate-level check: `make gate` runs two tests from an all-X start (reset to known control outputs, and a bypass boot with ID and BUILD reads), on the netlist of the revision named in the synthesis notes. It covers no test session and no run with random flop start values. `o_fuse_prog_data` and `o_scan_in` stay X until first written, because their registers have no reset and are written before their valid or enable output is raised.
 - Output hold: the minimum output delay of zero leaves out the receiving flop's clock insertion, so the reported output hold slack is optimistic by that amount.
 - Response testbench constant: `tb_resp` keeps the shift strobe period of four cycles as a local number, because the package has no constant for it.
 - eqy proofs of the equivalent mutants (m04, m13, m19, m24, configs in `formal/eqy/`) are not rerun by CI. m04 and m13 were proved again after their files changed; the files of m19 and m24 have not changed since their proofs.
