@@ -31,6 +31,7 @@ module mbst_osc
     output logic o_pll_need,
     input  logic i_pll_ready,
     input  logic i_lock_timeout,
+    input  logic i_lock_lost,
 
     output fault_vec_t o_fault_events
 );
@@ -85,7 +86,6 @@ module mbst_osc
     logic trace_busy;
     logic trace_finish;
     logic trace_lock_stop;
-    logic trace_lock_end;
     logic trace_pll_need;
     logic trace_meas_valid;
     logic trace_meas_source;
@@ -197,9 +197,11 @@ module mbst_osc
         .i_fields(i_start.desc.fields.trace),
         .i_abort(i_abort),
         .i_lock_timeout(i_lock_timeout),
+        .i_lock_lost(i_lock_lost),
         .i_codes(codes_r),
         .o_busy(trace_busy),
         .o_pll_need(trace_pll_need),
+        .o_lock_stop(trace_lock_stop),
         .o_meas_valid(trace_meas_valid),
         .o_meas_source(trace_meas_source),
         .o_meas_length(trace_meas_length),
@@ -217,7 +219,6 @@ module mbst_osc
     assign meas_source = trace_meas_valid && trace_meas_source;
     assign meas_length = trace_meas_valid ? trace_meas_length : trim_meas_length;
     assign meas_allowed = !meas_source || i_pll_ready;
-    assign trace_lock_stop = i_lock_timeout && trace_pll_need;
     assign meas_issue = meas_valid && meas_ready && meas_allowed && !i_abort && !trace_lock_stop;
     assign meas_discard = (i_abort && run_busy) || trace_lock_stop;
     assign result_ok = rsp_ok && !(pll_window_r && (pll_lost_r || !i_pll_ready));
@@ -244,10 +245,8 @@ module mbst_osc
     end
 
     // Trim outputs follow the trial codes during a trim, keep the codes of a
-    // passing trim, and otherwise show the fuse codes. A trace ended by a lock
-    // timeout also drops the codes of an earlier trim.
-    assign trace_lock_end = trace_finish && trace_done.cause == CAUSE_LOCK_TIMEOUT;
-
+    // passing trim, and otherwise show the fuse codes. A trace leaves them as
+    // they are.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         own_codes_r <= 1'b0;
@@ -255,8 +254,6 @@ module mbst_osc
       end else begin
         if (trim_finish) begin
           own_codes_r <= trim_done.status == DONE_PASS;
-        end else if (trace_lock_end) begin
-          own_codes_r <= 1'b0;
         end
         if (trim_busy || trim_finish) begin
           codes_r <= trim_codes;
@@ -316,15 +313,27 @@ module mbst_osc
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       meas_issue && meas_source |-> i_pll_ready && trace_pll_need);
 
-    lock_timeout_ends_pll_wait :
+    lock_event_releases_pll :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      trace_lock_stop |=> trace_finish && trace_done.status == DONE_SKIPPED &&
-        trace_done.cause == CAUSE_LOCK_TIMEOUT && !trace_busy && !o_pll_need);
+      trace_lock_stop |-> !meas_issue ##1 !o_pll_need);
 
-    fuse_codes_after_lock_timeout :
+    lock_timeout_ends_trace :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      trace_lock_end |=> ##1 codes_r == $past(
-        fuse_codes
+      trace_lock_stop && !i_lock_lost |-> ##[1:4] trace_finish &&
+        trace_done.status == DONE_SKIPPED && trace_done.cause == CAUSE_LOCK_TIMEOUT);
+
+    lock_loss_ends_trace :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      trace_lock_stop && i_lock_lost |-> ##[1:4] trace_finish &&
+        trace_done.status == DONE_FAIL && trace_done.cause == CAUSE_LOCK_LOSS);
+
+    trace_keeps_codes :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !trim_finish |=> $stable(own_codes_r));
+
+    trimmed_codes_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      own_codes_r && !trim_busy && !trim_finish |=> $stable(
+        codes_r
     ));
 
     fuse_codes_unless_trimmed :
@@ -341,7 +350,7 @@ module mbst_osc
     assign unused_inputs = ^{i_ref_clk, i_ref_rst_n, i_osc_clk, i_osc_rst_n, i_pll_obs_clk,
                              i_pll_obs_rst_n, i_start_valid, i_start, i_abort, i_done_ready,
                              i_trim_table_write, i_trim_table_data, i_fuse_load_done, i_pll_ready,
-                             i_lock_timeout, i_clk, i_rst_n};
+                             i_lock_timeout, i_lock_lost, i_clk, i_rst_n};
 
     assign o_done_valid = 1'b0;
     assign o_done = '0;

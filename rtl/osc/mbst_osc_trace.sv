@@ -9,9 +9,11 @@ module mbst_osc_trace
     input  trace_fields_t i_fields,
     input  logic          i_abort,
     input  logic          i_lock_timeout,
+    input  logic          i_lock_lost,
     input  trim_codes_t   i_codes,
     output logic          o_busy,
     output logic          o_pll_need,
+    output logic          o_lock_stop,
 
     // windows
     output logic                o_meas_valid,
@@ -55,6 +57,7 @@ module mbst_osc_trace
   // progress
   logic source_r;
   logic pll_need_r;
+  logic pll_held_r;
   logic [7:0] sample_r;
   logic [7:0] windows_r;
   logic [7:0] windows_nxt;
@@ -67,6 +70,15 @@ module mbst_osc_trace
   logic [COUNT_W-1:0] pair_high_r;
   logic [COUNT_W-1:0] clipped_r;
   logic [COUNT_W-1:0] filtered_r;
+
+  // lock events
+  logic lock_event;
+  logic lock_cause_lost;
+  logic filter_busy;
+  logic lock_pending_r;
+  logic lock_lost_r;
+  logic lock_end;
+  logic lock_end_lost;
 
   // completion
   logic finish_r;
@@ -89,31 +101,56 @@ module mbst_osc_trace
   endfunction
 
   assign windows_nxt = windows_r == '1 ? windows_r : windows_r + 1'b1;
-  assign low_limit   = source_r ? pll_low_r : osc_low_r;
-  assign high_limit  = source_r ? pll_high_r : osc_high_r;
+  assign low_limit = source_r ? pll_low_r : osc_low_r;
+  assign high_limit = source_r ? pll_high_r : osc_high_r;
+
+  // The clock unit reports a lock event in the cycle after it, and holds only
+  // the requesters of that cycle, so a need raised in between does not count.
+  assign lock_event = pll_need_r && pll_held_r && (i_lock_lost || i_lock_timeout);
+  assign lock_cause_lost = lock_event ? i_lock_lost : lock_lost_r;
+
+  // A loss in the filter steps waits for the filtered count of the window
+  // that just returned, so the record covers every window with a result.
+  assign filter_busy = state_r == TRACE_ORDER || state_r == TRACE_CLIP || state_r == TRACE_MEDIAN;
+  assign lock_end = (lock_event || lock_pending_r) && !filter_busy;
+  assign lock_end_lost = lock_end && lock_cause_lost;
 
   // oscillator windows first, then the pll windows
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r    <= TRACE_IDLE;
-      source_r   <= 1'b0;
-      pll_need_r <= 1'b0;
-      sample_r   <= '0;
-      windows_r  <= '0;
-      finish_r   <= 1'b0;
-      done_r     <= '0;
+      state_r        <= TRACE_IDLE;
+      source_r       <= 1'b0;
+      pll_need_r     <= 1'b0;
+      pll_held_r     <= 1'b0;
+      lock_pending_r <= 1'b0;
+      lock_lost_r    <= 1'b0;
+      sample_r       <= '0;
+      windows_r      <= '0;
+      finish_r       <= 1'b0;
+      done_r         <= '0;
     end else begin
-      finish_r <= 1'b0;
-      // A lock timeout ends the run before an abort of the same cycle, so the
+      finish_r   <= 1'b0;
+      pll_held_r <= pll_need_r;
+      // A lock event ends the run before an abort of the same cycle, so the
       // record names the clock unit and not the watchdog.
-      if (pll_need_r && i_lock_timeout) begin
-        finish_r      <= 1'b1;
-        done_r        <= '0;
-        done_r.status <= DONE_SKIPPED;
-        done_r.cause  <= CAUSE_LOCK_TIMEOUT;
-        done_r.detail <= make_detail(i_codes, filtered_r, windows_r);
-        pll_need_r    <= 1'b0;
-        state_r       <= TRACE_IDLE;
+      if (lock_end) begin
+        finish_r       <= 1'b1;
+        done_r         <= '0;
+        done_r.status  <= lock_end_lost ? DONE_FAIL : DONE_SKIPPED;
+        done_r.cause   <= lock_end_lost ? CAUSE_LOCK_LOSS : CAUSE_LOCK_TIMEOUT;
+        done_r.detail  <= make_detail(i_codes, filtered_r, windows_r);
+        pll_need_r     <= 1'b0;
+        lock_pending_r <= 1'b0;
+        state_r        <= TRACE_IDLE;
+      end else if (lock_event || lock_pending_r) begin
+        pll_need_r     <= 1'b0;
+        lock_pending_r <= 1'b1;
+        lock_lost_r    <= lock_cause_lost;
+        case (state_r)
+          TRACE_ORDER: state_r <= TRACE_CLIP;
+          TRACE_CLIP: state_r <= TRACE_MEDIAN;
+          default: state_r <= TRACE_CHECK;
+        endcase
       end else if (state_r != TRACE_IDLE && i_abort) begin
         finish_r      <= 1'b1;
         done_r        <= '0;
@@ -247,6 +284,7 @@ module mbst_osc_trace
 
   assign o_busy = state_r != TRACE_IDLE;
   assign o_pll_need = pll_need_r;
+  assign o_lock_stop = lock_event;
   assign o_meas_valid = state_r == TRACE_ISSUE;
   assign o_meas_source = source_r;
   assign o_meas_length = length_r;
@@ -267,6 +305,19 @@ module mbst_osc_trace
 
   finish_single_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) finish_r |=> !finish_r);
+
+  lock_event_drops_need :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_event |=> !pll_need_r);
+
+  lock_event_ends_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lock_event |-> ##[1:4] finish_r && (done_r.cause == CAUSE_LOCK_LOSS ||
+      done_r.cause == CAUSE_LOCK_TIMEOUT));
+
+  lock_pending_only_in_filter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lock_pending_r |-> state_r == TRACE_CLIP || state_r == TRACE_MEDIAN ||
+      state_r == TRACE_CHECK);
 `endif
 
 endmodule

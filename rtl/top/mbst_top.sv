@@ -580,6 +580,7 @@ module mbst_top
     .o_pll_need(osc_pll_need),
     .i_pll_ready(pll_ready),
     .i_lock_timeout(lock_timeout),
+    .i_lock_lost(lock_lost),
     .o_fault_events(osc_events)
   );
 

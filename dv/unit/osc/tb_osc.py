@@ -123,6 +123,7 @@ class Bench:
         dut.i_fuse_load_done.value = 1
         dut.i_pll_ready.value = 0
         dut.i_lock_timeout.value = 0
+        dut.i_lock_lost.value = 0
         for _ in range(8):
             await RisingEdge(dut.i_ref_clk)
         dut.i_rst_n.value = 1
@@ -317,6 +318,51 @@ class Bench:
         for name, value in expected.items():
             assert done[name] == value, f"{name}: unit {done[name]}, model {value}"
         return expected
+
+    async def lock_loss(self):
+        """The clock unit at a loss of lock: PLL ready falls with a one-cycle
+        lock-lost pulse and stays low while the unit waits for the need to go.
+        Returns with the pulse just sampled."""
+        dut = self.dut
+        self.pll_auto = False
+        await FallingEdge(dut.i_clk)
+        dut.i_pll_ready.value = 0
+        dut.i_lock_lost.value = 1
+        await FallingEdge(dut.i_clk)
+        dut.i_lock_lost.value = 0
+
+    def expect_lock_loss(self, done, lost_at):
+        """A trace ended by a loss of lock is a fail with cause lock loss. Its
+        detail has the codes in use, the last filtered count of the windows
+        that returned before the loss (median of a source's last three, 0 if
+        none) and the number of those windows."""
+        samples, osc_limits, pll_limits = self.trace_args
+        windows = self.run_windows()
+        returned = [window for window in windows if window.delivered]
+        assert len(windows) == lost_at + 1 or len(windows) == lost_at, (
+            f"{len(windows)} windows requested, the loss came at window {lost_at}"
+        )
+        assert len(returned) == lost_at, f"{len(returned)} results taken, {lost_at} windows returned before the loss"
+        assert all(window.ok for window in returned)
+        self.check_windows(returned)
+        count = 0
+        for source, (low, high) in ((0, osc_limits), (1, pll_limits)):
+            history = [window.count for window in returned if window.source == source]
+            for end in range(trim.TRACE_MIN_SAMPLES, len(history) + 1):
+                count = trim.median(history[end - 3 : end])
+                assert low <= count <= high, "the setup must keep the filtered counts within the limits"
+        codes = codes_tuple(int(self.dut.o_trim_codes.value))
+        expected = {
+            "status": rec.DONE_FAIL,
+            "cause": rec.CAUSE_LOCK_LOSS,
+            "coarse": codes[0],
+            "fine": codes[1],
+            "temp": codes[2],
+            "count": count,
+            "windows": lost_at,
+        }
+        for name, value in expected.items():
+            assert done[name] == value, f"{name}: unit {done[name]}, expected {value}"
 
     # domain resets
     async def pulse_reset(self, signal, clock, cycles):
@@ -661,7 +707,7 @@ async def pulse_lock_timeout(dut):
 @cocotb.test()
 async def trace_lock_timeout(dut):
     """A lock timeout while the trace waits for the pll ends it at once as
-    skipped, and the outputs drop the codes of an earlier trim. A lock timeout
+    skipped, and the outputs keep the codes of an earlier trim. A lock timeout
     in the oscillator windows of a trace or during a trim changes nothing."""
     bench = await new_bench(dut, 61)
     bench.noise.outlier_rate = 0.0
@@ -717,15 +763,174 @@ async def trace_lock_timeout(dut):
     assert done["windows"] == samples
     assert done["count"] == trim.median([window.count for window in windows[-3:]])
     assert (done["coarse"], done["fine"], done["temp"]) == trimmed
-    await ReadOnly()
-    assert codes_tuple(int(dut.o_trim_codes.value)) == FUSE, "trim outputs not back at the fuse codes"
-    await RisingEdge(dut.i_clk)
+    for _ in range(4):
+        await ReadOnly()
+        assert codes_tuple(int(dut.o_trim_codes.value)) == trimmed, "a lock timeout moved the trim outputs"
+        await RisingEdge(dut.i_clk)
 
     # the next trace gets the pll and passes
     bench.pll_auto = True
     done = await bench.trace(samples, osc_limits, pll_limits)
     bench.check_trace(done)
     assert done["status"] == rec.DONE_PASS, done
+    assert (done["coarse"], done["fine"], done["temp"]) == trimmed
+    assert bench.completions == bench.starts
+
+
+async def finish_after_loss(bench, lost_at, cycles):
+    """The pll need is down in the cycle after the pulse, the completion comes
+    within cycles, and no window is requested after the loss."""
+    dut = bench.dut
+    await ReadOnly()
+    assert int(dut.o_pll_need.value) == 0, "pll still needed in the cycle after the loss"
+    requested = len(bench.windows)
+    for _ in range(cycles):
+        if int(dut.o_done_valid.value):
+            break
+        await RisingEdge(dut.i_clk)
+        await ReadOnly()
+        assert int(dut.o_pll_need.value) == 0, "pll need raised again after the loss"
+    assert int(dut.o_done_valid.value), f"no completion within {cycles} cycles of the loss"
+    await RisingEdge(dut.i_clk)
+    done = await bench.wait_done()
+    assert len(bench.windows) == requested, "a window was requested after the loss"
+    bench.expect_lock_loss(done, lost_at)
+    # the crossing drains, and a dropped window gives no result later
+    for _ in range(4000):
+        if not int(bench.osc.u_handshake.request_r.value):
+            break
+        await RisingEdge(dut.i_clk)
+        assert int(dut.o_done_valid.value) == 0
+        assert int(dut.o_pll_need.value) == 0
+    for _ in range(40):
+        await RisingEdge(dut.i_clk)
+        assert int(dut.o_done_valid.value) == 0
+        assert int(dut.o_pll_need.value) == 0
+    assert int(bench.osc.u_handshake.request_r.value) == 0, "the window in flight never returned"
+    assert len(bench.windows) == requested
+    return done
+
+
+@cocotb.test()
+async def trace_lock_loss_in_window(dut):
+    """A loss of lock during a pll window ends the trace at once as a fail with
+    cause lock loss, drops the window and lets go of the pll. The trim outputs
+    keep the codes of an earlier trim, and the next trace passes."""
+    bench = await new_bench(dut, 71)
+    bench.noise.outlier_rate = 0.0
+    samples = 5
+    osc_limits = (0, (1 << 20) - 1)
+    pll_limits = (0, (1 << 20) - 1)
+    bench.trace_args = (samples, osc_limits, pll_limits)
+
+    done = await bench.trim(1050)
+    assert done["status"] == rec.DONE_PASS, done
+    trimmed = (done["coarse"], done["fine"], done["temp"])
+    assert trimmed != FUSE
+
+    # the first pll window (osc filtered count only), then a later one
+    for lost_at in (samples, samples + 3):
+        bench.pll_auto = True
+        await bench.start(trace_start(samples, WINDOW, *osc_limits, *pll_limits))
+        await bench.wait_window_open(bench.run_first + lost_at, 60)
+        assert int(bench.osc.u_handshake.request_r.value), "no window in flight"
+        await bench.lock_loss()
+        await finish_after_loss(bench, lost_at, 1)
+        assert not bench.windows[bench.run_first + lost_at].delivered, "the window in flight was delivered"
+        assert codes_tuple(int(dut.o_trim_codes.value)) == trimmed, "the loss moved the trim outputs"
+
+    bench.pll_auto = True
+    done = await bench.trace(samples, osc_limits, pll_limits)
+    bench.check_trace(done)
+    assert done["status"] == rec.DONE_PASS, done
+    assert (done["coarse"], done["fine"], done["temp"]) == trimmed
+    assert bench.completions == bench.starts
+
+
+@cocotb.test()
+async def trace_lock_loss_between_windows(dut):
+    """A loss of lock after a pll window has returned and before the next one
+    starts ends the trace as a fail with cause lock loss. The pll need falls in
+    the cycle after the loss, so the clock unit is not left waiting. A loss
+    reported in the cycle the need rises came before the need and is not the
+    trace's."""
+    bench = await new_bench(dut, 72)
+    bench.noise.outlier_rate = 0.0
+    samples = 4
+    osc_limits = (0, (1 << 20) - 1)
+    pll_limits = (0, (1 << 20) - 1)
+    bench.trace_args = (samples, osc_limits, pll_limits)
+    handshake = bench.osc.u_handshake
+
+    # One to eight cycles after the result of pll window last, through the
+    # filter steps and the wait for the crossing. The first filtered pll count
+    # is due with window samples + 2.
+    for last, delay in ((samples, 1), (samples + 2, 1), (samples + 2, 2), (samples + 2, 3), (samples + 3, 4),
+                        (samples + 1, 8)):
+        bench.pll_auto = True
+        await bench.start(trace_start(samples, WINDOW, *osc_limits, *pll_limits))
+        while len(bench.windows) < bench.run_first + last + 1:
+            await RisingEdge(dut.i_clk)
+        await FallingEdge(handshake.request_r)
+        for _ in range(delay):
+            await RisingEdge(dut.i_clk)
+        await ReadOnly()
+        assert len(bench.windows) == bench.run_first + last + 1
+        assert bench.windows[-1].delivered and bench.windows[-1].ok
+        assert int(handshake.request_r.value) == 0, "the next window already started"
+        assert int(dut.i_pll_ready.value) == 1
+        await bench.lock_loss()
+        await finish_after_loss(bench, last + 1, 5)
+
+    # a loss reported as the need rises leaves the trace running
+    bench.pll_auto = True
+    await bench.start(trace_start(samples, WINDOW, *osc_limits, *pll_limits))
+    await RisingEdge(dut.o_pll_need)
+    await FallingEdge(dut.i_clk)
+    dut.i_lock_lost.value = 1
+    await FallingEdge(dut.i_clk)
+    dut.i_lock_lost.value = 0
+    done = await bench.wait_done()
+    bench.check_trace(done)
+    assert done["status"] == rec.DONE_PASS, done
+    assert bench.completions == bench.starts
+
+
+@cocotb.test()
+async def trace_invalid_window_detail(dut):
+    """A trace that ends on an invalid window reports the last filtered count
+    before it, of either source, or 0 without one, and counts the windows up to
+    and including the invalid one."""
+    bench = await new_bench(dut, 73)
+    bench.noise.outlier_rate = 0.0
+    samples = 4
+    osc_limits = (0, (1 << 20) - 1)
+    pll_limits = (0, (1 << 20) - 1)
+    bench.trace_args = (samples, osc_limits, pll_limits)
+    for invalid_at in (0, 2, 3, samples, samples + 2, samples + 3):
+        bench.pll_auto = True
+        await bench.start(trace_start(samples, WINDOW, *osc_limits, *pll_limits))
+        if invalid_at < samples:
+            await reset_mid_window(bench, dut.i_osc_rst_n, dut.i_osc_clk, bench.run_first + invalid_at)
+        else:
+            await reset_mid_window(bench, dut.i_pll_obs_rst_n, dut.i_pll_obs_clk, bench.run_first + invalid_at)
+        done = await bench.wait_done()
+        returned = [window for window in bench.run_windows() if window.delivered]
+        assert len(returned) == invalid_at + 1
+        assert not returned[-1].ok and all(window.ok for window in returned[:-1])
+        count = 0
+        for source in (0, 1):
+            history = [window.count for window in returned[:-1] if window.source == source]
+            if len(history) >= trim.TRACE_MIN_SAMPLES:
+                count = trim.median(history[-3:])
+        if invalid_at < 3:
+            assert count == 0
+        assert done["status"] == rec.DONE_FAIL and done["cause"] == rec.CAUSE_INVALID_WINDOW, done
+        assert done["count"] == count, f"invalid window {invalid_at}: count {done['count']}, expected {count}"
+        assert done["windows"] == invalid_at + 1, f"invalid window {invalid_at}: windows {done['windows']}"
+        bench.check_trace(done)
+        for _ in range(40):
+            await RisingEdge(dut.i_clk)
     assert bench.completions == bench.starts
 
 
@@ -739,6 +944,7 @@ async def osc_disabled(dut):
     dut.i_abort.value = 0
     dut.i_done_ready.value = 1
     dut.i_pll_ready.value = 1
+    dut.i_lock_lost.value = 0
     dut.i_fuse_load_done.value = 1
     for _ in range(4):
         await RisingEdge(dut.i_clk)

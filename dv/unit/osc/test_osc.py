@@ -19,6 +19,9 @@ TESTS = [
     "abort_mid_trim",
     "trace_runs",
     "trace_lock_timeout",
+    "trace_lock_loss_in_window",
+    "trace_lock_loss_between_windows",
+    "trace_invalid_window_detail",
 ]
 
 
