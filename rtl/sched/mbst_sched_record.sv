@@ -141,7 +141,7 @@ module mbst_sched_record
     cause  = comp_done_r.cause;
     case (comp_done_r.status)
       DONE_PASS: status = run ? STATUS_RETRIED : STATUS_PASS;
-      DONE_FAIL: retry = retry_wanted;
+      DONE_FAIL: retry = retry_wanted && comp_done_r.cause != CAUSE_LOCK_LOSS;
       DONE_SKIPPED: status = STATUS_SKIPPED;
       default: begin
         cause = i_slot_cause[comp_slot_r];
