@@ -162,7 +162,8 @@ ends. The reference domain times windows and samples both counters through
 per-bit synchronizers. Commands and results cross between the core and the
 reference domain through a four-phase handshake whose data is held stable
 while the request is up. The trim and trace sequencers run in the core
-domain.
+domain. The trace sequencer takes the lock-loss and lock-timeout pulses of
+``mbst_clk`` and drops its PLL need when one of them concerns it.
 
 Clock domains
 -------------

@@ -387,13 +387,15 @@ and ``o_pll_req`` falls.
 A low synchronized lock at any time after qualification, including the
 cycle right after the clock-select acknowledge, is a loss of lock. It
 raises the lock-loss fault, aborts every running at-speed LBIST (status
-fail, cause lock loss), and runs the restore handshake (``o_clk_sel_req``
+fail, cause lock loss), ends a trace that holds the PLL need as described
+under Oscillator trace, and runs the restore handshake (``o_clk_sel_req``
 falls, the acknowledge is awaited low, ``o_pll_req`` falls).
 
 After a lock timeout, or after the restore handshake of a loss of lock,
 ``o_pll_req`` stays low until every requester that held it in the cycle of
 the event has let go. These are the at-speed LBISTs running at that time and
-the oscillator unit if it needed the PLL then. A need raised after the event
+the oscillator unit if it needed the PLL then. The oscillator unit lets go
+in the cycle after the event reaches it. A need raised after the event
 does not prolong the wait, so a trace that reaches its PLL windows while an
 aborted LBIST finishes its capture handshake waits only for that LBIST. Once
 the requesters of the event have let go, a need that is still present raises
@@ -1380,7 +1382,9 @@ third median lies within the tolerance of the target. An invalid window
 ends the trim as failed with cause invalid window. A trim that fails or is
 aborted, by its watchdog included, returns the trim outputs to the fuse
 codes. Before a trim has passed the trim outputs carry the fuse codes, and
-during a trim they carry its trial codes. The trim outputs are registered,
+during a trim they carry its trial codes. A trace never changes the trim
+outputs, so they keep the codes of the last passing trim, or the fuse
+codes, through every trace however it ends. The trim outputs are registered,
 so they follow ``i_fuse_trim`` one cycle late. After every change of the
 trial codes the unit waits 64 cycles for the oscillator to settle before
 the next window starts. An abort ends the run at once and drops the result
@@ -1395,17 +1399,31 @@ windows, which start only once lock is qualified. Each source is filtered by
 the median of its last three windows, so a single outlier is dropped. The
 trace fails with cause trace limit at the first filtered count outside its
 low and high limits, and with cause invalid window on an invalid window.
-Otherwise it passes. The record carries the trim codes in use and the last
-filtered count, which is the failing one on a fail.
+Otherwise it passes.
+
+The record carries the trim codes in use, the last filtered count and the
+windows used. On a limit fail the count is the failing one. On an invalid
+window it is the last filtered count before that window, of either source,
+or 0 when the trace has no filtered count yet, and the windows used include
+the invalid one.
 
 A lock timeout while the trace waits for lock ends the run at once with
-status skipped and cause lock timeout, without a retry. Its record has the
-usual detail, so the count is the last filtered oscillator count and the
-windows used are the oscillator windows. The trim outputs return to the
-fuse codes, also when an earlier trim had passed. The clock unit raises the
-lock-timeout fault, and no oscillator test fault is raised. A lock timeout
-during a trim or during the oscillator windows of a trace has no effect on
-the oscillator unit.
+status skipped and cause lock timeout. A loss of lock while the trace holds
+the PLL need, in a PLL window or between two of them, ends the run with
+status fail and cause lock loss. Neither is retried. The result of a window
+in flight is dropped. The record counts only the windows that returned
+before the event and gives the last filtered count over them, so after a
+lock timeout the count is the last filtered oscillator count. A loss that
+arrives while the median of a returned window is being formed waits for that
+median, which delays the record by up to three cycles. The oscillator unit
+lets go of the PLL need in the cycle after the event reaches it, so the
+clock unit completes its restore handshake without a watchdog. An event that
+reaches the unit in the cycle its PLL need rises was raised before the need
+and leaves the trace running. The clock unit raises the lock-timeout or
+lock-loss fault. The fail record of a lock loss also raises the oscillator
+test fail fault, and a lock timeout raises no oscillator test fault. A lock
+timeout or loss during a trim or during the oscillator windows of a trace
+has no effect on the oscillator unit.
 
 Counter domains
 ---------------
