@@ -199,8 +199,7 @@ defects that review found, each fixed in the design.
        its run ended only by its watchdog.
      - medium
      - A lock timeout ends a trace waiting for the PLL at once as skipped
-       with cause lock timeout, and the trim outputs return to the fuse
-       codes.
+       with cause lock timeout, and the trim outputs are left unchanged.
      - ``tb_osc.trace_lock_timeout``, ``top_osc_lock``
    * - CR-4
      - ``mbst_top`` carried no assertions, so a violation of a port-level
@@ -228,3 +227,13 @@ defects that review found, each fixed in the design.
        ends by the lock-timeout rule.
      - ``tb_clk.osc_need_during_lock_loss_restore``,
        ``tb_clk.osc_need_during_lock_timeout_hold``
+   * - CR-7
+     - A trace that was between two PLL windows when lock was lost kept the
+       PLL need, so the clock unit waited for it during the restore and the
+       run ended only by its watchdog.
+     - medium
+     - A loss of lock ends a trace in its PLL windows at once as failed with
+       cause lock loss, without a retry, and the PLL need falls in the next
+       cycle.
+     - ``tb_osc.trace_lock_loss_in_window``,
+       ``tb_osc.trace_lock_loss_between_windows``

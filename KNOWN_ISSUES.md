@@ -7,8 +7,6 @@ yet built, or a weakness found by review, with its reason.
 - Simulation speed: the Verilator model runs at about 900 cycles per CPU second with all four clocks, most of it in logic driven by the inputs, which Verilator evaluates again at every clock edge. The environment adds under 10%.
 - Undriven nets: Yosys `read_slang` ties undriven nets to x, so `make elab` cannot see them. They are caught by `make lint` (Verilator UNDRIVEN and the slang checks in `rtl/lint/slang.f`).
 - Formal depth: the scheduler proof is bounded, at 15 cycles from reset at full size (14 for the record properties), and at 22 cycles on a reduced package (4 partitions, 2 engines, 16 entries) with one entry per session, no clock or quiesce events and an unpopped queue, which includes one complete retry. Deferred and cancelled retries, and retries beside other entries, are covered by simulation only. The capture channel is proved at a small timeout and the partition unit at 2 partitions.
-- Oscillator at a lock loss: a trace that is between two PLL windows when lock is lost still holds the PLL request, so the clock unit waits for it to let go while it waits for PLL ready, and the run ends only by its watchdog. A window in flight at the loss is invalid and ends the trace at once. Found by reading the code, not simulated.
-- Lock timeout undoes a good trim: a lock timeout that ends a waiting trace returns the trim outputs to the fuse codes, also after an earlier passing trim in the same session.
 - Repair throughput: a failing read that writes the fault CAM holds the fail queue for up to 9 cycles, plus 5 for the first read of a macro, and the repair RAM port can add up to 24 cycles under contention, which no test covers. Reads that change nothing in the CAM are taken one per cycle.
 - First-run detail of the scheduler: the detail kept between the runs of a retried test is a 25 by 96 RAM that the wrapper builds from about 2,400 flops.
 - Port monitors: the oscillator unit's weight counts only in cycles where the trim codes change, and a trace is not seen at the ports. An MBIST counts at the lowest weight its session gives the group.
@@ -20,7 +18,6 @@ yet built, or a weakness found by review, with its reason.
 - Output hold: the minimum output delay of zero leaves out the receiving flop's clock insertion, so the reported output hold slack is optimistic by that amount.
 - Response testbench constant: `tb_resp` keeps the shift strobe period of four cycles as a local number, because the package has no constant for it.
 - eqy proofs of the equivalent mutants (m04, m13, m19, m24, configs in `formal/eqy/`) are not rerun by CI. m04 and m13 were proved again after their files changed; the files of m19 and m24 have not changed since their proofs.
-- Trace detail on an invalid window: the specification does not give the count that a trace ending on an invalid window reports. The model reports the last filtered count, and no test checks it.
 - Two trace predictions: `trim.run_trace` (unit tests) and `dv/model/trace.py` (top level) agree but are not yet one function.
 - The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its first four runs run in `make test` as `test_top_trim_short`.
 - Cover points not reached: `cp_fail_clksel_timeout` (no top-level test lets the clock-select acknowledge time out, the clock unit testbench covers it), `cp_trace_invalid_window` (no top-level test resets a counter domain while a trace measures) and `cp_trim_skipped` (no top-level test makes a trim skip). `make coverage` reports them as missed and known, from the `unreached` lines of `dv/cover/exclusions.txt`. Line and branch coverage are 97.42% and 97.60%.
