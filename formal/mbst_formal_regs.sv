@@ -113,55 +113,57 @@ module mbst_formal_regs
   assign pop_write = pready && i_pwrite && i_paddr == REG_RQ_POP;
   assign pop_done  = pop_write && !pslverr;
 
-  // reference queue
+  // reference queue and tracked token
   // A record is pushed by the scheduler port and leaves with a pop write
-  // that completes without an error.
-  logic                  checking_r;
-  logic [RQ_LEVEL_W-1:0] model_level_r;
-  logic [RQ_LEVEL_W-1:0] model_level_nxt;
-
-  assign model_level_nxt = model_level_r + RQ_LEVEL_W'(i_push_valid) - RQ_LEVEL_W'(pop_done);
-
-  // tracked token
-  // The first push with i_token_pick high carries i_token, and ahead_r
-  // counts the records in front of it. The read data of an access is taken
-  // in the cycle before o_pready, so the head state of that cycle is kept.
-  logic                  token_in_r;
-  logic                  token_out_r;
-  logic [RQ_LEVEL_W-1:0] ahead_r;
-  logic                  token_push;
-  logic                  token_pop;
+  // that completes without an error. The read data of an access is taken in
+  // the cycle before o_pready, so the head state of that cycle is kept.
+  logic                  checking;
+  logic [RQ_LEVEL_W-1:0] model_level;
+  logic                  token_in;
+  logic [RQ_LEVEL_W-1:0] ahead;
   logic                  token_head;
+  logic                  token_pop;
+  logic [     PTR_W-1:0] token_address;
   logic                  token_head_r;
   logic                  empty_r;
 
-  assign token_push = i_push_valid && i_token_pick && !token_in_r && !token_out_r;
-  assign token_pop  = token_in_r && pop_done && ahead_r == '0;
-  assign token_head = token_in_r && ahead_r == '0;
+  mbst_formal_queue_token u_token (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_push          (i_push_valid),
+      .i_pop           (pop_done),
+      .i_push_record   (i_push_record),
+      .i_token         (i_token),
+      .i_token_pick    (i_token_pick),
+      .i_head          (u_dut.rq_head),
+      .i_level         (rq_level),
+      .i_level_register(u_dut.u_queue.level_r),
+      .i_stored        (u_dut.u_queue.stored_r),
+      .i_read_ptr      (u_dut.u_queue.read_ptr_r),
+      .i_write_ptr     (u_dut.u_queue.write_ptr_r),
+      .i_next_record   (u_dut.u_queue.next_record),
+      .i_ram_head      (u_dut.u_queue.u_ram.g_array.mem_r[u_dut.u_queue.read_ptr_r]),
+      .i_ram_token     (u_dut.u_queue.u_ram.g_array.mem_r[token_address]),
+      .o_checking      (checking),
+      .o_model_level   (model_level),
+      .o_token_in      (token_in),
+      .o_ahead         (ahead),
+      .o_token_head    (token_head),
+      .o_token_pop     (token_pop),
+      .o_token_address (token_address)
+  );
+
+  logic unused_token;
+
+  assign unused_token = ^{token_in, ahead};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      checking_r    <= 1'b0;
-      model_level_r <= '0;
-      token_in_r    <= 1'b0;
-      token_out_r   <= 1'b0;
-      ahead_r       <= '0;
-      token_head_r  <= 1'b0;
-      empty_r       <= 1'b1;
+      token_head_r <= 1'b0;
+      empty_r      <= 1'b1;
     end else begin
-      checking_r    <= 1'b1;
-      model_level_r <= model_level_nxt;
-      token_head_r  <= token_head;
-      empty_r       <= model_level_r == '0;
-      if (token_push) begin
-        token_in_r <= 1'b1;
-        ahead_r    <= model_level_r - RQ_LEVEL_W'(pop_done);
-      end else if (token_pop) begin
-        token_in_r  <= 1'b0;
-        token_out_r <= 1'b1;
-      end else if (token_in_r && pop_done) begin
-        ahead_r <= ahead_r - RQ_LEVEL_W'(1);
-      end
+      token_head_r <= token_head;
+      empty_r      <= model_level == '0;
     end
   end
 
@@ -179,10 +181,7 @@ module mbst_formal_regs
 
   // immediate properties for the proof
   always_comb begin
-    if (checking_r && i_rst_n) begin
-      // the level counts pushes and completed pops
-      level_counts : assert (rq_level == model_level_r);
-
+    if (checking && i_rst_n) begin
       // a read of the head returns the token's words while it is the head
       token_read_at_head : assert (!(data_read && token_head_r && prdata != token_word));
 
@@ -193,36 +192,28 @@ module mbst_formal_regs
   end
 
 `ifdef FORMAL
-  logic                              initial_r = 1'b1;
-  result_record_t                    token_value_r;
-  logic                              access_r;
-  logic           [  APB_ADDR_W-1:0] paddr_r;
-  logic                              pwrite_r;
-  logic           [  APB_DATA_W-1:0] pwdata_r;
-  logic           [APB_DATA_W/8-1:0] pstrb_r;
+  logic                    initial_r = 1'b1;
+  logic                    access_r;
+  logic [  APB_ADDR_W-1:0] paddr_r;
+  logic                    pwrite_r;
+  logic [  APB_DATA_W-1:0] pwdata_r;
+  logic [APB_DATA_W/8-1:0] pstrb_r;
 
   always_ff @(posedge i_clk) begin
-    initial_r     <= 1'b0;
-    token_value_r <= i_token;
-    access_r      <= i_rst_n && i_psel && i_penable && !pready;
-    paddr_r       <= i_paddr;
-    pwrite_r      <= i_pwrite;
-    pwdata_r      <= i_pwdata;
-    pstrb_r       <= i_pstrb;
+    initial_r <= 1'b0;
+    access_r  <= i_rst_n && i_psel && i_penable && !pready;
+    paddr_r   <= i_paddr;
+    pwrite_r  <= i_pwrite;
+    pwdata_r  <= i_pwdata;
+    pstrb_r   <= i_pstrb;
   end
 
   // environment
-  // Reset comes first. The requester holds an access until o_pready, the
-  // token value is fixed, and the scheduler never pushes into a full queue.
+  // Reset comes first. The requester holds an access until o_pready, and the
+  // scheduler never pushes into a full queue.
   always_comb begin
     if (initial_r) begin
       assume (!i_rst_n);
-    end
-    if (checking_r) begin
-      assume (i_token == token_value_r);
-    end
-    if (i_token_pick) begin
-      assume (i_push_record == i_token);
     end
     if (i_rst_n) begin
       assume (!(i_push_valid && rq_level == DEPTH));
@@ -233,48 +224,23 @@ module mbst_formal_regs
     end
   end
 
-  // induction helpers, the register and queue state against the reference
-  logic [PTR_W-1:0] token_address;
-
-  assign token_address = u_dut.u_queue.read_ptr_r + PTR_W'(ahead_r - RQ_LEVEL_W'(1));
-
+  // induction helpers, the register state against the reference
   always_comb begin
-    if (checking_r && i_rst_n) begin
+    if (checking && i_rst_n) begin
       ready_after_access : assert (u_dut.pready_r == access_r);
       pop_strobe :
       assert (u_dut.pop_r == (access_r && pwrite_r && paddr_r == REG_RQ_POP && !pslverr));
       if (!access_r) begin
         idle_read_data : assert (prdata == '0);
       end
-      level_register : assert (u_dut.u_queue.level_r == model_level_r);
-      level_bound : assert (model_level_r <= DEPTH);
-      stored_split :
-      assert (u_dut.u_queue.stored_r == model_level_r - RQ_LEVEL_W'(model_level_r != '0));
-      pointers_apart :
-      assert (u_dut.u_queue.write_ptr_r ==
-              u_dut.u_queue.read_ptr_r + PTR_W'(u_dut.u_queue.stored_r));
-      if (u_dut.u_queue.stored_r != '0) begin
-        prefetch_matches :
-        assert (u_dut.u_queue.next_record ==
-                u_dut.u_queue.u_ram.g_array.mem_r[u_dut.u_queue.read_ptr_r]);
-      end
-      if (token_in_r) begin
-        token_inside : assert (ahead_r < model_level_r);
-        if (ahead_r == '0) begin
-          token_is_head : assert (u_dut.rq_head == i_token);
-        end else begin
-          token_stored : assert (u_dut.u_queue.u_ram.g_array.mem_r[token_address] == i_token);
-        end
-      end
-      token_once : assert (!(token_in_r && token_out_r));
     end
   end
 
   // reachability
   always_comb begin
-    if (checking_r && i_rst_n) begin
+    if (checking && i_rst_n) begin
       cover (data_read && token_head_r && data_word[WORDS-1]);
-      cover (token_pop && model_level_r == RQ_LEVEL_W'(2));
+      cover (token_pop && model_level == RQ_LEVEL_W'(2));
       cover (pop_done && i_push_valid);
       cover (pop_write && empty_r);
     end
@@ -283,11 +249,9 @@ module mbst_formal_regs
   // the same properties as concurrent assertions, for simulation
   default clocking sample_clock @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n || !checking_r);
+  default disable iff (!i_rst_n || !checking);
 
-  // level, head and empty queue
-  level_counts_a :
-  assert property (rq_level == model_level_r);
+  // head and empty queue
   token_read_at_head_a :
   assert property (data_read && token_head_r |-> prdata == token_word);
   empty_reads_zero_a :

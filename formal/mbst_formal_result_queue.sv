@@ -36,28 +36,50 @@ module mbst_formal_result_queue
   // A pop takes the head of a non-empty queue. A push is taken when the
   // queue has room at the end of the cycle, so a full queue takes a push only
   // together with a pop.
-  logic                  checking_r;
-  logic [RQ_LEVEL_W-1:0] model_level_r;
+  logic                  checking;
+  logic [RQ_LEVEL_W-1:0] model_level;
   logic                  pop_taken;
   logic                  push_taken;
-  logic [RQ_LEVEL_W-1:0] model_level_nxt;
 
-  assign pop_taken = i_pop && model_level_r != '0;
-  assign push_taken = i_push_valid && (model_level_r != DEPTH || pop_taken);
-  assign model_level_nxt = model_level_r + RQ_LEVEL_W'(push_taken) - RQ_LEVEL_W'(pop_taken);
+  assign pop_taken  = i_pop && model_level != '0;
+  assign push_taken = i_push_valid && (model_level != DEPTH || pop_taken);
 
   // tracked token
-  // The first push taken with i_token_pick high carries i_token. ahead_r
-  // counts the records in front of it, so it must be the head when
-  // ahead_r is zero and must leave with the pop taken at that point.
-  logic                  token_in_r;
-  logic                  token_out_r;
-  logic [RQ_LEVEL_W-1:0] ahead_r;
-  logic                  token_push;
+  logic                  token_in;
+  logic [RQ_LEVEL_W-1:0] ahead;
+  logic                  token_head;
   logic                  token_pop;
+  logic [     PTR_W-1:0] token_address;
 
-  assign token_push = push_taken && i_token_pick && !token_in_r && !token_out_r;
-  assign token_pop  = token_in_r && pop_taken && ahead_r == '0;
+  mbst_formal_queue_token u_token (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_push          (push_taken),
+      .i_pop           (pop_taken),
+      .i_push_record   (i_push_record),
+      .i_token         (i_token),
+      .i_token_pick    (i_token_pick),
+      .i_head          (head),
+      .i_level         (level),
+      .i_level_register(u_dut.level_r),
+      .i_stored        (u_dut.stored_r),
+      .i_read_ptr      (u_dut.read_ptr_r),
+      .i_write_ptr     (u_dut.write_ptr_r),
+      .i_next_record   (u_dut.next_record),
+      .i_ram_head      (u_dut.u_ram.g_array.mem_r[u_dut.read_ptr_r]),
+      .i_ram_token     (u_dut.u_ram.g_array.mem_r[token_address]),
+      .o_checking      (checking),
+      .o_model_level   (model_level),
+      .o_token_in      (token_in),
+      .o_ahead         (ahead),
+      .o_token_head    (token_head),
+      .o_token_pop     (token_pop),
+      .o_token_address (token_address)
+  );
+
+  logic unused_token;
+
+  assign unused_token = ^{token_in, ahead, token_head};
 
   // previous cycle
   logic                  push_r;
@@ -67,44 +89,23 @@ module mbst_formal_result_queue
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      checking_r    <= 1'b0;
-      model_level_r <= '0;
-      token_in_r    <= 1'b0;
-      token_out_r   <= 1'b0;
-      ahead_r       <= '0;
-      push_r        <= 1'b0;
-      pop_r         <= 1'b0;
-      full_r        <= 1'b0;
-      level_r       <= '0;
+      push_r  <= 1'b0;
+      pop_r   <= 1'b0;
+      full_r  <= 1'b0;
+      level_r <= '0;
     end else begin
-      checking_r    <= 1'b1;
-      model_level_r <= model_level_nxt;
-      push_r        <= i_push_valid;
-      pop_r         <= i_pop;
-      full_r        <= full;
-      level_r       <= level;
-      if (token_push) begin
-        token_in_r <= 1'b1;
-        ahead_r    <= model_level_r - RQ_LEVEL_W'(pop_taken);
-      end else if (token_pop) begin
-        token_in_r  <= 1'b0;
-        token_out_r <= 1'b1;
-      end else if (token_in_r && pop_taken) begin
-        ahead_r <= ahead_r - RQ_LEVEL_W'(1);
-      end
+      push_r  <= i_push_valid;
+      pop_r   <= i_pop;
+      full_r  <= full;
+      level_r <= level;
     end
   end
 
   // immediate properties for the proof
   always_comb begin
-    if (checking_r && i_rst_n) begin
-      // level equals pushes minus pops
-      level_counts : assert (level == model_level_r);
-      flags_follow_level :
-      assert (empty == (model_level_r == '0) && full == (model_level_r == DEPTH));
-
-      // nothing lost, duplicated or reordered
-      token_at_head : assert (!(token_in_r && ahead_r == '0 && head != i_token));
+    if (checking && i_rst_n) begin
+      // flags follow the level
+      flags_follow_level : assert (empty == (model_level == '0) && full == (model_level == DEPTH));
 
       // a full queue refuses a push that comes without a pop
       full_refuses_push : assert (!(full_r && push_r && !pop_r && level != DEPTH));
@@ -115,26 +116,18 @@ module mbst_formal_result_queue
   end
 
 `ifdef FORMAL
-  logic           initial_r = 1'b1;
-  result_record_t token_value_r;
+  logic initial_r = 1'b1;
 
   always_ff @(posedge i_clk) begin
-    initial_r     <= 1'b0;
-    token_value_r <= i_token;
+    initial_r <= 1'b0;
   end
 
-  // environment: reset first, the token value fixed, and with the contract
-  // environment the scheduler never pushes into a full queue and the register
-  // block never pops an empty one
+  // environment: reset first, and with the contract environment the
+  // scheduler never pushes into a full queue and the register block never
+  // pops an empty one
   always_comb begin
     if (initial_r) begin
       assume (!i_rst_n);
-    end
-    if (checking_r) begin
-      assume (i_token == token_value_r);
-    end
-    if (i_token_pick) begin
-      assume (i_push_record == i_token);
     end
     if (CONTRACT_ENV && i_rst_n) begin
       assume (!(i_push_valid && full));
@@ -142,36 +135,11 @@ module mbst_formal_result_queue
     end
   end
 
-  // induction helpers, the queue state against the reference
-  logic [PTR_W-1:0] token_address;
-
-  assign token_address = u_dut.read_ptr_r + PTR_W'(ahead_r - RQ_LEVEL_W'(1));
-
-  always_comb begin
-    if (checking_r && i_rst_n) begin
-      level_register : assert (u_dut.level_r == model_level_r);
-      level_bound : assert (model_level_r <= DEPTH);
-      stored_split : assert (u_dut.stored_r == model_level_r - RQ_LEVEL_W'(model_level_r != '0));
-      pointers_apart : assert (u_dut.write_ptr_r == u_dut.read_ptr_r + PTR_W'(u_dut.stored_r));
-      if (u_dut.stored_r != '0) begin
-        prefetch_matches :
-        assert (u_dut.next_record == u_dut.u_ram.g_array.mem_r[u_dut.read_ptr_r]);
-      end
-      if (token_in_r) begin
-        token_inside : assert (ahead_r < model_level_r);
-        if (ahead_r != '0) begin
-          token_stored : assert (u_dut.u_ram.g_array.mem_r[token_address] == i_token);
-        end
-      end
-      token_once : assert (!(token_in_r && token_out_r));
-    end
-  end
-
   // reachability
   always_comb begin
-    if (checking_r && i_rst_n) begin
-      cover (token_pop && ahead_r == '0 && model_level_r == RQ_LEVEL_W'(3));
-      cover (token_in_r && ahead_r == RQ_LEVEL_W'(2) && push_taken && pop_taken);
+    if (checking && i_rst_n) begin
+      cover (token_pop && model_level == RQ_LEVEL_W'(3));
+      cover (token_in && ahead == RQ_LEVEL_W'(2) && push_taken && pop_taken);
       cover (full);
       cover (full && i_push_valid && i_pop);
       cover (full && i_push_valid && !i_pop);
@@ -181,15 +149,11 @@ module mbst_formal_result_queue
   // the same properties as concurrent assertions, for simulation
   default clocking sample_clock @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n || !checking_r);
+  default disable iff (!i_rst_n || !checking);
 
-  // level and order
-  level_counts_a :
-  assert property (level == model_level_r);
+  // flags and level steps
   flags_follow_level_a :
-  assert property (empty == (model_level_r == '0) && full == (model_level_r == DEPTH));
-  token_at_head_a :
-  assert property (token_in_r && ahead_r == '0 |-> head == i_token);
+  assert property (empty == (model_level == '0) && full == (model_level == DEPTH));
   full_refuses_push_a :
   assert property (full && i_push_valid && !i_pop |=> level == DEPTH);
   push_and_pop_a :

@@ -13,7 +13,7 @@ timeout 300
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS --top mbst_formal_regs mbst_pkg.sv mbst_ram_1r1w.sv mbst_result_queue.sv mbst_regs.sv mbst_formal_regs.sv
+read_slang -DFORMAL -DSYNTHESIS --top mbst_formal_regs mbst_pkg.sv mbst_ram_1r1w.sv mbst_result_queue.sv mbst_regs.sv mbst_formal_queue_token.sv mbst_formal_regs.sv
 prep -top mbst_formal_regs
 
 [files]
@@ -21,4 +21,5 @@ prep -top mbst_formal_regs
 ../rtl/common/mbst_ram_1r1w.sv
 ../rtl/regs/mbst_result_queue.sv
 ../rtl/regs/mbst_regs.sv
+mbst_formal_queue_token.sv
 mbst_formal_regs.sv

@@ -71,13 +71,14 @@ sched_rtl=(
 part_rtl=(
   "$root/rtl/common/mbst_sync.sv" "$root/rtl/part/mbst_part_channel.sv" "$root/rtl/part/mbst_part.sv"
 )
-regs_rtl=(
+queue_sources=(
   "$root/rtl/common/mbst_ram_1r1w.sv" "$root/rtl/regs/mbst_result_queue.sv"
-  "$root/rtl/regs/mbst_regs.sv"
+  "$root/formal/mbst_formal_queue_token.sv"
 )
+regs_sources=("${queue_sources[@]}" "$root/rtl/regs/mbst_regs.sv")
 simulations=(
-  "result_queue contract|mbst_formal_result_queue_tb||$root/rtl/common/mbst_ram_1r1w.sv $root/rtl/regs/mbst_result_queue.sv"
-  "result_queue free|mbst_formal_result_queue_tb|-GCONTRACT_ENV=0 +define+SYNTHESIS|$root/rtl/common/mbst_ram_1r1w.sv $root/rtl/regs/mbst_result_queue.sv"
+  "result_queue contract|mbst_formal_result_queue_tb||${queue_sources[*]}"
+  "result_queue free|mbst_formal_result_queue_tb|-GCONTRACT_ENV=0 +define+SYNTHESIS|${queue_sources[*]}"
   "slot_watchdog|mbst_formal_slot_watchdog_tb||$root/rtl/fault/mbst_slot_watchdog.sv"
   "clk_capture safety|mbst_formal_clk_capture_tb|-GCHECK_TIMEOUT=0|$root/rtl/clk/mbst_clk_capture.sv"
   "clk_capture timeout|mbst_formal_clk_capture_tb||$root/rtl/clk/mbst_clk_capture.sv"
@@ -86,7 +87,7 @@ simulations=(
   "part_channel offline|mbst_formal_part_channel_tb|-GONLINE_EN=0|$root/rtl/part/mbst_part_channel.sv"
   "part online|mbst_formal_part_tb||${part_rtl[*]}"
   "part offline|mbst_formal_part_tb|-GONLINE_EN=0|${part_rtl[*]}"
-  "regs|mbst_formal_regs_tb||${regs_rtl[*]}"
+  "regs|mbst_formal_regs_tb||${regs_sources[*]}"
   "sched_eval|mbst_formal_sched_eval_tb||$root/rtl/sched/mbst_sched_eval.sv"
   "sched|mbst_formal_sched_tb||${sched_rtl[*]}"
 )
