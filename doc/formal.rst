@@ -42,7 +42,10 @@ an arbitrary pick signal carries an arbitrary record value, and the harness
 counts the records ahead of it. The token must be the head whenever that
 count is zero and must leave with the pop taken at that point. Since the
 token's position and value are arbitrary, this covers every record: nothing
-is lost, duplicated, reordered or corrupted.
+is lost, duplicated, reordered or corrupted. The token, the reference level
+and the induction helpers on the queue state are kept in one module,
+``mbst_formal_queue_token``, which the result queue and register block
+harnesses both instantiate.
 
 The register block is checked with the same token, pushed at the scheduler
 port and followed to the APB side. A pop is the ``o_pready`` cycle of a
@@ -249,6 +252,12 @@ full-size check and the second the check of the reduced configuration.
      - pass
    * - ``level_counts``
      - ``o_rq_level`` equals pushes minus completed pop writes
+     - ``mbst_regs``
+     - smtbmc, Yices
+     - unbounded
+     - pass
+   * - ``token_at_head``
+     - the queue head is the token whenever no record is ahead of it
      - ``mbst_regs``
      - smtbmc, Yices
      - unbounded
