@@ -38,7 +38,6 @@ class Apb:
         self.master = None
         self.gaps = (0, 3)
         self.transfers = []
-        self.raw_active = False
         self.pending = 0
 
     def start(self):
