@@ -9,6 +9,7 @@ from cocotb.triggers import Event, FallingEdge, First, RisingEdge, Timer, ValueC
 from cocotb.utils import get_sim_steps
 
 from model import records as rec
+from model.trim import REF_PERIOD_PS
 
 from .apb import Apb
 from .clocks import Oscillator, Pll
@@ -21,7 +22,6 @@ from .ports import reader, sim_steps
 from .scan import ScanBank
 
 CORE_PERIOD_PS = 2_500
-REF_PERIOD_PS = 10_000
 PLL_OBS_PERIOD_PS = 4_000
 ALL_PARTITIONS = (1 << rec.NUM_PARTITIONS) - 1
 

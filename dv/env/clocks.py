@@ -7,8 +7,6 @@ from cocotb.utils import get_sim_time
 
 from model import trim
 
-REF_PERIOD_PS = 10_000
-
 
 class Pll:
     """PLL lock after o_pll_req and the clock-select acknowledge. Modes: normal, chatter
@@ -103,10 +101,10 @@ class Oscillator:
 
     def period_of(self, coarse, fine, temp):
         counts = max(1.0, self.model.ideal(coarse, fine, temp))
-        return max(400, int(round(self.window * REF_PERIOD_PS / counts)))
+        return max(400, int(round(self.window * trim.REF_PERIOD_PS / counts)))
 
     def expected_count(self, coarse, fine, temp):
-        return self.window * REF_PERIOD_PS / self.period_of(coarse, fine, temp)
+        return self.window * trim.REF_PERIOD_PS / self.period_of(coarse, fine, temp)
 
     def start(self):
         self._retune(0, 64, 8)
@@ -181,7 +179,7 @@ class NoisyOscillator(Oscillator):
 
     def frequency(self, coarse, fine, temp):
         """Cycles per ps."""
-        return max(1.0, self.model.ideal(coarse, fine, temp)) / (self.window * REF_PERIOD_PS)
+        return max(1.0, self.model.ideal(coarse, fine, temp)) / (self.window * trim.REF_PERIOD_PS)
 
     def start(self):
         self.codes = (0, 64, 8)
@@ -197,7 +195,7 @@ class NoisyOscillator(Oscillator):
 
     def _plan_burst(self, now):
         if self.outlier_rate:
-            mean = self.window * REF_PERIOD_PS / self.outlier_rate
+            mean = self.window * trim.REF_PERIOD_PS / self.outlier_rate
             self._next_burst = now + self.rng.expovariate(1.0 / mean)
 
     async def _watch(self):
