@@ -1,7 +1,7 @@
 from cocotb.clock import Clock
 from cocotb.triggers import ValueChange
 
-from model import image, march
+from model import march
 from model import records as rec
 
 from .bench import PLL_OBS_PERIOD_PS
@@ -97,19 +97,8 @@ class FactoryMemoryBank(MemoryBank):
         self.op_limit = 0
         self.ops = [[] for _ in range(rec.NUM_GROUPS)]
 
-    def macro(self, group, number):
-        factory = self.factories.get((group, number))
-        if factory is not None and self.macros[group][number] is None:
-            address_bits, column_bits, seed = self.geometry[group]
-            macro = factory(
-                address_bits,
-                column_bits=column_bits,
-                repair=self.active[group][number],
-                seed=seed * 31 + number,
-            )
-            macro.inject(*self.faults.get((group, number), ()))
-            self.macros[group][number] = macro
-        return super().macro(group, number)
+    def macro_factory(self, group, number):
+        return self.factories.get((group, number), march.Macro)
 
     def _access(self, s):
         super()._access(s)
@@ -139,39 +128,10 @@ class FactoryMemoryBank(MemoryBank):
             self.update_words[group].append((s.cycle, words))
 
 
-def model_macros(entry, repairs, factories=None):
-    """The macros of an MbistEntry's group as the model sees them, built like FactoryMemoryBank
-    builds them."""
-    factories = factories or {}
-    macros = {}
-    for number in range(rec.GROUP_MACROS):
-        macro_id = entry.group * rec.GROUP_MACROS + number
-        factory = factories.get((entry.group, number), march.Macro)
-        macro = factory(
-            entry.address_bits,
-            column_bits=entry.column_bits,
-            repair=repairs.get(macro_id, rec.Repair.empty(macro_id)),
-            seed=entry.seed * 31 + number,
-        )
-        macro.inject(*entry.faults.get(number, ()))
-        macros[number] = macro
-    return macros
-
-
 def model_outcome(entry, scenario, factories=None, build=rec.DEFAULT_BUILD):
     """MbistEntry.outcome with macros from factories, so the model sees the same special macros
     as the bench."""
-    microcode = {entry.program_start + index: word for index, word in enumerate(entry.program())}
-    test = march.MarchTest.from_desc(entry.desc(), microcode)
-    repairs, _ = image.load_fuses(scenario.fuse_words)
-    return march.mbist_test(
-        model_macros(entry, repairs, factories),
-        test,
-        retry=entry.retry,
-        repair_built=build.repair_en,
-        program_fuses=scenario.fuse_program,
-        group=entry.group,
-    )
+    return entry.outcome(scenario, build, factories)
 
 
 class GatedPll:

@@ -21,13 +21,7 @@ def corner_bench(dut, seed):
 
 async def start(bench, scenario, data=None, fuse_program=False, irq=SESSION_DONE_IRQ):
     """offline.start with a flash image of the test's own."""
-    scenario.configure(bench, data)
-    await bench.power_on(fuse_trim=scenario.fuse_trim)
-    await bench.apb.unlock()
-    if irq:
-        await bench.apb.write(rec.REG_FAULT_IRQ_EN, irq)
-    if fuse_program:
-        await bench.apb.write(rec.REG_FUSE_CTRL, 1)
+    await offline.start(bench, scenario, fuse_program=fuse_program, irq=irq, data=data)
 
 
 def aborted_record(index, entry, cause, runs=1, online=0, detail=0):

@@ -65,7 +65,7 @@ class MemoryBank:
         macro = self.macros[group][number]
         if macro is None:
             address_bits, column_bits, seed = self.geometry[group]
-            macro = march.Macro(
+            macro = self.macro_factory(group, number)(
                 address_bits,
                 column_bits=column_bits,
                 repair=self.active[group][number],
@@ -74,6 +74,9 @@ class MemoryBank:
             macro.inject(*self.faults.get((group, number), ()))
             self.macros[group][number] = macro
         return macro
+
+    def macro_factory(self, group, number):
+        return march.Macro
 
     def on_core_reset(self):
         # the controller reloads every chain from its first bit after a cold restart

@@ -169,12 +169,15 @@ class MbistEntry:
     def configure(self, bench):
         bench.memory.configure(self.group, self.address_bits, self.column_bits, self.latency, self.faults, self.seed)
 
-    def macros(self, repairs):
-        """Macros as the bench builds them, with the repair words loaded from fuse."""
+    def macros(self, repairs, factories=None):
+        """Macros as the bench builds them, with the repair words loaded from fuse. A macro
+        named in factories is built by its factory, as FactoryMemoryBank builds it."""
+        factories = factories or {}
         macros = {}
         for number in range(rec.GROUP_MACROS):
             macro_id = self.group * rec.GROUP_MACROS + number
-            macro = march.Macro(
+            factory = factories.get((self.group, number), march.Macro)
+            macro = factory(
                 self.address_bits,
                 column_bits=self.column_bits,
                 repair=repairs.get(macro_id, rec.Repair.empty(macro_id)),
@@ -184,14 +187,14 @@ class MbistEntry:
             macros[number] = macro
         return macros
 
-    def outcome(self, scenario, build):
+    def outcome(self, scenario, build, factories=None):
         microcode = {}
         for index, word in enumerate(self.program()):
             microcode[self.program_start + index] = word
         test = march.MarchTest.from_desc(self.desc(), microcode)
         repairs = image.load_fuses(scenario.fuse_words)[0] if build.repair_en else {}
         return march.mbist_test(
-            self.macros(repairs),
+            self.macros(repairs, factories),
             test,
             retry=self.retry,
             repair_built=build.repair_en,
