@@ -140,42 +140,14 @@ class Oscillator:
         return [min(15, max(0, code))] * rec.TRIM_TABLE_ENTRIES
 
 
-# trace
-SOURCE_OSC = 0
-SOURCE_PLL = 1
-TRACE_MIN_SAMPLES = 3
-
-
-@dataclass
-class TraceResult:
-    passed: bool
-    cause: int
-    count: int
-    windows: int
-
-    def status(self):
-        return rec.DONE_PASS if self.passed else rec.DONE_FAIL
-
-
-def run_trace(count, samples, osc_limits, pll_limits):
-    """Trace of the oscillator, then of the PLL, each over samples windows (at least three) and
-    filtered by the median of the last three. count(source) returns the window count, or None for
-    an invalid window. The result carries the last filtered count."""
-    windows = 0
-    filtered = 0
-    for source, (low, high) in ((SOURCE_OSC, osc_limits), (SOURCE_PLL, pll_limits)):
-        history = []
-        for _ in range(max(samples, TRACE_MIN_SAMPLES)):
-            value = count(source)
-            windows += 1
-            if value is None:
-                return TraceResult(False, rec.CAUSE_INVALID_WINDOW, filtered, windows)
-            history = (history + [value])[-3:]
-            if len(history) == 3:
-                filtered = median(history)
-                if not low <= filtered <= high:
-                    return TraceResult(False, rec.CAUSE_LIMIT, filtered, windows)
-    return TraceResult(True, rec.CAUSE_NONE, filtered, windows)
+def outputs_after(kind, codes, fuse_codes, result=None):
+    """Trim outputs after a run ends. A passing trim leaves its own codes, a trim that fails or
+    is aborted (result None) the fuse codes, and a trace leaves the outputs as they were."""
+    if kind == rec.KIND_TRACE:
+        return codes
+    if result is not None and result.passed:
+        return (result.coarse, result.fine, result.temp)
+    return fuse_codes
 
 
 # oscillator frequency for clocked benches, about 400 MHz at mid codes

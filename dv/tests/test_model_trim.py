@@ -1,7 +1,9 @@
 import random
 
+import pytest
+
 from model import records as rec
-from model import trim
+from model import trace, trim
 
 
 def test_noiseless_oscillator_reaches_the_target():
@@ -97,7 +99,7 @@ def test_detail():
 def trace_windows(counts):
     queue = list(counts)
 
-    def count(source):
+    def count(source, index):
         expected_source, value = queue.pop(0)
         assert source == expected_source
         return value
@@ -108,21 +110,80 @@ def trace_windows(counts):
 def test_trace_passes_through_single_outliers():
     osc = [1000, 1400, 1001, 999, 1002]
     pll = [800, 801, 500, 799, 800]
-    count, queue = trace_windows([(trim.SOURCE_OSC, c) for c in osc] + [(trim.SOURCE_PLL, c) for c in pll])
-    result = trim.run_trace(count, 5, (990, 1010), (790, 810))
+    count, queue = trace_windows([(trace.OSC, c) for c in osc] + [(trace.PLL, c) for c in pll])
+    result = trace.run_trace(count, 5, (990, 1010), (790, 810))
     assert (result.status(), result.cause, result.count, result.windows) == (rec.DONE_PASS, rec.CAUSE_NONE, 799, 10)
     assert not queue
 
 
 def test_trace_limit_and_invalid_window():
-    count, _ = trace_windows([(trim.SOURCE_OSC, c) for c in (1000, 1300, 1290, 1000)])
-    result = trim.run_trace(count, 4, (990, 1010), (0, 10))
+    count, _ = trace_windows([(trace.OSC, c) for c in (1000, 1300, 1290, 1000)])
+    result = trace.run_trace(count, 4, (990, 1010), (0, 10))
     assert (result.passed, result.cause, result.count, result.windows) == (False, rec.CAUSE_LIMIT, 1290, 3)
 
-    windows = [(trim.SOURCE_OSC, 1000)] * 3 + [(trim.SOURCE_PLL, 800), (trim.SOURCE_PLL, None)]
+    windows = [(trace.OSC, 1000)] * 3 + [(trace.PLL, 800), (trace.PLL, None)]
     count, _ = trace_windows(windows)
-    result = trim.run_trace(count, 1, (990, 1010), (790, 810))
+    result = trace.run_trace(count, 1, (990, 1010), (790, 810))
     assert (result.cause, result.count, result.windows) == (rec.CAUSE_INVALID_WINDOW, 1000, 5)
+
+
+def test_trace_invalid_window_detail():
+    # no filtered count yet: count 0, the invalid window counted
+    count, _ = trace_windows([(trace.OSC, 1000), (trace.OSC, None)])
+    result = trace.run_trace(count, 4, (990, 1010), (790, 810), (3, 70, 9))
+    assert (result.record_status(), result.cause, result.count, result.windows) == (
+        rec.STATUS_FAIL, rec.CAUSE_INVALID_WINDOW, 0, 2)
+    assert result.detail() == rec.pack_osc_detail(3, 70, 9, 0, 2)
+
+    # the last filtered count of the PLL, not the later raw windows
+    windows = [(trace.OSC, 1000)] * 5 + [(trace.PLL, c) for c in (800, 802, 801, 790, None)]
+    count, _ = trace_windows(windows)
+    result = trace.run_trace(count, 5, (990, 1010), (780, 810))
+    assert (result.cause, result.count, result.windows) == (rec.CAUSE_INVALID_WINDOW, 801, 10)
+
+
+def test_trace_lock_loss():
+    # between or in the PLL windows: fail with lock loss, the window taken is not counted
+    count, queue = trace_windows([(trace.OSC, 1000), (trace.OSC, 1004), (trace.OSC, 998), (trace.PLL, trace.LOCK_LOSS)])
+    result = trace.run_trace(count, 3, (990, 1010), (790, 810), (1, 2, 3))
+    assert (result.record_status(), result.cause, result.count, result.windows) == (
+        rec.STATUS_FAIL, rec.CAUSE_LOCK_LOSS, 1000, 3)
+    assert result.record(4, online=1) == rec.ResultRecord(
+        4, rec.KIND_TRACE, 0, rec.STATUS_FAIL, 1, rec.CAUSE_LOCK_LOSS, 1, rec.pack_osc_detail(1, 2, 3, 1000, 3))
+    assert not queue
+
+    windows = [(trace.OSC, 1000)] * 5 + [(trace.PLL, c) for c in (800, 806, 803, 799, trace.LOCK_LOSS)]
+    count, _ = trace_windows(windows)
+    result = trace.run_trace(count, 5, (990, 1010), (790, 810))
+    assert (result.status(), result.cause, result.count, result.windows) == (rec.DONE_FAIL, rec.CAUSE_LOCK_LOSS, 803, 9)
+
+
+def test_trace_lock_timeout():
+    count, _ = trace_windows([(trace.OSC, c) for c in (1000, 1007, 1003, 1001)] + [(trace.PLL, trace.LOCK_TIMEOUT)])
+    result = trace.run_trace(count, 4, (990, 1010), (790, 810), (1, 2, 3))
+    assert (result.status(), result.record_status(), result.cause, result.count, result.windows) == (
+        rec.DONE_SKIPPED, rec.STATUS_SKIPPED, rec.CAUSE_LOCK_TIMEOUT, 1003, 4)
+
+    # only before the first PLL window, and never for the oscillator
+    count, _ = trace_windows([(trace.OSC, 1000)] * 3 + [(trace.PLL, 800), (trace.PLL, trace.LOCK_TIMEOUT)])
+    with pytest.raises(ValueError):
+        trace.run_trace(count, 3, (990, 1010), (790, 810))
+    count, _ = trace_windows([(trace.OSC, trace.LOCK_LOSS)])
+    with pytest.raises(ValueError):
+        trace.run_trace(count, 3, (990, 1010), (790, 810))
+
+
+def test_trim_outputs_after_a_run():
+    fuse = (5, 70, 9)
+    trimmed = (17, 60, 8)
+    passed = trim.TrimResult(True, rec.CAUSE_NONE, *trimmed, 1000, 30)
+    failed = trim.TrimResult(False, rec.CAUSE_TOLERANCE, *trimmed, 1100, 30)
+    assert trim.outputs_after(rec.KIND_TRIM, fuse, fuse, passed) == trimmed
+    assert trim.outputs_after(rec.KIND_TRIM, trimmed, fuse, failed) == fuse
+    assert trim.outputs_after(rec.KIND_TRIM, trimmed, fuse, None) == fuse
+    # a trace, whatever its end, leaves them
+    assert trim.outputs_after(rec.KIND_TRACE, trimmed, fuse) == trimmed
+    assert trim.outputs_after(rec.KIND_TRACE, fuse, fuse) == fuse
 
 
 def test_clock_frequency_model():

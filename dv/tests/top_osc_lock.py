@@ -8,6 +8,8 @@ from env.corner_session import empty_offline, fault_sources, run_online, start, 
 from env.scenario import Scenario, TraceEntry, TrimEntry
 from env.scoreboard import compare
 from model import records as rec
+from model import trace
+from model import trim as trim_model
 
 CYCLE_NS = 2.5
 LOCK_TIMEOUT_UNITS = 2
@@ -23,30 +25,29 @@ def lock_scenario():
     return scenario
 
 
-def skipped_trace(index):
-    """A trace ended by the lock timeout: one run, skipped. Its detail is checked by
-    trace_detail_check."""
-    return rec.ResultRecord(index, rec.KIND_TRACE, 0, rec.STATUS_SKIPPED, 1, rec.CAUSE_LOCK_TIMEOUT, 0)
-
-
-def trace_detail_check(bench, entry, codes):
-    """The detail of a trace that never got the PLL: the codes in use, the median of its last
-    three oscillator windows and samples windows. Counts may differ by one from the clock ratio."""
+def timed_out_trace(bench, index, entry, codes, online=0):
+    """Record and detail check of a trace ended by the lock timeout, from the trace model over
+    the oscillator counts of the codes in use."""
     count = bench.osc.expected_count(*codes)
+    result = trace.run_trace_desc(
+        entry.desc(), lambda source, _: round(count) if source == trace.OSC else trace.LOCK_TIMEOUT, codes
+    )
 
     def check(record):
         detail = record.detail_fields()
+        wanted = rec.OSC_DETAIL.unpack(result.detail())
         problems = []
         if abs(detail["count"] - count) > 1.5:
             problems.append(f"filtered count {detail['count']}, oscillator clock gives {count:.1f}")
         seen = (detail["coarse"], detail["fine"], detail["temp"], detail["windows"])
-        if seen != (*codes, entry.samples):
-            problems.append(f"codes and windows {seen}, expected {(*codes, entry.samples)}")
+        model = (wanted["coarse"], wanted["fine"], wanted["temp"], wanted["windows"])
+        if seen != model:
+            problems.append(f"codes and windows {seen}, model {model}")
         if record.detail >> 44:
             problems.append("detail bits above the window count are set")
         return problems
 
-    return ("detail",), check
+    return result.record(index, online), (("detail",), check)
 
 
 def robust_trim(bench, scenario, entry):
@@ -127,8 +128,10 @@ async def offline_trace_lock_timeout(dut):
     problems = pll_request_problems(bench, session_start, 2)
     problems += await trim_output_problems(bench, FUSE_CODES, "after the session")
 
-    expected = {0: skipped_trace(0), 1: skipped_trace(1)}
-    checks = {0: trace_detail_check(bench, first, FUSE_CODES), 1: trace_detail_check(bench, second, FUSE_CODES)}
+    expected = {}
+    checks = {}
+    for index, entry in enumerate((first, second)):
+        expected[index], checks[index] = timed_out_trace(bench, index, entry, FUSE_CODES)
     _, session_problems = await offline.finish_session(
         bench, scenario, expected, checks, extra_sources=1 << rec.FAULT_LOCK_TIMEOUT
     )
@@ -140,14 +143,15 @@ async def offline_trace_lock_timeout(dut):
 async def online_trace_lock_timeout(dut):
     """On-line clock session of a trim and a trace with a PLL that never locks. The trim
     passes and sets its codes, the trace ends at its lock timeout as skipped, and the trim
-    outputs return to the fuse codes. A second session with a PLL that locks passes both."""
+    outputs keep the trimmed codes, because a trace never changes them. A second session with
+    a PLL that locks passes both."""
     bench = Bench(dut, seed=72)
     bench.pll.mode = "never"
     scenario = lock_scenario()
     trim = TrimEntry(target_count=1010, window=256, reciprocal=683, tolerance=6, offline=False, online=True)
-    trace = TraceEntry(window=256, samples=3, watchdog=64, offline=False, online=True)
+    trace_entry = TraceEntry(window=256, samples=3, watchdog=64, offline=False, online=True)
     scenario.add(trim)
-    scenario.add(trace)
+    scenario.add(trace_entry)
     robust_trim(bench, scenario, trim)
     prediction = trim.prediction(bench.osc, scenario.trim_table, scenario.fuse_codes[2])
     assert prediction.passed, "the model trim does not pass"
@@ -161,10 +165,12 @@ async def online_trace_lock_timeout(dut):
     session_start = bench.cycle
     await run_online(bench, rec.ONLINE_TARGET_CLOCK, 120_000)
     problems = pll_request_problems(bench, session_start, 1)
-    problems += await trim_output_problems(bench, FUSE_CODES, "after the lock timeout")
+    outputs = trim_model.outputs_after(rec.KIND_TRACE, trimmed, FUSE_CODES)
+    problems += await trim_output_problems(bench, outputs, "after the lock timeout")
     records = await bench.apb.drain()
-    expected = with_online({0: trim.expect(0, scenario, bench.osc, scenario.fuse_codes), 1: skipped_trace(1)})
-    checks = {0: trim_detail_check(bench, scenario, trim), 1: trace_detail_check(bench, trace, trimmed)}
+    skipped, skipped_check = timed_out_trace(bench, 1, trace_entry, trimmed)
+    expected = with_online({0: trim.expect(0, scenario, bench.osc, scenario.fuse_codes), 1: skipped})
+    checks = {0: trim_detail_check(bench, scenario, trim), 1: skipped_check}
     problems += compare(records, expected, checks)
     sources = await fault_sources(bench)
     if sources != 1 << rec.FAULT_LOCK_TIMEOUT:
@@ -179,9 +185,9 @@ async def online_trace_lock_timeout(dut):
     await run_online(bench, rec.ONLINE_TARGET_CLOCK, 120_000)
     records = await bench.apb.drain()
     expected = with_online(
-        {0: trim.expect(0, scenario, bench.osc, scenario.fuse_codes), 1: trace.expect(1, trimmed, PLL_OBS_PERIOD_PS)}
+        {0: trim.expect(0, scenario, bench.osc, scenario.fuse_codes), 1: trace_entry.expect(1, trimmed, PLL_OBS_PERIOD_PS)}
     )
-    checks = {0: trim_detail_check(bench, scenario, trim), 1: trace.check(trimmed, PLL_OBS_PERIOD_PS)}
+    checks = {0: trim_detail_check(bench, scenario, trim), 1: trace_entry.check(trimmed, PLL_OBS_PERIOD_PS)}
     problems += compare(records, expected, checks)
     problems += await trim_output_problems(bench, trimmed, "after the second session")
     sources = await fault_sources(bench)

@@ -8,7 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, with_timeout
 
 from model import records as rec
-from model import trim
+from model import trace, trim
 
 CORE_PERIOD_PS = 2_500
 PLL_MHZ = 312.5
@@ -302,13 +302,13 @@ class Bench:
         windows = [window for window in self.run_windows() if window.delivered]
         queue = list(windows)
 
-        def count(source):
+        def count(source, index):
             assert queue, "the trace ended before the model expected it to"
             window = queue.pop(0)
             assert window.source == source, f"window measured source {window.source}, the model {source}"
             return window.count if window.ok else None
 
-        result = trim.run_trace(count, samples, osc_limits, pll_limits)
+        result = trace.run_trace(count, samples, osc_limits, pll_limits)
         assert not queue, f"the unit measured {len(windows)} windows, the model {result.windows}"
         self.check_windows(windows)
         codes = codes_tuple(int(self.dut.o_trim_codes.value))
