@@ -1,12 +1,11 @@
 from dataclasses import dataclass, field
 
 from . import records as rec
-from .trim import median
+from .trim import TRACE_MIN_SAMPLES, median
 
 OSC = 0
 PLL = 1
 FILTER_WINDOWS = 3
-MIN_SAMPLES = 3
 
 # what count() returns for a PLL window that a lock event takes
 LOCK_TIMEOUT = "lock timeout"
@@ -56,7 +55,7 @@ def run_trace(count, samples, osc_limits, pll_limits, codes=(0, 0, 0)):
     filtered = []
     for source, (low, high) in ((OSC, osc_limits), (PLL, pll_limits)):
         history = []
-        for index in range(max(samples, MIN_SAMPLES)):
+        for index in range(max(samples, TRACE_MIN_SAMPLES)):
             value = count(source, index)
             if value in (LOCK_TIMEOUT, LOCK_LOSS):
                 if source != PLL:
