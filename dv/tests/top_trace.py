@@ -245,8 +245,9 @@ async def trace_lock_loss(dut):
     if sources != wanted:
         problems.append(f"FAULT_STATUS sources {sources:#x}, expected {wanted:#x}")
     problems += await trim_output_problems(bench, FUSE_CODES, "after the session")
-    if bench.lines.changes["o_clk_sel_req"]:
-        problems.append(f"clock select requested by a trace: {bench.lines.changes['o_clk_sel_req']}")
+    selects = [cycle for cycle, value in bench.lines.changes["o_clk_sel_req"] if value]
+    if selects:
+        problems.append(f"clock select requested at cycles {selects} with only traces running")
     if bench.lines.level("o_pll_req"):
         problems.append("PLL request up after the session")
     offline.conclude(bench, problems)
