@@ -10,7 +10,7 @@ from env.corner_session import aborted_record, empty_offline, fault_sources, ski
 from env.scenario import Scenario, TraceEntry, TrimEntry
 from env.scoreboard import compare
 from model import records as rec
-from model import trace
+from model import trace, trim
 
 CYCLE_NS = 2.5
 CORE_PS = 2_500
@@ -74,6 +74,37 @@ def detail_check(result, counts):
     return ("detail",), check
 
 
+def robust_trim(bench, scenario, entry):
+    """Moves the target until a count error of up to two leaves the model trim unchanged, and
+    returns the codes of the passing trim."""
+    for _ in range(40):
+        if entry.robust(bench.osc, scenario.trim_table, scenario.fuse_codes[2]):
+            result = entry.prediction(bench.osc, scenario.trim_table, scenario.fuse_codes[2])
+            assert result.passed, "the model trim does not pass"
+            codes = (result.coarse, result.fine, result.temp)
+            assert codes != scenario.fuse_codes, "the trim would not move the codes"
+            return codes
+        entry.target_count += 3
+    raise AssertionError("no robust trim target found")
+
+
+def trim_detail_check(bench, scenario, entry):
+    prediction = entry.prediction(bench.osc, scenario.trim_table, scenario.fuse_codes[2])
+
+    def check(record):
+        detail = record.detail_fields()
+        problems = []
+        if abs(detail["count"] - prediction.median) > 2:
+            problems.append(f"final median {detail['count']}, model {prediction.median}")
+        expected = (prediction.coarse, prediction.fine, prediction.temp, prediction.windows)
+        seen = (detail["coarse"], detail["fine"], detail["temp"], detail["windows"])
+        if seen != expected:
+            problems.append(f"codes and windows {seen}, model {expected}")
+        return problems
+
+    return ("detail",), check
+
+
 def trim_outputs(dut):
     return tuple(getattr(dut, name).value.to_unsigned() for name in ("o_trim_coarse", "o_trim_fine", "o_trim_temp"))
 
@@ -104,14 +135,14 @@ async def wait_request(bench, level, limit):
     return None
 
 
-async def pop_within(bench, limit):
+async def pop_within(bench, limit, poll=16):
     """The next record, polling the queue for up to limit cycles."""
     started = bench.cycle
     while bench.cycle - started < limit:
         status = rec.RQ_STATUS_LAYOUT.unpack(await bench.apb.read(rec.REG_RQ_STATUS))
         if not status["empty"]:
             return await bench.apb.pop()
-        await bench.cycles(16)
+        await bench.cycles(poll)
     return None
 
 
@@ -157,11 +188,12 @@ def pll_windows_bound(offset):
 
 @cocotb.test(timeout_time=700_000 * CYCLE_NS, timeout_unit="ns")
 async def trace_lock_loss(dut):
-    """Off-line traces, each losing lock in its PLL phase: while a PLL window is in flight, and
-    just after a PLL window's result, while the trace waits for the next window. Each ends at
-    once as fail with cause lock loss: the PLL request falls, the record is in the queue long
-    before a watchdog, and the next trace runs and gets the PLL afresh. The last trace keeps
-    its lock and passes.
+    """Off-line traces after a passing trim, each losing lock in its PLL phase: while a PLL
+    window is in flight, and just after a PLL window's result, while the trace waits for the
+    next window. Each ends at once as fail with cause lock loss: the PLL request falls, the
+    record is in the queue long before a watchdog, and the next trace runs and gets the PLL
+    afresh. The last trace keeps its lock and passes, and the trim outputs keep the trimmed
+    codes throughout.
 
     The PLL windows that end before the loss depend on handshake gaps the specification leaves
     open, so each record's window count is taken as the number of PLL windows, checked to be
@@ -172,25 +204,34 @@ async def trace_lock_loss(dut):
     search = LossSearch()
     scenario = Scenario(rec.DEFAULT_BUILD)
     scenario.fuse_codes = FUSE_CODES
+    scenario.trim_table = [7 + coarse % 4 for coarse in range(rec.TRIM_TABLE_ENTRIES)]
+    trim_entry = TrimEntry(target_count=1010, window=WINDOW, reciprocal=683, tolerance=6)
+    scenario.add(trim_entry)
+    trimmed = robust_trim(bench, scenario, trim_entry)
     samples = search.LOSS_AFTER + 2
     for _ in range(search.probes):
         scenario.add(TraceEntry(window=WINDOW, samples=samples, watchdog=16))
     last = scenario.add(TraceEntry(window=WINDOW, samples=3, watchdog=16))
     await offline.start(bench, scenario)
     await offline.wait_boot(bench, 20_000)
-    counts = nominal_counts(bench, FUSE_CODES)
+    counts = nominal_counts(bench, trimmed)
 
     problems = []
-    records = []
-    expected = {}
-    checks = {}
+    expected = {0: trim_entry.expect(0, scenario, bench.osc, FUSE_CODES)}
+    checks = {0: trim_detail_check(bench, scenario, trim_entry)}
+    record = await pop_within(bench, trim_entry.watchdog * rec.WDOG_UNIT_CYCLES, poll=500)
+    records = [record] if record is not None else []
     seen = []
-    for index, entry in enumerate(scenario.entries):
+    first_rise = None
+    for index, entry in enumerate(scenario.entries[1:], 1):
         name = f"entry {index}"
-        rise = await wait_request(bench, 1, 30_000)
+        probe = index - 1
+        rise = await wait_request(bench, 1, 60_000)
         if rise is None:
             problems.append(f"{name}: no PLL request")
             break
+        if first_rise is None:
+            first_rise = rise
         await bench.cycles(LOCK_DELAY)
         await RisingEdge(dut.i_ref_clk)
         bench.pll._set_lock(1)
@@ -198,13 +239,13 @@ async def trace_lock_loss(dut):
             fall = await wait_request(bench, 0, 20_000)
             if fall is None:
                 problems.append(f"{name}: PLL request still up")
-            result = predict(entry, FUSE_CODES, counts)
+            result = predict(entry, trimmed, counts)
             expected[index] = result.record(index)
             checks[index] = detail_check(result, counts)
             continue
 
         # lose lock
-        offset = search.offset(index)
+        offset = search.offset(probe)
         await bench.cycles(offset)
         bench.pll._set_lock(0)
         lost = bench.cycle
@@ -219,14 +260,14 @@ async def trace_lock_loss(dut):
         if bench.cycle - lost > RECORD_CYCLES:
             problems.append(f"{name}: record read {bench.cycle - lost} cycles after the lock loss")
         pll_windows = record.detail_fields()["windows"] - samples
-        search.taken(index, offset, record, samples)
+        search.taken(probe, offset, record, samples)
         seen.append((offset, pll_windows, index))
         log.info("%s: lock lost %d cycles after it rose, %d PLL windows, %s", name, offset, pll_windows,
                  record.describe())
         if not 0 <= pll_windows <= min(samples - 1, pll_windows_bound(offset)):
             problems.append(f"{name}: {pll_windows} PLL windows before a loss {offset} cycles after the lock rose")
             pll_windows = max(0, min(samples - 1, pll_windows))
-        result = predict(entry, FUSE_CODES, counts, (trace.PLL, pll_windows, trace.LOCK_LOSS))
+        result = predict(entry, trimmed, counts, (trace.PLL, pll_windows, trace.LOCK_LOSS))
         expected[index] = result.record(index)
         checks[index] = detail_check(result, counts)
 
@@ -244,7 +285,11 @@ async def trace_lock_loss(dut):
     wanted = offline.record_sources(records) | 1 << rec.FAULT_LOCK_LOSS
     if sources != wanted:
         problems.append(f"FAULT_STATUS sources {sources:#x}, expected {wanted:#x}")
-    problems += await trim_output_problems(bench, FUSE_CODES, "after the session")
+    outputs = trim.outputs_after(rec.KIND_TRACE, trimmed, FUSE_CODES)
+    problems += await trim_output_problems(bench, outputs, "after the session")
+    moves = [(cycle, codes) for cycle, codes in bench.osc.history if first_rise is not None and cycle >= first_rise]
+    if moves:
+        problems.append(f"trim outputs changed during the traces: {moves}")
     selects = [cycle for cycle, value in bench.lines.changes["o_clk_sel_req"] if value]
     if selects:
         problems.append(f"clock select requested at cycles {selects} with only traces running")
