@@ -266,9 +266,9 @@ class TrimEntry:
 
 @dataclass
 class TraceEntry:
-    """Oscillator trace with limits wide enough to pass. The model has no trace search, so
-    the record is predicted here: the trim codes in use, the last filtered PLL count and
-    2 x samples windows."""
+    """Oscillator trace with limits wide enough to pass, on a noiseless oscillator. Its
+    record is the trim codes in use, the PLL count of the clock ratio and 2 x samples
+    windows, which is what the model's trace gives for these limits."""
 
     window: int = 256
     samples: int = 3

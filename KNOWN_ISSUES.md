@@ -18,6 +18,5 @@ yet built, or a weakness found by review, with its reason.
 - Output hold: the minimum output delay of zero leaves out the receiving flop's clock insertion, so the reported output hold slack is optimistic by that amount.
 - Response testbench constant: `tb_resp` keeps the shift strobe period of four cycles as a local number, because the package has no constant for it.
 - eqy proofs of the equivalent mutants (m04, m13, m19, m24, configs in `formal/eqy/`) are not rerun by CI. m04 and m13 were proved again after their files changed; the files of m19 and m24 have not changed since their proofs.
-- Two trace predictions: `trim.run_trace` (unit tests) and `dv/model/trace.py` (top level) agree but are not yet one function.
 - The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its first four runs run in `make test` as `test_top_trim_short`.
-- Cover points not reached: `cp_fail_clksel_timeout` (no top-level test lets the clock-select acknowledge time out, the clock unit testbench covers it), `cp_trace_invalid_window` (no top-level test resets a counter domain while a trace measures) and `cp_trim_skipped` (no top-level test makes a trim skip). `make coverage` reports them as missed and known, from the `unreached` lines of `dv/cover/exclusions.txt`. Line and branch coverage are 97.42% and 97.60%.
+- Cover point not reached: `cp_fail_clksel_timeout` (no top-level test lets the clock-select acknowledge time out, the clock unit testbench covers it). `make coverage` reports it as missed and known, from the `unreached` line of `dv/cover/exclusions.txt`.
