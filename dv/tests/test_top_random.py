@@ -9,24 +9,42 @@ from env import builds
 
 HERE = Path(__file__).resolve().parent
 SEEDS = (4, 11, 21, 38, 45, 48)
+# PLL lock loss, lock timeout, chattering lock and slow or missing clock-select acknowledges
+CLOCK_SEEDS = (101, 102, 103, 104)
+REDUCED_SEEDS = (201, 202)
 
 
-@pytest.mark.parametrize("seed", SEEDS)
-def test_top_random(seed):
+def run_seed(seed, profile, build):
     # each seed runs in a folder of its own, so parallel workers never share a results file
     if str(HERE) not in sys.path:
         sys.path.insert(0, str(HERE))
-    parameters, _ = builds.BUILDS["default"]
-    simulator = runner.build(parameters=parameters, name="top/default")
-    test_dir = simulator.build_dir / f"top_random_{seed}"
+    parameters, _ = builds.BUILDS[build]
+    simulator = runner.build(parameters=parameters, name=f"top/{build}")
+    folder = f"top_random_{seed}" if profile == "base" else f"top_random_{profile}_{seed}"
+    test_dir = simulator.build_dir / folder
     cover = test_dir / "cover.json"
     cover.unlink(missing_ok=True)
     simulator.test(
         test_module=["top_random"],
         hdl_toplevel=runner.TOP,
         seed=seed,
-        extra_env={"MBST_RANDOM_SEED": str(seed), "MBST_COVER_FILE": str(cover)},
+        extra_env={"MBST_RANDOM_SEED": str(seed), "MBST_RANDOM_PROFILE": profile, "MBST_COVER_FILE": str(cover)},
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         test_dir=test_dir,
     )
     print(json.dumps(json.loads(cover.read_text()), indent=1, sort_keys=True))
+
+
+@pytest.mark.parametrize("seed", SEEDS)
+def test_top_random(seed):
+    run_seed(seed, "base", "default")
+
+
+@pytest.mark.parametrize("seed", CLOCK_SEEDS)
+def test_top_random_clock(seed):
+    run_seed(seed, "clock", "default")
+
+
+@pytest.mark.parametrize("seed", REDUCED_SEEDS)
+def test_top_random_reduced(seed):
+    run_seed(seed, "reduced", "reduced")

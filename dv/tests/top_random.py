@@ -7,13 +7,15 @@ from dataclasses import replace
 from pathlib import Path
 
 import cocotb
+from cocotb.triggers import RisingEdge, ValueChange
 
 from env import offline
 from env.bench import PLL_OBS_PERIOD_PS, Bench
+from env.clocks import Pll
 from env.flash import Flash
 from env.scenario import LbistEntry, MbistEntry, Scenario, TraceEntry, TrimEntry, record_status
-from env.scoreboard import compare
-from model import image, march
+from env.scoreboard import FIELDS, compare
+from model import image, march, sched
 from model import records as rec
 
 CYCLE_NS = 2.5
@@ -38,8 +40,194 @@ CAUSE_NAMES = {
     rec.CAUSE_QUIESCE_TIMEOUT: "quiesce timeout",
     rec.CAUSE_QUIESCE_LOSS: "quiesce loss",
     rec.CAUSE_LOCK_TIMEOUT: "lock timeout",
+    rec.CAUSE_LOCK_LOSS: "lock loss",
+    rec.CAUSE_CLKSEL_TIMEOUT: "clock-select timeout",
     rec.CAUSE_NONE: "none",
 }
+
+
+# PLL behaviour per request, for the seeds with clock events
+LBIST_EVENTS = ("normal", "lose_select", "lose_later", "never", "chatter_short", "chatter_long", "slow_ack", "no_ack")
+TRACE_EVENTS = ("normal", "never", "chatter_short", "chatter_long")
+EVENT_CAUSES = {
+    "lose_select": rec.CAUSE_LOCK_LOSS,
+    "lose_later": rec.CAUSE_LOCK_LOSS,
+    "never": rec.CAUSE_LOCK_TIMEOUT,
+    "chatter_long": rec.CAUSE_LOCK_TIMEOUT,
+    "no_ack": rec.CAUSE_CLKSEL_TIMEOUT,
+}
+EVENT_SOURCES = {
+    rec.CAUSE_LOCK_LOSS: rec.FAULT_LOCK_LOSS,
+    rec.CAUSE_LOCK_TIMEOUT: rec.FAULT_LOCK_TIMEOUT,
+    rec.CAUSE_CLKSEL_TIMEOUT: rec.FAULT_CLKSEL_TIMEOUT,
+}
+# events that come before any at-speed capture of the request, so every at-speed run of it is caught
+BEFORE_CAPTURE = ("lose_select", "never", "chatter_long", "no_ack")
+# a run that starts or ends this close to an event may or may not be caught by it
+EVENT_MARGIN = 32
+# cycles the clock unit may take to answer an event at its ports, synchronizers included
+CLOCK_SLACK = 16
+LATE_LOSS = (1, 1_500)
+
+
+class Epoch:
+    """One rise of o_pll_req and what the PLL model did with it. The clock select can rise and
+    fall several times within one request, as at-speed LBISTs end and others start."""
+
+    def __init__(self, event, rise):
+        self.event = event
+        self.rise = rise
+        self.fall = None
+        self.lock_rise = None
+        self.select_rises = []
+        self.select_falls = []
+        self.ack_rises = []
+        self.ack_falls = []
+        self.loss = None
+
+    def event_cycle(self):
+        """Cycle at the ports of the event that ended the request, None if nothing ended it."""
+        if self.event in ("lose_select", "lose_later"):
+            return self.loss
+        if self.event in ("never", "chatter_long"):
+            return self.fall
+        if self.event == "no_ack" and self.select_falls:
+            return self.select_falls[0]
+        return None
+
+    def after(self, cycles, since):
+        return next((cycle for cycle in cycles if cycle >= since), None)
+
+    def describe(self):
+        return (f"{self.event}: request {self.rise}-{self.fall}, lock {self.lock_rise}, select rises "
+                f"{self.select_rises} falls {self.select_falls}, acknowledge rises {self.ack_rises} falls "
+                f"{self.ack_falls}, loss {self.loss}")
+
+
+class EventPll(Pll):
+    """PLL whose behaviour is drawn afresh for every request from the pool of the session:
+    normal, lock lost right after the clock-select acknowledge or later, no lock, a lock that
+    chatters and then holds or never holds, a slow acknowledge and no acknowledge."""
+
+    def __init__(self, bench, rng, lock_timeout, clksel_timeout):
+        super().__init__(bench)
+        self.events = rng
+        self.lock_timeout = lock_timeout
+        self.clksel_timeout = clksel_timeout
+        self.pool = ("normal",)
+        self.order = []
+        self.epochs = []
+        self._loss_task = None
+
+    @property
+    def epoch(self):
+        return self.epochs[-1] if self.epochs else None
+
+    def use(self, pool):
+        self.pool = tuple(pool)
+        self.order = []
+
+    def draw(self):
+        if not self.order:
+            self.order = list(self.pool)
+            self.events.shuffle(self.order)
+        return self.order.pop()
+
+    def _set_lock(self, value):
+        super()._set_lock(value)
+        if value and self.epoch is not None:
+            self.epoch.lock_rise = self.bench.cycle
+
+    async def _watch_request(self):
+        dut = self.dut
+        while True:
+            await ValueChange(dut.o_pll_req)
+            value = int(dut.o_pll_req.value)
+            self.requests.append((self.bench.cycle, value))
+            for task in (self._lock_task, self._loss_task):
+                if task is not None:
+                    task.cancel()
+            self._lock_task = self._loss_task = None
+            if value:
+                self.epochs.append(Epoch(self.draw(), self.bench.cycle))
+                self._lock_task = self.bench.start_task(self._acquire())
+            else:
+                if self.epoch is not None:
+                    self.epoch.fall = self.bench.cycle
+                if self.lock:
+                    self._set_lock(0)
+
+    async def _acquire(self):
+        epoch = self.epoch
+        rng = self.events
+        await self.bench.cycles(rng.randint(*self.lock_delay))
+        if epoch.event == "never":
+            return
+        if epoch.event in ("chatter_short", "chatter_long"):
+            # pulses too short to qualify, ending well inside the lock timeout or lasting past it
+            short = epoch.event == "chatter_short"
+            if short:
+                limit = self.lock_timeout - self.lock_delay[1] - rec.LOCK_STABLE_CYCLES - 400
+            else:
+                limit = self.lock_timeout + 2_000
+            spent = 0
+            while spent + 608 <= limit or (not short and spent < limit):
+                high = rng.randint(20, 600)
+                low = rng.randint(1, 8)
+                self._set_lock(1)
+                await self.bench.cycles(high)
+                self._set_lock(0)
+                await self.bench.cycles(low)
+                spent += high + low
+            if not short:
+                return
+        self._set_lock(1)
+
+    async def _acknowledge(self, value):
+        epoch = self.epoch
+        event = epoch.event if epoch is not None else "normal"
+        rng = self.events
+        if value:
+            epoch.select_rises.append(self.bench.cycle)
+            if event == "no_ack":
+                return
+            if event == "slow_ack":
+                delay = rng.randint(self.clksel_timeout // 2, self.clksel_timeout - 48)
+            else:
+                delay = rng.randint(*self.select_delay)
+        else:
+            if epoch is not None:
+                epoch.select_falls.append(self.bench.cycle)
+            delay = rng.randint(*self.select_delay)
+        await self.bench.cycles(delay)
+        self.dut.i_clk_sel_ack.value = value
+        self.selected = bool(value)
+        if epoch is None:
+            return
+        if not value:
+            epoch.ack_falls.append(self.bench.cycle)
+            return
+        epoch.ack_rises.append(self.bench.cycle)
+        if len(epoch.ack_rises) > 1:
+            return
+        if event == "lose_select":
+            await RisingEdge(self.dut.i_clk)
+            self._lose(epoch)
+        elif event == "lose_later":
+            self._loss_task = self.bench.start_task(self._lose_later(epoch))
+
+    async def _lose_later(self, epoch):
+        """Drop the lock some time after the first acknowledge, at a moment the select is up
+        and acknowledged, so that an at-speed LBIST holds it."""
+        await self.bench.cycles(self.events.randint(*LATE_LOSS))
+        while not (self.selected and int(self.dut.o_clk_sel_req.value)):
+            await RisingEdge(self.dut.i_clk)
+        self._lose(epoch)
+
+    def _lose(self, epoch):
+        if self.lock:
+            epoch.loss = self.bench.cycle
+            self._set_lock(0)
 
 
 class RandomFlash(Flash):
@@ -67,30 +255,43 @@ class Item:
 
 
 class OnlineSession:
-    def __init__(self, target, mode):
+    def __init__(self, target, mode, pool=("normal",)):
         self.target = target
         self.mode = mode
         self.indexes = []
         self.drop = None
         self.threshold = 0
+        self.pool = pool
 
 
 class Plan:
     """A seeded schedule: one off-line session and up to three on-line sessions, with the role
     that decides each entry's record."""
 
-    def __init__(self, seed, bench):
+    def __init__(self, seed, bench, profile="base"):
         self.rng = random.Random(seed)
         self.bench = bench
+        self.profile = profile
+        self.build = rec.REDUCED_BUILD if profile == "reduced" else rec.DEFAULT_BUILD
+        # clock events are drawn from a generator of their own, so the base seeds keep their schedules
+        self.events = profile != "base"
+        clock_rng = random.Random(seed * 7_919 + 3)
+        self.clock_rng = clock_rng
+        self.at_speed_rate = 0.6 if self.events else 0.25
+        self.lock_units = clock_rng.randint(3, 4) if self.events else 0x10
+        self.clksel_timeout = clock_rng.randint(200, 600) if self.events else 0x100
         rng = self.rng
         self.budget = rng.randint(6, 24)
         self.debounce = rng.randint(8, 40)
         self.quiesce_units = rng.randint(2, 3)
         policy = sum(rng.choice((0, 0, 1, 2)) << (2 * partition) for partition in range(rec.NUM_PARTITIONS))
-        self.scenario = Scenario(rec.DEFAULT_BUILD, budget=self.budget, reset_policy=policy,
-                                 quiesce_debounce=self.debounce, quiesce_timeout=self.quiesce_units)
+        self.scenario = Scenario(self.build, budget=self.budget, reset_policy=policy,
+                                 quiesce_debounce=self.debounce, quiesce_timeout=self.quiesce_units,
+                                 lock_timeout=self.lock_units, clksel_timeout=self.clksel_timeout)
         self.scenario.fuse_codes = (rng.randrange(32), rng.randrange(128), rng.randrange(16))
         self.scenario.trim_table = [rng.randint(5, 11) for _ in range(rec.TRIM_TABLE_ENTRIES)]
+        if not self.build.osc_en:
+            self.scenario.trim_table = None
         self.items = []
         self.partitions = {}
         self.groups = {}
@@ -103,23 +304,28 @@ class Plan:
         fresh = list(range(rec.NUM_PARTITIONS))
         rng.shuffle(fresh)
         online_targets = fresh[: rng.randint(1, 2)]
+        if not self.build.online_en:
+            online_targets = []
         self.fresh = set(online_targets)
         self._offline()
         for target in online_targets:
             self._online_partition(target)
-        if rng.random() < 0.6:
-            self._online_clock()
+        if rng.random() < 0.6 or self.events:
+            if self.build.online_en and self.build.osc_en:
+                self._online_clock()
         self._tables()
 
     # profiles shared by every entry on a partition or group
-    def lbist_profile(self, partition, clean=False):
+    def lbist_profile(self, partition, clean=False, at_speed=True):
+        """at_speed=False keeps the partition off the PLL, for entries whose watchdog must expire."""
         if partition not in self.partitions:
             rng = self.rng
             length = rng.randint(4, 12)
             faults = ()
             if not clean and rng.random() < 0.35:
                 faults = ((rng.randrange(rec.NUM_CHAINS), rng.randrange(length), rng.randint(0, 1)),)
-            self.partitions[partition] = {"length": length, "faults": faults, "at_speed": rng.random() < 0.25}
+            fast = rng.random() < self.at_speed_rate and (at_speed or not self.events)
+            self.partitions[partition] = {"length": length, "faults": faults, "at_speed": fast}
         return self.partitions[partition]
 
     def mbist_profile(self, group, clean=False, long=False):
@@ -165,6 +371,8 @@ class Plan:
         assert self.sig_next <= rec.SIG_DEPTH, "signature RAM overfilled"
         if watchdog is None:
             cycles = (patterns + 1) * length * 4 + patterns * 60 + (3_000 if profile["at_speed"] else 0)
+            if profile["at_speed"] and self.events:
+                cycles += self.lock_units * rec.WDOG_UNIT_CYCLES + self.clksel_timeout
             watchdog = 2 * cycles // rec.WDOG_UNIT_CYCLES + 2
         return LbistEntry(partition, seed=rng.getrandbits(64) | 1, patterns=patterns, length=length,
                           interval_log=interval_log, sig_base=base, two_pulses=rng.random() < 0.3,
@@ -177,6 +385,7 @@ class Plan:
         builtin, elements, start = PROGRAMS[rng.choice(tuple(PROGRAMS))]
         if repair is None:
             repair = rng.random() < 0.5
+        repair = repair and self.build.repair_en
         if watchdog is None:
             macros = profile["last_macro"] - profile["first_macro"] + 1
             cycles = macros * (10 << profile["address_bits"]) + 64 * macros + (8_000 if repair else 0)
@@ -217,6 +426,8 @@ class Plan:
         budget = self.budget
         osc_weight = rng.randint(1, budget)
         timeout_kind = rng.choice((None, None, rec.KIND_LBIST, rec.KIND_MBIST, rec.KIND_TRIM, rec.KIND_TRACE))
+        if not self.build.osc_en and timeout_kind in (rec.KIND_TRIM, rec.KIND_TRACE):
+            timeout_kind = rec.KIND_LBIST
         reserved = set()
         timeout_target = None
         if timeout_kind in (rec.KIND_LBIST, rec.KIND_MBIST):
@@ -235,8 +446,10 @@ class Plan:
             weight = rng.randint(budget + 1, min(255, budget + 40)) if over else rng.randint(1, budget)
             role = "over" if over else "normal"
             kinds = [rec.KIND_LBIST, rec.KIND_MBIST]
-            if timeout_kind not in (rec.KIND_TRIM, rec.KIND_TRACE):
-                kinds += [rec.KIND_TRACE]
+            if timeout_kind not in (rec.KIND_TRIM, rec.KIND_TRACE) and self.build.osc_en:
+                # with clock events the traces go to the clock session, away from the at-speed LBISTs
+                if not self.events:
+                    kinds += [rec.KIND_TRACE]
                 if not self.trim_used and rng.random() < 0.3:
                     kinds.append(rec.KIND_TRIM)
             kind = rng.choice(kinds)
@@ -288,14 +501,15 @@ class Plan:
         retry = rng.random() < 0.5
         followers = rng.randint(1, 2)
         if kind == rec.KIND_LBIST:
-            length = self.lbist_profile(target)["length"]
+            length = self.lbist_profile(target, at_speed=False)["length"]
             patterns = -(-2_400 // (4 * length))
             self.add(self.lbist(target, weight, retry=retry, patterns=patterns, watchdog=1), "timeout")
             for _ in range(followers):
                 self.add(self.lbist(target, weight), "follower")
         elif kind == rec.KIND_MBIST:
             self.running_groups.add(target)
-            self.add(self.mbist(target, weight, retry=retry, repair=True, watchdog=1, clean=True, long=True), "timeout")
+            self.add(self.mbist(target, weight, retry=retry, repair=self.build.repair_en, watchdog=1, clean=True,
+                                long=True), "timeout")
             for _ in range(followers):
                 self.add(self.mbist(target, weight), "follower")
         elif kind == rec.KIND_TRIM:
@@ -309,7 +523,9 @@ class Plan:
     def _online_partition(self, target):
         rng = self.rng
         mode = rng.choice(QUIESCE_MODES)
-        session = OnlineSession(target, mode)
+        # a quiesce loss and a clock event never meet in one run
+        pool = LBIST_EVENTS if self.events and mode != "drop" else ("normal",)
+        session = OnlineSession(target, mode, pool)
         clean = mode in ("drop", "timeout")
         kinds = rng.choice(((rec.KIND_LBIST,), (rec.KIND_MBIST,), (rec.KIND_LBIST, rec.KIND_MBIST),
                             (rec.KIND_MBIST, rec.KIND_LBIST)))
@@ -339,10 +555,11 @@ class Plan:
 
     def _online_clock(self):
         rng = self.rng
-        session = OnlineSession(rec.ONLINE_TARGET_CLOCK, "clock")
+        session = OnlineSession(rec.ONLINE_TARGET_CLOCK, "clock", TRACE_EVENTS if self.events else ("normal",))
         weight = rng.randint(1, self.budget)
-        choices = [self.trace(weight, retry=rng.random() < 0.5, online=True, passing=rng.random() < 0.6)
-                   for _ in range(rng.randint(1, 2))]
+        count, passing = (rng.randint(2, 3), 0.85) if self.events else (rng.randint(1, 2), 0.6)
+        choices = [self.trace(weight, retry=rng.random() < 0.5, online=True, passing=rng.random() < passing)
+                   for _ in range(count)]
         if not self.trim_used:
             choices.insert(rng.randint(0, len(choices)), self.trim(weight, online=True, passing=rng.random() < 0.7))
         for entry in choices:
@@ -369,7 +586,7 @@ class Plan:
         if rng.random() < 0.2:
             words.append(image.corrupt_fuse_crc(image.fuse_word(rng.randrange(256), rows=[1])))
         rng.shuffle(words)
-        scenario.fuse_words = words
+        scenario.fuse_words = words if self.build.repair_en else []
 
     def choose_trim_targets(self):
         """Move each trim target until the model's outcome does not hinge on a single count. A
@@ -400,6 +617,8 @@ class Prediction:
         self.codes = codes
         self.expected = {}
         self.checks = {}
+        # PLL requests of the session in order, one per passing trace
+        self.trace_epochs = None
 
     def session(self, indexes, online, dropped=None, quiesce_timeout=False):
         """An over-budget entry of an on-line session is skipped for its weight before the window
@@ -471,6 +690,9 @@ class Prediction:
 
     def trace(self, index, entry):
         codes = tuple(self.codes)
+        epoch = next(self.trace_epochs, None) if entry.passing and self.trace_epochs is not None else None
+        if epoch is not None and epoch.event in ("never", "chatter_long"):
+            return self.trace_lock_timeout(index, entry, codes)
         if entry.passing:
             self.checks[index] = entry.check(codes, PLL_OBS_PERIOD_PS)
             return entry.expect(index, codes, PLL_OBS_PERIOD_PS)
@@ -484,6 +706,197 @@ class Prediction:
         self.checks[index] = (("detail",), check)
         runs = 2 if entry.retry else 1
         return rec.ResultRecord(index, rec.KIND_TRACE, 0, rec.STATUS_FAIL, runs, rec.CAUSE_LIMIT, 0, 0)
+
+
+    def trace_lock_timeout(self, index, entry, codes):
+        """A trace whose PLL never qualifies: skipped after its oscillator windows, with the
+        filtered oscillator count, and the trim outputs back at the fuse codes."""
+        count = self.plan.bench.osc.expected_count(*codes)
+
+        def check(record):
+            detail = record.detail_fields()
+            problems = []
+            if abs(detail["count"] - count) > 1.5:
+                problems.append(f"filtered count {detail['count']}, oscillator clock gives {count:.1f}")
+            seen = (detail["coarse"], detail["fine"], detail["temp"], detail["windows"])
+            if seen != (*codes, entry.samples):
+                problems.append(f"codes and windows {seen}, expected {(*codes, entry.samples)}")
+            if record.detail >> 44:
+                problems.append("detail bits above the window count are set")
+            return problems
+
+        self.checks[index] = (("detail",), check)
+        self.codes = self.plan.scenario.fuse_codes
+        return rec.ResultRecord(index, rec.KIND_TRACE, 0, rec.STATUS_SKIPPED, 1, rec.CAUSE_LOCK_TIMEOUT, 0, 0)
+
+
+class PortRun:
+    """An LBIST run at the ports: its first shift, and its last shift or capture request
+    before the next run of the partition."""
+
+    def __init__(self, start, last):
+        self.start = start
+        self.last = last
+
+
+def port_runs(bench, since):
+    """PortRuns of every LBIST entry since a cycle, in order."""
+    by_partition = {}
+    for run in bench.monitors.runs:
+        if run.kind == rec.KIND_LBIST and run.start >= since:
+            by_partition.setdefault(run.target, []).append(run)
+    result = {}
+    for partition, runs in by_partition.items():
+        activity = sorted(bench.scan.shift_cycles[partition] + bench.scan.captures[partition])
+        for position, run in enumerate(runs):
+            following = runs[position + 1].start if position + 1 < len(runs) else None
+            inside = [cycle for cycle in activity if cycle >= run.start and (following is None or cycle < following)]
+            result.setdefault(run.entry, []).append(PortRun(run.start, max(inside, default=run.start)))
+    return result
+
+
+def run_fate(run, epochs):
+    """Whether a port-level LBIST run was caught by a clock event: "normal", "aborted" or
+    "either" near the event, with the cause."""
+    # the request up at the start, or the next one when the start waited for the request
+    epoch = next((candidate for candidate in epochs if candidate.fall is None or candidate.fall >= run.start), None)
+    if epoch is None or epoch.event_cycle() is None:
+        return "normal", None
+    event = epoch.event_cycle()
+    cause = EVENT_CAUSES[epoch.event]
+    if run.start > event + EVENT_MARGIN:
+        return "normal", None
+    if run.start >= event - EVENT_MARGIN:
+        return "either", cause
+    if epoch.event in BEFORE_CAPTURE:
+        return "aborted", cause
+    # a run ends within a few cycles of its last shift, and shifts or captures every 40 cycles while it runs
+    if run.last < event - 2 * EVENT_MARGIN:
+        return "normal", None
+    if run.last <= event + EVENT_MARGIN:
+        return "either", cause
+    return "aborted", cause
+
+
+def at_speed_outcomes(index, entry, normal, runs, epochs, online):
+    """Records an at-speed LBIST may end with, given its runs at the ports and the PLL requests."""
+
+    def aborted(number, cause):
+        status, _ = sched.ABORTS[cause]
+        return rec.ResultRecord(index, rec.KIND_LBIST, entry.partition, status, number, cause, online, 0)
+
+    if not runs:
+        # a run ended before its first shift leaves nothing at the ports
+        causes = {EVENT_CAUSES[epoch.event] for epoch in epochs if epoch.event_cycle() is not None}
+        return [normal] + [aborted(1, cause) for cause in sorted(causes)]
+    options = []
+    fate, cause = run_fate(runs[0], epochs)
+    if fate != "normal":
+        options.append(aborted(1, cause))
+    if fate != "aborted":
+        if normal.runs == 1:
+            options.append(normal)
+        else:
+            fate, cause = run_fate(runs[1], epochs) if len(runs) > 1 else ("normal", None)
+            if fate != "normal":
+                options.append(aborted(2, cause))
+            if fate != "aborted":
+                options.append(normal)
+    return options
+
+
+def any_of(options):
+    def check(record):
+        if record in options:
+            return []
+        return [f"record {record.describe()} is none of {[option.describe() for option in options]}"]
+
+    return FIELDS, check
+
+
+def clock_events(prediction, plan, bench, indexes, since):
+    """Adjust the at-speed LBIST records of a session to the PLL requests seen since a cycle,
+    and return the fault sources the events must and may raise."""
+    epochs = [epoch for epoch in bench.pll.epochs if epoch.rise >= since]
+    runs = port_runs(bench, since)
+    for index in indexes:
+        item = plan.items[index]
+        entry = item.entry
+        normal = prediction.expected[index]
+        if entry.kind != rec.KIND_LBIST or not entry.at_speed:
+            continue
+        if normal.runs == 0 or normal.status == rec.STATUS_TIMEOUT:
+            continue
+        options = at_speed_outcomes(index, entry, normal, runs.get(index, []), epochs, normal.online)
+        if options != [normal]:
+            prediction.expected[index] = options[0]
+            prediction.checks[index] = any_of(options)
+            log.info("entry %d may end as %s", index, [option.describe() for option in options])
+
+    must = may = 0
+    for epoch in epochs:
+        event = epoch.event_cycle()
+        if event is None:
+            continue
+        source = 1 << EVENT_SOURCES[EVENT_CAUSES[epoch.event]]
+        # a late loss next to the release of the select may come after the last requester let go
+        release = epoch.after(epoch.select_falls, event)
+        if epoch.event == "lose_later" and release is not None and release <= event + EVENT_MARGIN:
+            may |= source
+        else:
+            must |= source
+    return must, may
+
+
+def epoch_problems(bench, plan, since):
+    """Port order of every PLL request since a cycle: the lock timeout, the clock-select
+    timeout and the restore handshake after a loss, and no at-speed capture without the
+    acknowledge or after the lock was lost."""
+    problems = []
+    lock_cycles = plan.lock_units * rec.WDOG_UNIT_CYCLES
+    epochs = [epoch for epoch in bench.pll.epochs if epoch.rise >= since]
+    acknowledged = []
+    for epoch in epochs:
+        name = f"PLL request at {epoch.rise} ({epoch.describe()})"
+        if epoch.fall is None:
+            problems.append(f"{name}: still up after the session")
+            continue
+        acknowledged += list(zip(epoch.ack_rises, epoch.ack_falls + [epoch.fall] * len(epoch.ack_rises)))
+        if epoch.select_rises and (epoch.lock_rise is None
+                                   or epoch.select_rises[0] < epoch.lock_rise + rec.LOCK_STABLE_CYCLES):
+            problems.append(f"{name}: clock select before the lock qualified")
+        if epoch.event in ("never", "chatter_long"):
+            if not lock_cycles <= epoch.fall - epoch.rise <= lock_cycles + CLOCK_SLACK:
+                problems.append(f"{name}: up for {epoch.fall - epoch.rise} cycles, lock timeout {lock_cycles}")
+        if epoch.event == "no_ack" and epoch.select_rises:
+            waited = epoch.select_falls[0] - epoch.select_rises[0] if epoch.select_falls else None
+            if waited is None or not plan.clksel_timeout <= waited <= plan.clksel_timeout + CLOCK_SLACK:
+                problems.append(f"{name}: clock select not dropped at the clock-select timeout {plan.clksel_timeout}")
+            elif not epoch.select_falls[0] < epoch.fall <= epoch.select_falls[0] + CLOCK_SLACK:
+                problems.append(f"{name}: PLL request not dropped after the clock-select timeout")
+        if epoch.loss is not None:
+            if epoch.after(epoch.select_rises, epoch.loss) is not None:
+                problems.append(f"{name}: clock select raised again after the lock loss")
+            release = epoch.after(epoch.select_falls, epoch.loss)
+            if release is not None and release > epoch.loss + 2:
+                # a loss with the select up: select falls, acknowledge falls, then the request
+                low = epoch.after(epoch.ack_falls, release)
+                if release > epoch.loss + CLOCK_SLACK:
+                    problems.append(f"{name}: clock select dropped {release - epoch.loss} cycles after the loss")
+                if low is None or not low + 2 <= epoch.fall <= low + CLOCK_SLACK:
+                    problems.append(f"{name}: PLL request not dropped after the acknowledge fell")
+    for partition in range(rec.NUM_PARTITIONS):
+        if not bench.scan.at_speed[partition]:
+            continue
+        for cycle in bench.scan.captures[partition]:
+            if cycle < since:
+                continue
+            if not any(rise < cycle <= fall for rise, fall in acknowledged):
+                problems.append(f"partition {partition}: at-speed capture at {cycle} without the acknowledge")
+            lost = [epoch.loss for epoch in epochs if epoch.loss is not None and epoch.rise <= cycle <= epoch.fall]
+            if lost and cycle > lost[0] + 8:
+                problems.append(f"partition {partition}: at-speed capture at {cycle} after the lock loss at {lost[0]}")
+    return problems
 
 
 class Traffic:
@@ -634,8 +1047,12 @@ async def state_problems(bench, codes):
             dut.o_trim_temp.value.to_unsigned())
     if pins != tuple(codes):
         problems.append(f"trim outputs {pins}, codes in use {tuple(codes)}")
-    status = rec.TRIM_STATUS_LAYOUT.unpack(await bench.apb.read(rec.REG_TRIM_STATUS))
-    if (status["coarse"], status["fine"], status["temp"]) != tuple(codes):
+    value = await bench.apb.read(rec.REG_TRIM_STATUS)
+    status = rec.TRIM_STATUS_LAYOUT.unpack(value)
+    if not bench.build.osc_en:
+        if value:
+            problems.append(f"TRIM_STATUS reads {value:#x} without the oscillator unit")
+    elif (status["coarse"], status["fine"], status["temp"]) != tuple(codes):
         problems.append(f"TRIM_STATUS {status}, codes in use {tuple(codes)}")
     for name in ("o_quiesce_req", "o_clamp", "o_part_rst_req"):
         value = getattr(dut, name).value.to_unsigned()
@@ -673,6 +1090,9 @@ async def online_session(bench, plan, session, traffic, prediction):
         dropped.append(bench.cycle)
 
     dropper = cocotb.start_soon(drop()) if session.mode == "drop" else None
+    since = bench.cycle
+    if plan.events:
+        bench.pll.use(session.pool)
     await bench.apb.write(rec.REG_SESSION_CTRL, rec.SESSION_CTRL_LAYOUT.pack(target=target, start=1))
     records = await traffic.run(pops=True)
     if dropper is not None:
@@ -685,10 +1105,18 @@ async def online_session(bench, plan, session, traffic, prediction):
 
     prediction.expected = {}
     prediction.checks = {}
+    must = may = 0
+    problems = []
+    if plan.events:
+        prediction.trace_epochs = iter([epoch for epoch in bench.pll.epochs if epoch.rise >= since])
     prediction.session(session.indexes, True, dropped=session.drop, quiesce_timeout=session.mode == "timeout")
-    problems = compare(records, prediction.expected, prediction.checks)
+    prediction.trace_epochs = None
+    if plan.events:
+        must, may = clock_events(prediction, plan, bench, session.indexes, since)
+        problems += epoch_problems(bench, plan, since)
+    problems += compare(records, prediction.expected, prediction.checks)
 
-    sources = offline.record_sources(records)
+    sources = offline.record_sources(records) | must
     if session.mode == "timeout":
         sources |= 1 << rec.FAULT_QUIESCE_TIMEOUT
     if session.mode == "drop":
@@ -696,6 +1124,7 @@ async def online_session(bench, plan, session, traffic, prediction):
     if traffic.key_fault:
         sources |= 1 << rec.FAULT_KEY_SEQUENCE
     seen = rec.FAULT_STATUS_LAYOUT.unpack(await bench.apb.fault_status())["sources"]
+    sources |= seen & may
     if seen != sources:
         problems.append(f"FAULT_STATUS sources {seen:#x}, expected {sources:#x}")
     if seen:
@@ -710,16 +1139,21 @@ async def online_session(bench, plan, session, traffic, prediction):
 @cocotb.test(timeout_time=3_000_000 * CYCLE_NS, timeout_unit="ns")
 async def random_sessions(dut):
     seed = int(os.environ.get("MBST_RANDOM_SEED", "1"))
-    bench = Bench(dut, seed=seed)
-    plan = Plan(seed, bench)
+    profile = os.environ.get("MBST_RANDOM_PROFILE", "base")
+    bench = Bench(dut, seed=seed, build=rec.REDUCED_BUILD if profile == "reduced" else rec.DEFAULT_BUILD)
+    plan = Plan(seed, bench, profile)
     bench.flash = RandomFlash(bench, plan.flash_rates)
+    if plan.events:
+        bench.pll = EventPll(bench, plan.clock_rng, plan.lock_units * rec.WDOG_UNIT_CYCLES, plan.clksel_timeout)
+        bench.pll.use(LBIST_EVENTS)
     plan.choose_trim_targets()
     for item in plan.items:
         log.info("entry %d: %s %s target %d weight %d retry %d, %s", plan.items.index(item),
                  rec.KIND_NAMES[item.entry.kind], "on-line" if item.entry.online else "off-line", item.entry.target,
                  item.entry.weight, item.entry.retry, item.role)
-    log.info("budget %d, quiesce debounce %d, timeout %d, on-line sessions %s", plan.budget, plan.debounce,
-             plan.quiesce_units, [(session.target, session.mode) for session in plan.online])
+    log.info("%s build, budget %d, quiesce debounce %d, timeout %d, on-line sessions %s, lock timeout %d, "
+             "clock-select timeout %d", profile, plan.budget, plan.debounce, plan.quiesce_units,
+             [(session.target, session.mode) for session in plan.online], plan.lock_units, plan.clksel_timeout)
 
     traffic = Traffic(bench, random.Random(seed + 1))
     await offline.start(bench, plan.scenario)
@@ -733,8 +1167,15 @@ async def random_sessions(dut):
     extra = 1 << rec.FAULT_KEY_SEQUENCE if traffic.key_fault else 0
     if image.load_fuses(plan.scenario.fuse_words)[1]:
         extra |= 1 << rec.FAULT_FUSE_CRC
+    clock_problems = []
+    if plan.events:
+        must, may = clock_events(prediction, plan, bench, offline_entries, 0)
+        seen = rec.FAULT_STATUS_LAYOUT.unpack(await bench.apb.fault_status())["sources"]
+        extra |= must | (may & seen)
+        clock_problems = epoch_problems(bench, plan, 0)
     records, problems = await offline.finish_session(bench, plan.scenario, prediction.expected, prediction.checks,
                                                      extra_sources=extra)
+    problems += clock_problems
     problems += await state_problems(bench, prediction.codes)
     problems = [f"off-line session: {problem}" for problem in problems]
     traffic.key_fault = False
@@ -750,6 +1191,14 @@ async def random_sessions(dut):
 
     cover = cover_points(plan, bench, every, modes)
     cover["seed"] = seed
+    cover["profile"] = profile
+    if plan.events:
+        cover["clock events"] = dict(sorted(Counter(
+            epoch.event if epoch.event_cycle() is not None or epoch.event in ("normal", "slow_ack", "chatter_short")
+            else epoch.event + " (not reached)" for epoch in bench.pll.epochs).items()))
+        cover["clock causes"] = dict(sorted(Counter(
+            CAUSE_NAMES.get(r.cause, str(r.cause)) for r in every if r.cause in EVENT_SOURCES).items()))
+        log.info("PLL requests:\n  %s", "\n  ".join(epoch.describe() for epoch in bench.pll.epochs))
     cover["register actions"] = dict(sorted(traffic.actions.items()))
     text = json.dumps(cover, indent=1, sort_keys=True)
     log.info("cover points:\n%s", text)
