@@ -9,9 +9,10 @@ from env import builds
 
 HERE = Path(__file__).resolve().parent
 SEEDS = (4, 11, 21, 38, 45, 48)
-# PLL lock loss, lock timeout, chattering lock and slow or missing clock-select acknowledges
-CLOCK_SEEDS = (101, 102, 103, 104)
-REDUCED_SEEDS = (201, 202)
+# PLL lock loss, lock timeout, chattering lock and slow or missing clock-select acknowledges, with
+# quiesce loss in seed 107
+CLOCK_SEEDS = (101, 102, 103, 107)
+REDUCED_SEEDS = (201, 202, 203)
 
 
 def run_seed(seed, profile, build):

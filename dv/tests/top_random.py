@@ -67,7 +67,7 @@ BEFORE_CAPTURE = ("lose_select", "never", "chatter_long", "no_ack")
 EVENT_MARGIN = 32
 # cycles the clock unit may take to answer an event at its ports, synchronizers included
 CLOCK_SLACK = 16
-LATE_LOSS = (1, 1_500)
+LATE_LOSS = (1, 600)
 
 
 class Epoch:
@@ -115,7 +115,7 @@ class EventPll(Pll):
         self.lock_timeout = lock_timeout
         self.clksel_timeout = clksel_timeout
         self.pool = ("normal",)
-        self.order = []
+        self.orders = {}
         self.epochs = []
         self._loss_task = None
 
@@ -125,13 +125,14 @@ class EventPll(Pll):
 
     def use(self, pool):
         self.pool = tuple(pool)
-        self.order = []
 
     def draw(self):
-        if not self.order:
-            self.order = list(self.pool)
-            self.events.shuffle(self.order)
-        return self.order.pop()
+        """Every event of a pool once, in a shuffled order, before any comes again."""
+        order = self.orders.setdefault(self.pool, [])
+        if not order:
+            order += self.pool
+            self.events.shuffle(order)
+        return order.pop()
 
     def _set_lock(self, value):
         super()._set_lock(value)
@@ -501,7 +502,8 @@ class Plan:
         retry = rng.random() < 0.5
         followers = rng.randint(1, 2)
         if kind == rec.KIND_LBIST:
-            length = self.lbist_profile(target, at_speed=False)["length"]
+            # with clock events the partition is also kept free of faults, which could end the run before its watchdog
+            length = self.lbist_profile(target, clean=self.events, at_speed=False)["length"]
             patterns = -(-2_400 // (4 * length))
             self.add(self.lbist(target, weight, retry=retry, patterns=patterns, watchdog=1), "timeout")
             for _ in range(followers):
