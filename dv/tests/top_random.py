@@ -621,6 +621,7 @@ class Prediction:
         self.checks = {}
         # PLL requests of the session in order, one per passing trace
         self.trace_epochs = None
+        self.fates = Counter()
 
     def session(self, indexes, online, dropped=None, quiesce_timeout=False):
         """An over-budget entry of an on-line session is skipped for its weight before the window
@@ -830,6 +831,7 @@ def clock_events(prediction, plan, bench, indexes, since):
         if normal.runs == 0 or normal.status == rec.STATUS_TIMEOUT:
             continue
         options = at_speed_outcomes(index, entry, normal, runs.get(index, []), epochs, normal.online)
+        prediction.fates["unaffected" if options == [normal] else "either" if len(options) > 1 else "caught"] += 1
         if options != [normal]:
             prediction.expected[index] = options[0]
             prediction.checks[index] = any_of(options)
@@ -1198,6 +1200,7 @@ async def random_sessions(dut):
         cover["clock events"] = dict(sorted(Counter(
             epoch.event if epoch.event_cycle() is not None or epoch.event in ("normal", "slow_ack", "chatter_short")
             else epoch.event + " (not reached)" for epoch in bench.pll.epochs).items()))
+        cover["at-speed LBISTs by clock event"] = dict(sorted(prediction.fates.items()))
         cover["clock causes"] = dict(sorted(Counter(
             CAUSE_NAMES.get(r.cause, str(r.cause)) for r in every if r.cause in EVENT_SOURCES).items()))
         log.info("PLL requests:\n  %s", "\n  ".join(epoch.describe() for epoch in bench.pll.epochs))
