@@ -737,7 +737,8 @@ class PortRun:
     """An LBIST run at the ports: its first shift, and its last shift or capture request
     before the next run of the partition."""
 
-    def __init__(self, start, last):
+    def __init__(self, partition, start, last):
+        self.partition = partition
         self.start = start
         self.last = last
 
@@ -754,7 +755,7 @@ def port_runs(bench, since):
         for position, run in enumerate(runs):
             following = runs[position + 1].start if position + 1 < len(runs) else None
             inside = [cycle for cycle in activity if cycle >= run.start and (following is None or cycle < following)]
-            result.setdefault(run.entry, []).append(PortRun(run.start, max(inside, default=run.start)))
+            result.setdefault(run.entry, []).append(PortRun(partition, run.start, max(inside, default=run.start)))
     return result
 
 
@@ -889,6 +890,13 @@ def epoch_problems(bench, plan, since):
                     problems.append(f"{name}: clock select dropped {release - epoch.loss} cycles after the loss")
                 if low is None or not low + 2 <= epoch.fall <= low + CLOCK_SLACK:
                     problems.append(f"{name}: PLL request not dropped after the acknowledge fell")
+    # an at-speed LBIST starts with the PLL request up, so none starts while the request is held low after an event
+    for runs in port_runs(bench, since).values():
+        for run in runs:
+            if bench.scan.at_speed[run.partition] and not any(
+                    epoch.rise <= run.start and (epoch.fall is None or run.start <= epoch.fall) for epoch in epochs):
+                problems.append(f"partition {run.partition}: at-speed LBIST started at {run.start} without the PLL "
+                                "request")
     for partition in range(rec.NUM_PARTITIONS):
         if not bench.scan.at_speed[partition]:
             continue
