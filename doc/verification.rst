@@ -103,3 +103,10 @@ running weights stay within the budget, no LBIST of a partition overlaps
 MBIST of its group, every scheduled test yields one record and runs at most
 twice, and on-line scan activity happens only while quiesce is acknowledged
 and the clamps are on.
+
+Seeds 101 to 107 also draw a PLL behaviour for every PLL request: lock lost
+right after the clock-select acknowledge or later, no lock, chattering lock
+that holds or never qualifies, a slow acknowledge or none. The records of
+at-speed LBISTs are then predicted from the model and the runs seen at the
+ports, and the monitors check the lock-timeout and clock-select-timeout
+timing and the restore order. Seeds 201 to 203 run on the reduced build.

@@ -10,7 +10,7 @@ yet built, or a weakness found by review, with its reason.
 - Repair throughput: a failing read that writes the fault CAM holds the fail queue for up to 9 cycles, plus 5 for the first read of a macro, and the repair RAM port can add up to 24 cycles under contention, which no test covers. Reads that change nothing in the CAM are taken one per cycle.
 - First-run detail of the scheduler: the detail kept between the runs of a retried test is a 25 by 96 RAM that the wrapper builds from about 2,400 flops.
 - Port monitors: the oscillator unit's weight counts only in cycles where the trim codes change, and a trace is not seen at the ports. An MBIST counts at the lowest weight its session gives the group.
-- Random regression: `top_random` runs six seeds on the default build only, without PLL lock-loss or lock-timeout events.
+- Random regression: `top_random` runs six base seeds and four seeds with PLL events on the default build, and three seeds on the reduced build. No lock loss is drawn while a trace measures its PLL windows (`top_trace` covers it directed), and no quiesce loss and clock event meet in one on-line session. An at-speed LBIST that starts or ends within 32 cycles of a clock event may end either way, and the check accepts both records. The fault of a late loss next to the release of the clock select may or may not be set.
 - Memory fault classes at the top: the 252 cases of `top_memory_faults` run on the default build with fuse programming off. The 51 cases of one boot, which cover every class, also run on the reduced build with repair cleared. With fuse programming on, `top_fuse` tests one drawn placement of each class, not the full set. Cases where the specification is silent are not tested: when `FUSE_CTRL` is read relative to the verifying run, two fuse words for one macro, a fuse word with a valid CRC and reserved bits set, a spare column number of 144 or more, and a core reset while a program request waits.
 - Top-level clock unit case: the release of the lock-event block in `mbst_clk` is tested at unit level only (`tb_clk`), because a trace reaching its PLL windows inside the capture wind-down of an aborted LBIST needs timing the top-level simulation does not reach reliably.
 - Layout: `make pnr` has been run to completion on `mbst_fault`, `mbst_osc`, `mbst_clk` and `mbst_part` only, all with the earlier minimum input delay of 50 ps, and the layout of `mbst_clk` predates its last change. A run of `mbst_regs` with 50 ps stopped in clock tree synthesis on input hold. With the present 90 ps, clock tree synthesis and hold repair on that placement met hold at both corners, but the full layout of `mbst_regs` has not been run. The other units, including the pipelined `mbst_bira`, have been synthesized and timed before placement only (`make synth`, every unit positive).
@@ -19,4 +19,3 @@ yet built, or a weakness found by review, with its reason.
 - Response testbench constant: `tb_resp` keeps the shift strobe period of four cycles as a local number, because the package has no constant for it.
 - eqy proofs of the equivalent mutants (m04, m13, m19, m24, configs in `formal/eqy/`) are not rerun by CI. m04 and m13 were proved again after their files changed; the files of m19 and m24 have not changed since their proofs.
 - The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its first four runs run in `make test` as `test_top_trim_short`.
-- Cover point not reached: `cp_fail_clksel_timeout` (no top-level test lets the clock-select acknowledge time out, the clock unit testbench covers it). `make coverage` reports it as missed and known, from the `unreached` line of `dv/cover/exclusions.txt`.
