@@ -4,8 +4,9 @@ import cocotb
 
 from env import offline
 from env.corner_models import SignalLog
-from env.corner_session import aborted_record, corner_bench, start
-from env.scenario import LbistEntry, Scenario
+from env.bench import PLL_OBS_PERIOD_PS
+from env.corner_session import WINDOW_PORTS, aborted_record, corner_bench, finish_offline, start
+from env.scenario import LbistEntry, Scenario, TraceEntry
 from env.scoreboard import compare
 from model import records as rec
 
@@ -13,6 +14,8 @@ CYCLE_NS = 2.5
 CLOCK_PORTS = ("o_pll_req", "o_clk_sel_req", "i_clk_sel_ack", "i_pll_lock")
 # one cycle more than the two-flop synchronizer and the registered event
 EVENT_MARGIN = 8
+# register stages from a requester letting go to a new PLL request
+RELEASE_MARGIN = 16
 log = logging.getLogger("cocotb.hang")
 
 
@@ -76,3 +79,59 @@ async def select_acknowledge_stuck_high(dut):
     log.info("lock %s, clock select %s, PLL request %s, FAULT_STATUS %#x, records %s", lock_rises, select_rises,
              signals.changes["o_pll_req"], sources, records)
     assert not problems, "\n  ".join(problems)
+
+
+@cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
+async def trace_waits_for_aborted_capture(dut):
+    """Lock is lost while an at-speed LBIST holds its capture handshake open. The trace reaches
+    its PLL windows during that handshake, so only the LBIST blocks the PLL request. Once the
+    handshake ends the request rises again for the trace, lock is qualified afresh and the trace
+    passes, long before its watchdog."""
+    partition, held = 3, 1
+    hold_cycles = 3_000
+    bench = corner_bench(dut, seed=52)
+    scenario = Scenario()
+    lbist = LbistEntry(partition, patterns=40, length=8, interval_log=2, at_speed=True, retry=True, watchdog=32)
+    trace = TraceEntry(window=256, samples=3, watchdog=64)
+    scenario.add(lbist)
+    scenario.add(trace)
+    bench.scan.hold(partition, held, delay=hold_cycles)
+    signals = SignalLog(bench, CLOCK_PORTS + WINDOW_PORTS).start()
+    await start(bench, scenario)
+    session_start = bench.cycle
+    dropped = []
+    held_request = []
+
+    async def drop_lock():
+        await bench.until(lambda: partition in bench.scan.held, 60_000, "held capture")
+        held_request.append(bench.scan.held[partition])
+        await bench.cycles(20)
+        dropped.append(bench.cycle)
+        bench.pll._set_lock(0)
+
+    bench.start_task(drop_lock())
+    codes = scenario.fuse_codes
+    expected = {0: aborted_record(0, lbist, rec.CAUSE_LOCK_LOSS), 1: trace.expect(1, codes, PLL_OBS_PERIOD_PS)}
+    checks = {1: trace.check(codes, PLL_OBS_PERIOD_PS)}
+    _, problems = await finish_offline(bench, scenario, expected, checks, extra_sources=1 << rec.FAULT_LOCK_LOSS)
+
+    pll_rises = signals.edges("o_pll_req", 0, 1, session_start)
+    pll_falls = signals.edges("o_pll_req", 0, 0, session_start)
+    request_falls = signals.edges("o_cap_req", partition, 0, session_start)
+    if not dropped:
+        problems.append("lock was never dropped")
+    else:
+        ended = [cycle for cycle in request_falls if cycle > dropped[0]]
+        if not ended or ended[0] < held_request[0] + hold_cycles:
+            problems.append(f"capture request falls {request_falls}: the held handshake did not outlast the lock loss")
+        else:
+            falls = [cycle for cycle in pll_falls if dropped[0] < cycle < ended[0]]
+            rises = [cycle for cycle in pll_rises if cycle > dropped[0]]
+            if not falls:
+                problems.append(f"PLL request falls {pll_falls}: not restored after the loss at {dropped[0]}")
+            if not rises or not ended[0] < rises[0] <= ended[0] + RELEASE_MARGIN:
+                problems.append(f"PLL request rises {pll_rises}, the aborted LBIST let go at {ended[0]}: the trace "
+                                f"was not served once the requester of the event had let go")
+    log.info("lock dropped %s, PLL request %s, capture request falls %s", dropped, signals.changes["o_pll_req"],
+             request_falls)
+    offline.conclude(bench, problems)
