@@ -6,7 +6,7 @@ from env import offline
 from env.corner_models import SignalLog
 from env.bench import PLL_OBS_PERIOD_PS
 from env.corner_session import WINDOW_PORTS, aborted_record, corner_bench, finish_offline, start
-from env.scenario import LbistEntry, Scenario, TraceEntry
+from env.scenario import LbistEntry, MbistEntry, Scenario, TraceEntry
 from env.scoreboard import compare
 from model import records as rec
 
@@ -134,4 +134,28 @@ async def trace_waits_for_aborted_capture(dut):
                                 f"was not served once the requester of the event had let go")
     log.info("lock dropped %s, PLL request %s, capture request falls %s", dropped, signals.changes["o_pll_req"],
              request_falls)
+    offline.conclude(bench, problems)
+
+
+@cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
+async def aborted_march_without_repair(dut):
+    """An MBIST without repair on a fault-free group runs into its watchdog. The aborted run
+    found no failing read, so its record is a timeout whose detail is all zero: no failing read
+    and repair outcome 0, because outcome 3 is for a run that failed with repair not enabled."""
+    group = 9
+    bench = corner_bench(dut, seed=53)
+    entry = MbistEntry(group, first_macro=0, last_macro=3, address_bits=6, column_bits=2, repair=False,
+                       watchdog=1)
+    scenario = Scenario()
+    scenario.add(entry)
+    outcome = entry.outcome(scenario, rec.DEFAULT_BUILD)
+    assert outcome["status"] == rec.STATUS_PASS, "the model finds a failing read"
+    march_cycles = 4 * 10 * (1 << entry.address_bits)
+    assert march_cycles > entry.watchdog * rec.WDOG_UNIT_CYCLES, "the march would end before its watchdog"
+
+    await start(bench, scenario)
+    expected = {0: aborted_record(0, entry, rec.CAUSE_WATCHDOG)}
+    records, problems = await finish_offline(bench, scenario, expected)
+    for record in records:
+        log.info("detail fields %s", rec.MBIST_DETAIL.unpack(record.detail))
     offline.conclude(bench, problems)
