@@ -3,8 +3,8 @@ import logging
 import cocotb
 
 from env import offline
+from env.bench import PLL_OBS_PERIOD_PS, Bench
 from env.corner_models import SignalLog
-from env.bench import PLL_OBS_PERIOD_PS
 from env.corner_session import WINDOW_PORTS, aborted_record, corner_bench, finish_offline, start
 from env.scenario import LbistEntry, MbistEntry, Scenario, TraceEntry
 from env.scoreboard import compare
@@ -137,18 +137,14 @@ async def trace_waits_for_aborted_capture(dut):
     offline.conclude(bench, problems)
 
 
-@cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
-async def aborted_march_without_repair(dut):
-    """An MBIST without repair on a fault-free group runs into its watchdog. The aborted run
-    found no failing read, so its record is a timeout whose detail is all zero: no failing read
-    and repair outcome 0, because outcome 3 is for a run that failed with repair not enabled."""
+async def march_aborted_without_repair(dut, build, seed):
     group = 9
-    bench = corner_bench(dut, seed=53)
+    bench = corner_bench(dut, seed=seed) if build == rec.DEFAULT_BUILD else Bench(dut, seed=seed, build=build)
     entry = MbistEntry(group, first_macro=0, last_macro=3, address_bits=6, column_bits=2, repair=False,
                        watchdog=1)
-    scenario = Scenario()
+    scenario = Scenario(build)
     scenario.add(entry)
-    outcome = entry.outcome(scenario, rec.DEFAULT_BUILD)
+    outcome = entry.outcome(scenario, build)
     assert outcome["status"] == rec.STATUS_PASS, "the model finds a failing read"
     march_cycles = 4 * 10 * (1 << entry.address_bits)
     assert march_cycles > entry.watchdog * rec.WDOG_UNIT_CYCLES, "the march would end before its watchdog"
@@ -159,3 +155,17 @@ async def aborted_march_without_repair(dut):
     for record in records:
         log.info("detail fields %s", rec.MBIST_DETAIL.unpack(record.detail))
     offline.conclude(bench, problems)
+
+
+@cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
+async def aborted_march_without_repair(dut):
+    """An MBIST without repair on a fault-free group runs into its watchdog. The aborted run
+    found no failing read, so its record is a timeout whose detail is all zero: no failing read
+    and repair outcome 0, because outcome 3 is for a run that failed with repair not enabled."""
+    await march_aborted_without_repair(dut, rec.DEFAULT_BUILD, seed=53)
+
+
+@cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
+async def aborted_march_without_repair_reduced(dut):
+    """The same aborted march in the build without the repair logic."""
+    await march_aborted_without_repair(dut, rec.REDUCED_BUILD, seed=54)
