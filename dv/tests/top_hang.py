@@ -1,13 +1,24 @@
+import functools
 import logging
 
 import cocotb
 
 from env import offline
 from env.bench import PLL_OBS_PERIOD_PS, Bench
-from env.corner_models import SignalLog
-from env.corner_session import WINDOW_PORTS, aborted_record, corner_bench, finish_offline, start
+from env.corner_models import LateFaultMacro, SignalLog, model_outcome
+from env.corner_session import (
+    WINDOW_PORTS,
+    aborted_record,
+    corner_bench,
+    empty_offline,
+    fault_sources,
+    finish_offline,
+    run_online,
+    start,
+)
 from env.scenario import LbistEntry, MbistEntry, Scenario, TraceEntry
 from env.scoreboard import compare
+from model import march
 from model import records as rec
 
 CYCLE_NS = 2.5
@@ -169,3 +180,53 @@ async def aborted_march_without_repair(dut):
 async def aborted_march_without_repair_reduced(dut):
     """The same aborted march in the build without the repair logic."""
     await march_aborted_without_repair(dut, rec.REDUCED_BUILD, seed=54)
+
+
+@cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
+async def quiesce_loss_in_second_run_shift(dut):
+    """On-line MBIST with repair: the first run allocates a repair, the second run finds a fault
+    that appears only with that repair and allocates again. The quiesce acknowledge falls while
+    that second repair is shifted into the chain, long before the slot reports completion, so
+    the test is aborted by the loss: record fail with cause quiesce loss, two runs, and the
+    second run's first failing read."""
+    group, number = 13, 2
+    bench = corner_bench(dut, seed=56)
+    factories = {(group, number): functools.partial(LateFaultMacro, late=[march.stuck_at(0x30, 5, 1)])}
+    bench.memory.factories.update(factories)
+    entry = MbistEntry(group, first_macro=0, last_macro=3, address_bits=6, column_bits=2, latency=2, repair=True,
+                       retry=True, offline=False, online=True, faults={number: [march.stuck_at(0x26, 70, 1)]})
+    scenario = Scenario()
+    scenario.add(entry)
+    outcome = model_outcome(entry, scenario, factories)
+    runs = outcome["run_results"]
+    assert len(runs) == 2 and runs[0].new_repair and runs[1].new_repair, "the model allocates in only one run"
+
+    await start(bench, scenario)
+    await empty_offline(bench, scenario)
+    memory = bench.memory
+    updates_before = len(memory.updates[group])
+    dropped = []
+
+    async def drop():
+        # well inside the shift that follows the second run
+        await bench.until(lambda: len(memory.updates[group]) == updates_before + 1 and memory.chain_shifts[group] >= 200,
+                          100_000, "repair chain shift of the second run")
+        bench.scan.drop_ack(group)
+        dropped.append(bench.cycle)
+
+    dropper = cocotb.start_soon(drop())
+    await run_online(bench, group, 100_000)
+    await dropper
+    records = await bench.apb.drain()
+    expected = {0: rec.ResultRecord(0, rec.KIND_MBIST, group, rec.STATUS_FAIL, 2, rec.CAUSE_QUIESCE_LOSS, 1,
+                                    outcome["detail"])}
+    problems = compare(records, expected)
+    updates = memory.updates[group][updates_before:]
+    if len(updates) != 2 or not updates[0] < dropped[0] < updates[1]:
+        problems.append(f"acknowledge dropped at {dropped}, chain updates {updates}: not inside the second shift")
+    sources = offline.record_sources(records) | 1 << rec.FAULT_QUIESCE_LOSS
+    seen = await fault_sources(bench)
+    if seen != sources:
+        problems.append(f"FAULT_STATUS sources {seen:#x}, expected {sources:#x}")
+    log.info("acknowledge dropped at %s, chain updates %s", dropped, updates)
+    offline.conclude(bench, problems)
