@@ -23,7 +23,7 @@ from model import records as rec
 
 CYCLE_NS = 2.5
 CLOCK_PORTS = ("o_pll_req", "o_clk_sel_req", "i_clk_sel_ack", "i_pll_lock")
-# one cycle more than the two-flop synchronizer and the registered event
+# synchronizer, state register and registered event, with a few cycles to spare
 EVENT_MARGIN = 8
 # register stages from a requester letting go to a new PLL request
 RELEASE_MARGIN = 16
@@ -87,9 +87,9 @@ async def select_acknowledge_stuck_high(dut):
                             f"and no clock-select timeout (FAULT_STATUS {sources:#x})")
     if sources >> rec.FAULT_LBIST_TIMEOUT & 1:
         problems.append("the LBIST ended by its watchdog")
-    log.info("lock %s, clock select %s, PLL request %s, FAULT_STATUS %#x, records %s", lock_rises, select_rises,
-             signals.changes["o_pll_req"], sources, records)
-    assert not problems, "\n  ".join(problems)
+    log.info("lock %s, clock select %s, PLL request %s, FAULT_STATUS %#x", lock_rises, select_rises,
+             signals.changes["o_pll_req"], sources)
+    offline.conclude(bench, problems)
 
 
 @cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
@@ -209,8 +209,11 @@ async def quiesce_loss_in_second_run_shift(dut):
 
     async def drop():
         # well inside the shift that follows the second run
-        await bench.until(lambda: len(memory.updates[group]) == updates_before + 1 and memory.chain_shifts[group] >= 200,
-                          100_000, "repair chain shift of the second run")
+        await bench.until(
+            lambda: len(memory.updates[group]) == updates_before + 1 and memory.chain_shifts[group] >= 200,
+            100_000,
+            "repair chain shift of the second run",
+        )
         bench.scan.drop_ack(group)
         dropped.append(bench.cycle)
 
