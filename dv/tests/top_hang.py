@@ -30,6 +30,25 @@ RELEASE_MARGIN = 16
 log = logging.getLogger("cocotb.hang")
 
 
+class SecondRunFaultMacro(march.Macro):
+    """Macro whose `late` faults appear after a given number of reads, that is once the first
+    run of a test has read every word as often as its program reads it."""
+
+    def __init__(self, *args, late=(), after_reads=0, **kwargs):
+        self.late = list(late)
+        self.after_reads = after_reads
+        self.reads_seen = 0
+        super().__init__(*args, **kwargs)
+
+    def read(self, address):
+        data = super().read(address)
+        self.reads_seen += 1
+        if self.late and self.reads_seen == self.after_reads:
+            self.inject(*self.late)
+            self.late = []
+        return data
+
+
 def hold_select_acknowledge(bench):
     """The partitions' clock-select acknowledge goes high and stays high whatever the request
     does, as a clock controller stuck on the PLL clock."""
@@ -232,4 +251,57 @@ async def quiesce_loss_in_second_run_shift(dut):
     if seen != sources:
         problems.append(f"FAULT_STATUS sources {seen:#x}, expected {sources:#x}")
     log.info("acknowledge dropped at %s, chain updates %s", dropped, updates)
+    offline.conclude(bench, problems)
+
+
+@cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
+async def watchdog_in_second_run_shift(dut):
+    """Off-line MBIST with repair and retry: the first run fails on an unrepairable macro and
+    allocates nothing, the second run meets a fault that appears only after the first run and
+    allocates a repair, so its run end shifts the chain. The watchdog expires during that shift,
+    before the slot reports completion: the record is a timeout of the second run, and the next
+    entry on the same group is skipped because its target timed out."""
+    group, unrepairable, late = 11, 0, 2
+    address_bits, units = 6, 3
+    words = 1 << address_bits
+    bench = corner_bench(dut, seed=57)
+    # March C- reads every word five times
+    factories = {(group, late): functools.partial(SecondRunFaultMacro, late=[march.stuck_at(0x24, 9, 1)],
+                                                   after_reads=5 * words)}
+    bench.memory.factories.update(factories)
+    faults = {unrepairable: [march.stuck_at(row << 2, bit, 1) for row in (1, 2, 3) for bit in range(10, 15)]}
+    entry = MbistEntry(group, first_macro=0, last_macro=3, address_bits=address_bits, column_bits=2, repair=True,
+                       retry=True, watchdog=units, faults=faults)
+    # the bench keeps one geometry and fault list per group, so the follower repeats them
+    follower = MbistEntry(group, first_macro=5, last_macro=5, address_bits=address_bits, column_bits=2, faults=faults)
+    scenario = Scenario()
+    scenario.add(entry)
+    scenario.add(follower)
+    outcome = model_outcome(entry, scenario, factories)
+    runs = outcome["run_results"]
+    assert len(runs) == 2 and not runs[0].new_repair and runs[1].new_repair, "the model does not repair in run 2"
+
+    signals = SignalLog(bench, ("o_mem_test",)).start()
+    await start(bench, scenario)
+    session_start = bench.cycle
+    expected = {
+        0: rec.ResultRecord(0, rec.KIND_MBIST, group, rec.STATUS_TIMEOUT, 2, rec.CAUSE_WATCHDOG, 0, outcome["detail"]),
+        1: rec.ResultRecord(1, rec.KIND_MBIST, group, rec.STATUS_SKIPPED, 0, rec.CAUSE_TARGET_TIMED_OUT, 0, 0),
+    }
+    _, problems = await finish_offline(bench, scenario, expected)
+
+    # the expiry must fall between the last access of the second run and its chain update
+    rises = signals.edges("o_mem_test", group, 1, session_start)
+    falls = signals.edges("o_mem_test", group, 0, session_start)
+    updates = bench.memory.updates[group]
+    if len(falls) >= 2:
+        updates = [cycle for cycle in updates if cycle > falls[1]]
+    if len(rises) < 2 or len(falls) < 2 or not updates:
+        problems.append(f"group test windows {rises}/{falls}, chain updates {updates}: no second run with a shift")
+    else:
+        expiry = rises[1] + units * rec.WDOG_UNIT_CYCLES
+        if not falls[1] < expiry < updates[0]:
+            problems.append(f"watchdog expiry near {expiry} is not inside the shift from {falls[1]} to {updates[0]}")
+        log.info("second run from %d, accesses end %d, expiry near %d, chain update %d", rises[1], falls[1], expiry,
+                 updates[0])
     offline.conclude(bench, problems)
