@@ -12,7 +12,6 @@ yet built, or a weakness found by review, with its reason.
 - Port monitors: the oscillator unit's weight counts only in cycles where the trim codes change, and a trace is not seen at the ports. An MBIST counts at the lowest weight its session gives the group.
 - Random regression: `top_random` runs six base seeds and four seeds with PLL events on the default build, and three seeds on the reduced build. No lock loss is drawn while a trace measures its PLL windows (`top_trace` covers it directed), and no quiesce loss and clock event meet in one on-line session. An at-speed LBIST that starts or ends within 32 cycles of a clock event may end either way, and the check accepts both records. The fault of a late loss next to the release of the clock select may or may not be set.
 - Memory fault classes at the top: the 252 cases of `top_memory_faults` run on the default build with fuse programming off. The 51 cases of one boot, which cover every class, also run on the reduced build with repair cleared. With fuse programming on, `top_fuse` tests one drawn placement of each class, not the full set. Cases where the specification is silent are not tested: when `FUSE_CTRL` is read relative to the verifying run, two fuse words for one macro, a fuse word with a valid CRC and reserved bits set, a spare column number of 144 or more, and a core reset while a program request waits.
-- Top-level clock unit case: the release of the lock-event block in `mbst_clk` is tested at unit level only (`tb_clk`), because a trace reaching its PLL windows inside the capture wind-down of an aborted LBIST needs timing the top-level simulation does not reach reliably.
 - Layout: `make pnr` has been run to completion on `mbst_fault`, `mbst_osc`, `mbst_clk` and `mbst_part` only, all with the earlier minimum input delay of 50 ps, and the layout of `mbst_clk` predates its last change. A run of `mbst_regs` with 50 ps stopped in clock tree synthesis on input hold. With the present 90 ps, clock tree synthesis and hold repair on that placement met hold at both corners, but the full layout of `mbst_regs` has not been run. The other units, including the pipelined `mbst_bira`, have been synthesized and timed before placement only (`make synth`, every unit positive).
 - Gate-level check: `make gate` runs two tests from an all-X start (reset to known control outputs, and a bypass boot with ID and BUILD reads), on the netlist of the revision named in the synthesis notes. It covers no test session and no run with random flop start values. `o_fuse_prog_data` and `o_scan_in` stay X until first written, because their registers have no reset and are written before their valid or enable output is raised.
 - Output hold: the minimum output delay of zero leaves out the receiving flop's clock insertion, so the reported output hold slack is optimistic by that amount.
