@@ -10,9 +10,9 @@ from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from cocotbext.axi import AxiReadBus
-from cocotbext.axi.axi_channels import AxiARBus, AxiRBus
 from cocotbext.axi.axi_ram import AxiRamRead
 
+from env.flash import FlashArBus, FlashRBus
 from model import image
 from model import records as rec
 from model.records import (
@@ -60,25 +60,6 @@ def expected_boot(units, build, axi_error_unit=None, watchdog_unit=None):
     )
 
 
-# flash binding to the unit's port names
-class FlashARBus(AxiARBus):
-    _signals = {
-        "arid": "o_arid",
-        "araddr": "o_araddr",
-        "arlen": "o_arlen",
-        "arsize": "o_arsize",
-        "arburst": "o_arburst",
-        "arvalid": "o_arvalid",
-        "arready": "i_arready",
-    }
-    _optional_signals = {"arlock": "o_arlock", "arcache": "o_arcache", "arprot": "o_arprot"}
-
-
-class FlashRBus(AxiRBus):
-    _signals = {"rid": "i_rid", "rdata": "i_rdata", "rlast": "i_rlast", "rvalid": "i_rvalid", "rready": "o_rready"}
-    _optional_signals = {"rresp": "i_rresp"}
-
-
 class FlashRam(AxiRamRead):
     """Flash model; a read of an address in error_addresses answers SLVERR."""
 
@@ -124,7 +105,7 @@ class Env:
         self.flash = None
         logging.getLogger(f"cocotb.{dut._name}").setLevel(logging.WARNING)
         if use_ram:
-            bus = AxiReadBus(FlashARBus(dut, None), FlashRBus(dut, None))
+            bus = AxiReadBus(FlashArBus(dut, None), FlashRBus(dut, None))
             self.flash = FlashRam(bus, dut.i_clk, dut.i_rst_n, reset_active_level=False, size=FLASH_SIZE)
         cocotb.start_soon(self._monitor())
 
