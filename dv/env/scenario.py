@@ -136,26 +136,29 @@ class MbistEntry:
     def seed(self):
         return self.memory_seed if self.memory_seed is not None else 100 + self.group
 
+    def march_test(self):
+        return march.MarchTest(
+            first_macro=self.first_macro,
+            last_macro=self.last_macro,
+            address_bits=self.address_bits,
+            column_bits=self.column_bits,
+            fast_row=self.fast_row,
+            background=self.background,
+            data_width=self.data_width,
+            elements=march.MARCH_C_MINUS if self.builtin else tuple(self.elements),
+            read_latency=self.latency,
+            repair_enable=self.repair,
+        )
+
     def desc(self):
-        return rec.pack_desc(
-            rec.KIND_MBIST,
-            target=self.group,
+        return self.march_test().desc(
+            self.group,
+            None if self.builtin else self.program_start,
             offline=int(self.offline),
             online=int(self.online),
             retry=int(self.retry),
             weight=self.weight,
             watchdog=self.watchdog,
-            program_start=self.program_start,
-            builtin=int(self.builtin),
-            first_macro=self.first_macro,
-            last_macro=self.last_macro,
-            address_bits=self.address_bits,
-            column_bits=self.column_bits,
-            fast_row=int(self.fast_row),
-            background=self.background,
-            data_width=self.data_width,
-            read_latency=self.latency,
-            repair_enable=int(self.repair),
         )
 
     def program(self):
