@@ -288,27 +288,6 @@ def longest_stall(cycles):
     return longest
 
 
-def mbist_desc(group, test, builtin=True, program_start=0):
-    return rec.pack_desc(
-        rec.KIND_MBIST,
-        target=group,
-        offline=1,
-        weight=1,
-        watchdog=0xFFFF,
-        program_start=program_start,
-        builtin=int(builtin),
-        first_macro=test.first_macro,
-        last_macro=test.last_macro,
-        address_bits=test.address_bits,
-        column_bits=test.column_bits,
-        fast_row=int(test.fast_row),
-        background=test.background,
-        data_width=test.data_width,
-        read_latency=test.read_latency,
-        repair_enable=int(test.repair_enable),
-    )
-
-
 @cocotb.test()
 @cocotb.parametrize(value=[0, 1])
 async def march_c_stuck_column(dut, value):
@@ -317,7 +296,7 @@ async def march_c_stuck_column(dut, value):
     test = march.MarchTest(address_bits=12, column_bits=2, read_latency=1, repair_enable=True)
     words = 1 << test.address_bits
     faults = {0: [march.stuck_at(address, bit, value) for address in range(words)]}
-    bench, expected, writes, problems = await measure(dut, group, test, faults, mbist_desc(group, test), seed=4)
+    bench, expected, writes, problems = await measure(dut, group, test, faults, test.desc(group), seed=4)
 
     cycles = bench.last_read_data - bench.start_cycle + 1
     budget = march.march_c_minus_budget(words) + WRITE_ALLOWANCE * len(writes)
@@ -385,7 +364,7 @@ async def back_to_back_reads(dut, seed):
     start = 5
     program = (start, march.encode_program(BACK_TO_BACK))
     faults = random_faults(rng, test)
-    desc = mbist_desc(group, test, builtin=False, program_start=start)
+    desc = test.desc(group, start)
     bench, expected, writes, problems = await measure(dut, group, test, faults, desc, program=program, seed=seed)
 
     # the reads that changed nothing were taken at one a cycle
