@@ -6,21 +6,13 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from env.scan import bits
 from model import march
 from model import records as rec
 
 
 def field_of(bus, index, width):
     return (bus >> (index * width)) & ((1 << width) - 1)
-
-
-def bits_of(mask):
-    index = 0
-    while mask:
-        if mask & 1:
-            yield index
-        mask >>= 1
-        index += 1
 
 
 class Bench:
@@ -204,9 +196,9 @@ class Bench:
             self.errors.append(f"cycle {cycle}: output active in reset")
         # test mode rises at least a cycle before the first strobe and falls
         # only after the last read data has returned
-        for group in bits_of(en & ~self.test_previous):
+        for group in bits(en & ~self.test_previous):
             self.errors.append(f"cycle {cycle}: group {group} strobed without test mode the cycle before")
-        for group in bits_of(self.test_previous & ~test):
+        for group in bits(self.test_previous & ~test):
             if self.last_read_due[group] >= cycle and not self.check_idle:
                 self.errors.append(f"cycle {cycle}: group {group} left test mode before its last read data")
         self.test_previous = test
@@ -215,7 +207,7 @@ class Bench:
             sel = int(dut.o_mem_sel.value)
             addr = int(dut.o_mem_addr.value)
             wdata = int(dut.o_mem_wdata.value) if we & en else 0
-            for group in bits_of(en):
+            for group in bits(en):
                 if not (test >> group) & 1:
                     self.errors.append(f"cycle {cycle}: strobe on group {group} outside test mode")
                 macro = field_of(sel, group, rec.MACRO_W)
@@ -236,7 +228,7 @@ class Bench:
         taken = valid & ready
         if taken:
             bus = int(dut.o_fail.value)
-            for engine in bits_of(taken):
+            for engine in bits(taken):
                 entry = rec.FAIL_LAYOUT.unpack(field_of(bus, engine, rec.FAIL_W))
                 self.fails[engine].append((cycle, entry))
                 if self.use_model and entry["kind"] != rec.FAIL_WORD:
@@ -247,7 +239,7 @@ class Bench:
         done_valid = int(dut.o_done_valid.value)
         if done_valid:
             bus = int(dut.o_done.value)
-            for engine in bits_of(done_valid):
+            for engine in bits(done_valid):
                 done = rec.DONE_LAYOUT.unpack(field_of(bus, engine, rec.DONE_W))
                 done["detail"] = rec.MBIST_DETAIL.unpack(done["detail"])
                 done["cycle"] = cycle
@@ -441,7 +433,7 @@ async def stuck_column_latency3(dut):
     detail = done["detail"]
     assert (done["status"], done["cause"]) == (rec.DONE_FAIL, rec.CAUSE_MISMATCH)
     assert (detail["macro"], detail["address"]) == first[:2]
-    assert detail["low_bit"] == min(bits_of(first[2]))
+    assert detail["low_bit"] == min(bits(first[2]))
     assert detail["fail_bits"] == bin(first[2]).count("1")
     assert not bench.errors, bench.errors[:5]
 
