@@ -208,6 +208,19 @@ class SchedModel:
     def entry(self, index):
         return self.schedule[index]
 
+    def expected_record(self, index, status, runs, cause, detail):
+        entry = self.entry(index)
+        return rec.ResultRecord(
+            entry=index,
+            kind=entry.kind,
+            target=entry.record_target,
+            status=status,
+            runs=runs,
+            cause=cause,
+            online=self.online,
+            detail=detail,
+        )
+
     def slot_busy(self, slot):
         return slot in self.holding
 
@@ -487,16 +500,7 @@ class SchedModel:
             status = rec.STATUS_RETRIED
         if status == rec.STATUS_TIMEOUT:
             self.marks.setdefault(entry.target_key, {}).setdefault("timed_out", t)
-        self.expected[run.entry] = rec.ResultRecord(
-            entry=run.entry,
-            kind=entry.kind,
-            target=entry.record_target,
-            status=status,
-            runs=run.number + 1,
-            cause=cause,
-            online=self.online,
-            detail=done["detail"],
-        )
+        self.expected[run.entry] = self.expected_record(run.entry, status, run.number + 1, cause, done["detail"])
         del self.holding[slot]
         self.held_weight -= entry.weight
         self.releasing[slot] = run.entry
@@ -573,16 +577,7 @@ class SchedModel:
         del self.holding[slot]
         self.held_weight -= entry.weight
         self.releasing[slot] = index
-        return rec.ResultRecord(
-            entry=index,
-            kind=entry.kind,
-            target=entry.record_target,
-            status=rec.STATUS_FAIL,
-            runs=1,
-            cause=cause,
-            online=self.online,
-            detail=self.first_details.pop(index),
-        )
+        return self.expected_record(index, rec.STATUS_FAIL, 1, cause, self.first_details.pop(index))
 
     def _skip(self, t, record):
         index = record.entry
@@ -601,16 +596,7 @@ class SchedModel:
         if cause is None:
             self.error(f"entry {index} skipped without a reason: {record.describe()}")
             cause = record.cause
-        wanted = rec.ResultRecord(
-            entry=index,
-            kind=entry.kind,
-            target=entry.record_target,
-            status=rec.STATUS_SKIPPED,
-            runs=0,
-            cause=cause,
-            online=self.online,
-            detail=0,
-        )
+        wanted = self.expected_record(index, rec.STATUS_SKIPPED, 0, cause, 0)
         if record != wanted:
             self.error(f"skip record mismatch: seen {record.describe()}, expected {wanted.describe()}")
         if self.level + self.outstanding() + 1 > self.rq_depth:
