@@ -5,6 +5,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
+from env import unit_bench
 from model import records as rec
 from model.records import (CLASS_NONE, CLASS_RECOVERABLE, CLASS_UNRECOVERABLE, FAULT_BOOT_WATCHDOG,
                            FAULT_PARITY, NUM_SLOTS)
@@ -105,11 +106,7 @@ class FaultModel:
 
 
 def default_config():
-    classes = 0
-    for source in range(NUM_FAULT_SRC):
-        classes |= (CLASS_UNRECOVERABLE if source == FAULT_PARITY else CLASS_RECOVERABLE) \
-            << (2 * source)
-    return {"fault_class": classes, "fault_irq_enable": 0, "session_irq_enable": 0,
+    return {"fault_class": unit_bench.fault_class_reset(), "fault_irq_enable": 0, "session_irq_enable": 0,
             "queue_irq_enable": 0, "budget": 0xFFF}
 
 
@@ -181,10 +178,7 @@ class Bench:
                 continue
             model.step(dict(self.applied, config=dict(self.applied_config)))
             await FallingEdge(dut.i_clk)
-            for name, expected in model.outputs().items():
-                actual = int(getattr(dut, name).value)
-                assert actual == expected, (
-                    f"cycle {model.cycle}: {name} is {actual:#x}, expected {expected:#x}")
+            unit_bench.check_outputs(dut, model.cycle, model.outputs())
             expired = int(dut.o_watchdog_expired.value)
             for slot in range(NUM_SLOTS):
                 if expired >> slot & 1:

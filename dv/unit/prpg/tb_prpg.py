@@ -1,10 +1,9 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.handle import Immediate
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge
 
+from env import unit_bench
 from model import lbist
 from model import records as rec
 from model.records import (CAUSE_CAPTURE_TIMEOUT, CAUSE_MISMATCH, CAUSE_NONE, DONE_ABORTED, DONE_FAIL,
@@ -13,6 +12,8 @@ from model.records import (CAUSE_CAPTURE_TIMEOUT, CAUSE_MISMATCH, CAUSE_NONE, DO
 STROBE_PERIOD = 4
 MAX_OVERHEAD = 4
 ABORT_BOUND = 3
+INPUTS = ("i_start_valid", "i_start", "i_abort", "i_done_ready", "i_resp_fail", "i_resp_pass",
+          "i_resp_result", "i_capture_ack", "i_capture_busy", "i_capture_stuck", "i_clock_ready")
 
 
 def value(signal):
@@ -66,7 +67,7 @@ class Lane:
         self.verdict = None
 
     def start_word(self):
-        fields = {
+        return unit_bench.lbist_start_word({
             "seed": self.seed,
             "patterns": self.patterns,
             "chain_length": self.chain_length,
@@ -74,10 +75,7 @@ class Lane:
             "sig_base": random.getrandbits(8),
             "two_pulses": self.two_pulses,
             "at_speed": self.at_speed,
-        }
-        entry, run, online = random.getrandbits(7), random.getrandbits(1), random.getrandbits(1)
-        desc = rec.KIND_LAYOUTS[rec.KIND_LBIST].pack(random.getrandbits(64), **fields)
-        return rec.START_LAYOUT.pack(desc=desc, entry=entry, run=run, online=online)
+        })
 
     def step(self, cycle, out):
         """Observe this cycle's outputs and return this cycle's inputs."""
@@ -238,20 +236,7 @@ class Bench:
         self.pending_starts = []
 
     async def reset(self):
-        dut = self.dut
-        # Written before the first evaluation: a random clock of 1 at time 0 is seen as an
-        # edge, which would check the assertions against the random state before reset.
-        dut.i_clk.value = Immediate(0)
-        dut.i_rst_n.value = Immediate(0)
-        await Timer(1, unit="ns")
-        cocotb.start_soon(Clock(dut.i_clk, 2500, unit="ps").start())
-        for name in ("i_start_valid", "i_start", "i_abort", "i_done_ready", "i_resp_fail",
-                     "i_resp_pass", "i_resp_result", "i_capture_ack", "i_capture_busy",
-                     "i_capture_stuck", "i_clock_ready"):
-            getattr(dut, name).value = 0
-        for _ in range(4):
-            await FallingEdge(dut.i_clk)
-        dut.i_rst_n.value = 1
+        await unit_bench.reset(self.dut, INPUTS)
 
     def start(self, lane):
         self.lanes.append(lane)

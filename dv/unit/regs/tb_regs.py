@@ -6,6 +6,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
+from env import unit_bench
 from model import records as rec
 
 # register map
@@ -108,13 +109,10 @@ class RegsModel:
     def reset(self):
         self.locked = True
         self.armed = False
-        classes = 0
-        for source in range(NUM_FAULT_SRC):
-            classes |= (2 if source == FAULT_PARITY else 1) << (2 * source)
         self.config = {
             "budget": 0xFFF, "quiesce_debounce": 0x10, "quiesce_timeout": 0x10,
             "lock_timeout": 0x10, "clksel_timeout": 0x100, "reset_policy": 0,
-            "fault_class": classes, "fault_irq_enable": 0, "session_irq_enable": 0,
+            "fault_class": unit_bench.fault_class_reset(), "fault_irq_enable": 0, "session_irq_enable": 0,
             "queue_irq_enable": 0, "queue_threshold": 0, "fuse_program_enable": 0}
         self.stored_parity = parity(self.config_word())
         self.queue = deque()
@@ -402,10 +400,7 @@ class Bench:
             await FallingEdge(dut.i_clk)
             if not int(dut.i_rst_n.value):
                 continue
-            for name, expected in model.expected_outputs().items():
-                actual = int(getattr(dut, name).value)
-                assert actual == expected, (
-                    f"cycle {model.cycle}: {name} is {actual:#x}, expected {expected:#x}")
+            unit_bench.check_outputs(dut, model.cycle, model.expected_outputs())
             events = int(dut.o_fault_events.value)
             self.parity_events += (events >> FAULT_PARITY) & 1
             self.key_events += (events >> FAULT_KEY_SEQUENCE) & 1

@@ -1,10 +1,9 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.handle import Immediate
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge
 
+from env import unit_bench
 from model import lbist
 from model import records as rec
 
@@ -12,6 +11,10 @@ STROBE_PERIOD = 4
 SPARE_ADDRESS = 255
 # a test still running after this many cycles has lost a verdict
 CYCLE_LIMIT = 50_000
+INPUTS = ("i_start_valid", "i_start", "i_scan_out", "i_absorb", "i_response_end", "i_channel_stop",
+          "i_sig_write", "i_sig_write_addr", "i_sig_write_data", "i_xmask_write",
+          "i_xmask_write_partition", "i_xmask_write_data", "i_range_write", "i_range_write_index",
+          "i_range_write_data")
 
 
 def value(signal):
@@ -49,7 +52,7 @@ class RespLane:
             assert lbist.misr_remainder(values[:(end + 1) * self.chain_length]) == signature
 
     def start_word(self):
-        fields = {
+        return unit_bench.lbist_start_word({
             "seed": random.getrandbits(64) or 1,
             "patterns": self.patterns,
             "chain_length": self.chain_length,
@@ -57,10 +60,7 @@ class RespLane:
             "sig_base": self.sig_base,
             "two_pulses": random.getrandbits(1),
             "at_speed": random.getrandbits(1),
-        }
-        entry, run, online = random.getrandbits(7), random.getrandbits(1), random.getrandbits(1)
-        desc = rec.KIND_LAYOUTS[rec.KIND_LBIST].pack(random.getrandbits(64), **fields)
-        return rec.START_LAYOUT.pack(desc=desc, entry=entry, run=run, online=online)
+        })
 
     def schedule(self, start):
         """Strobes every four cycles, a capture gap after each pass, response end after a pass."""
@@ -93,22 +93,8 @@ class Bench:
         self.stops = {}
 
     async def reset(self):
-        dut = self.dut
-        # Written before the first evaluation: a random clock of 1 at time 0 is seen as an
-        # edge, which would check the assertions against the random state before reset.
-        dut.i_clk.value = Immediate(0)
-        dut.i_rst_n.value = Immediate(0)
-        await Timer(1, unit="ns")
-        cocotb.start_soon(Clock(dut.i_clk, 2500, unit="ps").start())
-        for name in ("i_start_valid", "i_start", "i_scan_out", "i_absorb", "i_response_end",
-                     "i_channel_stop", "i_sig_write", "i_sig_write_addr", "i_sig_write_data",
-                     "i_xmask_write", "i_xmask_write_partition", "i_xmask_write_data",
-                     "i_range_write", "i_range_write_index", "i_range_write_data"):
-            getattr(dut, name).value = 0
-        for _ in range(4):
-            await FallingEdge(dut.i_clk)
-        dut.i_rst_n.value = 1
-        await FallingEdge(dut.i_clk)
+        await unit_bench.reset(self.dut, INPUTS)
+        await FallingEdge(self.dut.i_clk)
 
     async def load(self, lanes, entries=()):
         """Boot writes: signatures, x-masks and range entries, one a cycle."""

@@ -1,0 +1,47 @@
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.handle import Immediate
+from cocotb.triggers import FallingEdge, Timer
+
+from model import records as rec
+
+
+async def reset(dut, inputs, cycles=4):
+    """Starts the 400 MHz clock with reset low and the given inputs at zero, and releases
+    reset at the falling edge after the given number of cycles."""
+    # Written before the first evaluation: a random clock of 1 at time 0 is seen as an
+    # edge, which would check the assertions against the random state before reset.
+    dut.i_clk.value = Immediate(0)
+    dut.i_rst_n.value = Immediate(0)
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.i_clk, 2500, unit="ps").start())
+    for name in inputs:
+        getattr(dut, name).value = 0
+    for _ in range(cycles):
+        await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+
+
+def lbist_start_word(fields):
+    """Start word of an LBIST run with the given descriptor fields, and random bits in every
+    other field of the word."""
+    entry, run, online = random.getrandbits(7), random.getrandbits(1), random.getrandbits(1)
+    desc = rec.KIND_LAYOUTS[rec.KIND_LBIST].pack(random.getrandbits(64), **fields)
+    return rec.START_LAYOUT.pack(desc=desc, entry=entry, run=run, online=online)
+
+
+def fault_class_reset():
+    """Fault classes out of reset: the parity source unrecoverable, every other recoverable."""
+    classes = 0
+    for source in range(rec.NUM_FAULT_SOURCES):
+        code = rec.CLASS_UNRECOVERABLE if source == rec.FAULT_PARITY else rec.CLASS_RECOVERABLE
+        classes |= code << (2 * source)
+    return classes
+
+
+def check_outputs(dut, cycle, expected):
+    for name, value in expected.items():
+        actual = int(getattr(dut, name).value)
+        assert actual == value, f"cycle {cycle}: {name} is {actual:#x}, expected {value:#x}"
