@@ -122,27 +122,23 @@ class Case:
     geometry: Geometry = None
     fault: march.Fault = None
 
-    def desc(self):
-        builtin = self.program == BUILTIN
-        return rec.pack_desc(
-            rec.KIND_MBIST,
-            target=self.group,
-            offline=1,
-            retry=int(self.retry),
-            weight=1,
-            watchdog=64,
-            program_start=0 if builtin else program_starts()[self.program],
-            builtin=int(builtin),
+    def march_test(self):
+        return march.MarchTest(
             first_macro=self.first_macro,
             last_macro=self.last_macro,
             address_bits=self.geometry.address_bits,
             column_bits=self.geometry.column_bits,
-            fast_row=int(self.fast_row),
+            fast_row=self.fast_row,
             background=self.background,
             data_width=self.data_width,
+            elements=elements_of(self.program),
             read_latency=self.geometry.latency,
-            repair_enable=int(self.repair),
+            repair_enable=self.repair,
         )
+
+    def desc(self):
+        start = None if self.program == BUILTIN else program_starts()[self.program]
+        return self.march_test().desc(self.group, start, retry=int(self.retry), watchdog=64)
 
     def outcome(self, store=None, program=None):
         """Model outcome of the case, or of its faulty macro alone under another program."""
