@@ -15,6 +15,25 @@ def record_status(first_status, retry, second_status=None):
     return rec.STATUS_FAIL, 2
 
 
+def osc_detail_check(count, count_name, source, fields):
+    """Check of a trace record's detail: the count within 1.5 of the count that source gives,
+    and the codes and window count exactly as fields."""
+
+    def check(record):
+        detail = record.detail_fields()
+        problems = []
+        if abs(detail["count"] - count) > 1.5:
+            problems.append(f"{count_name} {detail['count']}, {source} gives {count:.1f}")
+        seen = (detail["coarse"], detail["fine"], detail["temp"], detail["windows"])
+        if seen != fields:
+            problems.append(f"codes and windows {seen}, expected {fields}")
+        if record.detail >> 44:
+            problems.append("detail bits above the window count are set")
+        return problems
+
+    return ("detail",), check
+
+
 # Partition models and signatures depend only on the entry, and tests that repeat a schedule
 # would otherwise build them again, so both are kept for the whole simulation.
 MODEL_CACHE = {}
@@ -261,6 +280,31 @@ class TrimEntry:
                 return False
         return True
 
+    def find_robust_target(self, oscillator, table, fuse_temp):
+        """Moves the target up until the model trim is robust."""
+        for _ in range(40):
+            if self.robust(oscillator, table, fuse_temp):
+                return
+            self.target_count += 3
+        raise AssertionError("no robust trim target found")
+
+    def check(self, oscillator, table, fuse_temp):
+        """The final median within two of the model's, and the codes and window count exactly."""
+        prediction = self.prediction(oscillator, table, fuse_temp)
+
+        def check(record):
+            detail = record.detail_fields()
+            problems = []
+            if abs(detail["count"] - prediction.median) > 2:
+                problems.append(f"final median {detail['count']}, model {prediction.median}")
+            expected = (prediction.coarse, prediction.fine, prediction.temp, prediction.windows)
+            seen = (detail["coarse"], detail["fine"], detail["temp"], detail["windows"])
+            if seen != expected:
+                problems.append(f"codes and windows {seen}, model {expected}")
+            return problems
+
+        return ("detail",), check
+
     def expect(self, entry, scenario, oscillator, fuse_codes):
         result = self.prediction(oscillator, scenario.trim_table, fuse_codes[2])
         status, runs = record_status(result.status(), self.retry, result.status())
@@ -320,21 +364,8 @@ class TraceEntry:
 
     def check(self, codes, pll_period_ps):
         """Fields compared loosely: the count may differ by one from the clock ratio."""
-        count = self.pll_count(pll_period_ps)
-
-        def check(record):
-            detail = record.detail_fields()
-            problems = []
-            if abs(detail["count"] - count) > 1.5:
-                problems.append(f"trace count {detail['count']}, clock ratio gives {count:.1f}")
-            seen = (detail["coarse"], detail["fine"], detail["temp"], detail["windows"])
-            if seen != (*codes, 2 * self.samples):
-                problems.append(f"trace codes and windows {seen}, expected {(*codes, 2 * self.samples)}")
-            if record.detail >> 44:
-                problems.append("detail bits above the window count are set")
-            return problems
-
-        return ("detail",), check
+        fields = (*codes, 2 * self.samples)
+        return osc_detail_check(self.pll_count(pll_period_ps), "trace count", "clock ratio", fields)
 
 
 class Scenario:

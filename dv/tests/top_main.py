@@ -59,32 +59,23 @@ def main_scenario(build=rec.DEFAULT_BUILD, trim_entry=True, lbist=None, mbist=No
 def pick_trim_target(bench, scenario):
     """Move the trim target until the prediction does not hinge on a single count."""
     entry = [entry for entry in scenario.entries if entry.kind == rec.KIND_TRIM][0]
-    for _ in range(40):
-        if entry.robust(bench.osc, scenario.trim_table, scenario.fuse_codes[2]):
-            return entry
-        entry.target_count += 3
-    raise AssertionError("no robust trim target found")
+    entry.find_robust_target(bench.osc, scenario.trim_table, scenario.fuse_codes[2])
+    return entry
 
 
 def trim_check(bench, scenario, entry):
-    prediction = entry.prediction(bench.osc, scenario.trim_table, scenario.fuse_codes[2])
+    fields, model_check = entry.check(bench.osc, scenario.trim_table, scenario.fuse_codes[2])
 
     def check(record):
-        detail = record.detail_fields()
-        problems = []
-        if abs(detail["count"] - prediction.median) > 2:
-            problems.append(f"final median {detail['count']}, model {prediction.median}")
-        if abs(detail["count"] - entry.target_count) > entry.tolerance:
-            problems.append(f"final median {detail['count']} outside the tolerance of {entry.target_count}")
-        expected = (prediction.coarse, prediction.fine, prediction.temp, prediction.windows)
-        seen = (detail["coarse"], detail["fine"], detail["temp"], detail["windows"])
-        if seen != expected:
-            problems.append(f"codes and windows {seen}, model {expected}")
+        problems = model_check(record)
+        count = record.detail_fields()["count"]
+        if abs(count - entry.target_count) > entry.tolerance:
+            problems.append(f"final median {count} outside the tolerance of {entry.target_count}")
         if record.detail >> 44:
             problems.append("detail bits above the window count are set")
         return problems
 
-    return ("detail",), check
+    return fields, check
 
 
 async def run_main(dut, seed, lbist=None, mbist=None, trim_entry=True, fuse_program=False):

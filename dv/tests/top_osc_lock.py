@@ -5,7 +5,7 @@ import cocotb
 from env import offline
 from env.bench import PLL_OBS_PERIOD_PS, Bench
 from env.corner_session import empty_offline, fault_sources, run_online, start, with_online
-from env.scenario import Scenario, TraceEntry, TrimEntry
+from env.scenario import Scenario, TraceEntry, TrimEntry, osc_detail_check
 from env.scoreboard import compare
 from model import records as rec
 from model import trace
@@ -32,47 +32,13 @@ def timed_out_trace(bench, index, entry, codes, online=0):
     result = trace.run_trace_desc(
         entry.desc(), lambda source, _: round(count) if source == trace.OSC else trace.LOCK_TIMEOUT, codes
     )
-
-    def check(record):
-        detail = record.detail_fields()
-        wanted = rec.OSC_DETAIL.unpack(result.detail())
-        problems = []
-        if abs(detail["count"] - count) > 1.5:
-            problems.append(f"filtered count {detail['count']}, oscillator clock gives {count:.1f}")
-        seen = (detail["coarse"], detail["fine"], detail["temp"], detail["windows"])
-        model = (wanted["coarse"], wanted["fine"], wanted["temp"], wanted["windows"])
-        if seen != model:
-            problems.append(f"codes and windows {seen}, model {model}")
-        if record.detail >> 44:
-            problems.append("detail bits above the window count are set")
-        return problems
-
-    return result.record(index, online), (("detail",), check)
-
-
-def robust_trim(bench, scenario, entry):
-    for _ in range(40):
-        if entry.robust(bench.osc, scenario.trim_table, scenario.fuse_codes[2]):
-            return entry
-        entry.target_count += 3
-    raise AssertionError("no robust trim target found")
+    wanted = rec.OSC_DETAIL.unpack(result.detail())
+    fields = (wanted["coarse"], wanted["fine"], wanted["temp"], wanted["windows"])
+    return result.record(index, online), osc_detail_check(count, "filtered count", "oscillator clock", fields)
 
 
 def trim_detail_check(bench, scenario, entry):
-    prediction = entry.prediction(bench.osc, scenario.trim_table, scenario.fuse_codes[2])
-
-    def check(record):
-        detail = record.detail_fields()
-        problems = []
-        if abs(detail["count"] - prediction.median) > 2:
-            problems.append(f"final median {detail['count']}, model {prediction.median}")
-        expected = (prediction.coarse, prediction.fine, prediction.temp, prediction.windows)
-        seen = (detail["coarse"], detail["fine"], detail["temp"], detail["windows"])
-        if seen != expected:
-            problems.append(f"codes and windows {seen}, model {expected}")
-        return problems
-
-    return ("detail",), check
+    return entry.check(bench.osc, scenario.trim_table, scenario.fuse_codes[2])
 
 
 async def trim_output_problems(bench, codes, when):
@@ -152,7 +118,7 @@ async def online_trace_lock_timeout(dut):
     trace_entry = TraceEntry(window=256, samples=3, watchdog=64, offline=False, online=True)
     scenario.add(trim)
     scenario.add(trace_entry)
-    robust_trim(bench, scenario, trim)
+    trim.find_robust_target(bench.osc, scenario.trim_table, scenario.fuse_codes[2])
     prediction = trim.prediction(bench.osc, scenario.trim_table, scenario.fuse_codes[2])
     assert prediction.passed, "the model trim does not pass"
     trimmed = (prediction.coarse, prediction.fine, prediction.temp)
