@@ -384,6 +384,12 @@ running at-speed tests as failed. When the last requester lets go,
 ``o_clk_sel_req`` falls, the controller waits for the acknowledge to fall,
 and ``o_pll_req`` falls.
 
+``o_clk_sel_req`` rises only while the acknowledge is low. An acknowledge
+that is still high when an at-speed LBIST needs the clock select, or that
+does not fall after the request falls, raises a clock-select timeout once
+the clock-select timeout has passed, and the running at-speed tests end as
+failed (cause clock-select timeout).
+
 A low synchronized lock at any time after qualification, including the
 cycle right after the clock-select acknowledge, is a loss of lock. It
 raises the lock-loss fault, aborts every running at-speed LBIST (status

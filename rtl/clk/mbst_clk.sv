@@ -101,8 +101,8 @@ module mbst_clk #(
   logic [LOCK_TIMER_W-1:0] lock_timer_nxt;
   logic [SELECT_TIMER_W-1:0] select_timer_r;
   logic [SELECT_TIMER_W-1:0] select_timer_nxt;
-  logic select_hold_r;
-  logic select_hold_nxt;
+  logic [NUM_PARTITIONS-1:0] select_held_r;
+  logic [NUM_PARTITIONS-1:0] select_held_nxt;
   logic [REQUESTERS-1:0] held_r;
   logic [REQUESTERS-1:0] held_nxt;
   logic pll_req_r;
@@ -120,6 +120,8 @@ module mbst_clk #(
   logic qualified;
   logic lock_expired;
   logic select_expired;
+  logic select_hold;
+  logic select_wait;
   logic lock_lost_nxt;
   logic lock_timeout_nxt;
   logic clksel_timeout_nxt;
@@ -131,6 +133,8 @@ module mbst_clk #(
   assign qualified = lock_sync && (stable_r == STABLE_LAST);
   assign lock_expired = lock_timer_r == '0;
   assign select_expired = select_timer_r == '0;
+  assign select_hold = |(select_held_r & i_at_speed);
+  assign select_wait = at_speed_any && !select_hold && select_ack_sync;
 
   // request, qualification and select handshake
   always_comb begin
@@ -158,8 +162,10 @@ module mbst_clk #(
         if (!lock_sync) begin
           state_nxt = PLL_BLOCKED;
           lock_lost_nxt = 1'b1;
-        end else if (at_speed_any && !select_hold_r && !select_ack_sync) begin
+        end else if (at_speed_any && !select_hold && !select_ack_sync) begin
           state_nxt = PLL_SELECT;
+        end else if (select_wait && select_expired) begin
+          clksel_timeout_nxt = 1'b1;
         end else if (!pll_needed) begin
           state_nxt = PLL_IDLE;
         end
@@ -240,22 +246,21 @@ module mbst_clk #(
     end
   end
 
+  // in PLL_LOCKED the timer runs only while an at-speed test waits for the acknowledge to fall
   always_comb begin
     select_timer_nxt = select_timer_r;
-    if (state_nxt != state_r) begin
+    if ((state_nxt != state_r) || ((state_r == PLL_LOCKED) && !select_wait)) begin
       select_timer_nxt = i_config.clksel_timeout;
     end else if (!select_expired) begin
       select_timer_nxt = select_timer_r - SELECT_TIMER_W'(1'b1);
     end
   end
 
-  // after a select timeout, wait for the requesters and the acknowledge to fall
+  // the at-speed requesters of a select timeout get no new select until they let go
   always_comb begin
-    select_hold_nxt = select_hold_r;
+    select_held_nxt = select_held_r & i_at_speed;
     if (clksel_timeout_nxt) begin
-      select_hold_nxt = 1'b1;
-    end else if (!at_speed_any && !select_ack_sync) begin
-      select_hold_nxt = 1'b0;
+      select_held_nxt = i_at_speed;
     end
   end
 
@@ -265,7 +270,7 @@ module mbst_clk #(
       stable_r         <= '0;
       lock_timer_r     <= '0;
       select_timer_r   <= '0;
-      select_hold_r    <= 1'b0;
+      select_held_r    <= '0;
       held_r           <= '0;
       pll_req_r        <= 1'b0;
       pll_ready_r      <= 1'b0;
@@ -279,7 +284,7 @@ module mbst_clk #(
       stable_r <= stable_nxt;
       lock_timer_r <= lock_timer_nxt;
       select_timer_r <= select_timer_nxt;
-      select_hold_r <= select_hold_nxt;
+      select_held_r <= select_held_nxt;
       held_r <= held_nxt;
       pll_req_r <= (state_nxt != PLL_IDLE) && (state_nxt != PLL_BLOCKED);
       pll_ready_r <= (state_nxt == PLL_LOCKED) || (state_nxt == PLL_SELECT) ||
@@ -368,6 +373,7 @@ module mbst_clk #(
   // event pulses
   assert property (o_lock_lost |=> !o_lock_lost);
   assert property (o_lock_timeout |=> !o_lock_timeout);
+  assert property (o_clksel_timeout |=> !o_clksel_timeout);
   assert property (o_lock_lost |-> !o_pll_ready && !o_clock_ready);
   assert property (o_lock_timeout |-> !o_pll_req && !o_pll_ready);
 

@@ -85,7 +85,7 @@ class ClockModel:
     def reset(self):
         self.pll = "off"
         self.select = "off"
-        self.select_hold = False
+        self.select_held = 0
         self.held = 0
         self.stable = 0
         self.elapsed = 0
@@ -113,6 +113,9 @@ class ClockModel:
         # requesters present at a lock event, each one cleared as it lets go
         requesters = inputs["at_speed"] | (inputs["osc_need"] << NUM_PARTITIONS)
         self.held &= requesters
+        # at-speed requesters of a select timeout, each one cleared as it lets go
+        self.select_held &= inputs["at_speed"]
+        select_hold = self.select_held != 0
 
         if self.pll == "off":
             if need:
@@ -128,6 +131,7 @@ class ClockModel:
                 if self.stable >= LOCK_STABLE_CYCLES:
                     self.pll = "locked"
                     self.select = "off"
+                    self.select_elapsed = 0
                 elif self.elapsed > self.lock_limit:
                     pulses["lock_timeout"] = 1
                     self.pll = "blocked"
@@ -140,11 +144,16 @@ class ClockModel:
                 self.select = "off"
                 self.select_elapsed = 0
             elif self.select == "off":
-                if at_speed and not self.select_hold and not ack:
+                if at_speed and not select_hold and not ack:
                     self.select = "request"
                     self.select_elapsed = 0
-                elif not need:
-                    self.pll = "off"
+                elif at_speed and not select_hold:
+                    # the acknowledge is still high, and the wait for its fall is timed
+                    timed_out = self.select_timer()
+                else:
+                    self.select_elapsed = 0
+                    if not need:
+                        self.pll = "off"
             elif self.select == "request":
                 if ack:
                     self.select = "on"
@@ -176,9 +185,8 @@ class ClockModel:
 
         if timed_out:
             pulses["clksel_timeout"] = 1
-            self.select_hold = True
-        elif not at_speed and not ack:
-            self.select_hold = False
+            self.select_held = inputs["at_speed"]
+            self.select_elapsed = 0
 
         for p, channel in enumerate(self.channels):
             if channel.step((inputs["capture_req"] >> p) & 1, (inputs["capture_two"] >> p) & 1,
@@ -603,6 +611,72 @@ async def release_acknowledge_timeout(dut):
     bench.check()
     assert bench.count("clksel_timeout") == 1
     assert bench.count("clock_ready") == 1
+
+
+@cocotb.test()
+async def release_timeout_then_acknowledge_high(dut):
+    """With the PLL kept by the oscillator, an at-speed test that finds the acknowledge still high
+    after a release timeout times out as well instead of waiting for it."""
+    bench = await start(dut, clksel_timeout=100)
+    select = ClockSelect(delay=5)
+    bench.agents = [Pll(delay=20), select,
+                    Script([(5, "osc_need", 1), (5, "at_speed", 1 << 3), (1300, "at_speed", 0),
+                            (1500, "at_speed", 1 << 3), (1800, "at_speed", 0), (2000, "at_speed", 1 << 3),
+                            (2300, "at_speed", 0), (2400, "osc_need", 0)])]
+    await bench.run(1250)
+    select.stuck_high = True
+    await bench.run(650)
+    select.stuck_high = False
+    await bench.run(700)
+    bench.check()
+    assert bench.count("clksel_timeout") == 2 and bench.count("pll_req") == 1
+    release, second = [cycle for cycle, value in edges(bench.out_trace, "clksel_timeout") if value]
+    assert 1300 + 100 <= release <= 1300 + 100 + 8
+    assert 1500 + 100 <= second <= 1500 + 100 + 8
+    assert bench.count("clk_sel_req") == 2 and bench.count("clock_ready") == 2
+    assert 2000 < edges(bench.out_trace, "clk_sel_req")[2][0] <= 2000 + 8
+    assert bench.out_trace[-1]["pll_req"] == 0
+
+
+@cocotb.test()
+async def select_acknowledge_high_before_request(dut):
+    """An acknowledge that is high before an at-speed test needs the switch times out by the select
+    timeout. A test that arrives while the timed-out one still runs waits for it, then selects."""
+    bench = await start(dut, clksel_timeout=80)
+    select = ClockSelect(delay=6)
+    select.stuck_high = True
+    bench.agents = [Pll(delay=20), select,
+                    Script([(5, "at_speed", 1 << 5), (1400, "at_speed", (1 << 5) | (1 << 8)),
+                            (1500, "at_speed", 1 << 8), (1700, "at_speed", 0)])]
+    await bench.run(1450)
+    select.stuck_high = False
+    await bench.run(1000)
+    bench.check()
+    assert bench.count("clksel_timeout") == 1 and bench.count("lock_lost") == 0
+    ready = edges(bench.out_trace, "pll_ready")[0][0]
+    timeout = edges(bench.out_trace, "clksel_timeout")[0][0]
+    assert 80 <= timeout - ready <= 80 + 8
+    assert bench.count("clk_sel_req") == 1 and bench.count("clock_ready") == 1
+    assert 1500 < edges(bench.out_trace, "clk_sel_req")[0][0] <= 1500 + 8
+    assert bench.out_trace[-1]["pll_req"] == 0
+
+
+@cocotb.test()
+async def select_acknowledge_falls_within_timeout(dut):
+    """An acknowledge still high at qualification that falls within the select timeout delays the
+    select without a fault."""
+    bench = await start(dut, clksel_timeout=120)
+    select = ClockSelect(delay=4)
+    select.stuck_high = True
+    bench.agents = [Pll(delay=20), select, Script([(5, "at_speed", 1 << 2), (1600, "at_speed", 0)])]
+    await bench.run(1100)
+    assert bench.out_trace[-1]["pll_ready"] == 1 and bench.out_trace[-1]["clk_sel_req"] == 0
+    select.stuck_high = False
+    await bench.run(800)
+    bench.check()
+    assert bench.count("clksel_timeout") == 0
+    assert bench.count("clk_sel_req") == 1 and bench.count("clock_ready") == 1
+    assert 1100 < edges(bench.out_trace, "clk_sel_req")[0][0] <= 1100 + 8
 
 
 @cocotb.test()
