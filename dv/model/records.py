@@ -536,10 +536,11 @@ START_W = DESC_W + 9
 START_LAYOUT = Layout(START_W, [("desc", 0, DESC_W), ("online", 192, 1), ("run", 193, 1), ("entry", 194, 7)])
 
 # march to repair stream and its answer
-FAIL_W = 3 + MACRO_W + MEM_ADDR_WIDTH + MEM_DATA_WIDTH
+FAIL_W = 4 + MACRO_W + MEM_ADDR_WIDTH + MEM_DATA_WIDTH
 FAIL_LAYOUT = Layout(
     FAIL_W,
-    [("kind", 0, 2), ("run_passed", 2, 1), ("macro", 3, 4), ("address", 7, 12), ("bits", 19, MEM_DATA_WIDTH)],
+    [("kind", 0, 2), ("run_passed", 2, 1), ("macro", 3, 4), ("address", 7, 12), ("bits", 19, MEM_DATA_WIDTH),
+     ("run_failed", 19 + MEM_DATA_WIDTH, 1)],
 )
 REPAIR_RESPONSE_W = 4
 REPAIR_RESPONSE_LAYOUT = Layout(REPAIR_RESPONSE_W, [("outcome", 0, 2), ("cam_overflow", 2, 1), ("new_repair", 3, 1)])

@@ -476,8 +476,8 @@ module mbst_bira #(
                 response_r[engine].outcome <= had_fail_r[engine] ? REPAIR_DISABLED : REPAIR_NONE;
                 had_fail_r[engine] <= 1'b0;
               end else begin
-                response_r[engine].outcome <= i_fail[engine].run_passed ? REPAIR_NONE
-                    : REPAIR_DISABLED;
+                response_r[engine].outcome <= i_fail[engine].run_failed ? REPAIR_DISABLED
+                    : REPAIR_NONE;
                 had_fail_r[engine] <= 1'b0;
               end
             end

@@ -293,7 +293,7 @@ module mbst_bira_engine #(
       run_outcome = REPAIR_UNREPAIRABLE;
     end else if (test_repaired_r) begin
       run_outcome = REPAIR_REPAIRED;
-    end else if (!active_r && !entry_r.run_passed) begin
+    end else if (!active_r && entry_r.run_failed) begin
       run_outcome = REPAIR_DISABLED;
     end else begin
       run_outcome = REPAIR_NONE;

@@ -375,6 +375,7 @@ package mbst_pkg;
   } fail_kind_e;
 
   typedef struct packed {
+    logic run_failed;
     logic [MEM_DATA_WIDTH-1:0] bits;
     logic [MEM_ADDR_WIDTH-1:0] address;
     logic [MACRO_W-1:0] macro;

@@ -550,6 +550,7 @@ module mbst_march_engine #(
     o_end_entry.kind = state_r == ENGINE_END_PUSH ? FAIL_RUN_END : FAIL_MACRO_END;
     o_end_entry.macro = macro_r;
     o_end_entry.run_passed = !mismatch_r && !abort_r && !parity_r;
+    o_end_entry.run_failed = mismatch_r || parity_r;
   end
 
   // completion

@@ -25,8 +25,9 @@ def start_word(group, run=0, repair_enable=1, column_bits=2, address_bits=12):
     return rec.START_LAYOUT.pack(desc=test.desc(group), run=run)
 
 
-def fail_entry(kind, macro=0, address=0, bits=0, run_passed=0):
-    return rec.FAIL_LAYOUT.pack(kind=kind, run_passed=run_passed, macro=macro, address=address, bits=bits)
+def fail_entry(kind, macro=0, address=0, bits=0, run_passed=0, run_failed=0):
+    return rec.FAIL_LAYOUT.pack(kind=kind, run_passed=run_passed, run_failed=run_failed, macro=macro,
+                                address=address, bits=bits)
 
 
 def fuse_word(macro_id, repair, reserved_high=0):
@@ -234,10 +235,13 @@ class Bench:
     def start(self, engine, word):
         self.start_queue.append((engine, word))
 
-    async def run_test(self, engine, group, macros, run=0, column_bits=2, repair_enable=1, limit=100_000):
+    async def run_test(self, engine, group, macros, run=0, column_bits=2, repair_enable=1, limit=100_000,
+                       aborted=False, parity_error=False):
         """Sends one run as a march engine would: the failing reads of each
         macro, a macro end, then the run end. macros maps macro to a list of
-        (address, bits). Returns the macro end and run end responses."""
+        (address, bits). An aborted run or one with a parity error does not
+        pass, and only failing reads or a parity error fail it. Returns the
+        macro end and run end responses."""
         self.start(engine, start_word(group, run, repair_enable, column_bits))
         await self.wait_for(lambda: not self.start_queue, what="start")
         await RisingEdge(self.dut.i_clk)
@@ -254,7 +258,9 @@ class Bench:
             )
             answers[macro] = self.responses[engine][-1]
         before = len(self.responses[engine])
-        self.fail_queues[engine].append(fail_entry(rec.FAIL_RUN_END, run_passed=int(not any_fail)))
+        failed = any_fail or parity_error
+        passed = not (failed or aborted)
+        self.fail_queues[engine].append(fail_entry(rec.FAIL_RUN_END, run_passed=int(passed), run_failed=int(failed)))
         await self.wait_for(lambda: len(self.responses[engine]) > before, 2 * limit, what=f"engine {engine} run end")
         return answers, self.responses[engine][-1]
 
@@ -658,6 +664,13 @@ if REPAIR_EN:
         assert run_end["outcome"] == rec.REPAIR_DISABLED and run_end["new_repair"] == 0
         _, run_end = await bench.run_test(1, 3, {0: []}, repair_enable=0)
         assert run_end["outcome"] == rec.REPAIR_NONE
+        # an abort alone does not fail the run, a failing read or a parity error does
+        _, run_end = await bench.run_test(1, 3, {0: [], 1: []}, repair_enable=0, aborted=True)
+        assert run_end["outcome"] == rec.REPAIR_NONE
+        _, run_end = await bench.run_test(1, 3, {0: [(9, 1 << 6)]}, repair_enable=0, aborted=True)
+        assert run_end["outcome"] == rec.REPAIR_DISABLED
+        _, run_end = await bench.run_test(1, 3, {0: []}, repair_enable=0, parity_error=True)
+        assert run_end["outcome"] == rec.REPAIR_DISABLED
         assert [len(u) for u in bench.updates] == updates
         assert_clean(bench)
 
@@ -691,6 +704,13 @@ else:
         assert run_end["outcome"] == rec.REPAIR_NONE
         taken = [cycle for cycle, entry in bench.fail_taken[2]]
         assert all(cycle + 1 in [r["cycle"] for r in bench.responses[2]] for cycle in taken[1:2])
+        # an abort alone does not fail the run, a failing read or a parity error does
+        _, run_end = await bench.run_test(2, 5, {0: []}, aborted=True)
+        assert run_end["outcome"] == rec.REPAIR_NONE
+        _, run_end = await bench.run_test(2, 5, {0: [(3, 1 << 2)]}, aborted=True)
+        assert run_end["outcome"] == rec.REPAIR_DISABLED
+        _, run_end = await bench.run_test(2, 5, {}, parity_error=True)
+        assert run_end["outcome"] == rec.REPAIR_DISABLED
         assert not bench.fuse_accepted and not bench.programs
         assert sum(len(u) for u in bench.updates) == 0 and not bench.fault_events
         assert_clean(bench)

@@ -12,7 +12,7 @@ from model import records as rec
 
 ENGINE = 3
 MACRO_W = 4
-FAIL_W = 163
+FAIL_W = rec.FAIL_W
 DONE_W = 103
 WRITE_ALLOWANCE = 16
 # the writing read and the one behind it in the engine's intake

@@ -292,6 +292,7 @@ class Bench:
                 current += 1
         assert entries[-1]["kind"] == rec.FAIL_RUN_END
         assert entries[-1]["run_passed"] == int(run_passed)
+        assert entries[-1]["run_failed"] == int(not run_passed)
         return expected
 
 
@@ -526,6 +527,8 @@ async def abort_mid_run(dut):
     assert done["cycle"] - abort_cycle < 100, "abort took too long"
     entries = [entry for _, entry in bench.fails[engine]]
     assert entries[-1]["kind"] == rec.FAIL_RUN_END and entries[-1]["run_passed"] == 0
+    # fault-free macros, so the aborted run found nothing to fail it
+    assert entries[-1]["run_failed"] == 0
     last_strobe = bench.strobes[group][-1][0]
     assert last_strobe <= abort_cycle + 4, "strobes after the abort"
     for _ in range(10):
@@ -571,6 +574,7 @@ async def microcode_parity_error(dut):
     assert [s[2] for s in bench.strobes[group]] == [False] * 8
     entries = [entry for _, entry in bench.fails[4]]
     assert [e["kind"] for e in entries] == [rec.FAIL_RUN_END] and entries[0]["run_passed"] == 0
+    assert entries[0]["run_failed"] == 1
     assert not bench.errors, bench.errors[:5]
 
 
