@@ -1,18 +1,29 @@
+import functools
 import logging
 
 import cocotb
 
 from env import offline
-from env.corner_models import SignalLog
-from env.bench import PLL_OBS_PERIOD_PS
-from env.corner_session import WINDOW_PORTS, aborted_record, corner_bench, finish_offline, start
+from env.bench import PLL_OBS_PERIOD_PS, Bench
+from env.corner_models import LateFaultMacro, SignalLog, model_outcome
+from env.corner_session import (
+    WINDOW_PORTS,
+    aborted_record,
+    corner_bench,
+    empty_offline,
+    fault_sources,
+    finish_offline,
+    run_online,
+    start,
+)
 from env.scenario import LbistEntry, MbistEntry, Scenario, TraceEntry
 from env.scoreboard import compare
+from model import march
 from model import records as rec
 
 CYCLE_NS = 2.5
 CLOCK_PORTS = ("o_pll_req", "o_clk_sel_req", "i_clk_sel_ack", "i_pll_lock")
-# one cycle more than the two-flop synchronizer and the registered event
+# synchronizer, state register and registered event, with a few cycles to spare
 EVENT_MARGIN = 8
 # register stages from a requester letting go to a new PLL request
 RELEASE_MARGIN = 16
@@ -76,9 +87,9 @@ async def select_acknowledge_stuck_high(dut):
                             f"and no clock-select timeout (FAULT_STATUS {sources:#x})")
     if sources >> rec.FAULT_LBIST_TIMEOUT & 1:
         problems.append("the LBIST ended by its watchdog")
-    log.info("lock %s, clock select %s, PLL request %s, FAULT_STATUS %#x, records %s", lock_rises, select_rises,
-             signals.changes["o_pll_req"], sources, records)
-    assert not problems, "\n  ".join(problems)
+    log.info("lock %s, clock select %s, PLL request %s, FAULT_STATUS %#x", lock_rises, select_rises,
+             signals.changes["o_pll_req"], sources)
+    offline.conclude(bench, problems)
 
 
 @cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
@@ -137,18 +148,14 @@ async def trace_waits_for_aborted_capture(dut):
     offline.conclude(bench, problems)
 
 
-@cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
-async def aborted_march_without_repair(dut):
-    """An MBIST without repair on a fault-free group runs into its watchdog. The aborted run
-    found no failing read, so its record is a timeout whose detail is all zero: no failing read
-    and repair outcome 0, because outcome 3 is for a run that failed with repair not enabled."""
+async def march_aborted_without_repair(dut, build, seed):
     group = 9
-    bench = corner_bench(dut, seed=53)
+    bench = corner_bench(dut, seed=seed) if build == rec.DEFAULT_BUILD else Bench(dut, seed=seed, build=build)
     entry = MbistEntry(group, first_macro=0, last_macro=3, address_bits=6, column_bits=2, repair=False,
                        watchdog=1)
-    scenario = Scenario()
+    scenario = Scenario(build)
     scenario.add(entry)
-    outcome = entry.outcome(scenario, rec.DEFAULT_BUILD)
+    outcome = entry.outcome(scenario, build)
     assert outcome["status"] == rec.STATUS_PASS, "the model finds a failing read"
     march_cycles = 4 * 10 * (1 << entry.address_bits)
     assert march_cycles > entry.watchdog * rec.WDOG_UNIT_CYCLES, "the march would end before its watchdog"
@@ -158,4 +165,71 @@ async def aborted_march_without_repair(dut):
     records, problems = await finish_offline(bench, scenario, expected)
     for record in records:
         log.info("detail fields %s", rec.MBIST_DETAIL.unpack(record.detail))
+    offline.conclude(bench, problems)
+
+
+@cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
+async def aborted_march_without_repair(dut):
+    """An MBIST without repair on a fault-free group runs into its watchdog. The aborted run
+    found no failing read, so its record is a timeout whose detail is all zero: no failing read
+    and repair outcome 0, because outcome 3 is for a run that failed with repair not enabled."""
+    await march_aborted_without_repair(dut, rec.DEFAULT_BUILD, seed=53)
+
+
+@cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
+async def aborted_march_without_repair_reduced(dut):
+    """The same aborted march in the build without the repair logic."""
+    await march_aborted_without_repair(dut, rec.REDUCED_BUILD, seed=54)
+
+
+@cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
+async def quiesce_loss_in_second_run_shift(dut):
+    """On-line MBIST with repair: the first run allocates a repair, the second run finds a fault
+    that appears only with that repair and allocates again. The quiesce acknowledge falls while
+    that second repair is shifted into the chain, long before the slot reports completion, so
+    the test is aborted by the loss: record fail with cause quiesce loss, two runs, and the
+    second run's first failing read."""
+    group, number = 13, 2
+    bench = corner_bench(dut, seed=56)
+    factories = {(group, number): functools.partial(LateFaultMacro, late=[march.stuck_at(0x30, 5, 1)])}
+    bench.memory.factories.update(factories)
+    entry = MbistEntry(group, first_macro=0, last_macro=3, address_bits=6, column_bits=2, latency=2, repair=True,
+                       retry=True, offline=False, online=True, faults={number: [march.stuck_at(0x26, 70, 1)]})
+    scenario = Scenario()
+    scenario.add(entry)
+    outcome = model_outcome(entry, scenario, factories)
+    runs = outcome["run_results"]
+    assert len(runs) == 2 and runs[0].new_repair and runs[1].new_repair, "the model allocates in only one run"
+
+    await start(bench, scenario)
+    await empty_offline(bench, scenario)
+    memory = bench.memory
+    updates_before = len(memory.updates[group])
+    dropped = []
+
+    async def drop():
+        # well inside the shift that follows the second run
+        await bench.until(
+            lambda: len(memory.updates[group]) == updates_before + 1 and memory.chain_shifts[group] >= 200,
+            100_000,
+            "repair chain shift of the second run",
+        )
+        bench.scan.drop_ack(group)
+        dropped.append(bench.cycle)
+
+    dropper = cocotb.start_soon(drop())
+    await run_online(bench, group, 100_000)
+    await dropper
+    records = await bench.apb.drain()
+    expected = {0: rec.ResultRecord(0, rec.KIND_MBIST, group, rec.STATUS_FAIL, 2, rec.CAUSE_QUIESCE_LOSS, 1,
+                                    outcome["detail"])}
+    problems = compare(records, expected)
+    updates = memory.updates[group][updates_before:]
+    if len(updates) != 2 or not updates[0] < dropped[0] < updates[1]:
+        problems.append(f"acknowledge dropped at {dropped}, chain updates {updates}: not inside the second shift")
+    sources = offline.record_sources(records) | 1 << rec.FAULT_QUIESCE_LOSS
+    seen = await fault_sources(bench)
+    if seen != sources:
+        problems.append(f"FAULT_STATUS sources {seen:#x}, expected {sources:#x}")
+    log.info("acknowledge dropped at %s, chain updates %s", dropped, updates)
     offline.conclude(bench, problems)
