@@ -1282,7 +1282,10 @@ instruction 31. A parity error in the microcode store raises the parity
 fault and fails the test with cause mismatch. An aborted march run finishes
 its reads in flight, lets the repair logic close the run (including a chain
 shift for a repair allocated earlier in the run), and keeps its first
-failing read in the record.
+failing read in the record. An abort that arrives while the repair logic
+closes a run with a failing read or a parity error, as during the chain
+shift that ends it, aborts the test in the same way. A run without either
+is complete once its last read data has returned.
 
 Repair
 ------

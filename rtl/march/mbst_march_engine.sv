@@ -413,9 +413,12 @@ module mbst_march_engine #(
     ENGINE_LOAD, ENGINE_ENTER, ENGINE_RUN, ENGINE_DRAIN, ENGINE_MACRO_WAIT
   };
 
-  // An abort is taken until the run end entry is pushed; after that the run
-  // has finished and its own status stands.
-  assign abort_window = run_active || (state_r == ENGINE_END_PUSH && !end_push);
+  // An abort is taken until the run completes, which covers the chain shift
+  // that closes a failed run. A passing run is complete once its run end is
+  // pushed, because the repair unit may release fuse program requests as soon
+  // as it takes that entry.
+  assign abort_window = run_active || (state_r == ENGINE_END_PUSH && !end_push)
+      || (state_r == ENGINE_RUN_WAIT && (mismatch_r || parity_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -511,6 +511,42 @@ async def repair_outcome_and_cause(dut):
 
 
 @cocotb.test()
+async def abort_while_run_end_is_answered(dut):
+    """An abort while the repair unit closes a failed run, as during its chain shift, ends the run
+    as aborted with its first failing read. A passing run is complete once its run end is pushed."""
+    bench = await new_bench(dut)
+    bench.response_delay = (300, 300)
+    group, engine = 13, 5
+    test = march.MarchTest(first_macro=0, last_macro=1, address_bits=4, column_bits=1)
+    response = rec.REPAIR_RESPONSE_LAYOUT
+    bench.answer[engine] = lambda entry: response.pack(outcome=rec.REPAIR_REPAIRED,
+                                                       new_repair=int(entry["kind"] == rec.FAIL_RUN_END))
+
+    async def abort_after_run_end(count):
+        while sum(entry["kind"] == rec.FAIL_RUN_END for _, entry in bench.fails[engine]) < count:
+            await RisingEdge(dut.i_clk)
+        run_end = bench.fails[engine][-1][0]
+        bench.abort(engine, bench.cycle + 20)
+        done = await bench.wait_done(engine, count=count, limit=5000)
+        assert done["cycle"] >= run_end + 300, "completion before the run end answer"
+        return done
+
+    bench.set_faults({(group, 1): [march.stuck_at(6, 40, 1)]})
+    bench.start(engine, group, test)
+    done = await abort_after_run_end(1)
+    assert (done["status"], done["cause"], done["new_repair"]) == (rec.DONE_ABORTED, rec.CAUSE_NONE, 1)
+    assert (done["detail"]["macro"], done["detail"]["address"], done["detail"]["low_bit"]) == (1, 6, 40)
+    assert done["detail"]["repair"] == rec.REPAIR_REPAIRED
+
+    bench.set_faults({})
+    bench.answer[engine] = lambda entry: response.pack(outcome=rec.REPAIR_NONE)
+    bench.start(engine, group, test)
+    done = await abort_after_run_end(2)
+    assert (done["status"], done["cause"], done["new_repair"]) == (rec.DONE_PASS, rec.CAUSE_NONE, 0)
+    assert not bench.errors, bench.errors[:5]
+
+
+@cocotb.test()
 async def abort_mid_run(dut):
     """An abort ends the run with a failed run end and releases the group."""
     bench = await new_bench(dut, ready_probability=0.5)
