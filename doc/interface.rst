@@ -1285,7 +1285,8 @@ shift for a repair allocated earlier in the run), and keeps its first
 failing read in the record. An abort that arrives while the repair logic
 closes a run with a failing read or a parity error, as during the chain
 shift that ends it, aborts the test in the same way. A run without either
-is complete once its last read data has returned.
+keeps its own status once its run end is queued for the repair logic,
+because fuse program requests can be released from then on.
 
 Repair
 ------
