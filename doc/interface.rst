@@ -384,6 +384,12 @@ running at-speed tests as failed. When the last requester lets go,
 ``o_clk_sel_req`` falls, the controller waits for the acknowledge to fall,
 and ``o_pll_req`` falls.
 
+``o_clk_sel_req`` rises only while the acknowledge is low. An acknowledge
+that is still high when an at-speed LBIST needs the clock select, or that
+does not fall after the request falls, raises a clock-select timeout once
+the clock-select timeout has passed, and the running at-speed tests end as
+failed (cause clock-select timeout).
+
 A low synchronized lock at any time after qualification, including the
 cycle right after the clock-select acknowledge, is a loss of lock. It
 raises the lock-loss fault, aborts every running at-speed LBIST (status
@@ -1278,7 +1284,11 @@ instruction 31. A parity error in the microcode store raises the parity
 fault and fails the test with cause mismatch. An aborted march run finishes
 its reads in flight, lets the repair logic close the run (including a chain
 shift for a repair allocated earlier in the run), and keeps its first
-failing read in the record.
+failing read in the record. An abort that arrives while the repair logic
+closes a run with a failing read or a parity error, as during the chain
+shift that ends it, aborts the test in the same way. A run without either
+keeps its own status once its run end is queued for the repair logic,
+because fuse program requests can be released from then on.
 
 Repair
 ------
