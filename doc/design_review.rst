@@ -237,3 +237,34 @@ defects that review found, each fixed in the design.
        cycle.
      - ``tb_osc.trace_lock_loss_in_window``,
        ``tb_osc.trace_lock_loss_between_windows``
+   * - CR-8
+     - A clock-select acknowledge that was already high when an at-speed
+       LBIST needed the switch was waited out with no bound, so the test
+       timed out twice and its partition was marked timed out. The same wait
+       followed a clock-select timeout while the acknowledge stayed high.
+     - medium
+     - The select timer also runs while the acknowledge is awaited low, and
+       its expiry is a clock-select timeout. After a timeout only the
+       requesters present at it are held back.
+     - ``top_hang.select_acknowledge_stuck_high``,
+       ``tb_clk.select_acknowledge_high_before_request``,
+       ``tb_clk.release_timeout_then_acknowledge_high``
+   * - CR-9
+     - An MBIST without repair that was aborted before any failing read
+       reported repair outcome 3 (repair not enabled), as if it had failed.
+     - low
+     - The fail stream marks a run that had a failing read or a microcode
+       parity error, and only such a run reports outcome 3.
+     - ``top_hang.aborted_march_without_repair``,
+       ``top_hang.aborted_march_without_repair_reduced``
+   * - CR-10
+     - An abort that reached a march engine during the chain shift closing
+       a failed run was dropped, so a quiesce loss was recorded as mismatch
+       and a watchdog expiry as fail, and later entries of the group were
+       not skipped.
+     - medium
+     - The engine takes an abort until the run end of a failed run has been
+       completed. A passing run stops taking aborts once its run end is
+       queued, because fuse program requests can be released from then on.
+     - ``top_hang.quiesce_loss_in_second_run_shift``,
+       ``top_hang.watchdog_in_second_run_shift``
