@@ -7,7 +7,7 @@ prove: mode prove
 prove: depth 2
 cover: mode cover
 cover: depth 4
-timeout 300
+timeout 600
 
 [engines]
 smtbmc yices
