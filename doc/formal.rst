@@ -23,7 +23,9 @@ time, prints the total time, and writes the same lines to
 ``NUM_CORES`` and defaults to every core. It
 fails on any result other than a pass. An unknown result, an unreached cover
 and a task that runs past its limit count as failures. The limit is 600 s
-for the scheduler tasks and 300 s for the others.
+for the scheduler tasks (``sched`` and ``sched_eval``) and 300 s for the
+others. On a machine loaded by layouts, ``sched_eval`` ``prove`` ran past
+300 s.
 
 Method
 ------
