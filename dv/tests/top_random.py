@@ -13,7 +13,7 @@ from env import offline
 from env.bench import PLL_OBS_PERIOD_PS, Bench
 from env.clocks import Pll
 from env.flash import Flash
-from env.scenario import LbistEntry, MbistEntry, Scenario, TraceEntry, TrimEntry, record_status
+from env.scenario import LbistEntry, MbistEntry, Scenario, TraceEntry, TrimEntry, osc_detail_check, record_status
 from env.scoreboard import FIELDS, compare
 from model import image, march, sched
 from model import records as rec
@@ -715,20 +715,7 @@ class Prediction:
         """A trace whose PLL never qualifies: skipped after its oscillator windows, with the
         filtered oscillator count, and the trim outputs back at the fuse codes."""
         count = self.plan.bench.osc.expected_count(*codes)
-
-        def check(record):
-            detail = record.detail_fields()
-            problems = []
-            if abs(detail["count"] - count) > 1.5:
-                problems.append(f"filtered count {detail['count']}, oscillator clock gives {count:.1f}")
-            seen = (detail["coarse"], detail["fine"], detail["temp"], detail["windows"])
-            if seen != (*codes, entry.samples):
-                problems.append(f"codes and windows {seen}, expected {(*codes, entry.samples)}")
-            if record.detail >> 44:
-                problems.append("detail bits above the window count are set")
-            return problems
-
-        self.checks[index] = (("detail",), check)
+        self.checks[index] = osc_detail_check(count, "filtered count", "oscillator clock", (*codes, entry.samples))
         self.codes = self.plan.scenario.fuse_codes
         return rec.ResultRecord(index, rec.KIND_TRACE, 0, rec.STATUS_SKIPPED, 1, rec.CAUSE_LOCK_TIMEOUT, 0, 0)
 

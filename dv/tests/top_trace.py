@@ -77,32 +77,12 @@ def detail_check(result, counts):
 def robust_trim(bench, scenario, entry):
     """Moves the target until a count error of up to two leaves the model trim unchanged, and
     returns the codes of the passing trim."""
-    for _ in range(40):
-        if entry.robust(bench.osc, scenario.trim_table, scenario.fuse_codes[2]):
-            result = entry.prediction(bench.osc, scenario.trim_table, scenario.fuse_codes[2])
-            assert result.passed, "the model trim does not pass"
-            codes = (result.coarse, result.fine, result.temp)
-            assert codes != scenario.fuse_codes, "the trim would not move the codes"
-            return codes
-        entry.target_count += 3
-    raise AssertionError("no robust trim target found")
-
-
-def trim_detail_check(bench, scenario, entry):
-    prediction = entry.prediction(bench.osc, scenario.trim_table, scenario.fuse_codes[2])
-
-    def check(record):
-        detail = record.detail_fields()
-        problems = []
-        if abs(detail["count"] - prediction.median) > 2:
-            problems.append(f"final median {detail['count']}, model {prediction.median}")
-        expected = (prediction.coarse, prediction.fine, prediction.temp, prediction.windows)
-        seen = (detail["coarse"], detail["fine"], detail["temp"], detail["windows"])
-        if seen != expected:
-            problems.append(f"codes and windows {seen}, model {expected}")
-        return problems
-
-    return ("detail",), check
+    entry.find_robust_target(bench.osc, scenario.trim_table, scenario.fuse_codes[2])
+    result = entry.prediction(bench.osc, scenario.trim_table, scenario.fuse_codes[2])
+    assert result.passed, "the model trim does not pass"
+    codes = (result.coarse, result.fine, result.temp)
+    assert codes != scenario.fuse_codes, "the trim would not move the codes"
+    return codes
 
 
 def trim_outputs(dut):
@@ -218,7 +198,7 @@ async def trace_lock_loss(dut):
 
     problems = []
     expected = {0: trim_entry.expect(0, scenario, bench.osc, FUSE_CODES)}
-    checks = {0: trim_detail_check(bench, scenario, trim_entry)}
+    checks = {0: trim_entry.check(bench.osc, scenario.trim_table, scenario.fuse_codes[2])}
     record = await pop_within(bench, trim_entry.watchdog * rec.WDOG_UNIT_CYCLES, poll=500)
     records = [record] if record is not None else []
     seen = []
