@@ -284,6 +284,7 @@ class Bench:
                 current += 1
         assert entries[-1]["kind"] == rec.FAIL_RUN_END
         assert entries[-1]["run_passed"] == int(run_passed)
+        assert entries[-1]["run_failed"] == int(not run_passed)
         return expected
 
 
@@ -502,6 +503,42 @@ async def repair_outcome_and_cause(dut):
 
 
 @cocotb.test()
+async def abort_while_run_end_is_answered(dut):
+    """An abort while the repair unit closes a failed run, as during its chain shift, ends the run
+    as aborted with its first failing read. A passing run is complete once its run end is pushed."""
+    bench = await new_bench(dut)
+    bench.response_delay = (300, 300)
+    group, engine = 13, 5
+    test = march.MarchTest(first_macro=0, last_macro=1, address_bits=4, column_bits=1)
+    response = rec.REPAIR_RESPONSE_LAYOUT
+    bench.answer[engine] = lambda entry: response.pack(outcome=rec.REPAIR_REPAIRED,
+                                                       new_repair=int(entry["kind"] == rec.FAIL_RUN_END))
+
+    async def abort_after_run_end(count):
+        while sum(entry["kind"] == rec.FAIL_RUN_END for _, entry in bench.fails[engine]) < count:
+            await RisingEdge(dut.i_clk)
+        run_end = bench.fails[engine][-1][0]
+        bench.abort(engine, bench.cycle + 20)
+        done = await bench.wait_done(engine, count=count, limit=5000)
+        assert done["cycle"] >= run_end + 300, "completion before the run end answer"
+        return done
+
+    bench.set_faults({(group, 1): [march.stuck_at(6, 40, 1)]})
+    bench.start(engine, group, test)
+    done = await abort_after_run_end(1)
+    assert (done["status"], done["cause"], done["new_repair"]) == (rec.DONE_ABORTED, rec.CAUSE_NONE, 1)
+    assert (done["detail"]["macro"], done["detail"]["address"], done["detail"]["low_bit"]) == (1, 6, 40)
+    assert done["detail"]["repair"] == rec.REPAIR_REPAIRED
+
+    bench.set_faults({})
+    bench.answer[engine] = lambda entry: response.pack(outcome=rec.REPAIR_NONE)
+    bench.start(engine, group, test)
+    done = await abort_after_run_end(2)
+    assert (done["status"], done["cause"], done["new_repair"]) == (rec.DONE_PASS, rec.CAUSE_NONE, 0)
+    assert not bench.errors, bench.errors[:5]
+
+
+@cocotb.test()
 async def abort_mid_run(dut):
     """An abort ends the run with a failed run end and releases the group."""
     bench = await new_bench(dut, ready_probability=0.5)
@@ -518,6 +555,8 @@ async def abort_mid_run(dut):
     assert done["cycle"] - abort_cycle < 100, "abort took too long"
     entries = [entry for _, entry in bench.fails[engine]]
     assert entries[-1]["kind"] == rec.FAIL_RUN_END and entries[-1]["run_passed"] == 0
+    # fault-free macros, so the aborted run found nothing to fail it
+    assert entries[-1]["run_failed"] == 0
     last_strobe = bench.strobes[group][-1][0]
     assert last_strobe <= abort_cycle + 4, "strobes after the abort"
     for _ in range(10):
@@ -563,6 +602,7 @@ async def microcode_parity_error(dut):
     assert [s[2] for s in bench.strobes[group]] == [False] * 8
     entries = [entry for _, entry in bench.fails[4]]
     assert [e["kind"] for e in entries] == [rec.FAIL_RUN_END] and entries[0]["run_passed"] == 0
+    assert entries[0]["run_failed"] == 1
     assert not bench.errors, bench.errors[:5]
 
 
