@@ -713,10 +713,9 @@ class Prediction:
 
     def trace_lock_timeout(self, index, entry, codes):
         """A trace whose PLL never qualifies: skipped after its oscillator windows, with the
-        filtered oscillator count, and the trim outputs back at the fuse codes."""
+        filtered oscillator count. The trim outputs keep the codes in use."""
         count = self.plan.bench.osc.expected_count(*codes)
         self.checks[index] = osc_detail_check(count, "filtered count", "oscillator clock", (*codes, entry.samples))
-        self.codes = self.plan.scenario.fuse_codes
         return rec.ResultRecord(index, rec.KIND_TRACE, 0, rec.STATUS_SKIPPED, 1, rec.CAUSE_LOCK_TIMEOUT, 0, 0)
 
 
