@@ -886,8 +886,12 @@ sets its sticky bit three cycles after the ``o_pready`` cycle of a
 which is always unrecoverable. ``PARITY_INJECT`` flips the stored bit to
 test the checker. The scheduler keeps parity over every schedule RAM word
 and over its own state registers. An entry read with bad parity is
-dispatched as a skip and raises the parity fault. The march microcode store
-has parity too, and an error fails the test that reads it.
+dispatched as a skip and raises the parity fault. An upset of the count of
+result queue reservations raises the parity fault too. The count is cleared
+in the first cycle in which the scheduler holds no dispatched entry (no slot
+busy and no record waiting to be pushed), and the session then continues.
+The march microcode store has parity too, and an error fails the test that
+reads it.
 
 Faults and interrupt
 ~~~~~~~~~~~~~~~~~~~~

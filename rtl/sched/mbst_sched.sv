@@ -201,6 +201,7 @@ module mbst_sched
   // bookkeeping
   logic [RQ_LEVEL_W-1:0] reservations_r;
   logic [RQ_LEVEL_W-1:0] reservations_nxt;
+  logic reservations_held;
   logic reservation_parity_r;
   logic reservation_check_r;
   logic reservation_check_seen_r;
@@ -710,10 +711,14 @@ module mbst_sched
 
   // result reservations
   // A reservation is taken at dispatch and returned in the push cycle, when the
-  // queue level counts the record. All are returned before a session ends, so
-  // the count is cleared outside sessions to drop a corrupted value.
+  // queue level counts the record. It lives in a busy slot, in the completion
+  // register or in the push register, so the count restarts from zero in any
+  // cycle that finds all three empty. This drops an upset of the count in a
+  // session, which would otherwise stop every dispatch.
+  assign reservations_held = !slots_idle || record_busy || o_push_valid;
   assign reservations_nxt = !active_r ? '0 :
-      reservations_r + RQ_LEVEL_W'(dispatch) - RQ_LEVEL_W'(o_push_valid);
+      (reservations_held ? reservations_r : '0) + RQ_LEVEL_W'(dispatch) -
+      RQ_LEVEL_W'(o_push_valid);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -829,6 +834,8 @@ module mbst_sched
 
   logic [MAX_ENTRIES-1:0] outstanding_r;
   logic [RQ_LEVEL_W:0] outstanding_count;
+  logic reservation_mismatch;
+  logic reservation_upset_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -840,6 +847,19 @@ module mbst_sched
       if (dispatch) begin
         outstanding_r[pick_entry] <= 1'b1;
       end
+    end
+  end
+
+  // An upset count is exempt from the match until the cycle after it is rebuilt.
+  assign reservation_mismatch = (^reservations_r) != reservation_parity_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reservation_upset_r <= 1'b0;
+    end else if (!active_r || !reservations_held) begin
+      reservation_upset_r <= 1'b0;
+    end else if (reservation_mismatch) begin
+      reservation_upset_r <= 1'b1;
     end
   end
 
@@ -859,6 +879,7 @@ module mbst_sched
       o_push_valid |-> outstanding_r[o_push_record.entry]);
   assert property (@(posedge i_clk) disable iff (!checking) o_session_end |-> outstanding_r == '0);
   assert property (@(posedge i_clk) disable iff (!checking)
+      !reservation_upset_r && !reservation_mismatch |->
       (RQ_LEVEL_W + 1)'(reservations_r) == outstanding_count);
 
   // running weights within the budget

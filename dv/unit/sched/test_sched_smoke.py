@@ -857,6 +857,30 @@ async def window_parity(dut):
 
 
 @cocotb.test()
+async def reservation_upset(dut):
+    """Bit 5 of the reservation count flips while three tests run. The flip
+    brings the queue level and the count to exactly the queue depth, so
+    dispatch waits until the running tests have pushed their records. The
+    session then completes with the parity fault raised."""
+    budget = 3
+    entries = [Entry(KIND_LBIST, partition, 1, cycles=30) for partition in range(8)]
+    entries.append(Entry(KIND_MBIST, 9, 1, retry=1, cycles=30, runs=[MISMATCH, OK]))
+    bench = await start_bench(dut, entries, budget, seed=41)
+    upset = 1 << 5
+    running = 3
+    bench.rq_level = RQ_DEPTH - upset - running
+    dut.i_rq_level.value = bench.rq_level
+
+    # three weight-1 tests fill the budget and none completes before the flip
+    await bench.run_until(lambda: len(bench.holding) == running, 200)
+    assert not bench.records and len(bench.dispatch_order) == running
+    count = dut.reservations_r
+    count.value = int(count.value) ^ upset
+    await offline_session(bench)
+    check_session(bench, model_records(entries, budget, offline), online=0, parity=True)
+
+
+@cocotb.test()
 async def reduced_build(dut):
     """Build without on-line mode, repair and oscillator unit: oscillator
     entries are skipped, a new repair asks for no retry, and an on-line
@@ -901,6 +925,7 @@ DEFAULT_TESTS = [
     "queue_backpressure",
     "schedule_parity",
     "window_parity",
+    "reservation_upset",
 ]
 
 SOURCES = ["rtl/common/common.f", "rtl/sched/sched.f"]
