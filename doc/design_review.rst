@@ -268,3 +268,12 @@ defects that review found, each fixed in the design.
        queued, because fuse program requests can be released from then on.
      - ``top_hang.quiesce_loss_in_second_run_shift``,
        ``top_hang.watchdog_in_second_run_shift``
+   * - CR-11
+     - An upset of the scheduler's count of result queue reservations in a
+       session was detected by parity but never corrected, so a count
+       raised by the upset stopped every dispatch and the session did not
+       end.
+     - medium
+     - The count is cleared in the first cycle in which no slot is busy and
+       no record waits to be pushed, and the session continues.
+     - ``test_sched_smoke.reservation_upset``

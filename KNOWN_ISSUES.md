@@ -20,4 +20,4 @@ yet built, or a weakness found by review, with its reason.
 - The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its first four runs run in `make test` as `test_top_trim_short`.
 - LBIST verdict next to a lock loss: an at-speed LBIST that reports its own mismatch a few cycles after a lock loss is recorded as fail with cause mismatch and retried. The LBIST section of the interface specification keeps a mismatch found while a capture is in flight over a later abort, and `top_review.capture_done_never_comes` and `completions_meet_watchdog` rely on that. Whether the mismatch was found before the loss is not told apart. Found by reading and one exploratory run, no test kept.
 - Stuck capture channel: after a capture timeout the partition's window stays open until the session's last test on it ends, and a retry of the test and later tests of the session on the partition or its memory group still run. The partition is kept in reset with its clamps on from the close of the window. Found by reading, no test.
-- Scheduler state upset: a parity-detected upset of the scheduler's reservation count during a session can stop dispatch, and the session then ends only by a reset. The parity fault is raised and is always unrecoverable, so the chip's fault collector gets the safe action, but the block itself does not recover. Found by reading, no test.
+
