@@ -247,34 +247,50 @@ The worst paths into other registers have these slacks: the registered
 clears 444.4 ps, the CAM 527.8 ps, `new_columns_r` 627.9 ps, the fuse program
 state 810.7 ps, the fuse CRC check 1,655.4 ps and the allocator 1,678.2 ps.
 
-Four units have been laid out, each with `make pnr PNR_UNITS=<unit>`. Each
-routes every net with no DRC violation and meets setup and hold at both
-corners. `mbst_clk` and `mbst_part` were laid out from the design as it was
-before the clock unit's release of the lock-event block was added, so the
-layout of `mbst_clk` is one revision behind. All four were laid out with the
-earlier minimum input delay of 50 ps, which only makes their input hold
-checks harder. Run times are wall-clock on a machine shared with other
-builds.
+After the clock-select change of this release, `make synth-clk` gives
+2,503 cells, 564 flops and 387.3 µm² for `mbst_clk`, with 1,189.9 ps of
+setup slack and 87.8 ps of hold slack with the unit as the top. The other
+units changed since the full `make synth` run (`mbst_osc`, `mbst_march`,
+`mbst_bira` and `mbst_sched`) have not been synthesized again.
+
+Layouts were run with `make pnr PNR_UNITS=<units>`, up to three units at a
+time on a machine shared with test runs, so the run times are wall-clock
+figures of a loaded machine. Each finished unit routes every net with no
+DRC violation and meets setup and hold at both corners. `mbst_fault`,
+`mbst_osc` and `mbst_part` were laid out with the earlier minimum input
+delay of 50 ps, which only makes their input hold checks harder. The RTL of
+`mbst_fault` and `mbst_part` has not changed since, while `mbst_osc` has
+since gained the trace's lock-loss handling. The `mbst_boot` row is from the
+revision before the CRC state register of `mbst_boot_crc` was given a reset,
+also with 50 ps, and a layout of the present `mbst_boot` was still in
+detailed routing when these figures were written. The `mbst_regs` and
+`mbst_clk` rows are from the present constraints and RTL.
 
 | Unit | Run time | Nets | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
 |---|---|---|---|---|---|---|
 | `mbst_fault` | 17 min | 5,393 | 1,250.1 | 10.8 | 1,514.5 | 24.8 |
 | `mbst_osc` | 34 min | 10,195 | 1,234.5 | 14.0 | 1,506.8 | 19.4 |
-| `mbst_clk` | 90 min | 3,010 | 1,243.3 | 9.3 | 1,524.4 | 25.0 |
 | `mbst_part` | 34 min | 7,414 | 1,014.1 | 15.5 | 1,418.9 | 19.5 |
+| `mbst_regs` | 46 min | 5,902 | 1,008.1 | 0.7 | 1,375.0 | 5.4 |
+| `mbst_clk` | 73 min | 3,036 | 1,311.4 | 10.3 | 1,564.4 | 47.1 |
+| `mbst_boot`, before its CRC state reset, 50 ps | 44 min | 17,781 | 1,125.9 | 69.2 | 1,542.1 | 38.9 |
 
-A layout of `mbst_regs` with the 50 ps minimum input delay stopped in clock
-tree synthesis, after hold repair had inserted 1,065 buffers and left 635
-endpoints at up to -120.7 ps. Every violating path started at an input port,
-mostly `i_push_record` into the write data of the result-queue macros and
-`i_boot_config` into the `o_config` flops. The paths between flops and into
-the macros met hold at both corners with the propagated clock, and the
-macro clock pins had been balanced against the flops. Clock tree synthesis
-and hold repair were repeated on the placed design of that run with the 90 ps
-delay, using placement parasitics. Hold repair inserted 651 buffers and met
-hold at both corners (0.3 ps at WC, 0.2 ps at BC) with setup slack of
-1,058.6 ps at WC. The full layout of `mbst_regs` has not been run with the
-new constraint.
+Two layouts at reduced size did not complete. Both passed placement, clock
+tree synthesis with hold repair and global routing, and at global routing
+the timing, with estimated parasitics at the slow corner, was met.
+
+| Unit | Layout size | Area, utilization | Setup WC after global routing (ps) | Stopped in |
+|---|---|---|---|---|
+| `mbst_march` | 4 groups, 2 engines, 72-bit data | 4,850 µm², 43% | 865.4, no hold violation | detailed routing, killed for lack of memory after 79 minutes at 12.8 GB, 7,088 violations left in the first optimization pass |
+| `mbst_bira` | 4 groups, 2 engines | 8,512 µm², 43% | 484.2, no hold violation | detailed routing, stopped after 40 minutes with 4,417 violations at 40% of the first pass, to free memory for other runs |
+
+Both stopped in detailed routing with thousands of violations at the 40%
+core utilization of `config.mk`, while their timing after global routing
+was met. `mbst_sched` was still being placed, and `mbst_prpg` (on a 20% core,
+because its 5,708 ports need the perimeter) and `mbst_resp` (2 partitions)
+have not been laid out. An earlier `mbst_resp` run with the 50 ps minimum
+input delay stopped in clock tree synthesis on input hold at the buffer
+limit, and an earlier `mbst_prpg` run on a 40% core stopped in pin placement.
 
 `make gate` was run on the netlist of that `make synth` run. The Icarus
 compile took 85 seconds and the two tests 261 seconds of simulation.
