@@ -12,7 +12,7 @@ export SDC_FILE = $(MBST_SRC)/syn/constraint.sdc
 
 # Units past 40,000 cells are laid out at reduced sizes.
 PARAMS_resp = NUM_PARTITIONS 2
-PARAMS_march = NUM_GROUPS 4 NUM_ENGINES 2 MEM_DATA_WIDTH 72
+PARAMS_march = NUM_GROUPS 2 NUM_ENGINES 2 MEM_DATA_WIDTH 72
 PARAMS_bira = NUM_GROUPS 4 NUM_ENGINES 2
 export VERILOG_TOP_PARAMS = $(PARAMS_$(UNIT))
 
@@ -40,6 +40,10 @@ export MACRO_PLACE_HALO = 2 2
 # mbst_prpg has more ports (5,708) than the perimeter of a 40% core has pin
 # positions (4,572), so its core is made larger.
 UTILIZATION_prpg = 20
+# mbst_march and mbst_bira left thousands of detailed routing violations at
+# 40%, so they are placed on a sparser core.
+UTILIZATION_march = 25
+UTILIZATION_bira = 25
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
