@@ -267,12 +267,15 @@ def draw(arguments):
     if rows and not arguments.add:
         sys.exit(f"error: {TABLE.relative_to(ROOT)} exists, and later draws only add rows (--add)")
     count = arguments.add or 30
-    tag = f"add{len(rows)}" if rows else "first"
+    tag = (f"add{len(rows)}" if rows else "first") + (f"/since/{arguments.since}" if arguments.since else "")
     taken = {(row["file"], row["old"]) for row in rows}
 
+    added = added_lines(arguments.since) if arguments.since else None
     pool = {}
     for unit, name in unit_files():
         for candidate in candidates(unit, name):
+            if added is not None and candidate["line"] not in added.get(name, set()):
+                continue
             if (candidate["file"], candidate["old"]) not in taken:
                 pool.setdefault((unit, candidate["kind"]), []).append(candidate)
     units = sorted({unit for unit, _ in pool})
@@ -311,6 +314,22 @@ def draw(arguments):
         })
     write_table(rows)
     print(f"{len(drawn)} rows drawn into {TABLE.relative_to(ROOT)}")
+
+
+def added_lines(revision):
+    """Line numbers of rtl/ that the working tree adds or changes since revision, per file."""
+    diff = subprocess.run(["git", "diff", "--unified=0", revision, "--", "rtl"], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    added = {}
+    name = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            name = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and name:
+            start, _, count = re.match(r"@@ -\S+ \+(\d+)(,(\d+))?", line).groups()
+            first = int(start)
+            added.setdefault(name, set()).update(range(first, first + int(count if count is not None else 1)))
+    return added
 
 
 # table
@@ -431,6 +450,7 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     draw_command = commands.add_parser("draw", help="draw the lines and their faults into the table")
     draw_command.add_argument("--add", type=int, default=0, help="rows to add to an existing table")
+    draw_command.add_argument("--since", help="draw only from lines added or changed since this revision")
     run_command = commands.add_parser("run", help="apply each row to a copy and run its test")
     run_command.add_argument("--units", nargs="+", help="units whose rows run (default all)")
     run_command.add_argument("--jobs", type=int, default=0, help="rows in parallel (default half the cores)")
