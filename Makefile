@@ -54,7 +54,7 @@ test:
 coverage:
 	$(call need,verilator_coverage)
 	@test -x $(VENV)/bin/python || { echo "error: $(VENV) is not set up, run make setup" >&2; exit 1; }
-	$(VENV)/bin/python scripts/coverage.py
+	$(VENV)/bin/python scripts/merge_coverage.py
 
 # one-line RTL faults from dv/mutants/mutants.csv, of the units in MUTANT_UNITS (all if empty)
 MUTANT_UNITS ?=
