@@ -23,6 +23,27 @@ TEST_SOURCES = {
 TEST_SOURCE_MASK = 0x3F
 
 
+def skip_reason(parity_error=False, target_timed_out=False, capture_stuck=False, quiesce=None, over_budget=False):
+    """Cause of a skip from every reason an entry meets, None when it is not skipped. The first
+    reason of the list wins; quiesce is the quiesce cause of the partition, or None."""
+    if parity_error:
+        return rec.CAUSE_NONE
+    if target_timed_out:
+        return rec.CAUSE_TARGET_TIMED_OUT
+    if capture_stuck:
+        return rec.CAUSE_CAPTURE_STUCK
+    if quiesce is not None:
+        return quiesce
+    if over_budget:
+        return rec.CAUSE_OVER_BUDGET
+    return None
+
+
+def capture_stuck(entry, stuck):
+    """Whether an entry meets a stuck capture channel: an LBIST of a partition in the stuck mask."""
+    return entry.kind == rec.KIND_LBIST and bool(stuck >> entry.partition & 1)
+
+
 @dataclass
 class Entry:
     index: int
@@ -153,10 +174,14 @@ class SchedModel:
     timeout or clock-select timeout waits for its record.
 
     A retry whose partition had a quiesce timeout or loss before it started is dropped. The entry
-    then ends with one run, status fail, the quiesce cause and the first run's detail."""
+    then ends with one run, status fail, the quiesce cause and the first run's detail.
+
+    A run that ends with a capture timeout is never retried, and its partition's capture channel
+    stays stuck until the next cold reset. stuck holds the partitions stuck before the session,
+    and every LBIST entry on a stuck partition is skipped with cause capture stuck."""
 
     def __init__(self, schedule, entries, budget, online=False, queue_level=0, engines=rec.NUM_ENGINES, lag=4,
-                 skip_latency=4, rq_depth=rec.RQ_DEPTH, clock_hold=True):
+                 skip_latency=4, rq_depth=rec.RQ_DEPTH, clock_hold=True, stuck=0):
         self.schedule = [Entry.of(i, desc) for i, desc in enumerate(schedule)]
         self.order = list(entries)
         self.position = {index: i for i, index in enumerate(self.order)}
@@ -169,6 +194,7 @@ class SchedModel:
         self.level = queue_level
         self.clock_hold = clock_hold
         self.clock_aborted = set()
+        self.stuck = stuck
 
         self.pending = list(self.order)
         self.starts = {}
@@ -235,16 +261,19 @@ class SchedModel:
         return self.held_weight + sum(self.entry(index).weight for index in self.releasing.values())
 
     def skip_cause(self, entry):
-        marks = self.marks.get(entry.target_key, {})
-        if "timed_out" in marks:
-            return rec.CAUSE_TARGET_TIMED_OUT
+        """Cause of a skip for a reason other than the budget, None if there is none."""
+        quiesce = None
         if entry.partition is not None:
             part = self.marks.get(entry.partition, {})
             if "quiesce_timeout" in part:
-                return rec.CAUSE_QUIESCE_TIMEOUT
-            if "quiesce_lost" in part:
-                return rec.CAUSE_QUIESCE_LOSS
-        return None
+                quiesce = rec.CAUSE_QUIESCE_TIMEOUT
+            elif "quiesce_lost" in part:
+                quiesce = rec.CAUSE_QUIESCE_LOSS
+        return skip_reason(
+            target_timed_out="timed_out" in self.marks.get(entry.target_key, {}),
+            capture_stuck=capture_stuck(entry, self.stuck),
+            quiesce=quiesce,
+        )
 
     def start_eligible(self, entry):
         if self.skip_cause(entry) is not None:
@@ -483,9 +512,15 @@ class SchedModel:
             status = {rec.DONE_PASS: rec.STATUS_PASS, rec.DONE_FAIL: rec.STATUS_FAIL,
                       rec.DONE_SKIPPED: rec.STATUS_SKIPPED}[done["status"]]
             retry = status == rec.STATUS_FAIL
-            if run.abort is not None:
+            # a capture timeout ends an aborted run whose capture handshake never finished
+            if run.abort is not None and cause != rec.CAUSE_CAPTURE_TIMEOUT:
                 self.error(f"entry {run.entry}: slot {slot} completed with status {done['status']} after abort "
                            f"cause {run.abort} (the stand-in never does this)")
+
+        # a capture timeout leaves the channel stuck, so the test is not run again
+        if entry.kind == rec.KIND_LBIST and status == rec.STATUS_FAIL and cause == rec.CAUSE_CAPTURE_TIMEOUT:
+            self.stuck |= 1 << entry.partition
+            retry = False
 
         again = run.number == 0 and (
             (retry and status in (rec.STATUS_FAIL, rec.STATUS_TIMEOUT) and entry.retry)

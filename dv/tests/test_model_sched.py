@@ -1,4 +1,5 @@
 from model import records as rec
+from model import sched
 from model.sched import Cycle, SchedModel, session_entries
 
 ALL_OPEN = (1 << rec.NUM_PARTITIONS) - 1
@@ -228,3 +229,127 @@ def test_completions_in_round_robin_order():
     }
     errors = run(schedule, 4, steps).finish()
     assert any("taken before slot 1" in error for error in errors)
+
+
+def capture_timeout_steps(schedule):
+    """Entry 0 (LBIST of partition 0, retry asked) ends with a capture timeout, then entry 1
+    (LBIST of partition 0) is skipped and entry 2 (MBIST of group 0) runs."""
+    timed_out = record(schedule, 0, rec.STATUS_FAIL, 1, rec.CAUSE_CAPTURE_TIMEOUT)
+    return {
+        2: start(schedule, 0, 0),
+        20: done(0, status=rec.DONE_FAIL, cause=rec.CAUSE_CAPTURE_TIMEOUT),
+        22: combine(push(timed_out), events(rec.STATUS_FAIL)),
+        25: push(record(schedule, 1, rec.STATUS_SKIPPED, 0, rec.CAUSE_CAPTURE_STUCK)),
+        27: start(schedule, 2, rec.SLOT_ENGINE_BASE),
+        33: done(rec.SLOT_ENGINE_BASE, detail=4),
+        35: push(record(schedule, 2, rec.STATUS_PASS, 1, detail=4)),
+        37: {"session_end": 1},
+    }
+
+
+def test_capture_timeout_is_not_retried():
+    schedule = [lbist(0, retry=1), lbist(0), mbist(0)]
+    model = run(schedule, 4, capture_timeout_steps(schedule))
+    assert model.finish() == []
+    assert model.stuck == 0b1
+
+    # a second run of the timed-out test
+    steps = capture_timeout_steps(schedule)
+    steps[22] = start(schedule, 0, 0, run=1)
+    errors = run(schedule, 4, steps, length=40).finish()
+    assert any("second run on slot 0 not asked for" in error for error in errors)
+
+
+def test_capture_stuck_skips_later_lbist_only():
+    schedule = [lbist(0, retry=1), lbist(0), mbist(0)]
+
+    # the later LBIST started on the stuck partition
+    steps = capture_timeout_steps(schedule)
+    del steps[25]
+    steps[29] = start(schedule, 1, 0)
+    errors = run(schedule, 4, steps, length=40).finish()
+    assert any("must be skipped (cause 15)" in error for error in errors)
+
+    # the skip recorded with another cause
+    steps = capture_timeout_steps(schedule)
+    steps[25] = push(record(schedule, 1, rec.STATUS_SKIPPED, 0, rec.CAUSE_TARGET_TIMED_OUT))
+    errors = run(schedule, 4, steps).finish()
+    assert any("skip record mismatch" in error for error in errors)
+
+    # the MBIST of the group skipped as well
+    steps = capture_timeout_steps(schedule)
+    for cycle in (27, 33):
+        del steps[cycle]
+    steps[35] = push(record(schedule, 2, rec.STATUS_SKIPPED, 0, rec.CAUSE_CAPTURE_STUCK))
+    errors = run(schedule, 4, steps).finish()
+    assert any("entry 2 skipped without a reason" in error for error in errors)
+
+
+def test_capture_stuck_from_an_earlier_session():
+    schedule = [lbist(0), mbist(0), lbist(1)]
+    steps = {
+        3: push(record(schedule, 0, rec.STATUS_SKIPPED, 0, rec.CAUSE_CAPTURE_STUCK)),
+        5: start(schedule, 1, rec.SLOT_ENGINE_BASE),
+        7: start(schedule, 2, 1),
+        12: done(rec.SLOT_ENGINE_BASE),
+        13: combine(done(1), push(record(schedule, 1, rec.STATUS_PASS, 1))),
+        14: push(record(schedule, 2, rec.STATUS_PASS, 1)),
+        16: {"session_end": 1},
+    }
+    assert run(schedule, 4, steps, stuck=0b1).finish() == []
+    errors = run(schedule, 4, steps).finish()
+    assert any("entry 0 skipped without a reason" in error for error in errors)
+
+
+def test_skip_cause_priority():
+    reasons = ("parity_error", "target_timed_out", "capture_stuck", "quiesce", "over_budget")
+    causes = (rec.CAUSE_NONE, rec.CAUSE_TARGET_TIMED_OUT, rec.CAUSE_CAPTURE_STUCK, rec.CAUSE_QUIESCE_LOSS,
+              rec.CAUSE_OVER_BUDGET)
+    assert sched.skip_reason() is None
+    for mask in range(1, 1 << len(reasons)):
+        given = {name: (rec.CAUSE_QUIESCE_LOSS if name == "quiesce" else True)
+                 for i, name in enumerate(reasons) if mask >> i & 1}
+        first = min(i for i in range(len(reasons)) if mask >> i & 1)
+        assert sched.skip_reason(**given) == causes[first], given
+
+
+def test_timed_out_target_wins_over_capture_stuck():
+    # the MBIST of group 0 times out, and the later LBIST of the stuck partition names the timeout
+    schedule = [mbist(0), lbist(0)]
+    engine = rec.SLOT_ENGINE_BASE
+    aborted = rec.DONE_LAYOUT.pack(status=rec.DONE_ABORTED, detail=3)
+    steps = {
+        2: start(schedule, 0, engine),
+        10: {"watchdog": 1 << engine},
+        11: {"abort": 1 << engine},
+        14: {"done_valid": 1 << engine, "done_ready": 1 << engine, "done": {engine: aborted}},
+        16: combine(push(record(schedule, 0, rec.STATUS_TIMEOUT, 1, rec.CAUSE_WATCHDOG, 3)),
+                    {"fault_events": 1 << rec.FAULT_MBIST_TIMEOUT}),
+        19: push(record(schedule, 1, rec.STATUS_SKIPPED, 0, rec.CAUSE_TARGET_TIMED_OUT)),
+        22: {"session_end": 1},
+    }
+    assert run(schedule, 4, steps, stuck=0b1).finish() == []
+    steps[19] = push(record(schedule, 1, rec.STATUS_SKIPPED, 0, rec.CAUSE_CAPTURE_STUCK))
+    errors = run(schedule, 4, steps, stuck=0b1).finish()
+    assert any("skip record mismatch" in error for error in errors)
+
+
+def test_capture_stuck_wins_over_quiesce_timeout():
+    schedule = [rec.pack_desc(rec.KIND_LBIST, target=3, online=1, weight=1, watchdog=1),
+                rec.pack_desc(rec.KIND_MBIST, target=3, online=1, weight=1, watchdog=1)]
+    model = SchedModel(schedule, session_entries(schedule, 3), 4, online=True, stuck=1 << 3)
+    pushes = {
+        4: record(schedule, 0, rec.STATUS_SKIPPED, 0, rec.CAUSE_CAPTURE_STUCK),
+        6: record(schedule, 1, rec.STATUS_SKIPPED, 0, rec.CAUSE_QUIESCE_TIMEOUT),
+    }
+    level = 0
+    for t in range(10):
+        values = {"quiesce_timeout": 1 << 3} if t == 1 else {}
+        if t in pushes:
+            values = push(rec.ResultRecord(**{**pushes[t].__dict__, "online": 1}))
+        if t == 8:
+            values = {"session_end": 1}
+        view = Cycle(cycle=t, rq_level=level, **values)
+        model.step(view)
+        level += view.push_valid
+    assert model.finish() == []
