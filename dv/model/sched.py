@@ -148,6 +148,7 @@ class Cycle:
     online_cmd: int = 0
     session_end: int = 0
     session_done: int = 0
+    capture_stuck: int = 0
 
 
 @dataclass
@@ -176,9 +177,11 @@ class SchedModel:
     A retry whose partition had a quiesce timeout or loss before it started is dropped. The entry
     then ends with one run, status fail, the quiesce cause and the first run's detail.
 
-    A run that ends with a capture timeout is never retried, and its partition's capture channel
-    stays stuck until the next cold reset. stuck holds the partitions stuck before the session,
-    and every LBIST entry on a stuck partition is skipped with cause capture stuck."""
+    An LBIST run that ends after its partition's capture channel has stuck is never retried. The
+    channels stay stuck until the next cold reset: stuck holds the partitions stuck before the
+    session, capture_stuck those that the scheduler sees stuck in a cycle, and a completion with
+    cause capture timeout marks its partition too. Every LBIST entry on a stuck partition is
+    skipped with cause capture stuck."""
 
     def __init__(self, schedule, entries, budget, online=False, queue_level=0, engines=rec.NUM_ENGINES, lag=4,
                  skip_latency=4, rq_depth=rec.RQ_DEPTH, clock_hold=True, stuck=0):
@@ -311,6 +314,7 @@ class SchedModel:
     # per cycle
     def step(self, view):
         self.now = t = view.cycle
+        self.stuck |= view.capture_stuck
         self.window_open = view.window_open
         self.level = view.rq_level
         if not self.holding:
@@ -517,9 +521,10 @@ class SchedModel:
                 self.error(f"entry {run.entry}: slot {slot} completed with status {done['status']} after abort "
                            f"cause {run.abort} (the stand-in never does this)")
 
-        # a capture timeout leaves the channel stuck, so the test is not run again
+        # a stuck channel is not run again, whatever ended the run
         if entry.kind == rec.KIND_LBIST and status == rec.STATUS_FAIL and cause == rec.CAUSE_CAPTURE_TIMEOUT:
             self.stuck |= 1 << entry.partition
+        if entry.kind == rec.KIND_LBIST and self.stuck >> entry.partition & 1:
             retry = False
 
         again = run.number == 0 and (

@@ -353,3 +353,26 @@ def test_capture_stuck_wins_over_quiesce_timeout():
         model.step(view)
         level += view.push_valid
     assert model.finish() == []
+
+
+def test_mismatch_before_the_stuck_capture_is_not_retried():
+    # the run found a mismatch while its last capture was in flight, and that capture then timed out
+    schedule = [lbist(0, retry=1), lbist(0)]
+    steps = {
+        2: start(schedule, 0, 0),
+        18: {"capture_stuck": 1},
+        20: combine(done(0, status=rec.DONE_FAIL, cause=rec.CAUSE_MISMATCH, detail=0x77), {"capture_stuck": 1}),
+        22: combine(push(record(schedule, 0, rec.STATUS_FAIL, 1, rec.CAUSE_MISMATCH, 0x77)), events(rec.STATUS_FAIL)),
+        25: push(record(schedule, 1, rec.STATUS_SKIPPED, 0, rec.CAUSE_CAPTURE_STUCK)),
+        27: {"session_end": 1},
+    }
+    model = run(schedule, 4, steps)
+    assert model.finish() == []
+    assert model.stuck == 0b1
+
+    # without the stuck channel the same completion asks for the retry
+    for cycle in (18, 25):
+        del steps[cycle]
+    steps[20] = done(0, status=rec.DONE_FAIL, cause=rec.CAUSE_MISMATCH, detail=0x77)
+    errors = run(schedule, 4, steps).finish()
+    assert any("before its last run completed" in error for error in errors)
