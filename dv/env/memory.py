@@ -35,6 +35,7 @@ class MemoryBank:
         self.writes = [0] * count
         self.first_access = [None] * count
         self.last_access = [None] * count
+        self.macro_access = {}
         self.rdata = [0] * count
         self.rdata_dirty = set()
         self.delivered = set()
@@ -134,6 +135,7 @@ class MemoryBank:
                 bench.error(f"access to group {group} without a memory model")
                 continue
             number = (select >> (4 * group)) & 0xF
+            self.macro_access[(group, number)] = s.cycle
             word_address = (address >> (rec.MEM_ADDR_WIDTH * group)) & ((1 << rec.MEM_ADDR_WIDTH) - 1)
             macro = self.macro(group, number)
             if word_address >= macro.words:

@@ -5,13 +5,14 @@ import pytest
 from env import builds
 from model import bira, image
 from model import records as rec
-from top_fuse import macro_id, model, program_scenario, soft_repair_scenario
+from top_fuse import CLASS_GROUPS, macro_id, model, program_scenario, soft_repair_scenario
+from top_memory_faults import variants
 
 MODULE = Path(__file__).resolve().parent / "top_fuse.py"
 
 
 def outcomes_of(scenario):
-    return {entry.group: model(entry, scenario) for entry in scenario.entries}
+    return {index: model(entry, scenario) for index, entry in enumerate(scenario.entries)}
 
 
 def repair_field(outcome):
@@ -24,11 +25,11 @@ def allocator_problems(scenario, outcomes):
     spares covers them."""
     problems = []
     repairs, _ = image.load_fuses(scenario.fuse_words)
-    for entry in scenario.entries:
+    for index, entry in enumerate(scenario.entries):
         existing = {
             number: repairs.get(macro_id(entry.group, number), rec.Repair.empty()) for number in range(rec.GROUP_MACROS)
         }
-        for run in outcomes[entry.group]["run_results"]:
+        for run in outcomes[index]["run_results"]:
             for number, analysis in run.outcomes.items():
                 reads = run.run.failures_of(number)
                 if analysis.overflow:
@@ -47,35 +48,51 @@ def test_program_cases_model():
     scenario, notes = program_scenario()
     outcomes = outcomes_of(scenario)
     assert not allocator_problems(scenario, outcomes)
-    assert sorted(outcomes) == list(range(rec.NUM_GROUPS))
+    classes = len(variants())
+    assert len(scenario.entries) == classes + 4
+    by_group = {entry.group: index for index, entry in enumerate(scenario.entries) if entry.group >= CLASS_GROUPS}
+    assert sorted(by_group) == list(range(CLASS_GROUPS, rec.NUM_GROUPS))
 
-    # one repaired and verified macro per fault class
-    for group in range(12):
-        outcome = outcomes[group]
-        assert outcome["status"] == rec.STATUS_RETRIED and outcome["runs"] == 2, notes[group]
-        assert len(outcome["fuse_programs"]) == 1, notes[group]
+    # every variant of every class repaired and verified, each in macros of its own
+    assert sorted(notes[index] for index in range(classes)) == sorted(
+        f"{variant.name} {variant.direction} {variant.distance}".replace(" -", "") for variant in variants())
+    used = set()
+    for index in range(classes):
+        entry = scenario.entries[index]
+        outcome = outcomes[index]
+        assert outcome["status"] == rec.STATUS_RETRIED and outcome["runs"] == 2, notes[index]
+        assert len(outcome["fuse_programs"]) == 1, notes[index]
+        macros = {(entry.group, number) for number in range(entry.first_macro, entry.last_macro + 1)}
+        assert not macros & used, notes[index]
+        used |= macros
+
+    # the group's other faults lie outside each entry's macros
+    for entry in scenario.entries[:classes]:
+        assert len(entry.faults) == 3
+        inside = [number for number in entry.faults if entry.first_macro <= number <= entry.last_macro]
+        assert len(inside) == 1
 
     # unrepairable alone, retried because the record asks for it
-    outcome = outcomes[12]
+    outcome = outcomes[by_group[12]]
     assert (outcome["status"], outcome["runs"], outcome["cause"]) == (rec.STATUS_FAIL, 2, rec.CAUSE_UNREPAIRABLE)
     assert not outcome["run_results"][0].new_repair and not outcome["fuse_programs"]
 
     # a new repair beside an unrepairable macro is verified, fails and is dropped
-    outcome = outcomes[13]
+    outcome = outcomes[by_group[13]]
     first = outcome["run_results"][0]
     assert first.new_repair and first.outcomes[2].outcome == rec.REPAIR_UNREPAIRABLE
     assert (outcome["status"], outcome["runs"], outcome["cause"]) == (rec.STATUS_FAIL, 2, rec.CAUSE_UNREPAIRABLE)
     assert not outcome["fuse_programs"]
 
     # the verifying run finds a fault of its own, and allocates a repair for it
-    outcome = outcomes[14]
+    outcome = outcomes[by_group[14]]
     first, second = outcome["run_results"]
     assert first.new_repair and second.new_repair
     assert (outcome["status"], outcome["runs"], outcome["cause"]) == (rec.STATUS_FAIL, 2, rec.CAUSE_MISMATCH)
     assert repair_field(outcome) == rec.REPAIR_REPAIRED and not outcome["fuse_programs"]
 
     # two macros of one test, each programmed once
-    outcome = outcomes[15]
+    outcome = outcomes[by_group[15]]
     assert outcome["status"] == rec.STATUS_RETRIED
     programmed = sorted(rec.Repair.unpack(word).macro for word in outcome["fuse_programs"])
     assert programmed == [macro_id(15, 3), macro_id(15, 5)]
@@ -83,8 +100,8 @@ def test_program_cases_model():
 
 def test_soft_repair_cases_model():
     scenario, _ = soft_repair_scenario()
-    outcomes = outcomes_of(scenario)
-    assert not allocator_problems(scenario, outcomes)
+    outcomes = {entry.group: outcome for entry, outcome in zip(scenario.entries, outcomes_of(scenario).values())}
+    assert not allocator_problems(scenario, outcomes_of(scenario))
     repairs, corrupt = image.load_fuses(scenario.fuse_words)
     assert corrupt == 2
 

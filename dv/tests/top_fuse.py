@@ -49,31 +49,31 @@ def model(entry, scenario):
     return outcome
 
 
-def one_per_class(rng):
-    """One variant of every fault class, with its cell placement drawn at random."""
-    chosen = {}
-    for variant in variants():
-        chosen.setdefault(variant.name, []).append(variant)
-    return [rng.choice(options) for _, options in sorted(chosen.items())]
+# groups 0 to 11 each hold three fault class variants, one per block of four macros
+CLASS_GROUPS = 12
+BLOCK_MACROS = 4
 
 
-def repairable_entry(rng, group, variant, scenario):
-    """An entry whose faulty macro takes a new repair that the verifying run passes; the
-    placement is drawn again until the model says so."""
-    address_bits = 5 + group % 2
-    column_bits = group % 3
-    number = rng.randrange(1, 3)
+def class_geometry(group):
+    return Geometry(5 + group % 2, group % 3, 1 + group % 3, seed=2000 + group)
+
+
+def repairable_entry(rng, group, block, variant, scenario):
+    """An entry whose faulty macro, in its own block of four macros, takes a new repair that the
+    verifying run passes; the placement is drawn again until the model says so."""
+    geometry = class_geometry(group)
+    low = BLOCK_MACROS * block
     for _ in range(DRAW_LIMIT):
+        number = low + rng.randrange(1, 3)
         width = rec.MEM_DATA_WIDTH if rng.random() < 0.5 else rng.randrange(16, rec.MEM_DATA_WIDTH)
-        geometry = Geometry(address_bits, column_bits, 1 + group % 3, seed=2000 + group)
         entry = MbistEntry(
             group,
             first_macro=number - rng.randrange(2),
             last_macro=number + rng.randrange(2),
-            address_bits=address_bits,
-            column_bits=column_bits,
-            fast_row=bool(group % 2),
-            background=group % 4,
+            address_bits=geometry.address_bits,
+            column_bits=geometry.column_bits,
+            fast_row=rng.random() < 0.5,
+            background=rng.randrange(4),
             data_width=width,
             latency=geometry.latency,
             repair=True,
@@ -85,6 +85,10 @@ def repairable_entry(rng, group, variant, scenario):
         if outcome["status"] == rec.STATUS_RETRIED and len(outcome["fuse_programs"]) == 1:
             return entry
     raise AssertionError(f"no repairable placement of {variant.name} in {DRAW_LIMIT} draws")
+
+
+def variant_note(variant):
+    return f"{variant.name} {variant.direction} {variant.distance}".replace(" -", "")
 
 
 def verifying_run_entry(rng, group, scenario):
@@ -131,38 +135,51 @@ def verifying_run_entry(rng, group, scenario):
 
 
 def program_scenario():
-    """Fuse programming on, no fuse words. Groups 0 to 11 hold one repairable fault of each
-    class, group 12 an unrepairable macro, group 13 a repairable and an unrepairable macro in
-    one test, group 14 a fault that only the verifying run finds, and group 15 two repairable
-    macros in one test."""
+    """Fuse programming on, no fuse words. Groups 0 to 11 hold every variant of every fault
+    class of the SRAM model (class, trigger, direction and distance), each repairable in a test
+    of its own, three tests to a group. Group 12 holds an unrepairable macro, group 13 a
+    repairable and an unrepairable macro in one test, group 14 a fault that only the verifying
+    run finds, and group 15 two repairable macros in one test."""
     rng = random.Random(CASE_SEED)
     scenario = Scenario()
     scenario.fuse_program = True
     notes = {}
-    for group, variant in enumerate(one_per_class(rng)):
-        scenario.add(repairable_entry(rng, group, variant, scenario))
-        notes[group] = f"{variant.name} {variant.direction} {variant.distance}".replace(" -", "")
+    every = variants()
+    assert len(every) == 3 * CLASS_GROUPS
+    placed = {}
+    for number, variant in enumerate(every):
+        group, block = number % CLASS_GROUPS, number // CLASS_GROUPS
+        placed[number] = (repairable_entry(rng, group, block, variant, scenario), variant_note(variant))
 
-    scenario.add(MbistEntry(
+    # a group's entries share one memory model, so each carries the faults of the whole group
+    for group in range(CLASS_GROUPS):
+        faults = {}
+        for entry, _ in placed.values():
+            if entry.group == group:
+                faults.update(entry.faults)
+        for entry, _ in placed.values():
+            if entry.group == group:
+                entry.faults = dict(faults)
+    for number in sorted(placed):
+        entry, note = placed[number]
+        notes[scenario.add(entry)] = note
+
+    notes[scenario.add(MbistEntry(
         12, first_macro=0, last_macro=2, address_bits=5, column_bits=1, latency=3, repair=True, retry=True,
         faults={1: unrepairable_cells(1)},
-    ))
-    notes[12] = "unrepairable"
-    scenario.add(MbistEntry(
+    ))] = "unrepairable"
+    notes[scenario.add(MbistEntry(
         13, first_macro=0, last_macro=2, address_bits=5, column_bits=2, latency=1, repair=True,
         background=rec.BG_CHECKERBOARD, faults={0: [march.stuck_at(9, 77, 0)], 2: unrepairable_cells(2, low_bit=40)},
-    ))
-    notes[13] = "repairable and unrepairable"
-    scenario.add(verifying_run_entry(rng, 14, scenario))
-    notes[14] = "found by the verifying run"
-    scenario.add(MbistEntry(
+    ))] = "repairable and unrepairable"
+    notes[scenario.add(verifying_run_entry(rng, 14, scenario))] = "found by the verifying run"
+    notes[scenario.add(MbistEntry(
         15, first_macro=3, last_macro=5, address_bits=6, column_bits=2, latency=2, repair=True,
         faults={
             3: [march.transition(0x21, 130, rising=True)],
             5: [march.stuck_at(row << 2 | 1, bit, 1) for row in (4, 9) for bit in (60, 61, 62, 63, 64)],
         },
-    ))
-    notes[15] = "two repaired macros"
+    ))] = "two repaired macros"
     return scenario, notes
 
 
@@ -241,8 +258,8 @@ def soft_repair_scenario():
     words += [image.fuse_word(macro_id(0, 7), rows=[100], columns=[1]), image.fuse_word(255, rows=[4095, 0])]
     random.Random(CASE_SEED).shuffle(words)
     scenario.fuse_words = words
-    notes = {2: "covered by fuse", 5: "corrupt fuse word", 7: "fuse and new fault", 9: "CAM overflow after fuse",
-             11: "fuses without repair", 13: "fuse slots with gaps"}
+    notes = dict(enumerate(("covered by fuse", "corrupt fuse word", "fuse and new fault", "CAM overflow after fuse",
+                            "fuses without repair", "fuse slots with gaps")))
     return scenario, notes
 
 
@@ -255,10 +272,16 @@ def describe(status, runs, detail):
     return " ".join(words)
 
 
-def program_problems(seen, outcomes, last_access):
+def program_problems(seen, scenario, outcomes, macro_access):
     """Each program request against the model: a good CRC, the reserved bits clear, issued after
-    its group's verifying run, and the same words as the model, each exactly once."""
+    the last access of its test's verifying run, and the same words as the model, each exactly
+    once."""
     problems = []
+    verified = {}
+    for index, outcome in outcomes.items():
+        entry = scenario.entries[index]
+        for word in outcome["fuse_programs"]:
+            verified[word] = macro_access.get((entry.group, entry.last_macro))
     for cycle, word in seen:
         crc = zlib.crc32((word & ((1 << 96) - 1)).to_bytes(12, "little"))
         if word >> 96 != crc:
@@ -266,10 +289,10 @@ def program_problems(seen, outcomes, last_access):
         fields = rec.REPAIR_LAYOUT.unpack(word)
         if fields["reserved_low"] or fields["reserved_high"]:
             problems.append(f"program word {word:#034x} has reserved bits set")
-        group = fields["macro"] // rec.GROUP_MACROS
-        if last_access[group] is None or cycle <= last_access[group]:
-            problems.append(f"program request for macro {fields['macro']} at {cycle}, group {group} last accessed "
-                            f"at {last_access[group]}")
+        last = verified.get(word)
+        if word in verified and (last is None or cycle <= last):
+            problems.append(f"program request for macro {fields['macro']} at {cycle}, its test last accessed its "
+                            f"macros at {last}")
     wanted = Counter(word for outcome in outcomes.values() for word in outcome["fuse_programs"])
     got = Counter(word for _, word in seen)
     for word in sorted(set(wanted) | set(got)):
@@ -280,11 +303,24 @@ def program_problems(seen, outcomes, last_access):
     return problems
 
 
+def collar_problems(bench, scenario, outcomes):
+    """The collars of every tested macro against the repair the model leaves in it."""
+    problems = []
+    for index, entry in enumerate(scenario.entries):
+        memories = outcomes[index]["memories"]
+        for number in range(entry.first_macro, entry.last_macro + 1):
+            active = bench.memory.active[entry.group][number]
+            want = memories[number].repair
+            if (active.rows, active.columns) != (want.rows, want.columns):
+                problems.append(f"group {entry.group} macro {number} collar holds {active}, model {want}")
+    return problems
+
+
 async def run_fuse_boot(dut, scenario, notes, seed, program_delay=None):
     bench = Bench(dut, seed=seed)
     if program_delay:
         bench.fuses.program_delay = program_delay
-    outcomes = {entry.group: model(entry, scenario) for entry in scenario.entries}
+    outcomes = {index: model(entry, scenario) for index, entry in enumerate(scenario.entries)}
     repairs, corrupt = image.load_fuses(scenario.fuse_words)
     await offline.start(bench, scenario, fuse_program=True)
     await offline.wait_boot(bench, 20_000)
@@ -318,20 +354,16 @@ async def run_fuse_boot(dut, scenario, notes, seed, program_delay=None):
     if int(dut.o_fuse_prog_valid.value):
         problems.append("a fuse program request is still waiting at the end")
 
-    problems += program_problems(bench.fuses.programs, outcomes, bench.memory.last_access)
-    for entry in scenario.entries:
-        for number, memory in outcomes[entry.group]["memories"].items():
-            active = bench.memory.active[entry.group][number]
-            if (active.rows, active.columns) != (memory.repair.rows, memory.repair.columns):
-                problems.append(f"group {entry.group} macro {number} collar holds {active}, model {memory.repair}")
+    problems += program_problems(bench.fuses.programs, scenario, outcomes, bench.memory.macro_access)
+    problems += collar_problems(bench, scenario, outcomes)
 
     by_entry = {record.entry: record for record in records}
     log.info("%3s %-28s %-5s %-7s %-10s %-34s %s", "grp", "case", "retry", "macros", "background", "model", "rtl")
     for index, entry in enumerate(scenario.entries):
-        outcome = outcomes[entry.group]
+        outcome = outcomes[index]
         record = by_entry.get(index)
         log.info(
-            "%3d %-28s %-5s %2d-%-4d %-10s %-34s %s", entry.group, notes[entry.group], "yes" if entry.retry else "no",
+            "%3d %-28s %-5s %2d-%-4d %-10s %-34s %s", entry.group, notes[index], "yes" if entry.retry else "no",
             entry.first_macro, entry.last_macro, BACKGROUND_NAMES[entry.background],
             describe(outcome["status"], outcome["runs"], outcome["detail"]),
             describe(record.status, record.runs, record.detail) if record else "no record",
