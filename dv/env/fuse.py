@@ -3,7 +3,11 @@ from cocotb.triggers import FallingEdge, RisingEdge, ValueChange
 
 class FuseController:
     """Streams repair words after every release of i_rst_n, then raises i_fuse_done, and
-    answers fuse program requests after a random delay."""
+    answers fuse program requests after a random delay, or never while hold_ready is set.
+
+    A request whose valid falls in a core reset before its ready is withdrawn and programs
+    nothing. With burn set, every programmed word is added to the words of the next load, after
+    the words already held, as a fuse array keeps them."""
 
     def __init__(self, bench):
         self.bench = bench
@@ -14,7 +18,10 @@ class FuseController:
         self.hold_done = False
         self.gap = (0, 2)
         self.program_delay = (0, 6)
+        self.hold_ready = False
+        self.burn = False
         self.programs = []
+        self.withdrawn = []
         self._load = None
 
     def start(self):
@@ -63,18 +70,30 @@ class FuseController:
                 continue
             data = dut.o_fuse_prog_data.value.to_unsigned()
             delay = rng.randint(*self.program_delay)
-            for _ in range(delay):
+            waited = 0
+            withdrawn = False
+            while waited < delay or self.hold_ready:
                 await RisingEdge(dut.i_clk)
                 await FallingEdge(dut.i_clk)
+                waited += 1
                 if not int(dut.o_fuse_prog_valid.value):
-                    self.bench.error("o_fuse_prog_valid dropped before i_fuse_prog_ready")
+                    if self.bench.core_in_reset:
+                        self.withdrawn.append((self.bench.cycle, data))
+                    else:
+                        self.bench.error("o_fuse_prog_valid dropped before i_fuse_prog_ready")
+                    withdrawn = True
                     break
                 if dut.o_fuse_prog_data.value.to_unsigned() != data:
                     self.bench.error("o_fuse_prog_data changed while waiting for i_fuse_prog_ready")
+            if withdrawn:
+                continue
             await RisingEdge(dut.i_clk)
             dut.i_fuse_prog_ready.value = 1
             await FallingEdge(dut.i_clk)
             if int(dut.o_fuse_prog_valid.value):
-                self.programs.append((self.bench.cycle, dut.o_fuse_prog_data.value.to_unsigned()))
+                word = dut.o_fuse_prog_data.value.to_unsigned()
+                self.programs.append((self.bench.cycle, word))
+                if self.burn:
+                    self.words.append(word)
             await RisingEdge(dut.i_clk)
             dut.i_fuse_prog_ready.value = 0

@@ -31,6 +31,7 @@ class MemoryBank:
         self.chain = [0] * count
         self.chain_shifts = [0] * count
         self.updates = [[] for _ in range(count)]
+        self.boot_chain = [None] * count
         self.reads = [0] * count
         self.writes = [0] * count
         self.first_access = [None] * count
@@ -82,6 +83,7 @@ class MemoryBank:
     def on_core_reset(self):
         # the controller reloads every chain from its first bit after a cold restart
         self.chain_shifts = [0] * rec.NUM_GROUPS
+        self.boot_chain = [None] * rec.NUM_GROUPS
 
     def next_drive(self):
         """First cycle in which read data changes, None if nothing is pending."""
@@ -164,6 +166,8 @@ class MemoryBank:
                 bench.error(f"group {group} repair update after {self.chain_shifts[group]} shifts")
             self.chain_shifts[group] = 0
             self.updates[group].append(s.cycle)
+            if self.boot_chain[group] is None:
+                self.boot_chain[group] = self.chain[group]
             for number in range(rec.GROUP_MACROS):
                 repair = rec.Repair.unpack((self.chain[group] >> (REPAIR_BITS * number)) & REPAIR_MASK)
                 repair.macro = group * rec.GROUP_MACROS + number

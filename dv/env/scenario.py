@@ -1,6 +1,6 @@
 from dataclasses import dataclass, field
 
-from model import image, lbist, march, trim
+from model import bira, image, lbist, march, trim
 from model import records as rec
 
 
@@ -214,7 +214,7 @@ class MbistEntry:
         for index, word in enumerate(self.program()):
             microcode[self.program_start + index] = word
         test = march.MarchTest.from_desc(self.desc(), microcode)
-        repairs = image.load_fuses(scenario.fuse_words)[0] if build.repair_en else {}
+        repairs = bira.load_fuses(scenario.fuse_words).repairs if build.repair_en else {}
         return march.mbist_test(
             self.macros(repairs, factories),
             test,

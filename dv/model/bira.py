@@ -150,3 +150,89 @@ def covers(repair, reads, column_bits):
     rows = set(repair.used_rows())
     columns = set(repair.used_columns())
     return all(r in rows or b in columns for r, b in failing_pairs(reads, column_bits))
+
+
+# fuse load
+FUSE_CRC = "crc"
+FUSE_RESERVED = "reserved"
+FUSE_COLUMN = "column"
+FUSE_ROW = "row"
+FUSE_MACRO = "macro"
+FUSE_CONFLICT = "conflict"
+MACROS = rec.NUM_GROUPS * rec.GROUP_MACROS
+
+
+def fuse_word_fault(word, address_width=rec.MEM_ADDR_WIDTH, data_width=rec.MEM_DATA_WIDTH, macros=MACROS):
+    """Why a fuse word is corrupt on its own, None when it passes its checks. Only the valid
+    slots are checked."""
+    if not rec.repair_crc_ok(word):
+        return FUSE_CRC
+    fields = rec.REPAIR_LAYOUT.unpack(word)
+    if fields["reserved_low"] or fields["reserved_high"]:
+        return FUSE_RESERVED
+    for j in range(rec.SPARE_COLUMNS):
+        if fields[f"col{j}_valid"] and fields[f"col{j}"] >= data_width:
+            return FUSE_COLUMN
+    for i in range(rec.SPARE_ROWS):
+        if fields[f"row{i}_valid"] and fields[f"row{i}"] >> address_width:
+            return FUSE_ROW
+    if fields["macro"] >= macros:
+        return FUSE_MACRO
+    return None
+
+
+def keeps_spares(stored, word):
+    """Whether every valid spare of the stored word is valid in the same slot of the new word,
+    with the same row or bit."""
+    old = rec.REPAIR_LAYOUT.unpack(stored)
+    new = rec.REPAIR_LAYOUT.unpack(word)
+    slots = [(f"row{i}_valid", f"row{i}") for i in range(rec.SPARE_ROWS)]
+    slots += [(f"col{j}_valid", f"col{j}") for j in range(rec.SPARE_COLUMNS)]
+    return all(not old[valid] or (new[valid] and new[value] == old[value]) for valid, value in slots)
+
+
+@dataclass
+class FuseLoad:
+    """Result of a fuse load: the stored word of each macro (0 once cleared), the corrupt count of
+    FUSE_STATUS, and the reason of every word that counted as corrupt, by its position."""
+
+    stored: dict
+    corrupt: int
+    reasons: dict
+
+    @property
+    def repairs(self):
+        """Repair of each macro with a stored word, an empty one for a cleared word."""
+        result = {}
+        for macro, word in self.stored.items():
+            repair = rec.Repair.unpack(word)
+            repair.macro = macro
+            result[macro] = repair
+        return result
+
+    def chain_word(self, macro):
+        """The 62 bits the soft-repair chain loads into the macro's collar."""
+        return self.stored.get(macro, 0) & ((1 << rec.REPAIR_W) - 1)
+
+    @property
+    def fault(self):
+        return bool(self.reasons)
+
+
+def load_fuses(words, address_width=rec.MEM_ADDR_WIDTH, data_width=rec.MEM_DATA_WIDTH, macros=MACROS):
+    """The fuse load of the repair words in the order they are taken. A corrupt word is dropped.
+    A good word replaces the word stored for its macro when it keeps the stored word's spares;
+    otherwise the stored word is cleared and the new word counts as corrupt."""
+    stored = {}
+    reasons = {}
+    for position, word in enumerate(words):
+        reason = fuse_word_fault(word, address_width, data_width, macros)
+        if reason is None:
+            macro = rec.REPAIR_LAYOUT.get(word, "macro")
+            if macro not in stored or keeps_spares(stored[macro], word):
+                stored[macro] = word
+                continue
+            stored[macro] = 0
+            reason = FUSE_CONFLICT
+        reasons[position] = reason
+    return FuseLoad(stored, min(len(reasons), 255), reasons)

@@ -1,4 +1,5 @@
 import random
+import zlib
 
 from model import bira
 from model import records as rec
@@ -120,3 +121,79 @@ def test_chain_words_and_fuse_word():
     assert (fields["macro"], fields["reserved_low"], fields["reserved_high"]) == (5, 2, 0xABCDEF)
     assert word & ((1 << rec.REPAIR_W) - 1) == repairs[5].encode()
     assert rec.repair_crc_ok(word) and rec.Repair.unpack(word) == repairs[5]
+
+
+def seal(word):
+    return rec.REPAIR_LAYOUT.set(word, "crc", zlib.crc32((word & (1 << 96) - 1).to_bytes(12, "little")))
+
+
+def fuse(macro, rows=(), columns=(), **reserved):
+    repair = rec.Repair.empty(macro)
+    for slot, row in rows:
+        repair.rows[slot] = row
+    for slot, column in columns:
+        repair.columns[slot] = column
+    return repair.pack(**reserved)
+
+
+def test_fuse_word_checks():
+    good = fuse(3, rows=[(0, 4095)], columns=[(0, 0), (3, 143)])
+    assert bira.fuse_word_fault(good) is None
+    assert bira.fuse_word_fault(good ^ 1 << 100) == bira.FUSE_CRC
+    assert bira.fuse_word_fault(fuse(3, reserved_low=2)) == bira.FUSE_RESERVED
+    assert bira.fuse_word_fault(fuse(3, reserved_high=1 << 23)) == bira.FUSE_RESERVED
+    for column in (144, 200, 255):
+        assert bira.fuse_word_fault(fuse(3, columns=[(2, column)])) == bira.FUSE_COLUMN
+    # a slot whose valid bit is clear is not checked
+    word = rec.REPAIR_LAYOUT.pack(fuse(3), col1=255, row1=0xFFF)
+    assert bira.fuse_word_fault(word) == bira.FUSE_CRC
+    assert bira.fuse_word_fault(seal(word)) is None
+    # rows are checked against the address width of the build
+    assert bira.fuse_word_fault(fuse(3, rows=[(1, 1 << 10)]), address_width=10) == bira.FUSE_ROW
+    assert bira.fuse_word_fault(fuse(3, rows=[(1, (1 << 10) - 1)]), address_width=10) is None
+    assert bira.fuse_word_fault(fuse(200), macros=128) == bira.FUSE_MACRO
+
+
+def test_fuse_load_counts_and_drops():
+    words = [
+        fuse(1, rows=[(0, 7)]),
+        fuse(2, columns=[(0, 150)]),
+        fuse(3, rows=[(0, 9)], reserved_high=4),
+        fuse(4, rows=[(1, 2)]) ^ 1 << 97,
+        fuse(5, columns=[(1, 143)]),
+    ]
+    load = bira.load_fuses(words)
+    assert load.corrupt == 3 and load.fault
+    assert load.reasons == {1: bira.FUSE_COLUMN, 2: bira.FUSE_RESERVED, 3: bira.FUSE_CRC}
+    assert sorted(load.repairs) == [1, 5]
+    assert load.repairs[1].rows == [7, None] and load.repairs[5].columns == [None, 143, None, None]
+    assert load.chain_word(1) == words[0] & (1 << 62) - 1 and load.chain_word(2) == 0
+    assert not bira.load_fuses(words[:1] + words[4:]).fault
+
+    # the count saturates
+    assert bira.load_fuses([fuse(0) ^ 1 << 96] * 300).corrupt == 255
+
+
+def test_two_words_for_one_macro():
+    earlier = fuse(9, rows=[(0, 5)], columns=[(0, 40)])
+    # a field repair keeps the earlier spares in their slots
+    later = fuse(9, rows=[(0, 5), (1, 6)], columns=[(0, 40), (1, 41)])
+    load = bira.load_fuses([earlier, fuse(10, rows=[(0, 1)]), later])
+    assert load.stored[9] == later and load.corrupt == 0
+    # the same word twice
+    assert bira.load_fuses([earlier, earlier]).stored[9] == earlier
+
+    # a spare lost, moved to another slot or changed: both words are lost and the new one counts
+    for other in (fuse(9, rows=[(0, 5)]), fuse(9, rows=[(1, 5)], columns=[(0, 40)]),
+                  fuse(9, rows=[(0, 5)], columns=[(0, 41)])):
+        load = bira.load_fuses([earlier, other])
+        assert load.stored[9] == 0 and load.corrupt == 1 and load.reasons == {1: bira.FUSE_CONFLICT}
+        assert load.repairs[9].used_rows() == [] and load.repairs[9].used_columns() == []
+        # a third word is compared with the cleared one and loaded
+        third = fuse(9, columns=[(3, 7)])
+        load = bira.load_fuses([earlier, other, third])
+        assert load.stored[9] == third and load.corrupt == 1
+
+    # a corrupt later word changes nothing
+    load = bira.load_fuses([earlier, later ^ 1 << 99])
+    assert load.stored[9] == earlier and load.reasons == {1: bira.FUSE_CRC}

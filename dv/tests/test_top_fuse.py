@@ -24,7 +24,7 @@ def allocator_problems(scenario, outcomes):
     repair covers every failing cell, and unrepairable means that no assignment of the free
     spares covers them."""
     problems = []
-    repairs, _ = image.load_fuses(scenario.fuse_words)
+    repairs = bira.load_fuses(scenario.fuse_words).repairs
     for index, entry in enumerate(scenario.entries):
         existing = {
             number: repairs.get(macro_id(entry.group, number), rec.Repair.empty()) for number in range(rec.GROUP_MACROS)
@@ -102,8 +102,9 @@ def test_soft_repair_cases_model():
     scenario, _ = soft_repair_scenario()
     outcomes = {entry.group: outcome for entry, outcome in zip(scenario.entries, outcomes_of(scenario).values())}
     assert not allocator_problems(scenario, outcomes_of(scenario))
-    repairs, corrupt = image.load_fuses(scenario.fuse_words)
-    assert corrupt == 2
+    load = bira.load_fuses(scenario.fuse_words)
+    repairs = load.repairs
+    assert load.corrupt == 2
 
     # faults covered by the fuse spares
     outcome = outcomes[2]

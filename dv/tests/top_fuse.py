@@ -8,7 +8,7 @@ import cocotb
 from env import offline
 from env.bench import Bench
 from env.scenario import MbistEntry, Scenario
-from model import image, march
+from model import bira, image, march
 from model import records as rec
 from top_memory_faults import BACKGROUND_NAMES, Geometry, place, variants
 
@@ -41,7 +41,7 @@ def model(entry, scenario):
     """Both runs of an entry in the model, with the macros it leaves behind."""
     microcode = {entry.program_start + index: word for index, word in enumerate(entry.program())}
     test = march.MarchTest.from_desc(entry.desc(), microcode)
-    macros = entry.macros(image.load_fuses(scenario.fuse_words)[0])
+    macros = entry.macros(bira.load_fuses(scenario.fuse_words).repairs)
     outcome = march.mbist_test(
         macros, test, retry=entry.retry, program_fuses=scenario.fuse_program, group=entry.group
     )
@@ -303,6 +303,24 @@ def program_problems(seen, scenario, outcomes, macro_access):
     return problems
 
 
+def boot_chain_problems(bench, fuses):
+    """The 62-bit word that the first chain update of each group loads into every collar, against
+    the word the fuse load stores for its macro."""
+    problems = []
+    for group in range(rec.NUM_GROUPS):
+        chain = bench.memory.boot_chain[group]
+        if chain is None:
+            problems.append(f"group {group}: no repair chain update after the fuse load")
+            continue
+        for number in range(rec.GROUP_MACROS):
+            seen = (chain >> (rec.REPAIR_W * number)) & ((1 << rec.REPAIR_W) - 1)
+            want = fuses.chain_word(macro_id(group, number))
+            if seen != want:
+                problems.append(f"collar {macro_id(group, number)} loaded {seen:#018x} at boot, fuse load gives "
+                                f"{want:#018x}")
+    return problems
+
+
 def collar_problems(bench, scenario, outcomes):
     """The collars of every tested macro against the repair the model leaves in it."""
     problems = []
@@ -321,28 +339,23 @@ async def run_fuse_boot(dut, scenario, notes, seed, program_delay=None):
     if program_delay:
         bench.fuses.program_delay = program_delay
     outcomes = {index: model(entry, scenario) for index, entry in enumerate(scenario.entries)}
-    repairs, corrupt = image.load_fuses(scenario.fuse_words)
+    fuses = bira.load_fuses(scenario.fuse_words)
     await offline.start(bench, scenario, fuse_program=True)
     await offline.wait_boot(bench, 20_000)
 
     # soft repair at boot
     problems = []
     fuse_status = rec.FUSE_STATUS_LAYOUT.unpack(await bench.apb.read(rec.REG_FUSE_STATUS))
-    if fuse_status != {"done": 1, "corrupt": corrupt}:
-        problems.append(f"FUSE_STATUS {fuse_status}, model {corrupt} corrupt words")
+    if fuse_status != {"done": 1, "corrupt": fuses.corrupt}:
+        problems.append(f"FUSE_STATUS {fuse_status}, model {fuses.corrupt} corrupt words")
     if bench.fuses.accepted != scenario.fuse_words:
         problems.append("fuse words not all taken in order")
     await bench.until(lambda: all(bench.memory.updates), 8_000, "repair chain updates")
-    for group in range(rec.NUM_GROUPS):
-        for number in range(rec.GROUP_MACROS):
-            want = repairs.get(macro_id(group, number), rec.Repair.empty())
-            seen = bench.memory.active[group][number]
-            if (seen.rows, seen.columns) != (want.rows, want.columns):
-                problems.append(f"collar {macro_id(group, number)} holds {seen} after boot, fuse {want}")
+    problems += boot_chain_problems(bench, fuses)
 
     await offline.wait_idle(bench, 200_000)
     expected = scenario.expected(bench)
-    extra = 1 << rec.FAULT_FUSE_CRC if corrupt else 0
+    extra = 1 << rec.FAULT_FUSE_CRC if fuses.fault else 0
     records, session_problems = await offline.finish_session(bench, scenario, expected, extra_sources=extra)
     problems += session_problems
     requests = sum(len(outcome["fuse_programs"]) for outcome in outcomes.values())
