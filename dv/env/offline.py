@@ -83,10 +83,11 @@ async def wait_idle(bench, limit):
     raise AssertionError(f"session not idle within {limit} cycles")
 
 
-async def finish_session(bench, scenario, expected, checks=None, boot=None, extra_sources=0):
+async def finish_session(bench, scenario, expected, checks=None, boot=None, extra_sources=0, stuck=0):
     """Checks after an off-line session: boot status, records, fault status and lines,
-    interrupt, partition release and the global reset request. Every check runs; the
-    records and the list of problems are returned."""
+    interrupt, partition release and the global reset request. The partitions of stuck capture
+    channels stay in reset with their clamps on. Every check runs; the records and the list of
+    problems are returned."""
     dut = bench.dut
     problems = []
 
@@ -100,8 +101,10 @@ async def finish_session(bench, scenario, expected, checks=None, boot=None, extr
 
     # release and global reset after the session
     await bench.cycles(rec.GLOBAL_RESET_CYCLES + 16)
-    expect(dut.o_part_rst_req.value.to_unsigned() == 0, "partitions still in reset after the session")
-    expect(dut.o_clamp.value.to_unsigned() == 0, "clamps still on after the session")
+    resets = dut.o_part_rst_req.value.to_unsigned()
+    clamps = dut.o_clamp.value.to_unsigned()
+    expect(resets == stuck, f"partitions {resets:#06x} in reset after the session, expected {stuck:#06x}")
+    expect(clamps == stuck, f"clamps {clamps:#06x} on after the session, expected {stuck:#06x}")
 
     records = await bench.apb.drain()
     problems += compare(records, expected, checks)
