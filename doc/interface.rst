@@ -355,14 +355,20 @@ The controller raises ``o_cap_req[p]`` with ``o_cap_two[p]`` and keeps both
 until ``i_cap_done[p]`` is seen high. It then drops ``o_cap_req[p]`` and
 waits until ``i_cap_done[p]`` is seen low before it can raise the next
 request, so a late capture-done is never counted twice. ``o_scan_en[p]`` is
-low from before the request until after capture-done has fallen. A
-handshake that has not ended after 4,096 cycles marks the channel stuck: the
-request is dropped, the capture-timeout fault is raised, the test ends as
-failed with the capture-timeout cause, and the partition is kept in reset
-with its clamps on until the next cold reset. A test that is aborted while
-its capture request is up still completes the handshake (or reaches the
-stuck state) before the test ends, the partition is released or a retry
-starts.
+low from before the request until after capture-done has fallen. A test
+that is aborted while its capture request is up still completes the
+handshake (or reaches the stuck state) before the test ends, the partition
+is released or a retry starts.
+
+A handshake that has not ended after 4,096 cycles marks the channel stuck.
+The request is dropped, and the channel counts as stuck from that cycle,
+which is the cycle before the capture-timeout fault sets its sticky bit. The
+fault is raised once. The test ends as failed with cause capture timeout and
+is not retried. A stuck channel stays stuck until the next cold reset, and
+until then no capture request and no scan strobe reaches the partition
+again. Later LBIST entries of the partition are skipped as given under
+Execution slots, and the partition is kept in reset with its clamps on as
+given under Quiesce.
 
 PLL and clock select
 ~~~~~~~~~~~~~~~~~~~~
@@ -510,9 +516,9 @@ one entry is dispatched every second cycle. A march test takes the
 lowest-numbered free engine.
 
 An entry is dispatched as a skip, without a slot, when its target timed out
-earlier in the session, its partition had a quiesce timeout or loss, or its
-weight exceeds the budget while nothing runs. A skip takes a reservation
-like a start.
+earlier in the session, it is an LBIST of a partition whose capture channel
+is stuck, its partition had a quiesce timeout or loss, or its weight exceeds
+the budget while nothing runs. A skip takes a reservation like a start.
 
 A test whose first run fails or times out runs once more when its record
 asks for a retry, and a march test also when its first run allocated a new
@@ -521,23 +527,43 @@ timeout are not retried. A test that times out on its last run marks its
 partition, or the oscillator unit, as timed out, and every later entry of
 the session for that target ends as skipped.
 
-When one entry meets several reasons to be skipped, the record names the
-first of: schedule parity error (cause none), target timed out, quiesce
-timeout or loss, over budget. When several abort requests reach a slot in
-the same cycle, the cause recorded is the first of: quiesce loss, lock
-loss, clock-select timeout, lock timeout, watchdog. A slot that reports its
-own pass or fail in the cycle of an abort keeps its own status.
+An LBIST whose run ends after its partition's capture channel has stuck is
+never retried, whatever its record asks and whichever run it was. A run
+that ends with cause capture timeout is always such a run, and its record
+is fail with cause capture timeout, the runs started and LBIST detail 0. A
+run that found a mismatch while its last capture was in flight also ends
+this way when that capture then times out, and its record keeps status
+fail, cause mismatch and the run's detail.
 
-A quiesce timeout or loss holds the entries of its partition, and a lock
-loss, lock timeout or clock-select timeout holds the at-speed LBIST
-entries. A held entry is not dispatched in the cycle of the event or in the
-cycle after it. Nothing is dispatched in a cycle where the oldest eligible
-entry is held, and entries that the event does not hold can be dispatched
-in the cycle of the event. After a lock loss, lock timeout or clock-select
-timeout, no at-speed LBIST is started until the records of every at-speed
-LBIST that the event aborted have been pushed, because the PLL request must
-fall before it can rise again. Younger entries of other kinds can be
-dispatched meanwhile, within the limit of four pass-overs.
+The partition of a stuck channel stays marked until the next cold reset,
+in every later session. Every LBIST entry of the partition dispatched while
+it is marked is a skip with cause capture stuck, runs 0 and detail 0,
+raises no fault and asks for no window. The entries of the partition's
+memory group are not affected by the mark, because the collars do not use
+the clock controller. In the session in which the channel stuck, the
+window stays open until the session ends, so an MBIST of the group runs and
+is recorded as usual. In a later on-line session the window cannot open
+(see Quiesce).
+
+When one entry meets several reasons to be skipped, the record names the
+first of: schedule parity error (cause none), target timed out, capture
+stuck, quiesce timeout or loss, over budget. When several abort requests
+reach a slot in the same cycle, the cause recorded is the first of: quiesce
+loss, lock loss, clock-select timeout, lock timeout, watchdog. A slot that
+reports its own pass or fail in the cycle of an abort keeps its own status.
+
+A quiesce timeout or loss holds the entries of its partition, a stuck
+capture channel holds the LBIST entries of its partition, and a lock loss,
+lock timeout or clock-select timeout holds the at-speed LBIST entries. The
+event of a stuck channel is the cycle in which it becomes stuck. A held
+entry is not dispatched in the cycle of the event or in the cycle after it.
+Nothing is dispatched in a cycle where the oldest eligible entry is held,
+and entries that the event does not hold can be dispatched in the cycle of
+the event. After a lock loss, lock timeout or clock-select timeout, no
+at-speed LBIST is started until the records of every at-speed LBIST that
+the event aborted have been pushed, because the PLL request must fall
+before it can rise again. Younger entries of other kinds can be dispatched
+meanwhile, within the limit of four pass-overs.
 
 A retry that cannot start ends the entry with one run, and its record
 carries the detail of the first run. This happens when the descriptor reads
@@ -609,8 +635,9 @@ record in the result queue.
    * - timeout
      - its watchdog expired on its last run
    * - skipped
-     - not run (prior timeout of its target, quiesce timeout or loss,
-       over budget, schedule parity error) or ended by a lock timeout
+     - not run (prior timeout of its target, stuck capture channel,
+       quiesce timeout or loss, over budget, schedule parity error) or
+       ended by a lock timeout
 
 .. list-table::
    :header-rows: 1
@@ -649,8 +676,8 @@ record in the result queue.
      - capture timeout
    * - 7
      - target timed out
-     -
-     -
+     - 15
+     - capture stuck
 
 Detail, bits relative to bit 32 of the record:
 

@@ -135,7 +135,8 @@ package mbst_pkg;
     CAUSE_INVALID_WINDOW   = 4'd11,
     CAUSE_LIMIT            = 4'd12,
     CAUSE_CLKSEL_TIMEOUT   = 4'd13,
-    CAUSE_CAPTURE_TIMEOUT  = 4'd14
+    CAUSE_CAPTURE_TIMEOUT  = 4'd14,
+    CAUSE_CAPTURE_STUCK    = 4'd15
   } cause_e;
 
   typedef enum logic [1:0] {
