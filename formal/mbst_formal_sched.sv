@@ -23,6 +23,7 @@ module mbst_formal_sched
     input logic                              i_clksel_timeout,
     input logic         [NUM_PARTITIONS-1:0] i_quiesce_lost,
     input logic         [NUM_PARTITIONS-1:0] i_quiesce_timeout,
+    input logic         [NUM_PARTITIONS-1:0] i_capture_stuck,
     input logic         [NUM_PARTITIONS-1:0] i_window_open,
     input logic                              i_release_done,
     input logic                              i_pop,
@@ -86,6 +87,7 @@ module mbst_formal_sched
       .i_clksel_timeout   (i_clksel_timeout),
       .i_quiesce_lost     (i_quiesce_lost),
       .i_quiesce_timeout  (i_quiesce_timeout),
+      .i_capture_stuck    (i_capture_stuck),
       .o_window_request   (window_request),
       .i_window_open      (i_window_open),
       .o_partition_busy   (partition_busy),
@@ -330,33 +332,44 @@ module mbst_formal_sched
   end
 
   // previous cycle of the environment inputs
-  config_t                      config_r;
-  boot_status_t                 boot_status_r;
-  logic                         repair_ready_r;
-  logic         [NUM_SLOTS-1:0] done_valid_r;
-  logic         [NUM_SLOTS-1:0] done_ready_r;
-  slot_done_t   [NUM_SLOTS-1:0] done_r;
+  config_t                           config_r;
+  boot_status_t                      boot_status_r;
+  logic                              repair_ready_r;
+  logic         [     NUM_SLOTS-1:0] done_valid_r;
+  logic         [     NUM_SLOTS-1:0] done_ready_r;
+  slot_done_t   [     NUM_SLOTS-1:0] done_r;
+  logic         [NUM_PARTITIONS-1:0] capture_stuck_r;
 
   always_ff @(posedge i_clk) begin
-    config_r       <= i_config;
-    boot_status_r  <= i_boot_status;
-    repair_ready_r <= i_repair_ready;
-    done_valid_r   <= i_done_valid;
-    done_ready_r   <= done_ready;
-    done_r         <= i_done;
+    config_r        <= i_config;
+    boot_status_r   <= i_boot_status;
+    repair_ready_r  <= i_repair_ready;
+    done_valid_r    <= i_done_valid;
+    done_ready_r    <= done_ready;
+    done_r          <= i_done;
+    capture_stuck_r <= i_capture_stuck;
   end
 
   // environment
   // Reset comes first and is not repeated. The budget changes only at boot
   // and in the idle state. A slot completes only a run it was started on and
   // holds the completion until it is taken. The watchdog runs only on a
-  // started slot.
+  // started slot. A capture channel sticks only in a run of its LBIST and
+  // stays stuck.
   always_comb begin
     if (initial_r) begin
       assume (!i_rst_n);
       assume (i_initial_level <= DEPTH);
+      assume (i_capture_stuck == '0);
     end else begin
       assume (i_rst_n);
+      for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
+        if (capture_stuck_r[partition]) begin
+          assume (i_capture_stuck[partition]);
+        end else if (i_capture_stuck[partition]) begin
+          assume (running_r[SLOT_LBIST_BASE+partition]);
+        end
+      end
       assume (i_boot_status == boot_status_r);
       assume (i_repair_ready == repair_ready_r);
       if (session_state != SESSION_RESET && session_state != SESSION_BOOT &&
@@ -383,6 +396,7 @@ module mbst_formal_sched
       assume (i_boot_status.entries <= (ENTRY_W + 1)'(1));
       assume (!i_lock_lost && !i_lock_timeout && !i_clksel_timeout);
       assume (i_quiesce_lost == '0 && i_quiesce_timeout == '0);
+      assume (i_capture_stuck == '0);
       assume (i_initial_level == '0 && !i_pop);
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         assume (i_done[slot].detail == '0);

@@ -21,6 +21,7 @@ module mbst_formal_sched_tb
   logic                              clksel_timeout;
   logic         [NUM_PARTITIONS-1:0] quiesce_lost;
   logic         [NUM_PARTITIONS-1:0] quiesce_timeout;
+  logic         [NUM_PARTITIONS-1:0] capture_stuck;
   logic         [NUM_PARTITIONS-1:0] window_open;
   logic                              release_done;
   logic                              pop;
@@ -44,6 +45,7 @@ module mbst_formal_sched_tb
       .i_clksel_timeout   (clksel_timeout),
       .i_quiesce_lost     (quiesce_lost),
       .i_quiesce_timeout  (quiesce_timeout),
+      .i_capture_stuck    (capture_stuck),
       .i_window_open      (window_open),
       .i_release_done     (release_done),
       .i_pop              (pop),
@@ -74,18 +76,20 @@ module mbst_formal_sched_tb
   // slots, partitions, clock unit and firmware at random: runs end after a
   // random time with a random status, aborts end a run soon, windows open a
   // few cycles after their request, and the queue is drained at a random
-  // rate, sometimes not at all.
+  // rate, sometimes not at all. Now and then an LBIST run ends with a stuck
+  // capture channel, which stays stuck until the next reset.
   logic counting;
   int   session_count;
   int   start_count;
   int   retry_count;
   int   two_run_count;
   int   skip_count;
+  int   stuck_skip_count;
   int   pop_rate;
   int   entries;
-  int   countdown     [     NUM_SLOTS];
-  logic aborted       [     NUM_SLOTS];
-  int   window_delay  [NUM_PARTITIONS];
+  int   countdown        [     NUM_SLOTS];
+  logic aborted          [     NUM_SLOTS];
+  int   window_delay     [NUM_PARTITIONS];
   int   release_delay;
 
   initial begin
@@ -106,6 +110,7 @@ module mbst_formal_sched_tb
     clksel_timeout = 1'b0;
     quiesce_lost = '0;
     quiesce_timeout = '0;
+    capture_stuck = '0;
     window_open = '0;
     release_done = 1'b0;
     pop = 1'b0;
@@ -132,6 +137,7 @@ module mbst_formal_sched_tb
         boot_status <= '0;
         repair_ready <= 1'b0;
         done_valid <= '0;
+        capture_stuck <= '0;
         window_open <= '0;
         pop_rate = $urandom_range(3) == 0 ? 0 : $urandom_range(60);
         entries  = $urandom_range(40, 4);
@@ -172,6 +178,12 @@ module mbst_formal_sched_tb
             done_valid[slot] <= 1'b1;
             done[slot] <= slot_done_t'({$urandom(), $urandom(), $urandom(), $urandom()});
             done[slot].status <= aborted[slot] ? DONE_ABORTED : done_status_e'($urandom_range(1));
+            if (slot < SLOT_ENGINE_BASE && $urandom_range(15) == 0) begin
+              capture_stuck[slot-SLOT_LBIST_BASE] <= 1'b1;
+              done[slot].status <= DONE_FAIL;
+              done[slot].cause <= CAUSE_CAPTURE_TIMEOUT;
+              done[slot].detail <= '0;
+            end
           end
         end
         watchdog_expired[slot] <= u_harness.running_r[slot] && !done_valid[slot] && $urandom_range(
@@ -224,10 +236,10 @@ module mbst_formal_sched_tb
       pop <= $urandom_range(99) < pop_rate;
     end
     $display(
-        "scheduler: %0d sessions, %0d starts, %0d retry starts, %0d two-run records, %0d skips",
-        session_count, start_count, retry_count, two_run_count, skip_count);
+        "scheduler: %0d sessions, %0d starts, %0d retry starts, %0d two-run records, %0d skips, %0d stuck skips",
+        session_count, start_count, retry_count, two_run_count, skip_count, stuck_skip_count);
     if (session_count == 0 || start_count == 0 || retry_count == 0 || two_run_count == 0 ||
-        skip_count == 0) begin
+        skip_count == 0 || stuck_skip_count == 0) begin
       $fatal(1, "scheduler: stimulus missed a case");
     end
     $finish;
@@ -241,6 +253,7 @@ module mbst_formal_sched_tb
       retry_count   <= 0;
       two_run_count <= 0;
       skip_count    <= 0;
+      stuck_skip_count <= 0;
     end else if (rst_n) begin
       session_count <= session_count + int'(u_harness.session_done);
       start_count <= start_count + int'(u_harness.first_start);
@@ -248,6 +261,8 @@ module mbst_formal_sched_tb
       two_run_count <= two_run_count +
           int'(u_harness.record_taken && u_harness.push_record.runs == 2'd2);
       skip_count <= skip_count + int'(u_harness.skip_record);
+      stuck_skip_count <= stuck_skip_count +
+          int'(u_harness.skip_record && u_harness.push_record.cause == CAUSE_CAPTURE_STUCK);
     end
   end
 

@@ -32,6 +32,7 @@ module mbst_sched
     input logic i_clksel_timeout,
     input logic [NUM_PARTITIONS-1:0] i_quiesce_lost,
     input logic [NUM_PARTITIONS-1:0] i_quiesce_timeout,
+    input logic [NUM_PARTITIONS-1:0] i_capture_stuck,
 
     // partitions
     output logic [NUM_PARTITIONS-1:0] o_window_request,
@@ -136,6 +137,7 @@ module mbst_sched
   logic [NUM_SLOTS-1:0][PART_W-1:0] slot_target;
   logic [NUM_SLOTS-1:0] slot_at_speed;
   logic [NUM_SLOTS-1:0] slot_retry_enable;
+  logic [NUM_SLOTS-1:0] slot_stuck;
   cause_e [NUM_SLOTS-1:0] slot_cause;
   logic [NUM_PARTITIONS-1:0] partition_running;
   logic [NUM_ENGINES-1:0] engine_busy;
@@ -150,6 +152,8 @@ module mbst_sched
   logic lock_event_r;
   logic [NUM_PARTITIONS-1:0] quiesce_event_now;
   logic [NUM_PARTITIONS-1:0] quiesce_event_r;
+  logic [NUM_PARTITIONS-1:0] stuck_event_now;
+  logic [NUM_PARTITIONS-1:0] stuck_event_r;
   logic [WINDOW_DEPTH-1:0] window_held;
   logic issued_r;
   logic issue_open;
@@ -207,6 +211,7 @@ module mbst_sched
   logic reservation_check_seen_r;
   logic [NUM_PARTITIONS-1:0] target_timed_out_r;
   logic osc_timed_out_r;
+  logic [NUM_PARTITIONS-1:0] capture_stuck_r;
   logic [NUM_PARTITIONS-1:0] quiesce_mark_r;
   logic [NUM_PARTITIONS-1:0] quiesce_loss_r;
   logic [NUM_PARTITIONS-1:0] window_request_r;
@@ -451,6 +456,7 @@ module mbst_sched
       .i_window_open(i_window_open),
       .i_target_timed_out(target_timed_out_r),
       .i_osc_timed_out(osc_timed_out_r),
+      .i_capture_stuck(capture_stuck_r),
       .i_quiesce_mark(quiesce_mark_r),
       .i_quiesce_loss(quiesce_loss_r),
       .o_ready(verdict_ready),
@@ -466,6 +472,7 @@ module mbst_sched
   // dispatch path.
   assign lock_event_now = i_lock_lost || i_lock_timeout || i_clksel_timeout;
   assign quiesce_event_now = i_quiesce_lost | i_quiesce_timeout;
+  assign stuck_event_now = i_capture_stuck & ~capture_stuck_r;
 
   for (genvar position = 0; position < WINDOW_DEPTH; position++) begin : g_held
     logic partition_kind;
@@ -476,6 +483,8 @@ module mbst_sched
     assign at_speed_lbist = window_kind[position] == KIND_LBIST && window_at_speed[position];
     assign window_held[position] = (partition_kind &&
         (quiesce_event_now[window_target[position]] || quiesce_event_r[window_target[position]])) ||
+        (window_kind[position] == KIND_LBIST &&
+         (stuck_event_now[window_target[position]] || stuck_event_r[window_target[position]])) ||
         (at_speed_lbist && (lock_event_now || lock_event_r));
   end
 
@@ -561,6 +570,7 @@ module mbst_sched
       issued_r        <= 1'b0;
       lock_event_r    <= 1'b0;
       quiesce_event_r <= '0;
+      stuck_event_r   <= '0;
     end else begin
       start_valid_r <= '0;
       if (dispatch_start) begin
@@ -571,6 +581,7 @@ module mbst_sched
       issued_r        <= dispatch || retry_issue;
       lock_event_r    <= lock_event_now;
       quiesce_event_r <= quiesce_event_now;
+      stuck_event_r   <= stuck_event_now;
     end
   end
 
@@ -673,6 +684,7 @@ module mbst_sched
       .i_slot_entry(slot_entry),
       .i_slot_run(slot_run),
       .i_slot_retry_enable(slot_retry_enable),
+      .i_slot_stuck(slot_stuck),
       .i_slot_kind(slot_kind),
       .i_slot_target(slot_target),
       .i_slot_cause(slot_cause),
@@ -732,6 +744,22 @@ module mbst_sched
       reservation_check_r      <= (^reservations_r) != reservation_parity_r;
       reservation_check_seen_r <= reservation_check_r;
     end
+  end
+
+  // stuck capture channels
+  // The marks outlive the session, because a stuck channel is only freed by a
+  // cold reset.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      capture_stuck_r <= '0;
+    end else begin
+      capture_stuck_r <= capture_stuck_r | i_capture_stuck;
+    end
+  end
+
+  always_comb begin
+    slot_stuck = '0;
+    slot_stuck[SLOT_LBIST_BASE+:NUM_PARTITIONS] = capture_stuck_r;
   end
 
   // session marks and partition status
@@ -922,6 +950,22 @@ module mbst_sched
   // session end only once everything has finished
   assert property (@(posedge i_clk) disable iff (!checking)
       o_session_end |-> !(|slot_busy) && !(|o_done_ready) && reservations_r == '0);
+
+  // a channel sticks only in a run of its own LBIST, and stays stuck
+  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_stuck
+    assert property (@(posedge i_clk) disable iff (!checking)
+        stuck_event_now[partition] |-> slot_busy[SLOT_LBIST_BASE+partition]);
+    assert property (@(posedge i_clk) disable iff (!checking)
+        capture_stuck_r[partition] |-> i_capture_stuck[partition]);
+
+    // no LBIST run, first or second, starts on a stuck channel
+    assert property (@(posedge i_clk) disable iff (!checking)
+        o_start_valid[SLOT_LBIST_BASE+partition] |-> !capture_stuck_r[partition]);
+  end
+
+  // no retry after a capture timeout, or once the channel is stuck
+  assert property (@(posedge i_clk) disable iff (!checking)
+      record_retry |-> record_retry_cause != CAUSE_CAPTURE_TIMEOUT && !slot_stuck[record_slot]);
 `endif
 
 endmodule

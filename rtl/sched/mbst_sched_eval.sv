@@ -34,6 +34,7 @@ module mbst_sched_eval
     input logic [NUM_PARTITIONS-1:0] i_window_open,
     input logic [NUM_PARTITIONS-1:0] i_target_timed_out,
     input logic i_osc_timed_out,
+    input logic [NUM_PARTITIONS-1:0] i_capture_stuck,
     input logic [NUM_PARTITIONS-1:0] i_quiesce_mark,
     input logic [NUM_PARTITIONS-1:0] i_quiesce_loss,
 
@@ -89,6 +90,7 @@ module mbst_sched_eval
     logic window_ok;
     logic lock_ok;
     logic timed_out;
+    logic stuck;
 
     assign partition_kind = i_kind[position] == KIND_LBIST || i_kind[position] == KIND_MBIST;
     assign osc_kind = !partition_kind;
@@ -99,6 +101,7 @@ module mbst_sched_eval
     assign over_budget = SUM_W'(i_weight[position]) > SUM_W'(i_budget);
 
     assign timed_out = partition_kind ? i_target_timed_out[target] : i_osc_timed_out;
+    assign stuck = i_kind[position] == KIND_LBIST && i_capture_stuck[target];
     assign window_ok = osc_kind || i_window_open[target];
     assign lock_ok = !(i_kind[position] == KIND_LBIST && i_at_speed[position] && i_lock_hold);
 
@@ -120,6 +123,8 @@ module mbst_sched_eval
         skip_cause[position] = CAUSE_NONE;
       end else if (timed_out) begin
         skip_cause[position] = CAUSE_TARGET_TIMED_OUT;
+      end else if (stuck) begin
+        skip_cause[position] = CAUSE_CAPTURE_STUCK;
       end else if (partition_kind && i_quiesce_mark[target]) begin
         skip_cause[position] = i_quiesce_loss[target] ? CAUSE_QUIESCE_LOSS : CAUSE_QUIESCE_TIMEOUT;
       end else if (over_budget && !i_any_busy) begin
@@ -135,7 +140,7 @@ module mbst_sched_eval
     // window requests from candidates that can still start
     always_comb begin
       want[position] = '0;
-      if (i_valid[position] && partition_kind && !i_bad[position] && !timed_out &&
+      if (i_valid[position] && partition_kind && !i_bad[position] && !timed_out && !stuck &&
           !i_quiesce_mark[target] && !over_budget) begin
         want[position][target] = 1'b1;
       end

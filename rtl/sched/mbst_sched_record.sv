@@ -18,6 +18,7 @@ module mbst_sched_record
     input logic [NUM_SLOTS-1:0][ENTRY_W-1:0] i_slot_entry,
     input logic [NUM_SLOTS-1:0] i_slot_run,
     input logic [NUM_SLOTS-1:0] i_slot_retry_enable,
+    input logic [NUM_SLOTS-1:0] i_slot_stuck,
     input test_kind_e [NUM_SLOTS-1:0] i_slot_kind,
     input logic [NUM_SLOTS-1:0][PART_W-1:0] i_slot_target,
     input cause_e [NUM_SLOTS-1:0] i_slot_cause,
@@ -132,7 +133,7 @@ module mbst_sched_record
 
   // verdict on the completion
   assign run = i_slot_run[comp_slot_r];
-  assign retry_wanted = !run &&
+  assign retry_wanted = !run && !i_slot_stuck[comp_slot_r] &&
       (i_slot_retry_enable[comp_slot_r] || (REPAIR_EN && comp_done_r.new_repair));
 
   always_comb begin
@@ -141,7 +142,10 @@ module mbst_sched_record
     cause  = comp_done_r.cause;
     case (comp_done_r.status)
       DONE_PASS: status = run ? STATUS_RETRIED : STATUS_PASS;
-      DONE_FAIL: retry = retry_wanted && comp_done_r.cause != CAUSE_LOCK_LOSS;
+      DONE_FAIL: begin
+        retry = retry_wanted && comp_done_r.cause != CAUSE_LOCK_LOSS &&
+            comp_done_r.cause != CAUSE_CAPTURE_TIMEOUT;
+      end
       DONE_SKIPPED: status = STATUS_SKIPPED;
       default: begin
         cause = i_slot_cause[comp_slot_r];

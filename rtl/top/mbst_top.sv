@@ -326,6 +326,7 @@ module mbst_top
     .i_clksel_timeout(clksel_timeout),
     .i_quiesce_lost(quiesce_lost),
     .i_quiesce_timeout(quiesce_timeout),
+    .i_capture_stuck(capture_stuck),
     .o_window_request(window_request),
     .i_window_open(window_open),
     .o_partition_busy(partition_busy),
