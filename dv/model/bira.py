@@ -162,6 +162,13 @@ FUSE_CONFLICT = "conflict"
 MACROS = rec.NUM_GROUPS * rec.GROUP_MACROS
 
 
+def seal(word):
+    """The word with the CRC of its bits [95:0], as zlib computes it."""
+    import zlib
+
+    return rec.REPAIR_LAYOUT.set(word, "crc", zlib.crc32((word & ((1 << 96) - 1)).to_bytes(12, "little")))
+
+
 def fuse_word_fault(word, address_width=rec.MEM_ADDR_WIDTH, data_width=rec.MEM_DATA_WIDTH, macros=MACROS):
     """Why a fuse word is corrupt on its own, None when it passes its checks. Only the valid
     slots are checked."""

@@ -123,10 +123,6 @@ def test_chain_words_and_fuse_word():
     assert rec.repair_crc_ok(word) and rec.Repair.unpack(word) == repairs[5]
 
 
-def seal(word):
-    return rec.REPAIR_LAYOUT.set(word, "crc", zlib.crc32((word & (1 << 96) - 1).to_bytes(12, "little")))
-
-
 def fuse(macro, rows=(), columns=(), **reserved):
     repair = rec.Repair.empty(macro)
     for slot, row in rows:
@@ -147,7 +143,8 @@ def test_fuse_word_checks():
     # a slot whose valid bit is clear is not checked
     word = rec.REPAIR_LAYOUT.pack(fuse(3), col1=255, row1=0xFFF)
     assert bira.fuse_word_fault(word) == bira.FUSE_CRC
-    assert bira.fuse_word_fault(seal(word)) is None
+    assert bira.fuse_word_fault(bira.seal(word)) is None
+    assert bira.seal(word) >> 96 == zlib.crc32((word & (1 << 96) - 1).to_bytes(12, "little"))
     # rows are checked against the address width of the build
     assert bira.fuse_word_fault(fuse(3, rows=[(1, 1 << 10)]), address_width=10) == bira.FUSE_ROW
     assert bira.fuse_word_fault(fuse(3, rows=[(1, (1 << 10) - 1)]), address_width=10) is None
