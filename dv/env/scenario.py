@@ -387,6 +387,18 @@ class Scenario:
         self.entries.append(entry)
         return len(self.entries) - 1
 
+    def share_faults(self):
+        """Give every MBIST entry the faults of all MBIST entries of its group. The bench keeps one
+        memory model per group, which each entry configures, so the entries of a group must test
+        macros apart and share one geometry."""
+        faults = {}
+        for entry in self.entries:
+            if entry.kind == rec.KIND_MBIST:
+                faults.setdefault(entry.group, {}).update(entry.faults)
+        for entry in self.entries:
+            if entry.kind == rec.KIND_MBIST:
+                entry.faults = dict(faults[entry.group])
+
     @property
     def fuse_trim(self):
         coarse, fine, temp = self.fuse_codes

@@ -151,18 +151,10 @@ def program_scenario():
         group, block = number % CLASS_GROUPS, number // CLASS_GROUPS
         placed[number] = (repairable_entry(rng, group, block, variant, scenario), variant_note(variant))
 
-    # a group's entries share one memory model, so each carries the faults of the whole group
-    for group in range(CLASS_GROUPS):
-        faults = {}
-        for entry, _ in placed.values():
-            if entry.group == group:
-                faults.update(entry.faults)
-        for entry, _ in placed.values():
-            if entry.group == group:
-                entry.faults = dict(faults)
     for number in sorted(placed):
         entry, note = placed[number]
         notes[scenario.add(entry)] = note
+    scenario.share_faults()
 
     notes[scenario.add(MbistEntry(
         12, first_macro=0, last_macro=2, address_bits=5, column_bits=1, latency=3, repair=True, retry=True,

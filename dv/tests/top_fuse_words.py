@@ -131,6 +131,7 @@ def row_scenario():
     ))
     scenario.add(MbistEntry(group, first_macro=2, last_macro=2, address_bits=5, column_bits=1, latency=2, repair=True,
                             faults={2: row_cells(0, (30, 31, 32, 33, 34))}))
+    scenario.share_faults()
     notes = {0: "row past the macro, unrepairable", 1: "row past the macro, repaired"}
     return scenario, notes
 
