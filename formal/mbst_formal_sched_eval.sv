@@ -28,6 +28,7 @@ module mbst_formal_sched_eval
     input logic       [NUM_PARTITIONS-1:0]               i_window_open,
     input logic       [NUM_PARTITIONS-1:0]               i_target_timed_out,
     input logic                                          i_osc_timed_out,
+    input logic       [NUM_PARTITIONS-1:0]               i_capture_stuck,
     input logic       [NUM_PARTITIONS-1:0]               i_quiesce_mark,
     input logic       [NUM_PARTITIONS-1:0]               i_quiesce_loss
 );
@@ -64,6 +65,7 @@ module mbst_formal_sched_eval
       .i_window_open      (i_window_open),
       .i_target_timed_out (i_target_timed_out),
       .i_osc_timed_out    (i_osc_timed_out),
+      .i_capture_stuck    (i_capture_stuck),
       .i_quiesce_mark     (i_quiesce_mark),
       .i_quiesce_loss     (i_quiesce_loss),
       .o_ready            (ready),
@@ -93,6 +95,7 @@ module mbst_formal_sched_eval
   logic engine_free_r;
   logic osc_busy_r;
   logic [NUM_PARTITIONS-1:0] window_open_r;
+  logic [NUM_PARTITIONS-1:0] capture_stuck_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -113,6 +116,7 @@ module mbst_formal_sched_eval
     engine_free_r       <= i_engine_free;
     osc_busy_r          <= i_osc_busy;
     window_open_r       <= i_window_open;
+    capture_stuck_r     <= i_capture_stuck;
   end
 
   // conditions of an eligible start, from the previous inputs
@@ -121,6 +125,7 @@ module mbst_formal_sched_eval
   logic [DEPTH-1:0] partition_free;
   logic [DEPTH-1:0] slot_free;
   logic [DEPTH-1:0] window_ok;
+  logic [DEPTH-1:0] channel_ok;
   logic [DEPTH-1:0] older_starved;
   logic             reserved;
 
@@ -136,6 +141,8 @@ module mbst_formal_sched_eval
     assign slot_free[position] = kind_r[position] == KIND_MBIST ? engine_free_r :
         kind_r[position] == KIND_LBIST ? 1'b1 : !osc_busy_r;
     assign window_ok[position] = !partition_kind || window_open_r[target_r[position]];
+    assign channel_ok[position] = kind_r[position] != KIND_LBIST ||
+        !capture_stuck_r[target_r[position]];
 
     always_comb begin
       older_starved[position] = 1'b0;
@@ -157,6 +164,7 @@ module mbst_formal_sched_eval
           start_partition_free : assert (partition_free[position]);
           start_slot_free : assert (slot_free[position]);
           start_window_open : assert (window_ok[position]);
+          start_not_stuck : assert (channel_ok[position]);
         end
         if (ready[position]) begin
           // every dispatch, skip or start, has a reservation and a valid entry
@@ -205,6 +213,8 @@ module mbst_formal_sched_eval
     assert property (start[position] |-> slot_free[position]);
     start_window_open_a :
     assert property (start[position] |-> window_ok[position]);
+    start_not_stuck_a :
+    assert property (start[position] |-> channel_ok[position]);
     ready_reserved_a :
     assert property (ready[position] |-> reserved && valid_r[position]);
     ready_fair_a :

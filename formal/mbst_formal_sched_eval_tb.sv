@@ -30,6 +30,7 @@ module mbst_formal_sched_eval_tb
   logic       [NUM_PARTITIONS-1:0]               window_open;
   logic       [NUM_PARTITIONS-1:0]               target_timed_out;
   logic                                          osc_timed_out;
+  logic       [NUM_PARTITIONS-1:0]               capture_stuck;
   logic       [NUM_PARTITIONS-1:0]               quiesce_mark;
   logic       [NUM_PARTITIONS-1:0]               quiesce_loss;
 
@@ -55,6 +56,7 @@ module mbst_formal_sched_eval_tb
       .i_window_open      (window_open),
       .i_target_timed_out (target_timed_out),
       .i_osc_timed_out    (osc_timed_out),
+      .i_capture_stuck    (capture_stuck),
       .i_quiesce_mark     (quiesce_mark),
       .i_quiesce_loss     (quiesce_loss)
   );
@@ -80,6 +82,7 @@ module mbst_formal_sched_eval_tb
   logic counting;
   int   starts;
   int   skips;
+  int   stuck_skips;
 
   initial begin
     counting = 1'b0;
@@ -115,24 +118,37 @@ module mbst_formal_sched_eval_tb
       window_open       <= ~sparse(4);
       target_timed_out  <= sparse(16);
       osc_timed_out     <= $urandom_range(15) == 0;
+      capture_stuck     <= sparse(8);
       quiesce_mark      <= sparse(16);
       quiesce_loss      <= sparse(2);
     end
-    $display("eligibility: %0d starts and %0d skips reported", starts, skips);
-    if (starts == 0 || skips == 0) begin
+    $display("eligibility: %0d starts and %0d skips reported, %0d of them for a stuck channel",
+             starts, skips, stuck_skips);
+    if (starts == 0 || skips == 0 || stuck_skips == 0) begin
       $fatal(1, "eligibility: stimulus missed a case");
     end
     $finish;
   end
 
   // case counts
+  logic [DEPTH-1:0] stuck_skip;
+
+  always_comb begin
+    for (int position = 0; position < DEPTH; position++) begin
+      stuck_skip[position] = u_harness.ready[position] && u_harness.skip[position] &&
+          u_harness.skip_cause[position] == CAUSE_CAPTURE_STUCK;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!counting) begin
       starts <= 0;
-      skips  <= 0;
+      skips <= 0;
+      stuck_skips <= 0;
     end else if (rst_n) begin
       starts <= starts + $countones(u_harness.start);
-      skips  <= skips + $countones(u_harness.ready & u_harness.skip);
+      skips <= skips + $countones(u_harness.ready & u_harness.skip);
+      stuck_skips <= stuck_skips + $countones(stuck_skip);
     end
   end
 

@@ -39,6 +39,9 @@ CAUSE_OVER_BUDGET = rec.CAUSE_OVER_BUDGET
 CAUSE_TOLERANCE = rec.CAUSE_TOLERANCE
 CAUSE_LIMIT = rec.CAUSE_LIMIT
 CAUSE_CLKSEL_TIMEOUT = rec.CAUSE_CLKSEL_TIMEOUT
+CAUSE_CAPTURE_TIMEOUT = rec.CAUSE_CAPTURE_TIMEOUT
+# cause table of the interface specification, not yet in the model's record constants
+CAUSE_CAPTURE_STUCK = 15
 
 SESSION_OFFLINE, SESSION_IDLE, SESSION_ONLINE = rec.SESSION_OFFLINE, rec.SESSION_IDLE, rec.SESSION_ONLINE
 
@@ -63,6 +66,11 @@ ABORT_EVENTS = {
     "clksel_timeout": (FAIL, CAUSE_CLKSEL_TIMEOUT),
     "quiesce_lost": (FAIL, CAUSE_QUIESCE_LOSS),
 }
+
+# A run whose capture channel sticks: the stand-in raises the stuck
+# indication of its partition a number of cycles after the start and
+# completes two cycles later as failed with the given cause.
+CAPTURE_STUCK = "capture_stuck"
 
 
 @dataclass
@@ -106,11 +114,14 @@ def detail_of(entry, run):
     return (0xD0 << 80) | (entry << 8) | run
 
 
-def model_records(entries, budget, selected, quiesce=None, repair_en=True, osc_en=True):
+def model_records(entries, budget, selected, quiesce=None, repair_en=True, osc_en=True, stuck=None):
     """Records of one session. The schedules are built so that entries of one
     target run in index order, which makes the outcome independent of timing.
     quiesce is None, 'timeout' or 'loss' for the partition of an on-line
-    session."""
+    session. stuck is the set of partitions with a stuck capture channel,
+    which lasts until cold reset and grows with the session."""
+    if stuck is None:
+        stuck = set()
     records = {}
     timed_out = set()
     lost = False
@@ -129,6 +140,9 @@ def model_records(entries, budget, selected, quiesce=None, repair_en=True, osc_e
         if entry.target_key() in timed_out:
             records[index] = skip(CAUSE_TARGET_TIMED_OUT)
             continue
+        if entry.kind == KIND_LBIST and entry.target in stuck:
+            records[index] = skip(CAUSE_CAPTURE_STUCK)
+            continue
         if quiesce == "timeout" and entry.partition_kind():
             records[index] = skip(CAUSE_QUIESCE_TIMEOUT)
             continue
@@ -140,6 +154,13 @@ def model_records(entries, budget, selected, quiesce=None, repair_en=True, osc_e
             continue
 
         for run, outcome in enumerate(entry.runs):
+            if outcome[0] == CAPTURE_STUCK:
+                # never retried, and a capture timeout carries no detail
+                cause = outcome[2]
+                detail = 0 if cause == CAUSE_CAPTURE_TIMEOUT else detail_of(index, run)
+                stuck.add(entry.target)
+                records[index] = (entry.kind, target, FAIL, run + 1, cause, detail)
+                break
             if outcome[0] in ABORT_EVENTS:
                 status, cause = ABORT_EVENTS[outcome[0]]
                 detail = 0
@@ -208,6 +229,8 @@ class Bench:
         self.events = []
         # partition stand-ins
         self.quiesce_mode = {}
+        self.capture_stuck = 0
+        self.requested = 0
         self.request_age = [0] * NUM_PARTITIONS
         self.window_open = 0
         self.closing = 0
@@ -244,12 +267,14 @@ class Bench:
         dut.i_clksel_timeout.value = 0
         dut.i_quiesce_lost.value = 0
         dut.i_quiesce_timeout.value = 0
+        dut.i_capture_stuck.value = 0
         dut.i_window_open.value = 0
         dut.i_release_done.value = 0
         dut.i_rq_level.value = 0
 
     def start_session_records(self, online):
         self.records = []
+        self.requested = 0
         self.dispatch_order = []
         self.rq_level = 0
         self.online = online
@@ -259,6 +284,8 @@ class Bench:
         if run == 1:
             return False
         item = self.entries[entry]
+        if outcome[0] == CAPTURE_STUCK:
+            return False
         if outcome[0] in ABORT_EVENTS:
             return outcome[0] == "watchdog" and bool(item.retry)
         return outcome[0] == DONE_FAIL and bool(item.retry or (outcome[2] and self.repair_en))
@@ -271,6 +298,8 @@ class Bench:
         item = self.entries[entry]
         assert desc == item.desc(entry), f"entry {entry}: wrong descriptor"
         assert online == self.online, f"entry {entry}: wrong online flag"
+        if item.kind == KIND_LBIST:
+            assert not self.capture_stuck >> item.target & 1, f"entry {entry}: LBIST on a stuck channel"
         if run == 1:
             assert entry in self.retries, f"entry {entry}: second run not asked for"
             assert slot == self.first_slot[entry], f"entry {entry}: retry on another slot"
@@ -299,7 +328,13 @@ class Bench:
 
         outcome = item.runs[run]
         state = Slot(entry, run, outcome, item.cycles or self.rng.randint(2, 24))
-        if outcome[0] in ABORT_EVENTS:
+        if outcome[0] == CAPTURE_STUCK:
+            _, delay, cause = outcome
+            self.events.append((self.cycle + delay, CAPTURE_STUCK, item.target))
+            state.countdown = delay + 2
+            detail = 0 if cause == CAUSE_CAPTURE_TIMEOUT else detail_of(entry, run)
+            state.payload = DONE_FAIL | (cause << 2) | (detail << 7)
+        elif outcome[0] in ABORT_EVENTS:
             # the run hangs until the scheduler aborts it
             if outcome[0] != "quiesce_lost":
                 self.events.append((self.cycle + outcome[1], outcome[0], slot))
@@ -399,6 +434,8 @@ class Bench:
                 self.closing |= 1 << where
             elif name == "quiesce_timeout":
                 quiesce_timeout |= 1 << where
+            elif name == CAPTURE_STUCK:
+                self.capture_stuck |= 1 << where
             else:
                 lock[name] = 1
         dut.i_watchdog_expired.value = watchdog
@@ -407,6 +444,7 @@ class Bench:
         dut.i_clksel_timeout.value = lock["clksel_timeout"]
         dut.i_quiesce_lost.value = quiesce_lost
         dut.i_quiesce_timeout.value = quiesce_timeout
+        dut.i_capture_stuck.value = self.capture_stuck
 
         # result queue, whose level counts a push or a pop from the next cycle
         dut.i_rq_level.value = self.rq_level
@@ -427,6 +465,7 @@ class Bench:
         # partition stand-ins: a window opens a few cycles after its request,
         # or times out, and a window that lost its quiesce closes once idle
         request = int(dut.o_window_request.value)
+        self.requested |= request
         busy = int(dut.o_partition_busy.value)
         for partition in range(NUM_PARTITIONS):
             if request >> partition & 1:
@@ -914,6 +953,54 @@ async def reduced_build(dut):
     assert int(dut.o_start_valid.value) == 0
 
 
+@cocotb.test()
+async def capture_stuck(dut):
+    """An LBIST whose capture channel sticks is not retried, whether it ends
+    with a capture timeout or with a mismatch found while its last capture was
+    in flight. Later LBIST entries of the partition are skipped with cause
+    capture stuck in this and later sessions, without a window request, while
+    MBIST of the group runs. In a later on-line session the window of the
+    partition times out, and its MBIST is skipped with quiesce timeout."""
+    budget = 8
+    entries = [
+        Entry(KIND_LBIST, 3, 2, retry=1, runs=[(CAPTURE_STUCK, 12, CAUSE_CAPTURE_TIMEOUT), OK]),
+        Entry(KIND_LBIST, 3, 2, retry=1),
+        Entry(KIND_MBIST, 3, 2, runs=[MISMATCH]),
+        Entry(KIND_LBIST, 4, 2, retry=1, runs=[(CAPTURE_STUCK, 9, CAUSE_MISMATCH), OK]),
+        Entry(KIND_MBIST, 4, 2),
+        Entry(KIND_LBIST, 3, 2),
+        Entry(KIND_LBIST, 5, 2, retry=1, runs=[MISMATCH, OK]),
+        Entry(KIND_LBIST, 3, 2, offline=0, online=1),
+        Entry(KIND_MBIST, 3, 2, offline=0, online=1),
+        Entry(KIND_LBIST, 4, 2, offline=0, online=1, retry=1),
+    ]
+    stuck = set()
+    bench = await start_bench(dut, entries, budget, seed=43)
+    await offline_session(bench)
+    expected = model_records(entries, budget, offline, stuck=stuck)
+    assert stuck == {3, 4}
+    assert expected[1][4] == CAUSE_CAPTURE_STUCK and expected[2][2] == FAIL
+    check_session(bench, expected, online=0)
+    tested, failed = partition_status(entries, expected)
+    assert int(dut.o_partition_tested.value) == tested
+    assert int(dut.o_partition_failed.value) == failed
+
+    # the window of a stuck partition cannot open, so its request times out
+    bench.quiesce_mode = {3: "timeout"}
+    await bench.online_session(3)
+    expected = model_records(entries, budget, online_for(3), quiesce="timeout", stuck=stuck)
+    assert expected[7][4] == CAUSE_CAPTURE_STUCK and expected[8][4] == CAUSE_QUIESCE_TIMEOUT
+    check_session(bench, expected, online=1)
+
+    # a session of LBIST entries of a stuck partition asks for no window
+    bench.quiesce_mode = {}
+    await bench.online_session(4)
+    expected = model_records(entries, budget, online_for(4), stuck=stuck)
+    check_session(bench, expected, online=1)
+    assert bench.requested == 0, f"window requests {bench.requested:#x}"
+    assert int(dut.o_partition_tested.value) == 0
+
+
 DEFAULT_TESTS = [
     "quiet_after_reset",
     "offline_then_online",
@@ -926,6 +1013,7 @@ DEFAULT_TESTS = [
     "schedule_parity",
     "window_parity",
     "reservation_upset",
+    "capture_stuck",
 ]
 
 SOURCES = ["rtl/common/common.f", "rtl/sched/sched.f"]

@@ -187,8 +187,8 @@ class Bench:
         dut.i_config.value = pack_config(budget=budget)
         for name in ("i_online_cmd", "i_sched_write", "i_sched_write_index", "i_sched_write_desc", "i_boot_status",
                      "i_repair_ready", "i_done_valid", "i_done", "i_watchdog_expired", "i_lock_lost",
-                     "i_lock_timeout", "i_clksel_timeout", "i_quiesce_lost", "i_quiesce_timeout", "i_window_open",
-                     "i_release_done", "i_rq_level"):
+                     "i_lock_timeout", "i_clksel_timeout", "i_quiesce_lost", "i_quiesce_timeout", "i_capture_stuck",
+                     "i_window_open", "i_release_done", "i_rq_level"):
             getattr(dut, name).value = 0
         for _ in range(5):
             await RisingEdge(dut.i_clk)
