@@ -277,3 +277,17 @@ defects that review found, each fixed in the design.
      - The count is cleared in the first cycle in which no slot is busy and
        no record waits to be pushed, and the session continues.
      - ``test_sched_smoke.reservation_upset``
+   * - CR-12
+     - After a capture timeout the partition's capture channel stayed stuck
+       until cold reset, yet a retry of the test and later LBIST entries on
+       the partition, in the same session or a later one, were still
+       started against it.
+     - medium
+     - A run that ends once its partition's channel is stuck, cause capture
+       timeout included, is never retried. The scheduler marks the partition
+       until cold reset and skips every later LBIST entry on it with the new
+       cause capture stuck (15), without a window request. MBIST of the
+       group is not affected.
+     - ``top_stuck_channel.stuck_channel_offline``,
+       ``top_stuck_channel.stuck_channel_online``,
+       ``test_sched_smoke.capture_stuck``

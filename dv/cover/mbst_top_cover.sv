@@ -138,6 +138,9 @@ module mbst_top_cover
   cp_skip_lock_timeout :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     push_valid && push_record.status == STATUS_SKIPPED && push_record.cause == CAUSE_LOCK_TIMEOUT);
+  cp_skip_capture_stuck :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    push_valid && push_record.status == STATUS_SKIPPED && push_record.cause == CAUSE_CAPTURE_STUCK);
 
   // abort and failure causes
   cp_abort_lock_loss :
