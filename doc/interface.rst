@@ -444,14 +444,39 @@ a half-loaded repair chain.
 Fuse load and program requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Fuse words are taken on ``i_fuse_valid`` and ``o_fuse_ready`` both high.
-The load ends at the first cycle with ``i_fuse_done`` high and
+Fuse words are taken on ``i_fuse_valid`` and ``o_fuse_ready`` both high,
+one at a time. ``o_fuse_ready`` is low for the 6 cycles after a word is
+taken, while the word is checked and compared with the word already stored
+for its macro, or for 2 cycles when the word fails its own checks (section
+Repair word). The load ends at the first cycle with ``i_fuse_done`` high and
 ``i_fuse_valid`` low, or at a boot watchdog expiry, after which
-``o_fuse_ready`` stays low. In the reduced build ``o_fuse_ready`` stays low
-and the load is complete at once.
+``o_fuse_ready`` stays low. A word taken before the end is still checked and
+stored, and the load is done (``FUSE_STATUS``) once it is. In the reduced
+build ``o_fuse_ready`` stays low and the load is complete at once.
 
 A fuse program request is held on ``o_fuse_prog_valid`` with
-``o_fuse_prog_data`` until ``i_fuse_prog_ready``.
+``o_fuse_prog_data`` until ``i_fuse_prog_ready``. It is taken at a rising
+edge of ``i_clk`` with both high. Requests are released when the repair
+logic takes the end of a passing verifying run (section Repair), and
+``FUSE_CTRL`` is read at that moment only, once for each test. The enable in
+effect is the value of the last ``FUSE_CTRL`` write whose APB transfer ended
+(``o_pready`` high) at least 2 cycles earlier. The moment lies after the
+last read of the verifying run and before the test's record is pushed, so a
+write made before the verifying run ends, in the first run included,
+decides the test, and a write made after the record is in the result queue
+issues no request for it. Clearing the enable does not withdraw requests
+already released, and those are all sent.
+
+A core reset withdraws every request. ``o_fuse_prog_valid`` is low from the
+first rising edge of ``i_clk`` with ``i_rst_n`` low, whether or not
+``i_fuse_prog_ready`` came, and released requests that were not yet on the
+port are lost too. A request taken at that first edge was transferred. The
+fuse controller must accept a valid that falls without a ready and must not
+program any part of such a request. The repair RAM is cleared by the reset,
+so the next boot loads only the words the fuse controller holds. The macro
+then comes up with its earlier fuse repair, and its new repair is allocated
+and requested again only when a later test finds the fault again, with
+programming enabled when that test's verifying run ends.
 
 Soft-repair chain
 ~~~~~~~~~~~~~~~~~
@@ -829,12 +854,12 @@ register returns PSLVERR and changes nothing.
      - FUSE_CTRL
      - RW, lock
      - 0
-     - [0] fuse programming enable
+     - [0] fuse programming enable, read at the end of each verifying run
    * - 0x064
      - FUSE_STATUS
      - RO
      - 0
-     - [0] fuse load done, [15:8] corrupt fuse words
+     - [0] fuse load done, [15:8] corrupt fuse words (saturates at 255)
    * - 0x068
      - TRIM_STATUS
      - RO
@@ -1376,8 +1401,40 @@ A fuse word and a repair RAM word have the same 128-bit layout.
    * - 127:96
      - CRC-32 over bytes 0 to 11 (bits [95:0])
 
-A fuse word whose CRC does not match is dropped with the corrupt-fuse fault
-and counted in ``FUSE_STATUS``, and its macro gets no repair.
+The fuse words are checked in the order they are taken. A word is corrupt
+when any of the following holds:
+
+- its CRC does not match,
+- a reserved bit is set,
+- a valid spare column names bit ``MEM_DATA_WIDTH`` (144) or higher,
+- a valid spare row has a bit set at or above bit ``MEM_ADDR_WIDTH``,
+- the macro field is ``NUM_GROUPS`` times ``GROUP_MACROS`` or more.
+
+A corrupt word is dropped. It raises the corrupt-fuse fault, is counted in
+``FUSE_STATUS`` and changes no repair. Only these fields are checked. The
+row or bit of a slot whose valid bit is clear may hold any value and is
+kept, and two slots may name the same spare. In the default build the row
+field is as wide as ``MEM_ADDR_WIDTH``, so no row fails its check there.
+
+The controller does not know the size of each macro. A valid spare row at or
+past the last row of a smaller macro (rows are addresses shifted right by
+the test's column bits) passes the checks and is loaded. It takes one of
+the macro's spare rows, both in the collar and in the repair analysis, and
+never matches an address the macro uses, so it repairs nothing and the
+macro has one spare row fewer for new repairs. A spare column at or past
+the data width of a narrower macro is loaded in the same way.
+
+A word that passes the checks is compared with the word stored for its
+macro earlier in the same load. It replaces that word when every valid
+spare of the stored word is also valid in the same slot of the new word,
+with the same row or bit. Otherwise the stored word is cleared, so the
+macro gets no repair from either word, and the new word counts as corrupt
+(fault and ``FUSE_STATUS``). A later word for the macro is compared with
+the cleared word, which has no spares, and is loaded. A macro without a
+stored word takes its first good word. The fuse controller must send the
+words of one macro in the order in which they were programmed, because a
+program request carries the whole word, the spares of the earlier words
+included.
 
 Oscillator trim
 ---------------
