@@ -12,6 +12,7 @@ module mbst_top_cover
   input logic i_rvalid,
   input logic i_fuse_valid,
   input logic o_fuse_prog_valid,
+  input logic i_fuse_prog_ready,
   input logic [NUM_GROUPS-1:0] o_mem_en,
   input logic [NUM_PARTITIONS-1:0] o_shift,
   input logic push_valid,
@@ -250,6 +251,9 @@ module mbst_top_cover
   cp_core_reset_in_fuse_load :
   cover property (@(posedge i_clk)
     !i_rst_n && $past(i_rst_n) && $past(i_fuse_valid));
+  cp_core_reset_in_fuse_program :
+  cover property (@(posedge i_clk)
+    !i_rst_n && $past(i_rst_n) && $past(o_fuse_prog_valid) && !$past(i_fuse_prog_ready));
   cp_core_reset_in_march :
   cover property (@(posedge i_clk)
     !i_rst_n && $past(i_rst_n) && $past(|o_mem_en));

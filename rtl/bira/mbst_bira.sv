@@ -2,7 +2,9 @@ module mbst_bira #(
     parameter bit REPAIR_EN = 1'b1,
     parameter int NUM_GROUPS = mbst_pkg::NUM_GROUPS,
     parameter int GROUP_MACROS = mbst_pkg::GROUP_MACROS,
-    parameter int NUM_ENGINES = mbst_pkg::NUM_ENGINES
+    parameter int NUM_ENGINES = mbst_pkg::NUM_ENGINES,
+    parameter int MEM_ADDR_WIDTH = mbst_pkg::MEM_ADDR_WIDTH,
+    parameter int MEM_DATA_WIDTH = mbst_pkg::MEM_DATA_WIDTH
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -97,9 +99,10 @@ module mbst_bira #(
     logic parity_fault_r;
 
     // fuse and boot shift
-    logic fuse_write_req;
-    logic [WORD_INDEX_W-1:0] fuse_write_addr;
-    logic [95:0] fuse_write_data;
+    logic fuse_load_req;
+    logic fuse_load_write;
+    logic [WORD_INDEX_W-1:0] fuse_load_addr;
+    logic [95:0] fuse_load_data;
     logic fuse_load_done;
     logic fuse_crc_fault;
     boot_state_e boot_state_r;
@@ -138,10 +141,10 @@ module mbst_bira #(
         address[index] = '0;
         payload[index] = '0;
       end
-      request[0] = fuse_write_req;
-      write[0]   = 1'b1;
-      address[0] = fuse_write_addr;
-      payload[0] = fuse_write_data;
+      request[0] = fuse_load_req;
+      write[0]   = fuse_load_write;
+      address[0] = fuse_load_addr;
+      payload[0] = fuse_load_data;
       for (int group = 0; group < NUM_GROUPS; group++) begin
         request[CHAIN_BASE+group] = chain_req[group];
         address[CHAIN_BASE+group] = WORD_INDEX_W'(group * GROUP_MACROS)
@@ -278,8 +281,10 @@ module mbst_bira #(
 
     // fuse load and program requests
     mbst_bira_fuse #(
-        .NUM_GROUPS  (NUM_GROUPS),
-        .GROUP_MACROS(GROUP_MACROS)
+        .NUM_GROUPS(NUM_GROUPS),
+        .GROUP_MACROS(GROUP_MACROS),
+        .MEM_ADDR_WIDTH(MEM_ADDR_WIDTH),
+        .MEM_DATA_WIDTH(MEM_DATA_WIDTH)
     ) u_fuse (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
@@ -291,10 +296,12 @@ module mbst_bira #(
         .o_load_done(fuse_load_done),
         .o_bad_count(o_fuse_bad_count),
         .o_crc_fault(fuse_crc_fault),
-        .o_write_req(fuse_write_req),
-        .o_write_addr(fuse_write_addr),
-        .o_write_data(fuse_write_data),
-        .i_write_grant(grant[0]),
+        .o_load_req(fuse_load_req),
+        .o_load_write(fuse_load_write),
+        .o_load_addr(fuse_load_addr),
+        .o_load_data(fuse_load_data),
+        .i_load_grant(grant[0]),
+        .i_load_valid(result_valid_r && result_tag_r == '0),
         .i_program_set(program_set),
         .i_program_clear(program_clear),
         .o_read_req(program_req),

@@ -1,6 +1,8 @@
 module mbst_bira_fuse #(
     parameter int NUM_GROUPS = mbst_pkg::NUM_GROUPS,
     parameter int GROUP_MACROS = mbst_pkg::GROUP_MACROS,
+    parameter int MEM_ADDR_WIDTH = mbst_pkg::MEM_ADDR_WIDTH,
+    parameter int MEM_DATA_WIDTH = mbst_pkg::MEM_DATA_WIDTH,
     localparam int WORDS = NUM_GROUPS * GROUP_MACROS,
     localparam int WORD_INDEX_W = $clog2(WORDS)
 ) (
@@ -17,11 +19,13 @@ module mbst_bira_fuse #(
     output logic [7:0] o_bad_count,
     output logic o_crc_fault,
 
-    // repair RAM writes of the load
-    output logic o_write_req,
-    output logic [WORD_INDEX_W-1:0] o_write_addr,
-    output logic [95:0] o_write_data,
-    input logic i_write_grant,
+    // repair RAM accesses of the load
+    output logic o_load_req,
+    output logic o_load_write,
+    output logic [WORD_INDEX_W-1:0] o_load_addr,
+    output logic [95:0] o_load_data,
+    input logic i_load_grant,
+    input logic i_load_valid,
 
     // program requests
     input logic [WORDS-1:0] i_program_set,
@@ -41,6 +45,15 @@ module mbst_bira_fuse #(
 
   localparam int MACRO_INDEX_W = GROUP_MACROS > 1 ? $clog2(GROUP_MACROS) : 1;
   localparam int GROUP_INDEX_W = NUM_GROUPS > 1 ? $clog2(NUM_GROUPS) : 1;
+  localparam int ROW_FIELD_W = $bits(spare_row_t) - 1;
+
+  typedef enum logic [2:0] {
+    LOAD_TAKE,
+    LOAD_CHECK,
+    LOAD_READ,
+    LOAD_WAIT,
+    LOAD_WRITE
+  } load_state_e;
 
   typedef enum logic [2:0] {
     PROGRAM_IDLE,
@@ -50,62 +63,155 @@ module mbst_bira_fuse #(
     PROGRAM_HOLD
   } program_state_e;
 
+  // row bits at or above MEM_ADDR_WIDTH, none in the default build
+  function automatic logic [ROW_FIELD_W-1:0] row_high_mask();
+    logic [ROW_FIELD_W-1:0] mask;
+    for (int bit_index = 0; bit_index < ROW_FIELD_W; bit_index++) begin
+      mask[bit_index] = bit_index >= MEM_ADDR_WIDTH;
+    end
+    return mask;
+  endfunction
+
+  localparam logic [ROW_FIELD_W-1:0] ROW_HIGH = row_high_mask();
+
+  function automatic logic rows_too_high(input spare_row_t [SPARE_ROWS-1:0] rows);
+    logic found;
+    found = 1'b0;
+    for (int slot = 0; slot < SPARE_ROWS; slot++) begin
+      found = found | (rows[slot].valid && |(rows[slot].row & ROW_HIGH));
+    end
+    return found;
+  endfunction
+
+  function automatic logic columns_too_high(input spare_column_t [SPARE_COLUMNS-1:0] columns);
+    logic found;
+    found = 1'b0;
+    for (int slot = 0; slot < SPARE_COLUMNS; slot++) begin
+      found = found | (columns[slot].valid && int'(columns[slot].bit_index) >= MEM_DATA_WIDTH);
+    end
+    return found;
+  endfunction
+
+  // every valid spare of the stored word in the same slot of the new one
+  function automatic logic keeps_spares(input repair_t stored, input repair_t incoming);
+    logic keep;
+    keep = 1'b1;
+    for (int slot = 0; slot < SPARE_ROWS; slot++) begin
+      keep = keep & (!stored.rows[slot].valid || incoming.rows[slot] == stored.rows[slot]);
+    end
+    for (int slot = 0; slot < SPARE_COLUMNS; slot++) begin
+      keep = keep & (!stored.columns[slot].valid || incoming.columns[slot] == stored.columns[slot]);
+    end
+    return keep;
+  endfunction
+
   // load
+  load_state_e load_state_r;
+  load_state_e load_state_nxt;
   logic loading_r;
   logic ready_r;
-  logic word_valid_r;
+  logic accept;
   fuse_word_t word_r;
   logic [31:0] word_crc;
+  logic crc_ok_r;
+  logic reserved_bad_r;
+  logic column_bad_r;
+  logic row_bad_r;
+  logic macro_bad_r;
   logic word_good;
-  logic check_valid_r;
-  logic check_good_r;
-  logic [WORD_INDEX_W-1:0] check_macro_r;
-  logic [95:0] check_data_r;
+  logic [MACRO_ID_W-1:0] check_macro_r;
+  repair_t check_repair_r;
+  repair_t load_repair;
+  logic keep_r;
+  logic drop;
+  fuse_reject_t reject;
   logic load_done_r;
   logic [7:0] bad_count_r;
   logic crc_fault_r;
   logic load_end;
 
   assign load_end = loading_r && ((i_fuse_done && !i_fuse_valid) || i_boot_watchdog_expired);
+  assign accept = ready_r && i_fuse_valid;
+  assign word_good = crc_ok_r && !reserved_bad_r && !column_bad_r && !row_bad_r && !macro_bad_r;
+
+  // one word at a time: check, read the stored word, write
+  always_comb begin
+    load_state_nxt = load_state_r;
+    drop = 1'b0;
+    reject = '0;
+    case (load_state_r)
+      LOAD_TAKE: begin
+        if (accept) begin
+          load_state_nxt = LOAD_CHECK;
+        end
+      end
+      LOAD_CHECK: begin
+        load_state_nxt = LOAD_READ;
+      end
+      LOAD_READ: begin
+        if (!word_good) begin
+          drop = 1'b1;
+          reject = '{
+              conflict: 1'b0,
+              macro: macro_bad_r,
+              row: row_bad_r,
+              column: column_bad_r,
+              reserved: reserved_bad_r,
+              crc: !crc_ok_r
+          };
+          load_state_nxt = LOAD_TAKE;
+        end else if (i_load_grant) begin
+          load_state_nxt = LOAD_WAIT;
+        end
+      end
+      LOAD_WAIT: begin
+        if (i_load_valid) begin
+          load_state_nxt = LOAD_WRITE;
+        end
+      end
+      LOAD_WRITE: begin
+        if (i_load_grant) begin
+          drop = !keep_r;
+          reject.conflict = !keep_r;
+          load_state_nxt = LOAD_TAKE;
+        end
+      end
+      default: load_state_nxt = LOAD_TAKE;
+    endcase
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      load_state_r <= LOAD_TAKE;
       loading_r <= 1'b1;
       ready_r <= 1'b0;
-      word_valid_r <= 1'b0;
-      check_valid_r <= 1'b0;
       load_done_r <= 1'b0;
       bad_count_r <= '0;
       crc_fault_r <= 1'b0;
     end else begin
-      crc_fault_r <= 1'b0;
+      load_state_r <= load_state_nxt;
       if (load_end) begin
         loading_r <= 1'b0;
       end
-      ready_r <= loading_r && !load_end;
-      word_valid_r <= ready_r && i_fuse_valid;
-      check_valid_r <= word_valid_r;
-      if (check_valid_r && !check_good_r) begin
-        crc_fault_r <= 1'b1;
-        if (bad_count_r != 8'hFF) begin
-          bad_count_r <= bad_count_r + 1'b1;
-        end
+      ready_r <= loading_r && !load_end && load_state_nxt == LOAD_TAKE;
+      crc_fault_r <= drop;
+      if (drop && bad_count_r != 8'hFF) begin
+        bad_count_r <= bad_count_r + 1'b1;
       end
-      if (!loading_r && !word_valid_r && !check_valid_r) begin
+      if (!loading_r && load_state_r == LOAD_TAKE) begin
         load_done_r <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (ready_r && i_fuse_valid) begin
+    if (accept) begin
       word_r <= fuse_word_t'(i_fuse_data);
     end
   end
 
-  // The CRC result is registered before it reaches the write request, because
-  // the request feeds the repair RAM arbiter and through its grants the
-  // program state, a path that cannot take the CRC tree in the same cycle.
+  // The CRC tree ends in its own flop. The field checks are registered
+  // beside it, so they add nothing to the CRC path.
   mbst_bira_crc #(
       .BYTES(12)
   ) u_crc (
@@ -113,22 +219,28 @@ module mbst_bira_fuse #(
       .o_crc (word_crc)
   );
 
-  // Words naming a macro beyond the build are dropped like corrupt ones.
-  assign word_good = word_crc == word_r.crc && int'(word_r.macro) < WORDS;
-
   always_ff @(posedge i_clk) begin
-    if (word_valid_r) begin
-      check_good_r  <= word_good;
-      check_macro_r <= WORD_INDEX_W'(word_r.macro);
-      check_data_r  <= word_r[95:0];
+    if (load_state_r == LOAD_CHECK) begin
+      crc_ok_r <= word_crc == word_r.crc;
+      reserved_bad_r <= |{word_r.reserved_high, word_r.reserved_low};
+      column_bad_r <= columns_too_high(word_r.repair.columns);
+      row_bad_r <= rows_too_high(word_r.repair.rows);
+      macro_bad_r <= int'(word_r.macro) >= WORDS;
+      check_macro_r <= word_r.macro;
+      check_repair_r <= word_r.repair;
+    end
+    if (load_state_r == LOAD_WAIT && i_load_valid) begin
+      keep_r <= keeps_spares(i_read_data.repair, check_repair_r);
     end
   end
 
-  // The load has the top priority on the repair RAM and runs before any
-  // other requester, so every write is granted in its own cycle.
-  assign o_write_req  = check_valid_r && check_good_r;
-  assign o_write_addr = check_macro_r;
-  assign o_write_data = check_data_r;
+  // A conflicting word clears the stored one, which keeps its macro field
+  // and no spare. Reserved fields of a stored word are zero.
+  assign load_repair  = keep_r ? check_repair_r : '0;
+  assign o_load_req   = (load_state_r == LOAD_READ && word_good) || load_state_r == LOAD_WRITE;
+  assign o_load_write = load_state_r == LOAD_WRITE;
+  assign o_load_addr  = WORD_INDEX_W'(check_macro_r);
+  assign o_load_data  = {24'd0, check_macro_r, (64 - REPAIR_W)'(0), load_repair};
   assign o_fuse_ready = ready_r;
   assign o_load_done  = load_done_r;
   assign o_bad_count  = bad_count_r;
@@ -249,9 +361,33 @@ module mbst_bira_fuse #(
   assign o_fuse_prog_data = prog_data_r;
 
 `ifndef SYNTHESIS
-  a_write_granted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_write_req |-> i_write_grant)
-  else $error("mbst_bira_fuse: fuse word write not granted at once");
+  a_load_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_req |-> i_load_grant)
+  else $error("mbst_bira_fuse: fuse load access not granted at once");
+
+  // no repair from a dropped word
+  a_load_write_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_load_write |-> word_good && !columns_too_high(
+      load_repair.columns
+  ) && !rows_too_high(
+      load_repair.rows
+  ))
+  else $error("mbst_bira_fuse: repair RAM written from a corrupt fuse word");
+
+  a_conflict_clears :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_load_write && !keep_r |-> load_repair == '0)
+  else $error("mbst_bira_fuse: conflicting fuse word left spares in the repair RAM");
+
+  a_drop_reason :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop == (reject != '0))
+  else $error("mbst_bira_fuse: fuse word dropped without a reason, or kept with one");
+
+  a_drop_no_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_state_r == LOAD_READ && !word_good |=> !o_load_req)
+  else $error("mbst_bira_fuse: repair RAM accessed for a dropped fuse word");
 
   a_prog_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -259,6 +395,11 @@ module mbst_bira_fuse #(
       o_fuse_prog_data
   ))
   else $error("mbst_bira_fuse: program request dropped before it was taken");
+
+  // reset withdraws a waiting request and refuses words
+  a_prog_valid_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_fuse_prog_valid && !o_fuse_ready)
+  else $error("mbst_bira_fuse: program request or fuse ready in reset");
 `endif
 
 endmodule

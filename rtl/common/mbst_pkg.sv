@@ -361,6 +361,16 @@ package mbst_pkg;
 
   localparam int FUSE_W = $bits(fuse_word_t);
 
+  // reasons a fuse word is dropped at load
+  typedef struct packed {
+    logic conflict;
+    logic macro;
+    logic row;
+    logic column;
+    logic reserved;
+    logic crc;
+  } fuse_reject_t;
+
   typedef struct packed {
     logic [TEMP_W-1:0]   temp;
     logic [FINE_W-1:0]   fine;

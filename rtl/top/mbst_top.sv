@@ -526,7 +526,9 @@ module mbst_top
     .REPAIR_EN(REPAIR_EN),
     .NUM_GROUPS(NUM_GROUPS),
     .GROUP_MACROS(GROUP_MACROS),
-    .NUM_ENGINES(NUM_ENGINES)
+    .NUM_ENGINES(NUM_ENGINES),
+    .MEM_ADDR_WIDTH(MEM_ADDR_WIDTH),
+    .MEM_DATA_WIDTH(MEM_DATA_WIDTH)
   ) u_bira (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),

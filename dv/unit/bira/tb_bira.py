@@ -368,29 +368,93 @@ if REPAIR_EN:
 
     @cocotb.test()
     async def fuse_load_and_boot_shift(dut):
-        """Good and corrupt fuse words, then every chain shifted with the stored words."""
+        """Good and corrupt fuse words and several words for one macro, then every chain shifted
+        with the stored words."""
         bench = await new_bench(dut, seed=11)
         rng = bench.rng
+        free = list(range(256))
+        rng.shuffle(free)
         stored = {}
-        words = []
-        for macro_id in rng.sample(range(256), 40):
+        single = []
+        sequences = []
+        corrupt = 0
+
+        # good words
+        for _ in range(40):
+            macro_id = free.pop()
             repair = random_repair(rng)
-            words.append(fuse_word(macro_id, repair, reserved_high=rng.getrandbits(24)))
+            single.append(fuse_word(macro_id, repair))
             stored[macro_id] = repair.encode()
-        corrupt = []
-        for macro_id in rng.sample(sorted(set(range(256)) - set(stored)), 5):
-            word = fuse_word(macro_id, random_repair(rng, 1, 1))
-            word ^= 1 << rng.choice([rng.randrange(96), 96 + rng.randrange(32)])
-            corrupt.append(word)
-        words += corrupt
+
+        # a bad CRC, reserved bits, a spare column past the data width
+        for _ in range(5):
+            word = fuse_word(free.pop(), random_repair(rng, 1, 1))
+            single.append(word ^ (1 << rng.choice([rng.randrange(96), 96 + rng.randrange(32)])))
+        for _ in range(2):
+            single.append(fuse_word(free.pop(), random_repair(rng, 1, 1), reserved_high=1 << rng.randrange(24)))
+        for _ in range(2):
+            word = random_repair(rng, 1, 1)
+            word.macro = free.pop()
+            single.append(word.pack(reserved_low=rng.randint(1, 3)))
+        for _ in range(3):
+            repair = random_repair(rng, 1, 2)
+            repair.columns[rng.choice([s for s, c in enumerate(repair.columns) if c is not None])] = rng.randrange(
+                rec.MEM_DATA_WIDTH, 256
+            )
+            single.append(fuse_word(free.pop(), repair))
+        corrupt += 12
+
+        # a later word that keeps every spare of the earlier one replaces it
+        for _ in range(3):
+            macro_id = free.pop()
+            earlier = random_repair(rng, 1, 2)
+            later = earlier.copy()
+            later.rows[later.rows.index(None)] = rng.randrange(1 << 10)
+            later.columns[later.columns.index(None)] = rng.randrange(rec.MEM_DATA_WIDTH)
+            sequences.append([fuse_word(macro_id, earlier), fuse_word(macro_id, later)])
+            stored[macro_id] = later.encode()
+
+        # one that moves or drops a spare clears the macro, and a third word is loaded
+        for third in (False, False, True):
+            macro_id = free.pop()
+            earlier = random_repair(rng, 2, 2)
+            later = earlier.copy()
+            slot = rng.choice([s for s, c in enumerate(later.columns) if c is not None])
+            if rng.random() < 0.5:
+                later.columns[slot] = None
+            else:
+                later.columns[slot] = (later.columns[slot] + 1) % rec.MEM_DATA_WIDTH
+            words = [fuse_word(macro_id, earlier), fuse_word(macro_id, later)]
+            corrupt += 1
+            stored[macro_id] = 0
+            if third:
+                last = random_repair(rng, 1, 1)
+                words.append(fuse_word(macro_id, last))
+                stored[macro_id] = last.encode()
+            sequences.append(words)
+
+        # a corrupt later word leaves the earlier one
+        macro_id = free.pop()
+        earlier = random_repair(rng, 1, 1)
+        sequences.append([fuse_word(macro_id, earlier), fuse_word(macro_id, Repair.empty(), reserved_high=1)])
+        stored[macro_id] = earlier.encode()
+        corrupt += 1
+
+        # words of one macro keep their order
+        words = list(single)
         rng.shuffle(words)
+        for sequence in sequences:
+            places = sorted(rng.sample(range(len(words) + len(sequence)), len(sequence)))
+            for place, word in zip(places, sequence):
+                words.insert(place, word)
+
         assert int(dut.o_fuse_load_done.value) == 0
         await bench.load_fuses(words)
 
         assert len(bench.fuse_accepted) == len(words)
-        assert int(dut.o_fuse_bad_count.value) == len(corrupt)
+        assert int(dut.o_fuse_bad_count.value) == corrupt
         crc_events = [c for c, e in bench.fault_events if (e >> rec.FAULT_FUSE_CRC) & 1]
-        assert len(crc_events) == len(corrupt)
+        assert len(crc_events) == corrupt
         assert not [c for c, e in bench.fault_events if (e >> rec.FAULT_PARITY) & 1]
         assert int(dut.o_fuse_load_done.value) == 1
         assert int(dut.o_fuse_ready.value) == 0
@@ -398,6 +462,22 @@ if REPAIR_EN:
             assert len(bench.updates[group]) == 1, f"group {group}: {len(bench.updates[group])} updates"
             expected = [stored.get(group * rec.GROUP_MACROS + macro, 0) for macro in range(rec.GROUP_MACROS)]
             assert bench.collar_words(group) == expected, f"group {group}: chain content differs"
+        assert_clean(bench)
+
+    @cocotb.test()
+    async def fuse_words_one_at_a_time(dut):
+        """o_fuse_ready is low for 6 cycles after a stored word and 2 after a dropped one."""
+        bench = await new_bench(dut, seed=13)
+        bench.fuse_gap = 0.0
+        good = [fuse_word(macro_id, random_repair(bench.rng, 1, 1)) for macro_id in range(4)]
+        bad = [word ^ (1 << 100) for word in (fuse_word(macro_id, random_repair(bench.rng, 1, 1)) for macro_id in (8, 9))]
+        words = [good[0], good[1], bad[0], good[2], bad[1], bad[0], good[3]]
+        await bench.load_fuses(words)
+        cycles = [cycle for cycle, _ in bench.fuse_accepted]
+        gaps = [later - earlier for earlier, later in zip(cycles, cycles[1:])]
+        expected = [7 if word in good else 3 for word in words[:-1]]
+        assert gaps == expected, f"cycles between words {gaps}, expected {expected}"
+        assert int(dut.o_fuse_bad_count.value) == 3
         assert_clean(bench)
 
     @cocotb.test()

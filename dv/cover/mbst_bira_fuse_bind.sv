@@ -1,0 +1,1 @@
+bind mbst_bira_fuse mbst_bira_fuse_cover u_cover (.*);
