@@ -177,11 +177,10 @@ class SchedModel:
     A retry whose partition had a quiesce timeout or loss before it started is dropped. The entry
     then ends with one run, status fail, the quiesce cause and the first run's detail.
 
-    An LBIST run that ends after its partition's capture channel has stuck is never retried. The
-    channels stay stuck until the next cold reset: stuck holds the partitions stuck before the
-    session, capture_stuck those that the scheduler sees stuck in a cycle, and a completion with
-    cause capture timeout marks its partition too. Every LBIST entry on a stuck partition is
-    skipped with cause capture stuck."""
+    An LBIST run that ends after its partition's capture channel has stuck, or with cause capture
+    timeout, is never retried. The channels stay stuck until the next cold reset: stuck holds the
+    partitions stuck before the session and capture_stuck those that the scheduler sees stuck in
+    a cycle. Every LBIST entry on a stuck partition is skipped with cause capture stuck."""
 
     def __init__(self, schedule, entries, budget, online=False, queue_level=0, engines=rec.NUM_ENGINES, lag=4,
                  skip_latency=4, rq_depth=rec.RQ_DEPTH, clock_hold=True, stuck=0):
@@ -522,9 +521,7 @@ class SchedModel:
                            f"cause {run.abort} (the stand-in never does this)")
 
         # a stuck channel is not run again, whatever ended the run
-        if entry.kind == rec.KIND_LBIST and status == rec.STATUS_FAIL and cause == rec.CAUSE_CAPTURE_TIMEOUT:
-            self.stuck |= 1 << entry.partition
-        if entry.kind == rec.KIND_LBIST and self.stuck >> entry.partition & 1:
+        if entry.kind == rec.KIND_LBIST and (self.stuck >> entry.partition & 1 or cause == rec.CAUSE_CAPTURE_TIMEOUT):
             retry = False
 
         again = run.number == 0 and (

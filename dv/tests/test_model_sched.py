@@ -237,6 +237,7 @@ def capture_timeout_steps(schedule):
     timed_out = record(schedule, 0, rec.STATUS_FAIL, 1, rec.CAUSE_CAPTURE_TIMEOUT)
     return {
         2: start(schedule, 0, 0),
+        17: {"capture_stuck": 1},
         20: done(0, status=rec.DONE_FAIL, cause=rec.CAUSE_CAPTURE_TIMEOUT),
         22: combine(push(timed_out), events(rec.STATUS_FAIL)),
         25: push(record(schedule, 1, rec.STATUS_SKIPPED, 0, rec.CAUSE_CAPTURE_STUCK)),
@@ -253,11 +254,14 @@ def test_capture_timeout_is_not_retried():
     assert model.finish() == []
     assert model.stuck == 0b1
 
-    # a second run of the timed-out test
-    steps = capture_timeout_steps(schedule)
-    steps[22] = start(schedule, 0, 0, run=1)
-    errors = run(schedule, 4, steps, length=40).finish()
-    assert any("second run on slot 0 not asked for" in error for error in errors)
+    # a second run of the timed-out test, with or without the stuck channel seen
+    for seen in (True, False):
+        steps = capture_timeout_steps(schedule)
+        steps[22] = start(schedule, 0, 0, run=1)
+        if not seen:
+            del steps[17]
+        errors = run(schedule, 4, steps, length=40).finish()
+        assert any("second run on slot 0 not asked for" in error for error in errors)
 
 
 def test_capture_stuck_skips_later_lbist_only():
