@@ -4,7 +4,7 @@ import pytest
 
 from env import builds
 from model import records as rec
-from top_stuck_channel import PARTITION, expected_records, session_indexes, stuck_scenario
+from top_stuck_channel import PARTITION, expected_records, priority_scenario, session_indexes, stuck_scenario
 
 MODULE = Path(__file__).resolve().parent / "top_stuck_channel.py"
 
@@ -31,6 +31,18 @@ def test_stuck_channel_model():
     fresh = expected_records(scenario, session_indexes(scenario, False))
     assert [fresh[index].status for index in range(4)] == [rec.STATUS_PASS, rec.STATUS_PASS, rec.STATUS_RETRIED,
                                                             rec.STATUS_PASS]
+
+
+
+def test_skip_priority_model():
+    scenario = priority_scenario()
+    expected = expected_records(scenario, session_indexes(scenario, False), stuck_entry=0, timeout_entry=1)
+    assert (expected[1].status, expected[1].cause) == (rec.STATUS_TIMEOUT, rec.CAUSE_WATCHDOG)
+    assert (expected[6].status, expected[6].cause) == (rec.STATUS_SKIPPED, rec.CAUSE_TARGET_TIMED_OUT)
+    assert all(expected[index].status == rec.STATUS_PASS for index in range(2, 6))
+    assert session_indexes(scenario, True) == [7]
+    later = expected_records(scenario, [7], stuck=1 << PARTITION, online=1)
+    assert (later[7].status, later[7].cause) == (rec.STATUS_SKIPPED, rec.CAUSE_CAPTURE_STUCK)
 
 
 @pytest.mark.parametrize("tests", builds.items(MODULE))

@@ -7,6 +7,7 @@ from env import offline
 from env.corner_models import SignalLog
 from env.corner_session import (
     WINDOW_PORTS,
+    aborted_record,
     clear_faults,
     corner_bench,
     empty_offline,
@@ -50,11 +51,13 @@ def stuck_scenario(online):
     return scenario
 
 
-def expected_records(scenario, indexes, stuck=0, stuck_entry=None, quiesce=None, online=0):
-    """Records of a session from the model: the entry whose capture never ends fails with cause
-    capture timeout after one run, and every entry skipped for a stuck channel or a quiesce
-    timeout gets the cause that the skip priority names."""
+def expected_records(scenario, indexes, stuck=0, stuck_entry=None, quiesce=None, online=0, timeout_entry=None):
+    """Records of a session from the model, in list order: the entry whose capture never ends
+    fails with cause capture timeout after one run, the fault-free march of timeout_entry runs
+    into its watchdog, and every entry skipped for a timed-out target, a stuck channel or a
+    quiesce timeout gets the cause that the skip priority names."""
     result = {}
+    timed_out = set()
     for index in indexes:
         entry = scenario.entries[index]
         model_entry = sched.Entry.of(index, entry.desc())
@@ -62,8 +65,12 @@ def expected_records(scenario, indexes, stuck=0, stuck_entry=None, quiesce=None,
             record = rec.ResultRecord(index, entry.kind, entry.target, rec.STATUS_FAIL, 1, rec.CAUSE_CAPTURE_TIMEOUT,
                                       0, 0)
             stuck |= 1 << entry.target
+        elif index == timeout_entry:
+            record = aborted_record(index, entry, rec.CAUSE_WATCHDOG)
+            timed_out.add(entry.target)
         else:
-            cause = sched.skip_reason(capture_stuck=sched.capture_stuck(model_entry, stuck), quiesce=quiesce)
+            cause = sched.skip_reason(target_timed_out=entry.target in timed_out,
+                                      capture_stuck=sched.capture_stuck(model_entry, stuck), quiesce=quiesce)
             if cause is not None:
                 record = rec.ResultRecord(index, entry.kind, entry.target, rec.STATUS_SKIPPED, 0, cause, 0, 0)
             else:
@@ -242,4 +249,66 @@ async def stuck_channel_online(dut):
     if quiesce:
         problems.append(f"quiesce requests {quiesce:#06x} after the session")
     assert not problems, "after the cold reset:\n  " + "\n  ".join(problems)
+    bench.check()
+
+
+def priority_scenario():
+    """Budget 4: the LBIST of the partition sticks, then the full-weight fault-free MBIST of its
+    group runs into its watchdog. Four full-weight LBISTs of other partitions keep the later
+    LBIST of the partition out of the dispatch window until then, so that it meets both the
+    timed-out target and the stuck channel. An on-line LBIST of the partition follows."""
+    scenario = Scenario(budget=4, quiesce_timeout=QUIESCE_TIMEOUT)
+    common = {"patterns": 8, "length": LENGTH, "interval_log": 3}
+    scenario.add(LbistEntry(PARTITION, sig_base=0, retry=True, watchdog=16, **common))
+    scenario.add(MbistEntry(PARTITION, first_macro=0, last_macro=3, address_bits=6, column_bits=2, weight=4,
+                            watchdog=1))
+    for number, partition in enumerate((10, 11, 12, 13)):
+        scenario.add(LbistEntry(partition, seed=0x2468_0000_1357_0001 + 77 * number, sig_base=1 + number, weight=4,
+                                **common))
+    scenario.add(LbistEntry(PARTITION, seed=0x5A5A_1234_0F0F_9999, sig_base=5, **common))
+    scenario.add(LbistEntry(PARTITION, seed=0x0F1E_2D3C_4B5A_6978, sig_base=6, offline=False, online=True,
+                            **common))
+    return scenario
+
+
+@cocotb.test(timeout_time=400_000 * CYCLE_NS, timeout_unit="ns")
+async def stuck_channel_skip_priority(dut):
+    """A later LBIST of a stuck partition whose target also timed out in the session names the
+    timeout, as the skip priority puts target timed out before capture stuck. In a later on-line
+    session an LBIST of the partition alone is skipped as capture stuck without asking for a
+    window, so no quiesce request rises and no quiesce-timeout fault is raised."""
+    bench = corner_bench(dut, seed=63)
+    scenario = priority_scenario()
+    march_cycles = 4 * 10 * (1 << 6)
+    assert march_cycles > rec.WDOG_UNIT_CYCLES, "the march would end before its watchdog"
+    bench.scan.hold(PARTITION, HELD_CAPTURE)
+    await start(bench, scenario)
+    signals = SignalLog(bench, WINDOW_PORTS).start()
+    session_start = bench.cycle
+    await offline.wait_boot(bench, 20_000)
+
+    expected = expected_records(scenario, session_indexes(scenario, False), stuck_entry=0, timeout_entry=1)
+    assert expected[6].cause == rec.CAUSE_TARGET_TIMED_OUT, "the model names another cause"
+    _, problems = await finish_offline(bench, scenario, expected, extra_sources=1 << rec.FAULT_CAPTURE_TIMEOUT,
+                                       stuck=1 << PARTITION)
+    stuck_at, timing = stuck_event(bench, signals, session_start)
+    problems += timing
+    if stuck_at is not None:
+        problems += after_stuck_problems(bench, signals, session_start, stuck_at, online=False)
+
+    # an on-line session with the LBIST alone
+    await clear_faults(bench)
+    since = bench.cycle
+    started = await run_online(bench, PARTITION, 40_000)
+    if bench.cycle - started > AT_ONCE_CYCLES:
+        problems.append(f"on-line session of the stuck partition took {bench.cycle - started} cycles")
+    records = await bench.apb.drain()
+    problems += compare(records, expected_records(scenario, [7], stuck=1 << PARTITION, online=1))
+    seen = await fault_sources(bench)
+    if seen:
+        problems.append(f"FAULT_STATUS sources {seen:#x} after an on-line session of skips alone")
+    quiesce = signals.edges("o_quiesce_req", PARTITION, 1, since)
+    if quiesce:
+        problems.append(f"quiesce request of the stuck partition rose at {quiesce}")
+    assert not problems, "\n  ".join(problems)
     bench.check()
