@@ -4,7 +4,14 @@ import pytest
 
 from env import builds
 from model import records as rec
-from top_stuck_channel import PARTITION, expected_records, priority_scenario, session_indexes, stuck_scenario
+from top_stuck_channel import (
+    PARTITION,
+    expected_records,
+    mismatch_scenario,
+    priority_scenario,
+    session_indexes,
+    stuck_scenario,
+)
 
 MODULE = Path(__file__).resolve().parent / "top_stuck_channel.py"
 
@@ -43,6 +50,14 @@ def test_skip_priority_model():
     assert session_indexes(scenario, True) == [7]
     later = expected_records(scenario, [7], stuck=1 << PARTITION, online=1)
     assert (later[7].status, later[7].cause) == (rec.STATUS_SKIPPED, rec.CAUSE_CAPTURE_STUCK)
+
+
+
+def test_mismatch_model():
+    scenario = mismatch_scenario()
+    status, cause, detail = scenario.entries[0].outcome(scenario)
+    assert (status, cause) == (rec.DONE_FAIL, rec.CAUSE_MISMATCH)
+    assert rec.LBIST_DETAIL.get(detail, "interval") == 0 and detail
 
 
 @pytest.mark.parametrize("tests", builds.items(MODULE))

@@ -312,3 +312,73 @@ async def stuck_channel_skip_priority(dut):
         problems.append(f"quiesce request of the stuck partition rose at {quiesce}")
     assert not problems, "\n  ".join(problems)
     bench.check()
+
+
+MISMATCH_CAPTURE = 1
+
+
+def mismatch_scenario():
+    """A faulty partition whose first interval, one pattern long, mismatches while the capture of
+    the second pattern is in flight, and that capture never gets its capture-done. A later LBIST
+    of the partition follows."""
+    scenario = Scenario()
+    # both entries carry the fault, because the bench keeps one model of the partition
+    common = {"patterns": 4, "length": LENGTH, "interval_log": 0, "faults": ((0, 0, 1),)}
+    scenario.add(LbistEntry(PARTITION, sig_base=0, retry=True, **common))
+    scenario.add(LbistEntry(PARTITION, seed=0x5A5A_1234_0F0F_9999, sig_base=4, **common))
+    return scenario
+
+
+@cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
+async def mismatch_then_stuck(dut):
+    """The run found a mismatch while its capture was in flight, and that capture then timed
+    out. The record keeps fail, cause mismatch and the run's detail after one run, the test is
+    not retried although it asks for it, and the later LBIST is skipped as capture stuck. A
+    first boot with every capture-done shows that the run requests that capture before it ends
+    with the mismatch."""
+    bench = corner_bench(dut, seed=64)
+    scenario = mismatch_scenario()
+    entry = scenario.entries[0]
+    status, cause, detail = entry.outcome(scenario)
+    assert (status, cause, rec.LBIST_DETAIL.get(detail, "interval")) == (rec.DONE_FAIL, rec.CAUSE_MISMATCH, 0), \
+        "the model does not fail the first interval"
+    await start(bench, scenario)
+    signals = SignalLog(bench, WINDOW_PORTS).start()
+    await offline.wait_boot(bench, 20_000)
+    expected = {index: item.expect(index, scenario) for index, item in enumerate(scenario.entries)}
+    _, problems = await finish_offline(bench, scenario, expected)
+    rises = signals.edges("o_cap_req", PARTITION, 1, 0)
+    shifts = bench.scan.shift_cycles[PARTITION]
+    first_run = [cycle for cycle in rises if cycle < shifts[(MISMATCH_CAPTURE + 1) * LENGTH]]
+    if len(first_run) != MISMATCH_CAPTURE + 1:
+        problems.append(f"first run requested captures at {first_run}, expected {MISMATCH_CAPTURE + 1}")
+    assert not problems, "with every capture-done:\n  " + "\n  ".join(problems)
+
+    # the capture in flight at the mismatch never ends
+    captures = len(bench.scan.captures[PARTITION])
+    bench.scan.hold(PARTITION, captures + MISMATCH_CAPTURE)
+    shifts_before = len(bench.scan.shift_cycles[PARTITION])
+    await clear_faults(bench)
+    await bench.core_reset()
+    await bench.apb.unlock()
+    await bench.apb.write(rec.REG_FAULT_IRQ_EN, offline.SESSION_DONE_IRQ)
+    session_start = bench.cycle
+    expected = {
+        0: rec.ResultRecord(0, rec.KIND_LBIST, PARTITION, rec.STATUS_FAIL, 1, rec.CAUSE_MISMATCH, 0, detail),
+        1: rec.ResultRecord(1, rec.KIND_LBIST, PARTITION, rec.STATUS_SKIPPED, 0, rec.CAUSE_CAPTURE_STUCK, 0, 0),
+    }
+    _, problems = await finish_offline(bench, scenario, expected, extra_sources=1 << rec.FAULT_CAPTURE_TIMEOUT,
+                                       stuck=1 << PARTITION)
+    stuck_at, timing = stuck_event(bench, signals, session_start)
+    problems += timing
+    rises = signals.edges("o_cap_req", PARTITION, 1, session_start)
+    shifts = bench.scan.shift_cycles[PARTITION][shifts_before:]
+    if len(rises) != MISMATCH_CAPTURE + 1:
+        problems.append(f"capture requests at {rises}, expected {MISMATCH_CAPTURE + 1} in the one run")
+    if len(shifts) != (MISMATCH_CAPTURE + 1) * LENGTH:
+        problems.append(f"{len(shifts)} shift strobes, expected {(MISMATCH_CAPTURE + 1) * LENGTH} up to the held "
+                        f"capture")
+    if stuck_at is not None and [cycle for cycle in shifts if cycle > stuck_at]:
+        problems.append("shift strobes after the stuck event")
+    assert not problems, "with the capture held:\n  " + "\n  ".join(problems)
+    bench.check()
