@@ -385,27 +385,35 @@ async def fuse_ctrl_around_verifying_run(dut, case):
         await bench.until(lambda: bench.memory.first_access[group] is not None, 20_000, "first run")
         await bench.cycles(100)
         await bench.apb.write(rec.REG_FUSE_CTRL, 1)
+        if len(bench.memory.updates[group]) > boot_updates:
+            problems.append("the write came after the first run")
     elif case in ("during", "cleared_during"):
         await bench.until(lambda: len(bench.memory.updates[group]) > boot_updates, 60_000, "repair chain update")
         await bench.cycles(300)
         await bench.apb.write(rec.REG_FUSE_CTRL, int(case == "during"))
-        if bench.memory.macro_access.get((group, 7), 0) > bench.cycle - 10:
-            problems.append("the write came too close to the end of the verifying run")
     else:
         await bench.until(lambda: len(bench.memory.updates[group]) > boot_updates, 60_000, "repair chain update")
         for _ in range(200):
             if rec.RQ_STATUS_LAYOUT.unpack(await bench.apb.read(rec.REG_RQ_STATUS))["level"]:
                 break
             await bench.cycles(50)
+        else:
+            problems.append("the record never reached the result queue")
         await bench.apb.write(rec.REG_FUSE_CTRL, int(case == "after"))
+        if case == "cleared_after" and not int(dut.o_fuse_prog_valid.value):
+            problems.append("no program request waits when the enable is cleared")
         if case == "cleared_after":
             await bench.cycles(200)
             bench.fuses.hold_ready = False
+    written = bench.cycle
 
     outcome = model(scenario.entries[0], scenario)
     [programmed] = outcome["fuse_programs"]
     scenario.fuse_program = case in ("before", "during", "cleared_after")
     await session_and_check(bench, scenario, fuses, problems)
+    if case in ("during", "cleared_during") and bench.memory.last_access[group] < written + 2:
+        problems.append(f"the write at {written} came after the verifying run's last access at "
+                        f"{bench.memory.last_access[group]}")
     programs = [data for _, data in bench.fuses.programs]
     wanted = [programmed] if scenario.fuse_program else []
     if programs != wanted:
