@@ -468,7 +468,7 @@ module mbst_sched
   // dispatch
   // Verdicts are a cycle old, so a candidate that an event of this or the last
   // cycle concerns is held until a fresh verdict is ready. Holding only those
-  // keeps an OR of all 35 event inputs, which scan cannot set low, out of the
+  // keeps an OR of all 51 event inputs, which scan cannot set low, out of the
   // dispatch path.
   assign lock_event_now = i_lock_lost || i_lock_timeout || i_clksel_timeout;
   assign quiesce_event_now = i_quiesce_lost | i_quiesce_timeout;
