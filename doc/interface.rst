@@ -361,9 +361,9 @@ handshake (or reaches the stuck state) before the test ends, the partition
 is released or a retry starts.
 
 A handshake that has not ended after 4,096 cycles marks the channel stuck.
-The request is dropped, and the channel counts as stuck from that cycle,
-which is the cycle before the capture-timeout fault sets its sticky bit. The
-fault is raised once. The test ends as failed with cause capture timeout and
+The channel counts as stuck from the next cycle, which is the cycle before
+the capture-timeout fault sets its sticky bit, and a request that is still
+up is dropped in that cycle. The fault is raised once. The test ends as failed with cause capture timeout and
 is not retried. A stuck channel stays stuck until the next cold reset, and
 until then no capture request and no scan strobe reaches the partition
 again. Later LBIST entries of the partition are skipped as given under
