@@ -18,3 +18,12 @@ def test_bira_not_built():
         parameters={"REPAIR_EN": 0},
         env={"BIRA_REPAIR_EN": "0"},
     )
+
+
+def test_bira_narrow():
+    run(
+        TESTBENCH.with_name("tb_bira_narrow.py"),
+        toplevel="mbst_bira",
+        sources=SOURCES,
+        parameters={"MEM_ADDR_WIDTH": 10, "MEM_DATA_WIDTH": 72},
+    )
