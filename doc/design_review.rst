@@ -277,3 +277,25 @@ defects that review found, each fixed in the design.
      - The count is cleared in the first cycle in which no slot is busy and
        no record waits to be pushed, and the session continues.
      - ``test_sched_smoke.reservation_upset``
+   * - CR-13
+     - A fuse word with a valid CRC was loaded whatever its reserved bits and
+       spare numbers held, so a spare column past bit 143 took a spare that
+       repaired nothing. Of two words for one macro the later one won even
+       when it dropped a spare of the earlier one, and the specification
+       said nothing of either case.
+     - medium
+     - A word with a reserved bit set or a valid spare outside the build is
+       dropped like one with a bad CRC. Each word is compared with the
+       stored word of its macro, and a later word that does not keep every
+       valid spare in its slot clears the macro's repair and counts as
+       corrupt. The sampling of ``FUSE_CTRL`` and the withdrawal of a
+       program request by a core reset are specified.
+     - ``top_fuse_words.reserved_bits_with_valid_crc``,
+       ``top_fuse_words.spare_column_past_data_width``,
+       ``top_fuse_words.spare_row_past_macro_words``,
+       ``top_fuse_words.two_words_for_one_macro``,
+       ``top_fuse_words.field_repair_second_word``,
+       ``top_fuse_words.core_reset_while_program_waits``,
+       ``top_fuse_words.fuse_ctrl_around_verifying_run``,
+       ``top_fuse.fuse_soft_repair``, ``tb_bira.fuse_load_and_boot_shift``,
+       ``tb_bira_narrow.spares_past_the_build``
