@@ -459,15 +459,15 @@ A fuse program request is held on ``o_fuse_prog_valid`` with
 edge of ``i_clk`` with both high. Requests are released when the repair
 logic takes the end of a passing verifying run (section Repair), and
 ``FUSE_CTRL`` is read at that moment only, once for each test. The enable in
-effect is the value of the last ``FUSE_CTRL`` write whose APB transfer ended
-(``o_pready`` high) at least 2 cycles earlier. The moment lies after the
-last read of the verifying run and before the test's record is pushed, so a
-write made before the verifying run ends, in the first run included,
-decides the test, and a write made after the record is in the result queue
-issues no request for it. Clearing the enable does not withdraw requests
-already released, and those are all sent.
+effect is the value of the last ``FUSE_CTRL`` write whose ``o_pready`` cycle
+came before that moment. The moment lies after the last read of the
+verifying run and before the test's record is pushed, so a write made before
+the verifying run ends, in the first run included, decides the test, and a
+write made after the record is in the result queue issues no request for it.
+Clearing the enable does not withdraw requests already released, and those
+are all sent.
 
-A core reset withdraws every request. ``o_fuse_prog_valid`` is low from the
+A core reset withdraws every request. ``o_fuse_prog_valid`` falls at the
 first rising edge of ``i_clk`` with ``i_rst_n`` low, whether or not
 ``i_fuse_prog_ready`` came, and released requests that were not yet on the
 port are lost too. A request taken at that first edge was transferred. The
