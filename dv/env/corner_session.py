@@ -124,7 +124,8 @@ def with_online(records):
     return {index: replace(record, online=1) for index, record in records.items()}
 
 
-async def finish_offline(bench, scenario, expected, checks=None, extra_sources=0, boot=None, limit=200_000, stuck=0):
+async def finish_offline(bench, scenario, expected, checks=None, extra_sources=0, boot=None, limit=200_000,
+                         stuck=0):
     """The env's off-line session checks, after waiting for idle; returns the records and the
     problems found."""
     await offline.wait_idle(bench, limit)
