@@ -355,14 +355,20 @@ The controller raises ``o_cap_req[p]`` with ``o_cap_two[p]`` and keeps both
 until ``i_cap_done[p]`` is seen high. It then drops ``o_cap_req[p]`` and
 waits until ``i_cap_done[p]`` is seen low before it can raise the next
 request, so a late capture-done is never counted twice. ``o_scan_en[p]`` is
-low from before the request until after capture-done has fallen. A
-handshake that has not ended after 4,096 cycles marks the channel stuck: the
-request is dropped, the capture-timeout fault is raised, the test ends as
-failed with the capture-timeout cause, and the partition is kept in reset
-with its clamps on until the next cold reset. A test that is aborted while
-its capture request is up still completes the handshake (or reaches the
-stuck state) before the test ends, the partition is released or a retry
-starts.
+low from before the request until after capture-done has fallen. A test
+that is aborted while its capture request is up still completes the
+handshake (or reaches the stuck state) before the test ends, the partition
+is released or a retry starts.
+
+A handshake that has not ended after 4,096 cycles marks the channel stuck.
+The channel counts as stuck from the next cycle, which is the cycle before
+the capture-timeout fault sets its sticky bit, and a request that is still
+up is dropped in that cycle. The fault is raised once. The test ends as failed with cause capture timeout and
+is not retried. A stuck channel stays stuck until the next cold reset, and
+until then no capture request and no scan strobe reaches the partition
+again. Later LBIST entries of the partition are skipped as given under
+Execution slots, and the partition is kept in reset with its clamps on as
+given under Quiesce.
 
 PLL and clock select
 ~~~~~~~~~~~~~~~~~~~~
@@ -444,14 +450,39 @@ a half-loaded repair chain.
 Fuse load and program requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Fuse words are taken on ``i_fuse_valid`` and ``o_fuse_ready`` both high.
-The load ends at the first cycle with ``i_fuse_done`` high and
+Fuse words are taken on ``i_fuse_valid`` and ``o_fuse_ready`` both high,
+one at a time. ``o_fuse_ready`` is low for the 6 cycles after a word is
+taken, while the word is checked and compared with the word already stored
+for its macro, or for 2 cycles when the word fails its own checks (section
+Repair word). The load ends at the first cycle with ``i_fuse_done`` high and
 ``i_fuse_valid`` low, or at a boot watchdog expiry, after which
-``o_fuse_ready`` stays low. In the reduced build ``o_fuse_ready`` stays low
-and the load is complete at once.
+``o_fuse_ready`` stays low. A word taken before the end is still checked and
+stored, and the load is done (``FUSE_STATUS``) once it is. In the reduced
+build ``o_fuse_ready`` stays low and the load is complete at once.
 
 A fuse program request is held on ``o_fuse_prog_valid`` with
-``o_fuse_prog_data`` until ``i_fuse_prog_ready``.
+``o_fuse_prog_data`` until ``i_fuse_prog_ready``. It is taken at a rising
+edge of ``i_clk`` with both high. Requests are released when the repair
+logic takes the end of a passing verifying run (section Repair), and
+``FUSE_CTRL`` is read at that moment only, once for each test. The enable in
+effect is the value of the last ``FUSE_CTRL`` write whose ``o_pready`` cycle
+came before that moment. The moment lies after the last read of the
+verifying run and before the test's record is pushed, so a write made before
+the verifying run ends, in the first run included, decides the test, and a
+write made after the record is in the result queue issues no request for it.
+Clearing the enable does not withdraw requests already released, and those
+are all sent.
+
+A core reset withdraws every request. ``o_fuse_prog_valid`` falls at the
+first rising edge of ``i_clk`` with ``i_rst_n`` low, whether or not
+``i_fuse_prog_ready`` came, and released requests that were not yet on the
+port are lost too. A request taken at that first edge was transferred. The
+fuse controller must accept a valid that falls without a ready and must not
+program any part of such a request. The repair RAM is cleared by the reset,
+so the next boot loads only the words the fuse controller holds. The macro
+then comes up with its earlier fuse repair, and its new repair is allocated
+and requested again only when a later test finds the fault again, with
+programming enabled when that test's verifying run ends.
 
 Soft-repair chain
 ~~~~~~~~~~~~~~~~~
@@ -510,9 +541,9 @@ one entry is dispatched every second cycle. A march test takes the
 lowest-numbered free engine.
 
 An entry is dispatched as a skip, without a slot, when its target timed out
-earlier in the session, its partition had a quiesce timeout or loss, or its
-weight exceeds the budget while nothing runs. A skip takes a reservation
-like a start.
+earlier in the session, it is an LBIST of a partition whose capture channel
+is stuck, its partition had a quiesce timeout or loss, or its weight exceeds
+the budget while nothing runs. A skip takes a reservation like a start.
 
 A test whose first run fails or times out runs once more when its record
 asks for a retry, and a march test also when its first run allocated a new
@@ -521,23 +552,43 @@ timeout are not retried. A test that times out on its last run marks its
 partition, or the oscillator unit, as timed out, and every later entry of
 the session for that target ends as skipped.
 
-When one entry meets several reasons to be skipped, the record names the
-first of: schedule parity error (cause none), target timed out, quiesce
-timeout or loss, over budget. When several abort requests reach a slot in
-the same cycle, the cause recorded is the first of: quiesce loss, lock
-loss, clock-select timeout, lock timeout, watchdog. A slot that reports its
-own pass or fail in the cycle of an abort keeps its own status.
+An LBIST whose run ends after its partition's capture channel has stuck is
+never retried, whatever its record asks and whichever run it was. A run
+that ends with cause capture timeout is always such a run, and its record
+is fail with cause capture timeout, the runs started and LBIST detail 0. A
+run that found a mismatch while its last capture was in flight also ends
+this way when that capture then times out, and its record keeps status
+fail, cause mismatch and the run's detail.
 
-A quiesce timeout or loss holds the entries of its partition, and a lock
-loss, lock timeout or clock-select timeout holds the at-speed LBIST
-entries. A held entry is not dispatched in the cycle of the event or in the
-cycle after it. Nothing is dispatched in a cycle where the oldest eligible
-entry is held, and entries that the event does not hold can be dispatched
-in the cycle of the event. After a lock loss, lock timeout or clock-select
-timeout, no at-speed LBIST is started until the records of every at-speed
-LBIST that the event aborted have been pushed, because the PLL request must
-fall before it can rise again. Younger entries of other kinds can be
-dispatched meanwhile, within the limit of four pass-overs.
+The partition of a stuck channel stays marked until the next cold reset,
+in every later session. Every LBIST entry of the partition dispatched while
+it is marked is a skip with cause capture stuck, runs 0 and detail 0,
+raises no fault and asks for no window. The entries of the partition's
+memory group are not affected by the mark, because the collars do not use
+the clock controller. In the session in which the channel stuck, the
+window stays open until the session ends, so an MBIST of the group runs and
+is recorded as usual. In a later on-line session the window cannot open
+(see Quiesce).
+
+When one entry meets several reasons to be skipped, the record names the
+first of: schedule parity error (cause none), target timed out, capture
+stuck, quiesce timeout or loss, over budget. When several abort requests
+reach a slot in the same cycle, the cause recorded is the first of: quiesce
+loss, lock loss, clock-select timeout, lock timeout, watchdog. A slot that
+reports its own pass or fail in the cycle of an abort keeps its own status.
+
+A quiesce timeout or loss holds the entries of its partition, a stuck
+capture channel holds the LBIST entries of its partition, and a lock loss,
+lock timeout or clock-select timeout holds the at-speed LBIST entries. The
+event of a stuck channel is the cycle in which it becomes stuck. A held
+entry is not dispatched in the cycle of the event or in the cycle after it.
+Nothing is dispatched in a cycle where the oldest eligible entry is held,
+and entries that the event does not hold can be dispatched in the cycle of
+the event. After a lock loss, lock timeout or clock-select timeout, no
+at-speed LBIST is started until the records of every at-speed LBIST that
+the event aborted have been pushed, because the PLL request must fall
+before it can rise again. Younger entries of other kinds can be dispatched
+meanwhile, within the limit of four pass-overs.
 
 A retry that cannot start ends the entry with one run, and its record
 carries the detail of the first run. This happens when the descriptor reads
@@ -609,8 +660,9 @@ record in the result queue.
    * - timeout
      - its watchdog expired on its last run
    * - skipped
-     - not run (prior timeout of its target, quiesce timeout or loss,
-       over budget, schedule parity error) or ended by a lock timeout
+     - not run (prior timeout of its target, stuck capture channel,
+       quiesce timeout or loss, over budget, schedule parity error) or
+       ended by a lock timeout
 
 .. list-table::
    :header-rows: 1
@@ -649,8 +701,8 @@ record in the result queue.
      - capture timeout
    * - 7
      - target timed out
-     -
-     -
+     - 15
+     - capture stuck
 
 Detail, bits relative to bit 32 of the record:
 
@@ -829,12 +881,12 @@ register returns PSLVERR and changes nothing.
      - FUSE_CTRL
      - RW, lock
      - 0
-     - [0] fuse programming enable
+     - [0] fuse programming enable, read at the end of each verifying run
    * - 0x064
      - FUSE_STATUS
      - RO
      - 0
-     - [0] fuse load done, [15:8] corrupt fuse words
+     - [0] fuse load done, [15:8] corrupt fuse words (saturates at 255)
    * - 0x068
      - TRIM_STATUS
      - RO
@@ -1376,8 +1428,40 @@ A fuse word and a repair RAM word have the same 128-bit layout.
    * - 127:96
      - CRC-32 over bytes 0 to 11 (bits [95:0])
 
-A fuse word whose CRC does not match is dropped with the corrupt-fuse fault
-and counted in ``FUSE_STATUS``, and its macro gets no repair.
+The fuse words are checked in the order they are taken. A word is corrupt
+when any of the following holds:
+
+- its CRC does not match,
+- a reserved bit is set,
+- a valid spare column names bit ``MEM_DATA_WIDTH`` (144) or higher,
+- a valid spare row has a bit set at or above bit ``MEM_ADDR_WIDTH``,
+- the macro field is ``NUM_GROUPS`` times ``GROUP_MACROS`` or more.
+
+A corrupt word is dropped. It raises the corrupt-fuse fault, is counted in
+``FUSE_STATUS`` and changes no repair. Only these fields are checked. The
+row or bit of a slot whose valid bit is clear may hold any value and is
+kept, and two slots may name the same spare. In the default build the row
+field is as wide as ``MEM_ADDR_WIDTH``, so no row fails its check there.
+
+The controller does not know the size of each macro. A valid spare row at or
+past the last row of a smaller macro (rows are addresses shifted right by
+the test's column bits) passes the checks and is loaded. It takes one of
+the macro's spare rows, both in the collar and in the repair analysis, and
+never matches an address the macro uses, so it repairs nothing and the
+macro has one spare row fewer for new repairs. A spare column at or past
+the data width of a narrower macro is loaded in the same way.
+
+A word that passes the checks is compared with the word stored for its
+macro earlier in the same load. It replaces that word when every valid
+spare of the stored word is also valid in the same slot of the new word,
+with the same row or bit. Otherwise the stored word is cleared, so the
+macro gets no repair from either word, and the new word counts as corrupt
+(fault and ``FUSE_STATUS``). A later word for the macro is compared with
+the cleared word, which has no spares, and is loaded. A macro without a
+stored word takes its first good word. The fuse controller must send the
+words of one macro in the order in which they were programmed, because a
+program request carries the whole word, the spares of the earlier words
+included.
 
 Oscillator trim
 ---------------
