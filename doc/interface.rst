@@ -437,10 +437,10 @@ fall. After the session every partition is released together.
 
 A timeout or debounce count of 0 expires or qualifies at once. A
 partition whose capture channel is stuck stays in reset with its clamps on
-until the next cold reset. If it was on-line its quiesce request stays up,
-and a later on-line window request for it ends at once with the
-quiesce-timeout fault, so the scheduler never waits for a window that cannot
-open.
+until the next cold reset. If it was on-line its quiesce request stays up.
+A later on-line window request for it ends at once with the quiesce-timeout
+fault, whether the channel stuck in an off-line or an on-line session, so
+the scheduler never waits for a window that cannot open.
 
 A window never closes while a run on its partition is in progress. This
 covers a capture handshake that must finish and a soft-repair chain shift,

@@ -145,22 +145,6 @@ def corrupt_fuse_crc(word):
     return word ^ (1 << 96)
 
 
-def load_fuses(words, macros=rec.NUM_GROUPS * rec.GROUP_MACROS):
-    """Repair per macro after the fuse load, and the corrupt word count of FUSE_STATUS.
-
-    A later good word for the same macro replaces an earlier one."""
-    repairs = {}
-    corrupt = 0
-    for word in words:
-        if not rec.repair_crc_ok(word):
-            corrupt += 1
-            continue
-        repair = rec.Repair.unpack(word)
-        if repair.macro < macros:
-            repairs[repair.macro] = repair
-    return repairs, min(corrupt, 255)
-
-
 # boot checks
 def desc_in_range(desc, build=DEFAULT_BUILD):
     f = rec.unpack_desc(desc)

@@ -3,7 +3,7 @@ import zlib
 
 import pytest
 
-from model import image
+from model import bira, image
 from model import records as rec
 from model.march import MARCH_C_MINUS_CODE
 
@@ -85,7 +85,8 @@ def test_fuse_word_crc():
 def test_fuse_load():
     good = image.fuse_word(17, [5], [9])
     bad = image.corrupt_fuse_crc(image.fuse_word(18, [6], []))
-    repairs, corrupt = image.load_fuses([good, bad])
+    fuses = bira.load_fuses([good, bad])
+    repairs, corrupt = fuses.repairs, fuses.corrupt
     assert corrupt == 1
     assert sorted(repairs) == [17]
     assert repairs[17].rows == [5, None] and repairs[17].columns == [9, None, None, None]

@@ -5,7 +5,7 @@ from env.bench import Bench
 from env.corner_session import aborted_record, empty_offline, run_online, skipped_record
 from env.scenario import LbistEntry, MbistEntry, Scenario, TraceEntry, TrimEntry
 from env.scoreboard import compare
-from model import image, march
+from model import bira, image, march
 from model import records as rec
 
 CYCLE_NS = 2.5
@@ -174,7 +174,8 @@ async def corrupt_fuse_word(dut):
     }
     entry = MbistEntry(group, first_macro=0, last_macro=3, address_bits=5, column_bits=column_bits, faults=faults)
     scenario.add(entry)
-    repairs, corrupt = image.load_fuses(scenario.fuse_words)
+    fuses = bira.load_fuses(scenario.fuse_words)
+    repairs, corrupt = fuses.repairs, fuses.corrupt
     assert corrupt == 1 and group * rec.GROUP_MACROS + 2 not in repairs
     await offline.start(bench, scenario)
     await offline.wait_boot(bench, 20_000)

@@ -5,7 +5,7 @@ import cocotb
 from env import offline
 from env.bench import Bench
 from env.scenario import LbistEntry, MbistEntry, Scenario, TrimEntry
-from model import image, march
+from model import bira, image, march
 from model import records as rec
 
 CYCLE_NS = 2.5
@@ -92,7 +92,8 @@ async def run_main(dut, seed, lbist=None, mbist=None, trim_entry=True, fuse_prog
     await offline.wait_boot(bench, 20_000)
 
     # fuse load and collar repair words
-    repairs, corrupt = image.load_fuses(scenario.fuse_words)
+    fuses = bira.load_fuses(scenario.fuse_words)
+    repairs, corrupt = fuses.repairs, fuses.corrupt
     fuse_status = rec.FUSE_STATUS_LAYOUT.unpack(await bench.apb.read(rec.REG_FUSE_STATUS))
     assert fuse_status == {"done": 1, "corrupt": corrupt}, f"FUSE_STATUS {fuse_status}"
     assert bench.fuses.accepted == scenario.fuse_words, "fuse words not all taken in order"

@@ -15,7 +15,7 @@ from env.clocks import Pll
 from env.flash import Flash
 from env.scenario import LbistEntry, MbistEntry, Scenario, TraceEntry, TrimEntry, osc_detail_check, record_status
 from env.scoreboard import FIELDS, compare
-from model import image, march, sched
+from model import bira, image, march, sched
 from model import records as rec
 
 CYCLE_NS = 2.5
@@ -1163,7 +1163,7 @@ async def random_sessions(dut):
     offline_entries = [index for index, item in enumerate(plan.items) if item.session is None]
     prediction.session(offline_entries, False)
     extra = 1 << rec.FAULT_KEY_SEQUENCE if traffic.key_fault else 0
-    if image.load_fuses(plan.scenario.fuse_words)[1]:
+    if bira.load_fuses(plan.scenario.fuse_words).corrupt:
         extra |= 1 << rec.FAULT_FUSE_CRC
     clock_problems = []
     if plan.events:

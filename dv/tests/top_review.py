@@ -22,7 +22,7 @@ from env.corner_session import (
 )
 from env.scenario import LbistEntry, MbistEntry, Scenario, TraceEntry, TrimEntry
 from env.scoreboard import FIELDS, compare
-from model import image, march
+from model import bira, image, march
 from model import records as rec
 
 CYCLE_NS = 2.5
@@ -671,7 +671,7 @@ async def fuse_repair_survives_resets(dut):
 
     # the collars after the session and the global reset
     await bench.cycles(100)
-    repairs, _ = image.load_fuses(scenario.fuse_words)
+    repairs = bira.load_fuses(scenario.fuse_words).repairs
     for number in range(rec.GROUP_MACROS):
         want = repairs.get(group * 16 + number, rec.Repair.empty(group * 16 + number))
         seen = bench.memory.active[group][number]

@@ -448,19 +448,24 @@ if REPAIR_EN:
             for place, word in zip(places, sequence):
                 words.insert(place, word)
 
+        # the cases above are what the model must make of these words
+        load = bira.load_fuses(words)
+        assert load.corrupt == corrupt
+        assert {macro: load.chain_word(macro) for macro in stored} == stored
+
         assert int(dut.o_fuse_load_done.value) == 0
         await bench.load_fuses(words)
 
         assert len(bench.fuse_accepted) == len(words)
-        assert int(dut.o_fuse_bad_count.value) == corrupt
+        assert int(dut.o_fuse_bad_count.value) == load.corrupt
         crc_events = [c for c, e in bench.fault_events if (e >> rec.FAULT_FUSE_CRC) & 1]
-        assert len(crc_events) == corrupt
+        assert len(crc_events) == load.corrupt
         assert not [c for c, e in bench.fault_events if (e >> rec.FAULT_PARITY) & 1]
         assert int(dut.o_fuse_load_done.value) == 1
         assert int(dut.o_fuse_ready.value) == 0
         for group in range(rec.NUM_GROUPS):
             assert len(bench.updates[group]) == 1, f"group {group}: {len(bench.updates[group])} updates"
-            expected = [stored.get(group * rec.GROUP_MACROS + macro, 0) for macro in range(rec.GROUP_MACROS)]
+            expected = [load.chain_word(group * rec.GROUP_MACROS + macro) for macro in range(rec.GROUP_MACROS)]
             assert bench.collar_words(group) == expected, f"group {group}: chain content differs"
         assert_clean(bench)
 
@@ -473,11 +478,12 @@ if REPAIR_EN:
         bad = [word ^ (1 << 100) for word in (fuse_word(macro_id, random_repair(bench.rng, 1, 1)) for macro_id in (8, 9))]
         words = [good[0], good[1], bad[0], good[2], bad[1], bad[0], good[3]]
         await bench.load_fuses(words)
+        load = bira.load_fuses(words)
         cycles = [cycle for cycle, _ in bench.fuse_accepted]
         gaps = [later - earlier for earlier, later in zip(cycles, cycles[1:])]
-        expected = [7 if word in good else 3 for word in words[:-1]]
+        expected = [3 if position in load.reasons else 7 for position in range(len(words) - 1)]
         assert gaps == expected, f"cycles between words {gaps}, expected {expected}"
-        assert int(dut.o_fuse_bad_count.value) == 3
+        assert int(dut.o_fuse_bad_count.value) == load.corrupt == 3
         assert_clean(bench)
 
     @cocotb.test()

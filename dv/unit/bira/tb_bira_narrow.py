@@ -2,6 +2,7 @@
 
 import cocotb
 
+from model import bira
 from model import records as rec
 from tb_bira import assert_clean, fuse_word, new_bench
 
@@ -41,11 +42,13 @@ async def spares_past_the_build(dut):
     words = [fuse_word(macro_id, word) for macro_id, word in kept.items()]
     words += [fuse_word(macro_id, word) for macro_id, word in dropped.items()]
     await bench.load_fuses(words)
+    load = bira.load_fuses(words, address_width=ADDRESS_BITS, data_width=DATA_WIDTH)
+    assert load.corrupt == len(dropped)
 
-    assert int(dut.o_fuse_bad_count.value) == len(dropped)
+    assert int(dut.o_fuse_bad_count.value) == load.corrupt
     crc_events = [cycle for cycle, events in bench.fault_events if (events >> rec.FAULT_FUSE_CRC) & 1]
-    assert len(crc_events) == len(dropped)
-    expected = [kept[macro].encode() if macro in kept else 0 for macro in range(rec.GROUP_MACROS)]
-    assert bench.collar_words(0) == expected, "group 0: chain content differs"
-    assert bench.collar_words(1) == [0] * rec.GROUP_MACROS, "group 1: a dropped word was loaded"
+    assert len(crc_events) == load.corrupt
+    for group in (0, 1):
+        expected = [load.chain_word(group * rec.GROUP_MACROS + macro) for macro in range(rec.GROUP_MACROS)]
+        assert bench.collar_words(group) == expected, f"group {group}: chain content differs"
     assert_clean(bench)
