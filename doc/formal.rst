@@ -210,6 +210,13 @@ full-size check and the second the check of the reduced configuration.
      - smtbmc, Yices
      - unbounded
      - pass
+   * - ``start_not_stuck``
+     - a candidate reported ready to start is never an LBIST of a partition
+       whose capture channel is stuck
+     - ``mbst_sched_eval``
+     - smtbmc, Yices
+     - unbounded
+     - pass
    * - ``ready_reserved``, ``ready_fair``
      - every candidate reported ready, start or skip, is valid, has a
        result reservation, and has no older entry passed over four times
@@ -392,12 +399,14 @@ Sizes and environments
        and while idle. A slot raises done only for a run it was started on
        and holds it until taken, and the watchdog expires only on a started
        slot. The queue starts at any level up to 64 and is popped at will.
-       Windows, lock and quiesce events, on-line commands and the release
-       are free.
+       A capture channel becomes stuck only while an LBIST runs on its
+       partition and then stays stuck. Windows, lock and quiesce events,
+       on-line commands and the release are free.
    * - ``mbst_sched``, retry tasks
      - 4 partitions, 2 engines, 16 entries, so 7 slots
      - As above, with at most one entry in the schedule, no lock, lock
-       timeout, clock-select timeout or quiesce event, a queue that starts
+       timeout, clock-select timeout, quiesce event or stuck capture
+       channel, a queue that starts
        empty and is not popped, and zero details. With two entries, or with
        the events, pops and details left free, each further cycle took
        more than a minute from cycle 17 to 19 on, too slow for the run.

@@ -68,8 +68,8 @@ reached, not what a unit test drove.
    * - Retries
      - a second run that passes, fails or times out
    * - Skip causes
-     - target timed out, over budget, quiesce timeout, quiesce loss, lock
-       timeout
+     - target timed out, capture stuck, over budget, quiesce timeout,
+       quiesce loss, lock timeout
    * - Abort and failure causes
      - lock loss, quiesce loss, watchdog, capture timeout, clock-select
        timeout
@@ -82,6 +82,11 @@ reached, not what a unit test drove.
    * - Repair outcomes
      - none, repaired, unrepairable and disabled in an MBIST record, CAM
        overflow, a fuse program request
+   * - Fuse words
+     - a word dropped for its CRC, reserved bits, a spare column or a spare
+       row past the build, a second word that does not keep the first
+       word's spares, and a core reset while a program request waits (the
+       row case cannot be reached in the default build and is excluded)
    * - Trim and trace outcomes
      - trim out of tolerance or with an invalid window, trace out of limits
        or with an invalid window

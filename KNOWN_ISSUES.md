@@ -11,7 +11,9 @@ yet built, or a weakness found by review, with its reason.
 - First-run detail of the scheduler: the detail kept between the runs of a retried test is a 25 by 96 RAM that the wrapper builds from about 2,400 flops.
 - Port monitors: the oscillator unit's weight counts only in cycles where the trim codes change, and a trace is not seen at the ports. An MBIST counts at the lowest weight its session gives the group.
 - Random regression: `top_random` runs six base seeds and four seeds with PLL events on the default build, and three seeds on the reduced build. No lock loss is drawn while a trace measures its PLL windows (`top_trace` covers it directed), and no quiesce loss and clock event meet in one on-line session. An at-speed LBIST that starts or ends within 32 cycles of a clock event may end either way, and the check accepts both records. The fault of a late loss next to the release of the clock select may or may not be set.
-- Memory fault classes at the top: the 252 cases of `top_memory_faults` run on the default build with fuse programming off. The 51 cases of one boot, which cover every class, also run on the reduced build with repair cleared. With fuse programming on, `top_fuse` tests one drawn placement of each class, not the full set. Cases where the specification is silent are not tested: when `FUSE_CTRL` is read relative to the verifying run, two fuse words for one macro, a fuse word with a valid CRC and reserved bits set, a spare column number of 144 or more, and a core reset while a program request waits.
+- Memory fault classes at the top: the 252 cases of `top_memory_faults` run on the default build with fuse programming off. The 51 cases of one boot, which cover every class, also run on the reduced build with repair cleared. With fuse programming on, `top_fuse` runs all 36 variants of the SRAM model's fault classes, three to a group on 32- and 64-word macros, not every placement.
+- Fuse row check: the fuse unit knows only the build's largest macro, so a valid spare row past a smaller macro's words is loaded, takes a spare row and never matches a used address (specified under Repair word). The check of row bits at or above `MEM_ADDR_WIDTH` cannot fire in the default build; it is tested only by the unit test `tb_bira_narrow` on 1,024-word macros, and its cover point `cp_fuse_reject_row` is excluded. A top-level build with fewer address bits was not made (Verilator reports width warnings in the march unit at that width, which were not looked into).
+- Fuse load during a RAM upset: a stored word that reads back with bad parity during the fuse load raises the parity fault and counts as no word, so the next word for that macro loads as if it were the first. Found by reading, no test.
 - Layout (`make pnr`): the layouts of `mbst_march` (4 groups, 2 engines, 72-bit data) and `mbst_bira` (4 groups, 2 engines) did not complete. Both met timing after global routing (865.4 ps and 484.2 ps of setup slack at the slow corner, no hold violation) and stopped in detailed routing with thousands of violations at 40% core utilization, `mbst_march` killed for lack of memory at 12.8 GB and `mbst_bira` stopped to free memory. A second attempt at lower utilization has not been run. `mbst_boot` was laid out on the revision before its CRC state reset (it met every check), and the layout of the present `mbst_boot` was still routing at the end of the session. `mbst_sched` was still being placed, and `mbst_prpg` and `mbst_resp` have not been laid out with the present constraints. `mbst_clk` and `mbst_regs` are laid out on the present RTL and constraints and meet every check. `mbst_osc` was laid out before the trace's lock-loss handling was added. `mbst_fault`, `mbst_osc` and `mbst_part` were laid out with the earlier minimum input delay of 50 ps.
 - Gate-level check: `make gate` runs two tests from an all-X start (reset to known control outputs, and a bypass boot with ID and BUILD reads), on the netlist of the revision named in the synthesis notes. It covers no test session and no run with random flop start values. `o_fuse_prog_data` and `o_scan_in` stay X until first written, because their registers have no reset and are written before their valid or enable output is raised.
 - Output hold: the minimum output delay of zero leaves out the receiving flop's clock insertion, so the reported output hold slack is optimistic by that amount.
@@ -19,6 +21,5 @@ yet built, or a weakness found by review, with its reason.
 - eqy proofs of the equivalent mutants (m04, m13, m19, m24, configs in `formal/eqy/`) are not rerun by CI. m04 and m13 were proved again after their files changed; the files of m19 and m24 have not changed since their proofs.
 - The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its first four runs run in `make test` as `test_top_trim_short`.
 - LBIST verdict next to a lock loss: an at-speed LBIST that reports its own mismatch a few cycles after a lock loss is recorded as fail with cause mismatch and retried. The LBIST section of the interface specification keeps a mismatch found while a capture is in flight over a later abort, and `top_review.capture_done_never_comes` and `completions_meet_watchdog` rely on that. Whether the mismatch was found before the loss is not told apart. Found by reading and one exploratory run, no test kept.
-- Stuck capture channel: after a capture timeout the partition's window stays open until the session's last test on it ends, and a retry of the test and later tests of the session on the partition or its memory group still run. The partition is kept in reset with its clamps on from the close of the window. Found by reading, no test.
 - CI time on a shared machine: the last `.ci/run` took 66 min 22 s, with `make test` at 33 min 20 s, while two layouts ran on the same 8 cores. The aims are about 10 minutes for `make test` and half an hour for the whole run. On a quieter machine `make test` took 6 min 6 s and the whole run 1,786 s.
 - Figures of earlier revisions: `make synth`, `make gate` and `make fault-coverage` were last run before the oscillator's lock-loss handling, the clock-select timer, the march engine's abort during the closing chain shift, the repair-outcome bit of the fail stream and the scheduler's reservation recovery were added, so their figures are of earlier revisions of `mbst_osc`, `mbst_clk`, `mbst_march`, `mbst_bira` and `mbst_sched`.
