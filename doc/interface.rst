@@ -216,7 +216,8 @@ Each signal below is one bit per partition p, and ``o_scan_in`` and
      - Description
    * - ``o_scan_in[p][c]``
      - out
-     - scan-in bit of chain c, valid with ``o_shift[p]``
+     - scan-in bit of chain c, valid with ``o_shift[p]`` and as the launch
+       word of a launch-on-shift request
    * - ``i_scan_out[p][c]``
      - in
      - last flop of chain c, sampled in a cycle with ``o_shift[p]`` high
@@ -227,9 +228,13 @@ Each signal below is one bit per partition p, and ``o_scan_in`` and
      - out
      - shift strobe, one cycle wide, at most one every four cycles; the
        partition shifts all chains once at the end of each strobe cycle
-   * - ``o_cap_req[p]``, ``o_cap_two[p]``
+   * - ``o_cap_req[p]``
      - out
-     - capture request, and two pulses instead of one
+     - capture request
+   * - ``o_cap_mask[p][3:0]``, ``o_cap_los[p]``
+     - out
+     - pulse mask and launch-on-shift of the request, held with
+       ``o_cap_req[p]`` and 0 while it is low
    * - ``i_cap_done[p]``
      - in, async
      - capture done from the partition's clock controller
@@ -351,18 +356,59 @@ Capture
 ~~~~~~~
 
 A capture is a four-phase handshake with the partition's clock controller.
-The controller raises ``o_cap_req[p]`` with ``o_cap_two[p]`` and keeps both
-until ``i_cap_done[p]`` is seen high. It then drops ``o_cap_req[p]`` and
-waits until ``i_cap_done[p]`` is seen low before it can raise the next
-request, so a late capture-done is never counted twice. ``o_scan_en[p]`` is
-low from before the request until after capture-done has fallen. A
-handshake that has not ended after 4,096 cycles marks the channel stuck: the
-request is dropped, the capture-timeout fault is raised, the test ends as
-failed with the capture-timeout cause, and the partition is kept in reset
-with its clamps on until the next cold reset. A test that is aborted while
-its capture request is up still completes the handshake (or reaches the
-stuck state) before the test ends, the partition is released or a retry
-starts.
+The controller raises ``o_cap_req[p]`` with ``o_cap_mask[p]`` and
+``o_cap_los[p]`` and keeps all three until ``i_cap_done[p]`` is seen high.
+It then drops ``o_cap_req[p]`` and waits until ``i_cap_done[p]`` is seen
+low before it can raise the next request, so a late capture-done is never
+counted twice. The mask is never 0. A handshake that has not ended after
+4,096 cycles marks the channel stuck: the request is dropped, the
+capture-timeout fault is raised, the test ends as failed with the
+capture-timeout cause, and the partition is kept in reset with its clamps
+on until the next cold reset. A test that is aborted while its capture
+request is up still completes the handshake (or reaches the stuck state)
+before the test ends, the partition is released or a retry starts. These
+rules are the same for both launch modes.
+
+Bit i of the mask asks for a capture pulse in cycle i of the capture
+window, counted in cycles of the partition's capture clock (the PLL clock
+for an at-speed test). The clock controller raises capture-done after the
+last pulse of the mask.
+
+A launch-on-capture request (``o_cap_los[p]`` low) is made with scan
+enable low. ``o_scan_en[p]`` falls at least one cycle before
+``o_cap_req[p]`` rises and stays low until capture-done has been seen low.
+The window starts at an edge that the clock controller chooses, and the
+first pulse of the mask launches the transition that the later pulses
+capture.
+
+A launch-on-shift request (``o_cap_los[p]`` high) asks the clock
+controller for one launch shift followed by the masked pulses.
+
+1. The launch word, the scan-in word of the pattern's last shift, is on
+   ``o_scan_in[p]`` from at least one cycle before ``o_cap_req[p]`` rises
+   and is held until capture-done has been seen high.
+2. ``o_scan_en[p]`` stays high through the whole request, and no
+   ``o_shift[p]`` strobe is given from the pattern's last strobe until
+   capture-done has been seen low.
+3. The response bit that the launch shift moves out of each chain is
+   sampled from ``i_scan_out[p]`` on the edge that raises ``o_cap_req[p]``.
+   The chains have been still since the last strobe, and no launch can
+   have happened before that edge.
+4. The clock controller, after it sees the request, gives one shift pulse
+   to every chain with its own scan enable high, so the chains shift in
+   ``o_scan_in[p]``. It then drops its own scan enable through its own
+   pipeline and gives the pulses of the mask, with cycle 0 of the window
+   the capture-clock cycle right after the launch shift.
+
+The scan enable of an at-speed launch-on-shift pattern therefore belongs to
+the clock controller, because ``o_scan_en[p]`` does not settle within one
+cycle of the capture clock. The capture clock is asynchronous to the
+controller and can be faster, so the launch shift can come less than one
+controller cycle after the request rises. A pulse of the mask is at speed
+when it follows the previous edge of the window (the launch shift or the
+previous pulse) by exactly one capture-clock cycle, so a mask with a gap
+(``0101``) gives its later pulse two cycles and does not see a transition
+that is slow by less than one cycle.
 
 PLL and clock select
 ~~~~~~~~~~~~~~~~~~~~
@@ -846,6 +892,16 @@ register returns PSLVERR and changes nothing.
      -
      - [0] ``ONLINE_EN``, [1] ``REPAIR_EN``, [2] ``OSC_EN``, [15:8]
        partitions, [23:16] groups, [31:24] engines
+   * - 0x070
+     - CAPTURE_TABLE0
+     - RO
+     - 0x01010301
+     - capture table entries 0 to 3, entry e at [8e+4:8e]
+   * - 0x074
+     - CAPTURE_TABLE1
+     - RO
+     - 0x01010101
+     - capture table entries 4 to 7, entry e at [8(e-4)+4:8(e-4)]
 
 Every fault class defaults to recoverable (1), except the parity source,
 which is unrecoverable (2) and is treated as unrecoverable whatever its
@@ -1053,6 +1109,10 @@ Records
      - trim table
      - payload [127:0], temperature code for coarse code c at [4c+3:4c];
        only with ``OSC_EN``
+   * - 0x08
+     - capture table
+     - payload [63:0], capture procedure e at [8e+4:8e]; at most one, before
+       every test record
 
 Any other type is an error. The trim table and the trim and trace tests
 need ``OSC_EN``, on-line tests need ``ONLINE_EN``, and a march test with
@@ -1111,12 +1171,15 @@ LBIST fields, payload bits:
    * - 174:167
      - signature base
      - base plus ceil(N / 2^k) at most 256
-   * - 175
-     - two capture pulses
-     -
    * - 176
      - at speed (capture on the PLL clock)
      -
+   * - 179:177
+     - first capture table entry f
+     -
+   * - 181:180
+     - capture table entries used, minus one (n = 1 to 4)
+     - f plus n at most 8; an entry with launch-on-shift needs at speed
 
 MBIST fields, payload bits:
 
@@ -1169,6 +1232,17 @@ not exceed its high limit.
 Range-mask entry, 64 bits: [23:0] first pattern, [47:24] last pattern,
 [54:48] chain, [58:55] partition, [63] valid. A valid entry needs a
 partition below 16 and a first pattern not above the last.
+
+Capture procedure, 5 bits: [3:0] pulse mask (not 0), [4] launch-on-shift
+(else launch-on-capture). Bits [8e+7:8e+5] and [191:64] of the capture table
+payload are reserved. The table is loaded only from this record and is read
+back through ``CAPTURE_TABLE0`` and ``CAPTURE_TABLE1``. Without a capture
+table record it keeps its reset values: entry 0 launch-on-capture with mask
+``0001`` (one pulse), entry 1 launch-on-capture with mask ``0011`` (the two
+pulses of a launch-on-capture transition test), and entries 2 to 7
+launch-on-capture with mask ``0001``. A capture table record after a test
+record, or a second capture table record, is out of range, so every test is
+checked against the final table.
 
 March instruction, 24 bits: [0] down order, [3:1] last operation index,
 [11:4] operation is a read (bit i for operation i), [19:12] operation data
@@ -1224,19 +1298,33 @@ LBIST
 The PRPG is a 64-bit Galois LFSR on P(x) = x^64 + x^63 + x^61 + x^60 + 1.
 State bit i is the coefficient of x^i, and one step multiplies the state by
 x modulo P, so ``s = (s << 1) ^ (s[63] ? 64'hB000000000000001 : 0)``. It is
-loaded with the seed when a test starts. Shift strobe k of the test (counting
-every strobe, the final unload included) presents on chain c the XOR of the
-state bits of S_k listed for c in the phase-shifter table, where S_0 is the
-seed and S_k+1 is one step from S_k. The table is generated by
+loaded with the seed when a test starts. Shift k of the test (counting every
+strobe and every launch shift, the final unload included) presents on chain
+c the XOR of the state bits of S_k listed for c in the phase-shifter table,
+where S_0 is the seed and S_k+1 is one step from S_k. The table is generated by
 ``scripts/gen_phase_taps.py`` and every pair of chains is at least 2^20 PRPG
 steps apart.
 
-Each pattern shifts L bits, one strobe every four cycles, then lowers scan
-enable, captures, and raises scan enable again. At-speed captures wait for
-the clock switch. From the second pattern on, every strobe also absorbs the
-previous pattern's response, and one final unload of L strobes follows the
-last capture. The per-pattern overhead beyond the 4L shift cycles and the
-capture handshake is at most four cycles.
+Pattern j of a test (counted from 0) uses the capture procedure in entry
+f + (j mod n) of the capture table, f and n being the test's first entry and
+entry count, so one test can mix launch-on-capture, launch-on-shift and
+stuck-at patterns. A launch-on-capture pattern shifts L bits, one strobe
+every four cycles, then lowers scan enable, requests the capture, and
+raises scan enable again. A launch-on-shift pattern gives L - 1 strobes,
+places the word of its last shift on the scan inputs as the launch word,
+and requests the capture with scan enable high, as described under
+Capture. Its launch shift counts as shift L of the pattern for the PRPG.
+At-speed captures of either mode wait for the clock switch.
+
+From the second pattern on, the shifts of a pattern also unload the
+previous pattern's response. Every strobe absorbs the word it samples, and
+the bit sampled for a launch shift is absorbed as the last word of the
+previous response, so each response is L words in both modes. The launch
+of the first pattern absorbs nothing. One final unload of L strobes follows
+the last capture, whatever the last pattern's procedure. The per-pattern
+overhead beyond four cycles per strobe and the capture handshake (from the
+rise of ``o_cap_req[p]`` to the cycle in which capture-done is seen low) is
+at most four cycles for every procedure and for mixed tests.
 
 A response bit of chain c is forced to 0 when c is set in the partition's
 X-mask, or when a valid range-mask entry names this partition and chain and

@@ -72,6 +72,10 @@ package mbst_pkg;
   localparam int CAM_ENTRIES = 8;
   localparam int FAIL_QUEUE_DEPTH = 12;
   localparam int CAPTURE_TIMEOUT_CYCLES = 4096;
+  localparam int CAPTURE_ENTRIES = 8;
+  localparam int CAPTURE_IDX_W = $clog2(CAPTURE_ENTRIES);
+  localparam int MAX_CAPTURE_USED = 4;
+  localparam int PULSE_MASK_W = 4;
   localparam int LOCK_STABLE_CYCLES = 1024;
 
   // flash image
@@ -185,10 +189,27 @@ package mbst_pkg;
   } result_record_t;
 
   // test descriptor, the payload of a test record
+  // capture procedure of one pattern
   typedef struct packed {
-    logic [14:0] reserved;
+    logic los;
+    logic [PULSE_MASK_W-1:0] mask;
+  } capture_proc_t;
+
+  typedef capture_proc_t [CAPTURE_ENTRIES-1:0] capture_table_t;
+
+  // entry 1 is the two-pulse launch-on-capture of release 1.0, every other entry one pulse
+  localparam capture_table_t CAPTURE_TABLE_RESET = {
+    {6{capture_proc_t'{los: 1'b0, mask: 4'b0001}}},
+    capture_proc_t'{los: 1'b0, mask: 4'b0011},
+    capture_proc_t'{los: 1'b0, mask: 4'b0001}
+  };
+
+  typedef struct packed {
+    logic [9:0] reserved;
+    logic [1:0] capture_count;
+    logic [CAPTURE_IDX_W-1:0] capture_first;
     logic at_speed;
-    logic two_pulses;
+    logic reserved_capture;
     logic [SIG_ADDR_W-1:0] sig_base;
     logic [INTERVAL_LOG_W-1:0] interval_log;
     logic [CHAIN_LEN_W-1:0] chain_length;
@@ -285,7 +306,8 @@ package mbst_pkg;
     RECORD_MICROCODE  = 8'h03,
     RECORD_XMASK      = 8'h04,
     RECORD_RANGE_MASK = 8'h05,
-    RECORD_TRIM_TABLE = 8'h06
+    RECORD_TRIM_TABLE = 8'h06,
+    RECORD_CAPTURE_TABLE = 8'h08
   } record_type_e;
 
   typedef struct packed {
@@ -542,6 +564,8 @@ package mbst_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_FUSE_STATUS = 12'h064;
   localparam logic [APB_ADDR_W-1:0] REG_TRIM_STATUS = 12'h068;
   localparam logic [APB_ADDR_W-1:0] REG_BUILD = 12'h06C;
+  localparam logic [APB_ADDR_W-1:0] REG_CAPTURE_TABLE0 = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] REG_CAPTURE_TABLE1 = 12'h074;
 
   localparam logic [31:0] ID_VALUE = 32'h4D42_0100;
 

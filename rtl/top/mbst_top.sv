@@ -61,7 +61,8 @@ module mbst_top
   output logic [NUM_PARTITIONS-1:0] o_scan_en,
   output logic [NUM_PARTITIONS-1:0] o_shift,
   output logic [NUM_PARTITIONS-1:0] o_cap_req,
-  output logic [NUM_PARTITIONS-1:0] o_cap_two,
+  output logic [NUM_PARTITIONS-1:0][PULSE_MASK_W-1:0] o_cap_mask,
+  output logic [NUM_PARTITIONS-1:0] o_cap_los,
   input logic [NUM_PARTITIONS-1:0] i_cap_done,
   output logic [NUM_PARTITIONS-1:0] o_clamp,
   output logic [NUM_PARTITIONS-1:0] o_quiesce_req,
@@ -155,6 +156,7 @@ module mbst_top
   range_entry_t range_write_data;
   logic trim_table_write;
   logic [TRIM_TABLE_ENTRIES*TEMP_W-1:0] trim_table_data;
+  capture_table_t capture_table;
   logic boot_watchdog_expired;
 
   // slots
@@ -182,7 +184,10 @@ module mbst_top
   // clocks and capture
   logic [NUM_PARTITIONS-1:0] at_speed;
   logic [NUM_PARTITIONS-1:0] capture_req;
-  logic [NUM_PARTITIONS-1:0] capture_two;
+  logic [NUM_PARTITIONS-1:0][PULSE_MASK_W-1:0] capture_mask;
+  logic [NUM_PARTITIONS-1:0] capture_los;
+  logic [NUM_PARTITIONS-1:0] launch_sample;
+  logic [NUM_PARTITIONS-1:0] launch_absorb;
   logic [NUM_PARTITIONS-1:0] capture_ack;
   logic [NUM_PARTITIONS-1:0] capture_busy;
   logic [NUM_PARTITIONS-1:0] capture_stuck;
@@ -249,6 +254,7 @@ module mbst_top
     .i_fuse_load_done(fuse_load_done),
     .i_fuse_bad_count(fuse_bad_count),
     .i_trim_codes(trim_codes),
+    .i_capture_table(capture_table),
     .o_fault_events(regs_events)
   );
 
@@ -294,6 +300,7 @@ module mbst_top
     .o_range_write_data(range_write_data),
     .o_trim_table_write(trim_table_write),
     .o_trim_table_data(trim_table_data),
+    .o_capture_table(capture_table),
     .o_boot_status(boot_status),
     .o_boot_config_valid(boot_config_valid),
     .o_boot_config(boot_config),
@@ -420,12 +427,15 @@ module mbst_top
     .o_clock_ready(clock_ready),
     .o_pll_ready(pll_ready),
     .i_capture_req(capture_req),
-    .i_capture_two(capture_two),
+    .i_capture_mask(capture_mask),
+    .i_capture_los(capture_los),
+    .o_launch_sample(launch_sample),
     .o_capture_ack(capture_ack),
     .o_capture_busy(capture_busy),
     .o_capture_stuck(capture_stuck),
     .o_cap_req(o_cap_req),
-    .o_cap_two(o_cap_two),
+    .o_cap_mask(o_cap_mask),
+    .o_cap_los(o_cap_los),
     .i_cap_done(i_cap_done),
     .o_lock_lost(lock_lost),
     .o_lock_timeout(lock_timeout),
@@ -456,7 +466,10 @@ module mbst_top
     .i_resp_pass(resp_pass),
     .i_resp_result(resp_result),
     .o_capture_req(capture_req),
-    .o_capture_two(capture_two),
+    .o_capture_mask(capture_mask),
+    .o_capture_los(capture_los),
+    .o_launch_absorb(launch_absorb),
+    .i_capture_table(capture_table),
     .i_capture_ack(capture_ack),
     .i_capture_busy(capture_busy),
     .i_capture_stuck(capture_stuck),
@@ -476,6 +489,8 @@ module mbst_top
     .i_absorb(absorb),
     .i_response_end(response_end),
     .i_channel_stop(channel_stop),
+    .i_launch_sample(launch_sample),
+    .i_launch_absorb(launch_absorb),
     .o_resp_fail(resp_fail),
     .o_resp_pass(resp_pass),
     .o_resp_result(resp_result),
