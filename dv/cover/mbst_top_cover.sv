@@ -14,6 +14,9 @@ module mbst_top_cover
   input logic o_fuse_prog_valid,
   input logic [NUM_GROUPS-1:0] o_mem_en,
   input logic [NUM_PARTITIONS-1:0] o_shift,
+  input logic [NUM_PARTITIONS-1:0] o_cap_req,
+  input logic [NUM_PARTITIONS-1:0][PULSE_MASK_W-1:0] o_cap_mask,
+  input logic [NUM_PARTITIONS-1:0] o_cap_los,
   input logic push_valid,
   input result_record_t push_record,
   input session_state_e session_state,
@@ -29,6 +32,21 @@ module mbst_top_cover
   logic session_busy;
   logic axi_busy;
   logic ref_reset_seen_r;
+  logic [NUM_PARTITIONS-1:0] loc_request;
+  logic [NUM_PARTITIONS-1:0] los_request;
+  logic [NUM_PARTITIONS-1:0] gapped_request;
+  logic [NUM_PARTITIONS-1:0] los_open_r;
+  logic los_ended;
+
+  // a zero with ones on both sides
+  function automatic logic gapped(logic [PULSE_MASK_W-1:0] mask);
+    logic result;
+    result = 1'b0;
+    for (int i = 1; i < PULSE_MASK_W - 1; i++) begin
+      result |= !mask[i] && |(mask & PULSE_MASK_W'((1 << i) - 1)) && |(mask >> (i + 1));
+    end
+    return result;
+  endfunction
 
   assign mbist_detail = mbist_detail_t'(push_record.detail);
   assign session_busy = session_state == SESSION_OFFLINE || session_state == SESSION_ONLINE;
@@ -48,6 +66,28 @@ module mbst_top_cover
   always_ff @(posedge i_clk) begin
     ref_reset_seen_r <= !i_ref_rst_n;
   end
+
+  // capture requests by launch mode and mask
+  always_comb begin
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      loc_request[p] = o_cap_req[p] && !o_cap_los[p];
+      los_request[p] = o_cap_req[p] && o_cap_los[p];
+      gapped_request[p] = o_cap_req[p] && gapped(o_cap_mask[p]);
+    end
+  end
+
+  // A run that ends while this is set was stopped during or right after a launch-on-shift
+  // request, because a run that goes on shifts again before its record is pushed.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      los_open_r <= '0;
+    end else begin
+      los_open_r <= (los_open_r | los_request) & ~o_shift;
+    end
+  end
+
+  assign los_ended = push_valid && push_record.kind == KIND_LBIST && push_record.status != STATUS_SKIPPED
+      && los_open_r[push_record.target];
 
   // record status by test kind
   cp_lbist_pass :
@@ -155,6 +195,34 @@ module mbst_top_cover
   cp_fail_clksel_timeout :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     push_valid && push_record.cause == CAUSE_CLKSEL_TIMEOUT);
+
+  // capture procedures
+  cp_capture_loc :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    |loc_request);
+  cp_capture_los :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    |los_request);
+  cp_capture_gapped_loc :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    |(gapped_request & loc_request));
+  cp_capture_gapped_los :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    |(gapped_request & los_request));
+
+  // aborts during a launch-on-shift request
+  cp_los_abort_lock_loss :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    los_ended && push_record.cause == CAUSE_LOCK_LOSS);
+  cp_los_abort_quiesce_loss :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    los_ended && push_record.cause == CAUSE_QUIESCE_LOSS);
+  cp_los_abort_watchdog :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    los_ended && push_record.cause == CAUSE_WATCHDOG);
+  cp_los_capture_timeout :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    los_ended && push_record.cause == CAUSE_CAPTURE_TIMEOUT);
 
   // session modes
   cp_session_offline :

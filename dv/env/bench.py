@@ -67,6 +67,8 @@ WATCHED = (
     "o_scan_en",
     "o_shift",
     "o_cap_req",
+    "o_cap_mask",
+    "o_cap_los",
     "o_quiesce_req",
     "o_mem_en",
     "o_rep_shift",
@@ -88,6 +90,8 @@ class Sample:
         "scan_en",
         "shift",
         "cap_req",
+        "cap_mask",
+        "cap_los",
         "quiesce_req",
         "mem_en",
         "rep_shift",
@@ -184,6 +188,7 @@ class Bench:
         self.osc.start()
 
         self.apb.start()
+        self.scan.start()
         self.flash.start()
         self.fuses.start()
         self.pll.start()
@@ -307,6 +312,8 @@ class Bench:
             sample.scan_en = ports["o_scan_en"]()
             sample.shift = ports["o_shift"]()
             sample.cap_req = ports["o_cap_req"]()
+            sample.cap_mask = ports["o_cap_mask"]()
+            sample.cap_los = ports["o_cap_los"]()
             sample.quiesce_req = ports["o_quiesce_req"]()
             sample.mem_en = ports["o_mem_en"]()
             sample.rep_shift = ports["o_rep_shift"]()
@@ -341,6 +348,8 @@ class Bench:
             "o_rep_update": sample.rep_update,
             "o_scan_en": sample.scan_en,
             "o_cap_req": sample.cap_req,
+            "o_cap_mask": sample.cap_mask,
+            "o_cap_los": sample.cap_los,
             "o_clamp": sample.clamp,
             "o_quiesce_req": sample.quiesce_req,
         }

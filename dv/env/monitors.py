@@ -210,13 +210,17 @@ class PortMonitors:
         self.after_loss &= scan_en
         for partition in bits(scan_rise):
             self.scan_rise[partition] = now
-        self.captured = (self.captured & ~scan_fall) | cap_rise
         self.pending = (self.pending | scan_rise) & scan_en
 
         shift = dut.o_shift.value.to_unsigned() if self.pending or self.after_loss else 0
         self._quiesce(now, scan_rise | cap_rise | (shift & self.after_loss), quiesce, ack, clamp)
         if shift & self.pending:
             self._identify(shift & self.pending)
+        # a launch-on-shift first pattern of one bit requests its capture before any strobe,
+        # with the first scan-in word as its launch word
+        if cap_rise & self.pending:
+            self._identify(cap_rise & self.pending)
+        self.captured = (self.captured & ~scan_fall) | cap_rise
 
         overlap = (scan_en | cap_req) & mem_test
         if overlap & ~self.overlap:

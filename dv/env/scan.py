@@ -2,12 +2,15 @@ import heapq
 
 import numpy as np
 from cocotb.handle import Immediate
+from cocotb.triggers import ValueChange
 
 from model import records as rec
 
 from .ports import reader
 
 SHIFT_SPACING = 4
+# cycles from capture-done falling to the sequencer seeing it low
+SYNC_CYCLES = 2
 # cycles the controller may still shift after the quiesce acknowledge falls (synchronizer and abort)
 QUIESCE_GRACE = 8
 
@@ -64,15 +67,43 @@ class Chains:
         for flop, (keep, force) in self.forced.items():
             words[flop] = words[flop] & keep | force
 
-    def capture(self, pulses):
+    def launch(self, scan_in):
+        """The launch shift of a launch-on-shift window, done by the model so that it keeps the
+        state before the launch for its transition faults."""
         self.store()
-        self.model.capture(pulses)
+        self.model.launch_shift(scan_in)
+        self.load()
+
+    def capture(self, mask, los, at_speed):
+        self.store()
+        self.model.capture_window(mask, los, at_speed)
         self.load()
 
 
+class Request:
+    """A capture request as the clock controller took it."""
+
+    __slots__ = ("cycle", "mask", "los", "mode", "scan_in", "launched")
+
+    def __init__(self, cycle, mask, los, mode):
+        self.cycle = cycle
+        self.mask = mask
+        self.los = los
+        self.mode = mode
+        self.scan_in = None
+        self.launched = None
+
+
 class ScanBank:
-    """The 16 partitions: scan chains with a capture function and stuck-at faults, the clock
-    controller's capture handshake, and the quiesce responder of on-line windows."""
+    """The 16 partitions: scan chains with a capture function, stuck-at and transition faults,
+    the clock controller's capture handshake with both launch modes, and the quiesce responder
+    of on-line windows.
+
+    On a launch-on-shift request the controller shifts every chain once from the held scan-in
+    word, launch_delay cycles after it sees the request, and gives the masked pulses
+    pulse_delay cycles later. A launch delay of 0 is a capture clock faster than the core
+    clock: the launch shift comes before the next core edge, so a sequencer that samples the
+    launch bit one edge late sees the shifted chains."""
 
     def __init__(self, bench):
         self.bench = bench
@@ -85,22 +116,29 @@ class ScanBank:
         self.scan_out_dirty = set()
         self.scan_in_ports = [reader(self.dut.o_scan_in[partition]) for partition in range(count)]
         self.scan_out_ports = [self.dut.i_scan_out[partition] for partition in range(count)]
-        self.cap_two = reader(self.dut.o_cap_two)
         self.last_shift = [-SHIFT_SPACING] * count
         self.shifts = [0] * count
         self.shift_cycles = [[] for _ in range(count)]
         self.captures = [[] for _ in range(count)]
-        self.capture_pulses = [[] for _ in range(count)]
+        self.capture_procs = [[] for _ in range(count)]
         self.abandoned = [0] * count
         self.done_falls = [[] for _ in range(count)]
+        self.done_rises = [[] for _ in range(count)]
+        # port words of chosen partitions: ("shift" or "launch", scan-in word, scan-out word sampled)
+        self.words = [None] * count
 
         # capture handshake
         self.cap_state = ["idle"] * count
         self.cap_delay = [(3, 8)] * count
         self.cap_mode = ["normal"] * count
         self.late_cycles = 3000
+        self.launch_delay = [(1, 3)] * count
+        self.pulse_delay = [(0, 2)] * count
         self.cap_done = 0
         self.prev_cap_req = 0
+        self.prev_scan_en = 0
+        self.requests = [None] * count
+        self.scan_in_changed = [0] * count
 
         # quiesce
         self.ack = 0
@@ -113,12 +151,42 @@ class ScanBank:
         self._events = []
         self._sequence = 0
 
+    def start(self):
+        self.bench.start_task(self._watch_scan_in())
+
+    async def _watch_scan_in(self):
+        """Cycle of the last change of each partition's scan-in word."""
+        handle = self.dut.o_scan_in
+        read = reader(handle)
+        width = rec.NUM_CHAINS
+        mask = (1 << width) - 1
+        previous = read()
+        while True:
+            await ValueChange(handle)
+            value = read()
+            changed = value ^ previous
+            previous = value
+            cycle = self.bench.sample_cycle()
+            partition = 0
+            while changed:
+                if changed & mask:
+                    self.scan_in_changed[partition] = cycle
+                changed >>= width
+                partition += 1
+
+    def record_words(self, partition):
+        """Keep the scan-in and scan-out words of every shift and launch of a partition."""
+        self.words[partition] = []
+
     def configure(self, partition, model, at_speed=False):
         """Attach a lbist.Partition whose chain length is the test's programmed length."""
         rng = self.bench.rng
-        model.state[:, :] = np.array(
-            [[rng.getrandbits(1) for _ in range(model.depth)] for _ in range(model.chains)], dtype=np.uint8
-        )
+        # A transition fault in a first pattern that launches on shift sees the last flop of each
+        # chain as it was before the test, so those partitions start from the model's own state.
+        if not model.transitions:
+            model.state[:, :] = np.array(
+                [[rng.getrandbits(1) for _ in range(model.depth)] for _ in range(model.chains)], dtype=np.uint8
+            )
         model._force()
         self.models[partition] = model
         self.chains[partition] = Chains(model)
@@ -159,8 +227,13 @@ class ScanBank:
         ack_changed = False
         while self._events and self._events[0][0] <= now:
             _, _, kind, partition, value = heapq.heappop(self._events)
-            if kind == "done":
+            if kind == "launch":
+                self._launch(partition)
+            elif kind == "pulses":
+                self._pulses(partition)
+            elif kind == "done":
                 if value:
+                    self._done_rises(partition, now)
                     self.cap_done |= 1 << partition
                     self.cap_state[partition] = "done"
                 else:
@@ -183,6 +256,61 @@ class ScanBank:
         for partition in self.scan_out_dirty:
             self.scan_out_ports[partition].value = Immediate(self.scan_out[partition])
         self.scan_out_dirty.clear()
+
+    def _drive_scan_out(self, partition):
+        """Drive a new scan-out word at once, for a launch shift before the next core edge."""
+        self._update_scan_out(partition)
+        if partition in self.scan_out_dirty:
+            self.scan_out_ports[partition].value = Immediate(self.scan_out[partition])
+            self.scan_out_dirty.discard(partition)
+
+    def _launch(self, partition):
+        request = self.requests[partition]
+        chains = self.chains[partition]
+        if request is None or chains is None:
+            return
+        request.scan_in = self.scan_in_ports[partition]()
+        request.launched = self.bench.cycle
+        chains.launch(request.scan_in)
+        self._drive_scan_out(partition)
+        delay = self.bench.rng.randint(*self.pulse_delay[partition])
+        if delay:
+            self._schedule(self.bench.cycle + delay, "pulses", partition, 0)
+        else:
+            self._pulses(partition)
+
+    def _pulses(self, partition):
+        request = self.requests[partition]
+        chains = self.chains[partition]
+        if request is None or chains is None:
+            return
+        chains.capture(request.mask, request.los, self.at_speed[partition])
+        if request.los:
+            self._drive_scan_out(partition)
+        else:
+            self._update_scan_out(partition)
+        self._release(partition)
+
+    def _release(self, partition):
+        """Capture-done after the last pulse, in the controller's own time."""
+        mode = self.requests[partition].mode
+        now = self.bench.cycle
+        if mode == "normal":
+            self._schedule(now + 1 + self.bench.rng.randint(*self.cap_delay[partition]), "done", partition, 1)
+        elif mode == "late":
+            self._schedule(self.requests[partition].cycle + self.late_cycles, "done", partition, 1)
+
+    def _done_rises(self, partition, now):
+        """The launch word must stay on the scan inputs until capture-done rises."""
+        self.done_rises[partition].append(now)
+        request = self.requests[partition]
+        if request is None or not request.los:
+            return
+        if self.scan_in_changed[partition] >= request.cycle:
+            self.bench.error(f"partition {partition} scan-in word changed at cycle {self.scan_in_changed[partition]}, "
+                             f"during the launch-on-shift request of cycle {request.cycle}")
+        if request.launched is None:
+            self.bench.error(f"partition {partition} capture-done without the launch shift")
 
     def sample(self, s):
         bench = self.bench
@@ -209,11 +337,16 @@ class ScanBank:
                 if online >> partition & 1 and not self.ack >> partition & 1:
                     if s.cycle - self.ack_low_since[partition] > QUIESCE_GRACE:
                         bench.error(f"partition {partition} shifts without the quiesce acknowledge")
+                if self.cap_state[partition] != "idle" or s.cap_req >> partition & 1:
+                    bench.error(f"partition {partition} shift strobe during the capture handshake")
                 chains = self.chains[partition]
                 if chains is None:
                     bench.error(f"shift on partition {partition} without a chain model")
                     continue
-                chains.shift(self.scan_in_ports[partition]())
+                scan_in = self.scan_in_ports[partition]()
+                if self.words[partition] is not None:
+                    self.words[partition].append(("shift", scan_in, self.scan_out[partition]))
+                chains.shift(scan_in)
                 self._update_scan_out(partition)
 
         self._sample_capture(s)
@@ -224,43 +357,106 @@ class ScanBank:
         rising = s.cap_req & ~self.prev_cap_req
         falling = self.prev_cap_req & ~s.cap_req
         self.prev_cap_req = s.cap_req
-        busy = sum(1 << p for p, state in enumerate(self.cap_state) if state != "idle")
-        if s.scan_en & (busy | s.cap_req):
-            bench.error(f"scan enable high during the capture handshake {s.scan_en & (busy | s.cap_req):#06x}")
+        previous_scan_en = self.prev_scan_en
+        self.prev_scan_en = s.scan_en
+        if s.cap_req or s.cap_mask or s.cap_los or falling:
+            self._check_held(s, rising)
+        busy = s.cap_req
+        los = 0
+        for partition, state in enumerate(self.cap_state):
+            if state != "idle":
+                busy |= 1 << partition
+            request = self.requests[partition]
+            if request is not None and request.los and (state != "idle" or s.cap_req >> partition & 1):
+                los |= 1 << partition
+        for partition in bits(rising):
+            if s.cap_los >> partition & 1:
+                los |= 1 << partition
+        if s.scan_en & busy & ~los:
+            bench.error(f"scan enable high during a launch-on-capture handshake {s.scan_en & busy & ~los:#06x}")
+        if ~s.scan_en & los:
+            bench.error(f"scan enable low during a launch-on-shift handshake {~s.scan_en & los & 0xFFFF:#06x}")
         if not (rising or falling):
             return
-        two = self.cap_two() if rising else 0
         for partition in bits(rising):
             if self.cap_state[partition] != "idle":
                 bench.error(f"partition {partition} capture request before capture-done fell")
                 continue
             if self.at_speed[partition] and not bench.pll.selected:
                 bench.error(f"partition {partition} at-speed capture before the clock-select acknowledge")
-            pulses = 2 if two >> partition & 1 else 1
+            mask = s.cap_mask >> (rec.PULSE_MASK_W * partition) & ((1 << rec.PULSE_MASK_W) - 1)
+            request = Request(s.cycle, mask, bool(s.cap_los >> partition & 1), self.cap_mode[partition])
+            if not mask:
+                bench.error(f"partition {partition} capture request with mask 0")
+                request.mask = 1
+            if not request.los and previous_scan_en >> partition & 1:
+                bench.error(f"partition {partition} launch-on-capture request less than a cycle after scan enable fell")
+            self.requests[partition] = request
             self.captures[partition].append(s.cycle)
-            self.capture_pulses[partition].append(pulses)
+            self.capture_procs[partition].append((mask, request.los))
+            self.cap_state[partition] = "request"
             chains = self.chains[partition]
             if chains is None:
                 bench.error(f"capture on partition {partition} without a chain model")
+                self._release(partition)
+                continue
+            if request.los:
+                if self.words[partition] is not None:
+                    self.words[partition].append(("launch", self.scan_in_ports[partition](), self.scan_out[partition]))
+                delay = bench.rng.randint(*self.launch_delay[partition])
+                if delay:
+                    self._schedule(s.cycle + delay, "launch", partition, 0)
+                else:
+                    self._launch(partition)
             else:
-                chains.capture(pulses)
-                self._update_scan_out(partition)
-            self.cap_state[partition] = "request"
-            mode = self.cap_mode[partition]
-            if mode == "normal":
-                self._schedule(s.cycle + 1 + bench.rng.randint(*self.cap_delay[partition]), "done", partition, 1)
-            elif mode == "late":
-                self._schedule(s.cycle + self.late_cycles, "done", partition, 1)
+                self._pulses(partition)
         for partition in bits(falling):
             state = self.cap_state[partition]
             if state == "request":
                 # the controller gave up on a handshake that never ended
-                self._cancel("done", partition)
+                for kind in ("done", "launch", "pulses"):
+                    self._cancel(kind, partition)
                 self.abandoned[partition] += 1
                 self.cap_state[partition] = "idle"
             elif state == "done":
                 self.cap_state[partition] = "release"
                 self._schedule(s.cycle + 1 + bench.rng.randint(*self.cap_delay[partition]), "done", partition, 0)
+
+    def _check_held(self, s, rising):
+        """Mask and launch mode are held with the request and 0 while it is low."""
+        width = rec.PULSE_MASK_W
+        for partition in range(rec.NUM_PARTITIONS):
+            mask = s.cap_mask >> (width * partition) & ((1 << width) - 1)
+            los = s.cap_los >> partition & 1
+            if not s.cap_req >> partition & 1:
+                if mask or los:
+                    self.bench.error(f"partition {partition} capture mask {mask:#x} and launch mode {los} without a request")
+                continue
+            request = self.requests[partition]
+            if rising >> partition & 1 or request is None:
+                continue
+            if (mask, bool(los)) != (request.mask, request.los):
+                self.bench.error(f"partition {partition} capture mask {mask:#x} and launch mode {los} changed from "
+                                 f"{request.mask:#x} and {int(request.los)} during the request")
+
+    def pattern_overheads(self, partition, since=0):
+        """Per pattern after the first: cycles from one capture request to the next, less the
+        capture handshake (request to capture-done seen low) and 4 cycles per strobe between
+        them. Returns (overhead, strobes, procedure of the later pattern)."""
+        requests = [cycle for cycle in self.captures[partition] if cycle >= since]
+        procs = self.capture_procs[partition][len(self.captures[partition]) - len(requests):]
+        falls = self.done_falls[partition]
+        shifts = self.shift_cycles[partition]
+        result = []
+        for number in range(len(requests) - 1):
+            start, end = requests[number], requests[number + 1]
+            fall = next((cycle for cycle in falls if start < cycle < end), None)
+            if fall is None:
+                continue
+            strobes = sum(1 for cycle in shifts if start < cycle < end)
+            result.append((end - start - (fall + SYNC_CYCLES - start) - SHIFT_SPACING * strobes, strobes,
+                           procs[number + 1]))
+        return result
 
     def _sample_quiesce(self, s):
         rising = s.quiesce_req & ~self.prev_quiesce_req

@@ -47,7 +47,8 @@ class LbistEntry:
     length: int = 8
     interval_log: int = 3
     sig_base: int = 0
-    two_pulses: bool = False
+    capture_first: int = 0
+    capture_count: int = 0
     at_speed: bool = False
     retry: bool = False
     weight: int = 1
@@ -55,6 +56,7 @@ class LbistEntry:
     offline: bool = True
     online: bool = False
     faults: tuple = ()
+    transitions: tuple = ()
     capture_seed: int = None
     kind = rec.KIND_LBIST
 
@@ -76,29 +78,40 @@ class LbistEntry:
             chain_length=self.length,
             interval_log=self.interval_log,
             sig_base=self.sig_base,
-            two_pulses=int(self.two_pulses),
             at_speed=int(self.at_speed),
+            capture_first=self.capture_first,
+            capture_count=self.capture_count,
         )
 
     def test(self, scenario):
         return lbist.LbistTest.from_desc(
-            self.desc(), scenario.xmasks.get(self.partition, 0), [word for _, word in sorted(scenario.ranges.items())]
+            self.desc(),
+            scenario.xmasks.get(self.partition, 0),
+            [word for _, word in sorted(scenario.ranges.items())],
+            scenario.procedures,
         )
+
+    def procedures(self, scenario):
+        """Capture procedure of every pattern."""
+        return [self.test(scenario).procedure(pattern) for pattern in range(self.patterns)]
 
     def partition_model(self, faulty=True):
         seed = self.capture_seed if self.capture_seed is not None else self.partition + 1
         faults = tuple(self.faults) if faulty else ()
-        key = ("partition", self.length, seed, faults)
+        transitions = tuple(self.transitions) if faulty else ()
+        key = ("partition", self.length, seed, faults, transitions)
         if key not in MODEL_CACHE:
             model = lbist.Partition(self.length, seed=seed)
             for chain, flop, value in faults:
                 model.inject(chain, flop, value)
+            for chain, flop, rising in transitions:
+                model.inject_transition(chain, flop, rising)
             MODEL_CACHE[key] = model
         return MODEL_CACHE[key].copy()
 
     def signatures(self, scenario):
         test = self.test(scenario)
-        key = ("signatures", self.desc(), self.capture_seed, test.xmask, tuple(test.range_masks))
+        key = ("signatures", self.desc(), self.capture_seed, test.xmask, tuple(test.range_masks), test.capture_table)
         if key not in MODEL_CACHE:
             MODEL_CACHE[key] = tuple(lbist.signatures_for(self.partition_model(faulty=False), test))
         return list(MODEL_CACHE[key])
@@ -112,7 +125,8 @@ class LbistEntry:
     def outcome(self, scenario):
         """(status, cause, detail) of one run in the model."""
         test = self.test(scenario)
-        key = ("outcome", self.desc(), self.capture_seed, tuple(self.faults), test.xmask, tuple(test.range_masks))
+        key = ("outcome", self.desc(), self.capture_seed, tuple(self.faults), tuple(self.transitions), test.xmask,
+               tuple(test.range_masks), test.capture_table)
         if key not in MODEL_CACHE:
             MODEL_CACHE[key] = lbist.lbist_outcome(self.partition_model(), test, self.signatures(scenario))
         return MODEL_CACHE[key]
@@ -379,6 +393,7 @@ class Scenario:
         self.xmasks = {}
         self.ranges = {}
         self.trim_table = None
+        self.capture_table = None
         self.fuse_words = []
         self.fuse_program = False
         self.fuse_codes = (4, 64, 8)
@@ -386,6 +401,11 @@ class Scenario:
     def add(self, entry):
         self.entries.append(entry)
         return len(self.entries) - 1
+
+    @property
+    def procedures(self):
+        """The capture table the tests use: the record's, or the reset table without one."""
+        return tuple(self.capture_table) if self.capture_table is not None else rec.CAPTURE_TABLE_RESET
 
     @property
     def fuse_trim(self):
@@ -410,6 +430,8 @@ class Scenario:
             units.append(image.range_record(first, words))
         if self.trim_table is not None:
             units.append(image.trim_table_record(self.trim_table))
+        if self.capture_table is not None:
+            units.append(image.capture_table_record(self.capture_table))
         return units
 
     def records(self):

@@ -167,7 +167,7 @@ async def partial_intervals_and_signature_end(dut):
     for partition, patterns, k, base, seed, wrong, flip in shapes:
         entry = LbistEntry(
             partition, seed=seed, patterns=patterns, length=4 if k == 2 else 8, interval_log=k, sig_base=base,
-            two_pulses=partition == 6,
+            capture_first=1 if partition == 6 else 0,
         )
         scenario.add(entry)
         signatures = list(entry.signatures(scenario))
@@ -190,10 +190,10 @@ async def partial_intervals_and_signature_end(dut):
         record_status = rec.STATUS_PASS if status == rec.DONE_PASS else rec.STATUS_FAIL
         expected[index] = rec.ResultRecord(index, rec.KIND_LBIST, entry.partition, record_status, 1, cause, 0, detail)
     records, problems = await offline.finish_session(bench, scenario, expected, boot=boot)
-    if bench.scan.capture_pulses[6] != [2, 2, 2]:
-        problems.append(f"partition 6 capture pulses {bench.scan.capture_pulses[6]}, two per capture expected")
-    if set(bench.scan.capture_pulses[1]) != {1}:
-        problems.append(f"partition 1 capture pulses {bench.scan.capture_pulses[1]}, one per capture expected")
+    if bench.scan.capture_procs[6] != [(0b0011, False)] * 3:
+        problems.append(f"partition 6 capture procedures {bench.scan.capture_procs[6]}, launch-on-capture 0011 expected")
+    if set(bench.scan.capture_procs[1]) != {(0b0001, False)}:
+        problems.append(f"partition 1 capture procedures {bench.scan.capture_procs[1]}, launch-on-capture 0001 expected")
     offline.conclude(bench, problems)
 
 

@@ -41,7 +41,7 @@ async def clock_select_never_acknowledged(dut):
     first = LbistEntry(3, seed=0x5A17_0C3E_9B21_4471, patterns=8, length=8, interval_log=2, sig_base=0,
                        at_speed=True, retry=True, watchdog=32)
     second = LbistEntry(7, seed=0x1F2E_3D4C_5B6A_7989, patterns=6, length=6, interval_log=1, sig_base=8,
-                        at_speed=True, two_pulses=True, watchdog=32)
+                        at_speed=True, capture_first=1, watchdog=32)
     mbist = MbistEntry(2, last_macro=1, address_bits=5, column_bits=1, latency=2)
     plain = LbistEntry(9, seed=0x0DD5_EED5_1234_5679, patterns=10, length=5, interval_log=2, sig_base=16)
     later = LbistEntry(3, seed=0x7777_1111_2222_3333, patterns=5, length=8, interval_log=1, sig_base=24,

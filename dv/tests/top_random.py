@@ -293,6 +293,9 @@ class Plan:
         self.scenario.trim_table = [rng.randint(5, 11) for _ in range(rec.TRIM_TABLE_ENTRIES)]
         if not self.build.osc_en:
             self.scenario.trim_table = None
+        # capture procedures and transition faults come from a third generator
+        self.capture_rng = random.Random(seed * 6_271 + 5)
+        self.scenario.capture_table = self.capture_table()
         self.items = []
         self.partitions = {}
         self.groups = {}
@@ -326,8 +329,36 @@ class Plan:
             if not clean and rng.random() < 0.35:
                 faults = ((rng.randrange(rec.NUM_CHAINS), rng.randrange(length), rng.randint(0, 1)),)
             fast = rng.random() < self.at_speed_rate and (at_speed or not self.events)
-            self.partitions[partition] = {"length": length, "faults": faults, "at_speed": fast}
+            transitions = ()
+            if not clean and self.capture_rng.random() < 0.4:
+                capture_rng = self.capture_rng
+                transitions = ((capture_rng.randrange(rec.NUM_CHAINS), capture_rng.randrange(length),
+                                capture_rng.random() < 0.5),)
+            self.partitions[partition] = {"length": length, "faults": faults, "at_speed": fast,
+                                          "transitions": transitions}
         return self.partitions[partition]
+
+    def capture_table(self):
+        """A capture table record in most seeds. Entries 0 and 1 are launch-on-capture, so that
+        tests which are not at speed have a choice of ranges."""
+        rng = self.capture_rng
+        if rng.random() < 0.2:
+            return None
+        return tuple(rec.CaptureProc(rng.randint(1, 15), entry >= 2 and rng.random() < 0.5)
+                     for entry in range(rec.CAPTURE_ENTRIES))
+
+    def capture_range(self, profile, draw):
+        """First entry and entry count field of an LBIST, picked by a draw in [0, 1) among the
+        ranges its at-speed flag allows. A partition with a transition fault never starts with
+        a launch-on-shift pattern, whose launch sees the state an earlier run left, which the
+        model does not follow."""
+        table = self.scenario.procedures
+        ranges = [(first, used) for first in range(rec.CAPTURE_ENTRIES) for used in range(1, rec.MAX_CAPTURE_USED + 1)
+                  if first + used <= rec.CAPTURE_ENTRIES
+                  and (profile["at_speed"] or not any(proc.los for proc in table[first:first + used]))
+                  and not (profile["transitions"] and table[first].los)]
+        first, used = ranges[int(draw * len(ranges))]
+        return first, used - 1
 
     def mbist_profile(self, group, clean=False, long=False):
         if group not in self.groups:
@@ -375,10 +406,12 @@ class Plan:
             if profile["at_speed"] and self.events:
                 cycles += self.lock_units * rec.WDOG_UNIT_CYCLES + self.clksel_timeout
             watchdog = 2 * cycles // rec.WDOG_UNIT_CYCLES + 2
-        return LbistEntry(partition, seed=rng.getrandbits(64) | 1, patterns=patterns, length=length,
-                          interval_log=interval_log, sig_base=base, two_pulses=rng.random() < 0.3,
-                          at_speed=profile["at_speed"], retry=retry, weight=weight, watchdog=watchdog,
-                          offline=not online, online=online, faults=profile["faults"])
+        seed = rng.getrandbits(64) | 1
+        first, count = self.capture_range(profile, rng.random())
+        return LbistEntry(partition, seed=seed, patterns=patterns, length=length, interval_log=interval_log,
+                          sig_base=base, capture_first=first, capture_count=count, at_speed=profile["at_speed"],
+                          retry=retry, weight=weight, watchdog=watchdog, offline=not online, online=online,
+                          faults=profile["faults"], transitions=profile["transitions"])
 
     def mbist(self, group, weight, retry=False, repair=None, watchdog=None, online=False, clean=False, long=False):
         rng = self.rng
