@@ -72,6 +72,13 @@ def trim_table_record(table):
     return record(rec.RECORD_TRIM_TABLE, 0, 1, rec.pack_trim_table(table))
 
 
+def capture_table_record(table, index=0, count=1, reserved=0):
+    """reserved fills the payload bits outside the procedures."""
+    payload = rec.pack_capture_table(table)
+    spare = sum(0xE0 << (8 * e) for e in range(rec.CAPTURE_ENTRIES)) | ((1 << 192) - (1 << 64))
+    return record(rec.RECORD_CAPTURE_TABLE, index, count, payload | (reserved & spare))
+
+
 def chunks(values, size):
     return [values[i : i + size] for i in range(0, len(values), size)]
 
@@ -162,7 +169,14 @@ def load_fuses(words, macros=rec.NUM_GROUPS * rec.GROUP_MACROS):
 
 
 # boot checks
-def desc_in_range(desc, build=DEFAULT_BUILD):
+def capture_in_range(fields, table=rec.CAPTURE_TABLE_RESET):
+    """Capture rules of an LBIST descriptor against the table in force."""
+    if fields["capture_first"] + fields["capture_count"] + 1 > rec.CAPTURE_ENTRIES:
+        return False
+    return fields["at_speed"] or not any(table[e].los for e in rec.capture_entries(fields))
+
+
+def desc_in_range(desc, build=DEFAULT_BUILD, capture_table=rec.CAPTURE_TABLE_RESET):
     f = rec.unpack_desc(desc)
     kind = f["kind"]
     if f["target"] >= build.partitions and kind in (rec.KIND_LBIST, rec.KIND_MBIST):
@@ -178,6 +192,8 @@ def desc_in_range(desc, build=DEFAULT_BUILD):
         if f["seed"] == 0 or not 1 <= patterns <= rec.MAX_PATTERNS or not 1 <= length <= rec.MAX_CHAIN_LENGTH:
             return False
         if k > rec.MAX_INTERVAL_LOG or (length << k) < rec.MIN_INTERVAL_SHIFTS:
+            return False
+        if not capture_in_range(f, capture_table):
             return False
         return f["sig_base"] + -(-patterns >> k) <= rec.SIG_DEPTH
     if kind == rec.KIND_MBIST:
@@ -200,9 +216,17 @@ def desc_in_range(desc, build=DEFAULT_BUILD):
     )
 
 
-def record_in_range(kind, index, count, payload, build=DEFAULT_BUILD):
+def record_in_range(kind, index, count, payload, build=DEFAULT_BUILD, capture_table=rec.CAPTURE_TABLE_RESET,
+                    after_test=False, after_capture_table=False):
+    """Range rules of one record. The last three arguments carry what the records before it
+    left: the capture table in force, and whether a test record or a capture table record
+    came earlier."""
     if kind == rec.RECORD_TEST:
-        return desc_in_range(payload, build)
+        return desc_in_range(payload, build, capture_table)
+    if kind == rec.RECORD_CAPTURE_TABLE:
+        if after_test or after_capture_table:
+            return False
+        return all(proc.mask for proc in rec.unpack_capture_table(payload))
     if kind == rec.RECORD_SIGNATURES:
         return 1 <= count <= 3 and index + count <= rec.SIG_DEPTH
     if kind == rec.RECORD_MICROCODE:
@@ -235,6 +259,9 @@ def record_writes(kind, index, count, payload, entry):
         return [("xmask", index, payload & ((1 << rec.NUM_CHAINS) - 1))]
     if kind == rec.RECORD_RANGE_MASK:
         return [("range", index + i, (payload >> (64 * i)) & ((1 << 64) - 1)) for i in range(count)]
+    if kind == rec.RECORD_CAPTURE_TABLE:
+        # a register of the boot unit, not a table write; see BootResult.capture_table
+        return []
     return [("trim", 0, payload & ((1 << (rec.TEMP_W * rec.TRIM_TABLE_ENTRIES)) - 1))]
 
 
@@ -290,6 +317,7 @@ class BootResult:
     xmasks: dict = field(default_factory=dict)
     range_masks: dict = field(default_factory=dict)
     trim_table: list = None
+    capture_table: tuple = rec.CAPTURE_TABLE_RESET
     config: dict = None
     writes: list = field(default_factory=list)
     record_writes: list = field(default_factory=list)
@@ -312,6 +340,10 @@ class BootResult:
             failed_record=self.failed_record & 0x7F,
             entries=len(self.schedule),
         )
+
+    def capture_registers(self):
+        """CAPTURE_TABLE0 and CAPTURE_TABLE1 after boot."""
+        return rec.capture_table_registers(self.capture_table)
 
     def port_status(self):
         """boot_status_t fields as the boot unit drives them."""
@@ -372,6 +404,7 @@ def boot(image, build=DEFAULT_BUILD, axi_error_unit=None, watchdog_unit=None):
     schedule = []
     offline = 0
     head = None
+    capture_loaded = False
 
     def fail(cause, index):
         # a failing image never selects bypass, whatever its header said
@@ -423,7 +456,8 @@ def boot(image, build=DEFAULT_BUILD, axi_error_unit=None, watchdog_unit=None):
         kind, first, count, payload = fields["type"], fields["index"], fields["count"], fields["payload"]
         if kind not in rec.RECORD_TYPES:
             return fail(rec.BOOT_CAUSE_RECORD_TYPE, index)
-        if not record_in_range(kind, first, count, payload, build):
+        if not record_in_range(kind, first, count, payload, build, result.capture_table, bool(schedule),
+                               capture_loaded):
             return fail(rec.BOOT_CAUSE_RANGE, index)
         if kind == rec.RECORD_TEST and rec.COMMON_LAYOUT.get(payload, "offline"):
             offline += 1
@@ -445,6 +479,9 @@ def boot(image, build=DEFAULT_BUILD, axi_error_unit=None, watchdog_unit=None):
         elif kind == rec.RECORD_RANGE_MASK:
             for i in range(count):
                 result.range_masks[first + i] = (payload >> (64 * i)) & ((1 << 64) - 1)
+        elif kind == rec.RECORD_CAPTURE_TABLE:
+            result.capture_table = rec.unpack_capture_table(payload)
+            capture_loaded = True
         else:
             result.trim_table = [(payload >> (4 * c)) & 0xF for c in range(rec.TRIM_TABLE_ENTRIES)]
 
@@ -468,7 +505,15 @@ def random_common(rng, build, kind):
     }
 
 
-def random_lbist(rng):
+def random_capture_table(rng, los=0.3):
+    """Eight procedures, each launch-on-shift with probability los."""
+    return tuple(rec.CaptureProc(rng.randrange(1, 16), rng.random() < los) for _ in range(rec.CAPTURE_ENTRIES))
+
+
+def random_lbist(rng, capture_table=rec.CAPTURE_TABLE_RESET):
+    count = rng.randrange(rec.MAX_CAPTURE_USED)
+    first = rng.randrange(rec.CAPTURE_ENTRIES - count)
+    los = any(capture_table[e].los for e in range(first, first + count + 1))
     k = rng.randrange(0, 9)
     chain = rng.randrange(max(1, -(-rec.MIN_INTERVAL_SHIFTS // (1 << k))), rec.MAX_CHAIN_LENGTH + 1)
     intervals = rng.randrange(1, 33)
@@ -480,8 +525,9 @@ def random_lbist(rng):
         "chain_length": chain,
         "interval_log": k,
         "sig_base": rng.randrange(0, rec.SIG_DEPTH - intervals + 1),
-        "two_pulses": rng.randrange(2),
-        "at_speed": rng.randrange(2),
+        "at_speed": 1 if los else rng.randrange(2),
+        "capture_first": first,
+        "capture_count": count,
     }
 
 
@@ -525,7 +571,7 @@ def random_trace(rng):
     }
 
 
-def random_test(rng, build, offline=None):
+def random_test(rng, build, offline=None, capture_table=rec.CAPTURE_TABLE_RESET):
     """A legal test record; offline=False gives an on-line only test."""
     kinds = [rec.KIND_LBIST, rec.KIND_MBIST] + ([rec.KIND_TRIM, rec.KIND_TRACE] if build.osc_en else [])
     kind = rng.choice(kinds)
@@ -535,7 +581,7 @@ def random_test(rng, build, offline=None):
         if not offline:
             fields["online"] = 1
     if kind == rec.KIND_LBIST:
-        fields.update(random_lbist(rng))
+        fields.update(random_lbist(rng, capture_table))
     elif kind == rec.KIND_MBIST:
         fields.update(random_mbist(rng, build))
     elif kind == rec.KIND_TRIM:
@@ -573,20 +619,41 @@ def random_data(rng, build):
     return record(kind, rng.randrange(256), rng.randrange(256), payload)
 
 
-def random_records(rng, build, count, offline_limit=rec.MAX_OFFLINE_TESTS):
-    """count legal records, about half of them tests, at most offline_limit off-line."""
+def random_records(rng, build, count, offline_limit=rec.MAX_OFFLINE_TESTS, capture_table=None):
+    """count legal records, about half of them tests, at most offline_limit off-line.
+
+    capture_table True or False asks for one capture table record or none; by default a third
+    of the images hold one. It is placed before the first test record, and the LBIST tests
+    follow its rules."""
+    if capture_table is None:
+        capture_table = count > 0 and rng.random() < 0.3
+    table = random_capture_table(rng) if capture_table else rec.CAPTURE_TABLE_RESET
     records = []
     offline_tests = 0
-    for _ in range(count):
+    for _ in range(count - 1 if capture_table else count):
         full = offline_tests >= offline_limit
         if rng.random() < 0.5 and (build.online_en or not full):
-            unit = random_test(rng, build, offline=False if full else None)
+            unit = random_test(rng, build, offline=False if full else None, capture_table=table)
             if rec.COMMON_LAYOUT.get(record_fields(unit)["payload"], "offline"):
                 offline_tests += 1
         else:
             unit = random_data(rng, build)
         records.append(unit)
+    if capture_table:
+        tests = [i for i, unit in enumerate(records) if record_fields(unit)["type"] == rec.RECORD_TEST]
+        position = rng.randrange(min(tests, default=len(records)) + 1)
+        unit = capture_table_record(table, rng.randrange(256), rng.randrange(256), rng.getrandbits(192))
+        records.insert(position, unit)
     return records
+
+
+def image_capture_table(records):
+    """The capture table that the records of a legal image leave."""
+    for unit in records:
+        values = record_fields(unit)
+        if values["type"] == rec.RECORD_CAPTURE_TABLE:
+            return rec.unpack_capture_table(values["payload"])
+    return rec.CAPTURE_TABLE_RESET
 
 
 def with_record_fields(unit, **fields):
@@ -618,6 +685,8 @@ def descriptor_faults(build):
             {"patterns": 1000, "interval_log": 6, "sig_base": 250, "chain_length": 8},
             {"watchdog": 0},
             {"offline": 0, "online": 0},
+            {"capture_first": 7, "capture_count": 1},
+            {"capture_first": 5, "capture_count": 3},
         ],
         rec.KIND_MBIST: [
             {"address_bits": 0, "column_bits": 0},
@@ -666,20 +735,40 @@ def table_faults(build):
     ]
 
 
-def break_record(rng, build, unit):
-    """One random fault in a legal record: a range rule broken, a flipped bit or a bad type."""
+def capture_table_faults(payload):
+    """Payloads of a legal capture table record with one procedure mask cleared, one per entry."""
+    return [payload & ~(0xF << (8 * e)) for e in range(rec.CAPTURE_ENTRIES)]
+
+
+def launch_faults(capture_table):
+    """LBIST descriptor changes that use a launch-on-shift entry of the table without at speed."""
+    return [
+        {"at_speed": 0, "capture_first": e, "capture_count": 0}
+        for e, proc in enumerate(capture_table)
+        if proc.los
+    ]
+
+
+def break_record(rng, build, unit, capture_table=rec.CAPTURE_TABLE_RESET):
+    """One random fault in a legal record: a range rule broken, a flipped bit or a bad type.
+    capture_table is the table in force for the record."""
     choice = rng.random()
     if choice < 0.15:
         return flip_bit(unit, rng.randrange(256))
     if choice < 0.25:
-        return with_record_fields(unit, type=rng.choice([0x00, 0x07, 0x08, 0x41, 0xFF]))
+        return with_record_fields(unit, type=rng.choice([0x00, 0x07, 0x09, 0x41, 0xFF]))
     values = record_fields(unit)
     if values["type"] == rec.RECORD_TEST:
         kind = rec.COMMON_LAYOUT.get(values["payload"], "kind")
-        return with_test_fields(unit, **rng.choice(descriptor_faults(build)[kind]))
+        options = descriptor_faults(build)[kind]
+        if kind == rec.KIND_LBIST:
+            options = options + launch_faults(capture_table)
+        return with_test_fields(unit, **rng.choice(options))
+    if values["type"] == rec.RECORD_CAPTURE_TABLE:
+        return with_record_fields(unit, payload=rng.choice(capture_table_faults(values["payload"])))
     options = [change for kind, change in table_faults(build) if kind == values["type"]]
     if values["type"] == rec.RECORD_RANGE_MASK:
-        slot = rng.randrange(3)
+        slot = rng.randrange(values["count"])
         bad = rec.pack_range(10, 9, 0, 0, 1) << (64 * slot)
         keep = values["payload"] & ~(((1 << 64) - 1) << (64 * slot))
         options.append({"payload": keep | bad})

@@ -1,4 +1,5 @@
 import random
+from collections import namedtuple
 from dataclasses import dataclass
 
 import numpy as np
@@ -74,9 +75,20 @@ def misr_of(values, misr=0):
 class Partition:
     """Scan partition with chains of programmable length and a seeded capture function.
 
-    Each flop captures its own value XOR one other flop XOR the AND of two more, all taken from
-    the state before the capture. Stuck-at faults force a flop's output after every shift and
-    capture."""
+    The next-state value of each flop (the value its D net presents to a capture pulse) is its
+    own value XOR one other flop XOR the AND of two more, all taken from the state before the
+    pulse. Stuck-at faults force a flop's output after every shift and capture.
+
+    Transition faults sit on next-state nets and are judged in capture-clock cycles. A capture
+    window places the pulse of mask bit i at cycle i. A launch-on-shift window has its launch
+    shift at cycle -1, and in a launch-on-capture window the first pulse has no earlier edge.
+    A pulse is at speed when the test is at speed and the previous edge of its window (the
+    launch shift or the previous pulse) was at the cycle before. At an at-speed pulse, flop f
+    with a slow-to-rise fault captures 0 when its next-state value from the current state is 1
+    and its next-state value from the state before the previous edge was 0, and slow-to-fall is
+    the same with 0 and 1 exchanged. Every other pulse captures the next-state value, so LOC
+    0001, gapped masks and tests not at speed never show a transition fault. The states used
+    are those the faulty partition really held."""
 
     def __init__(self, length, chains=rec.NUM_CHAINS, lengths=None, seed=1):
         self.chains = chains
@@ -84,6 +96,8 @@ class Partition:
         self.depth = int(self.lengths.max())
         self.state = np.zeros((chains, self.depth), dtype=np.uint8)
         self.faults = {}
+        self.transitions = {}
+        self.before_launch = None
         rng = random.Random(seed)
         flops = [(c, i) for c in range(chains) for i in range(int(self.lengths[c]))]
         flat = [c * self.depth + i for c, i in flops]
@@ -95,21 +109,40 @@ class Partition:
         other.__dict__.update(self.__dict__)
         other.state = self.state.copy()
         other.faults = dict(self.faults)
+        other.transitions = dict(self.transitions)
+        if self.before_launch is not None:
+            other.before_launch = self.before_launch.copy()
         return other
 
     def inject(self, chain, flop, value):
+        """Stuck-at value on the output of a flop."""
         self.faults[(chain, flop)] = value
         self._force()
 
+    def inject_transition(self, chain, flop, rising):
+        """Slow-to-rise (rising true) or slow-to-fall fault on the next-state net of a flop."""
+        self.transitions[(chain, flop)] = int(bool(rising))
+
     def clear_faults(self):
         self.faults = {}
+        self.transitions = {}
 
     def _force(self):
         for (chain, flop), value in self.faults.items():
             self.state[chain, flop] = value
 
+    def next_state(self, state=None):
+        """Next-state values of every flop for a state (the current one by default)."""
+        state = self.state if state is None else state
+        flat = state.reshape(-1)
+        a, b, c = self.inputs[:, 0], self.inputs[:, 1], self.inputs[:, 2]
+        new = flat.copy()
+        new[self.flops] = flat[self.flops] ^ flat[a] ^ (flat[b] & flat[c])
+        return new.reshape(state.shape)
+
     def shift(self, scan_in):
         """One shift strobe; returns the scan-out word sampled before the shift."""
+        self.before_launch = None
         rows = np.arange(self.chains)
         out = self.state[rows, self.lengths - 1]
         self.state[:, 1:] = self.state[:, :-1]
@@ -117,13 +150,47 @@ class Partition:
         self._force()
         return _pack(out)
 
-    def capture(self, pulses=1):
-        for _ in range(pulses):
-            flat = self.state.reshape(-1)
-            a, b, c = self.inputs[:, 0], self.inputs[:, 1], self.inputs[:, 2]
-            new = flat[self.flops] ^ flat[a] ^ (flat[b] & flat[c])
-            flat[self.flops] = new
+    def launch_shift(self, scan_in):
+        """The launch shift of a launch-on-shift window. Returns the scan-out word sampled before
+        it, which is the last word of the previous pattern's response."""
+        before = self.state.copy()
+        out = self.shift(scan_in)
+        self.before_launch = before
+        return out
+
+    def capture_window(self, mask, los=False, at_speed=False):
+        """The pulses of one capture window, after launch_shift for launch-on-shift. Returns the
+        pulses as (cycle, at speed) pairs."""
+        if not 0 < mask < 1 << rec.PULSE_MASK_W:
+            raise ValueError(f"capture mask {mask:#x}")
+        if los:
+            if self.before_launch is None:
+                raise RuntimeError("launch-on-shift window without its launch shift")
+            before, previous = self.before_launch, -1
+        else:
+            before, previous = None, None
+        self.before_launch = None
+        pulses = []
+        for cycle in range(rec.PULSE_MASK_W):
+            if not mask >> cycle & 1:
+                continue
+            fast = bool(at_speed) and previous == cycle - 1
+            new = self.next_state()
+            if fast and self.transitions:
+                old = self.next_state(before)
+                for (chain, flop), slow in self.transitions.items():
+                    if new[chain, flop] == slow and old[chain, flop] != slow:
+                        new[chain, flop] = old[chain, flop]
+            before = self.state.copy()
+            self.state[:, :] = new
             self._force()
+            pulses.append((cycle, fast))
+            previous = cycle
+        return pulses
+
+    def capture(self, pulses=1, at_speed=False):
+        """Launch-on-capture with adjacent pulses, as in release 1.0."""
+        return self.capture_window((1 << pulses) - 1, False, at_speed)
 
 
 def _pack(bits):
@@ -132,6 +199,8 @@ def _pack(bits):
 
 @dataclass
 class LbistTest:
+    """capture_count is the descriptor field, entries used minus one."""
+
     seed: int
     patterns: int
     length: int
@@ -139,11 +208,14 @@ class LbistTest:
     partition_index: int = 0
     xmask: int = 0
     range_masks: tuple = ()
-    two_pulses: bool = False
     sig_base: int = 0
+    at_speed: bool = False
+    capture_first: int = 0
+    capture_count: int = 0
+    capture_table: tuple = rec.CAPTURE_TABLE_RESET
 
     @classmethod
-    def from_desc(cls, desc, xmask=0, range_masks=()):
+    def from_desc(cls, desc, xmask=0, range_masks=(), capture_table=rec.CAPTURE_TABLE_RESET):
         f = rec.unpack_desc(desc)
         return cls(
             seed=f["seed"],
@@ -153,9 +225,21 @@ class LbistTest:
             partition_index=f["target"],
             xmask=xmask,
             range_masks=tuple(range_masks),
-            two_pulses=bool(f["two_pulses"]),
             sig_base=f["sig_base"],
+            at_speed=bool(f["at_speed"]),
+            capture_first=f["capture_first"],
+            capture_count=f["capture_count"],
+            capture_table=tuple(capture_table),
         )
+
+    @property
+    def capture_entries(self):
+        """Table entries used, n = 1 to 4."""
+        return self.capture_count + 1
+
+    def procedure(self, pattern):
+        """Capture procedure of a pattern, entry first + (pattern mod n)."""
+        return self.capture_table[self.capture_first + pattern % self.capture_entries]
 
     @property
     def intervals(self):
@@ -207,41 +291,81 @@ class LbistRun:
     signatures: list
     vectors: list
     strobes: int
+    launches: int = 0
 
     def detail(self):
         return rec.pack_lbist_detail(self.misr, self.interval)
+
+
+Step = namedtuple("Step", "kind index response procedure")
+
+
+def lbist_steps(test):
+    """The shifts and captures of a test in order, as Step tuples.
+
+    A "strobe" or "launch" step has index k, the shift that presents phase_shift(S_k), and
+    response, the pattern whose response the sampled word belongs to (None when it is not
+    absorbed). A "capture" step has the pattern index and its procedure. Pattern j gives L
+    strobes for launch-on-capture, or L - 1 strobes and its launch shift for launch-on-shift,
+    and the final unload gives L strobes. Every response is L words, and a launch shift ends
+    the response of the pattern before it."""
+    shift = 0
+    for pattern in range(test.patterns + 1):
+        response = pattern - 1 if pattern else None
+        procedure = test.procedure(pattern) if pattern < test.patterns else None
+        launch = procedure is not None and procedure.los
+        for _ in range(test.length - 1 if launch else test.length):
+            yield Step("strobe", shift, response, None)
+            shift += 1
+        if launch:
+            yield Step("launch", shift, response, None)
+            shift += 1
+        if procedure is not None:
+            yield Step("capture", pattern, None, procedure)
 
 
 def run_lbist(partition, test, expected=None, keep_vectors=False):
     """Runs a test on a partition (changed in place).
 
     Without expected signatures every interval signature is returned. With them the run stops at
-    the first mismatch, as the response channel does."""
+    the first mismatch, as the response channel does. strobes counts shift strobes and launches
+    the launch shifts."""
     stream = prpg_states(test.seed, (test.patterns + 1) * test.length)
     ends = set(test.interval_ends())
+    full = (1 << partition.chains) - 1
     misr = 0
     signatures = []
     vectors = []
     strobes = 0
-    pulses = 2 if test.two_pulses else 1
-    for pattern in range(test.patterns + 1):
-        mask = ~test.response_mask(pattern - 1) & ((1 << partition.chains) - 1)
-        for _ in range(test.length):
-            out = partition.shift(phase_shift(next(stream), partition.chains))
+    launches = 0
+    absorbed = 0
+    keep = {}
+    for step in lbist_steps(test):
+        if step.kind == "capture":
+            partition.capture_window(step.procedure.mask, step.procedure.los, test.at_speed)
+            continue
+        word = phase_shift(next(stream), partition.chains)
+        if step.kind == "launch":
+            out = partition.launch_shift(word)
+            launches += 1
+        else:
+            out = partition.shift(word)
             strobes += 1
-            if pattern > 0:
-                vector = compact(out & mask)
-                misr = misr_step(misr, vector)
-                if keep_vectors:
-                    vectors.append(vector)
-        if pattern > 0 and pattern - 1 in ends:
+        if step.response is None:
+            continue
+        if step.response not in keep:
+            keep = {step.response: ~test.response_mask(step.response) & full}
+        vector = compact(out & keep[step.response])
+        misr = misr_step(misr, vector)
+        if keep_vectors:
+            vectors.append(vector)
+        absorbed += 1
+        if absorbed % test.length == 0 and step.response in ends:
             interval = len(signatures)
             signatures.append(misr)
             if expected is not None and expected[interval] != misr:
-                return LbistRun(False, interval, misr, signatures, vectors, strobes)
-        if pattern < test.patterns:
-            partition.capture(pulses)
-    return LbistRun(True, len(signatures), misr, signatures, vectors, strobes)
+                return LbistRun(False, interval, misr, signatures, vectors, strobes, launches)
+    return LbistRun(True, len(signatures), misr, signatures, vectors, strobes, launches)
 
 
 def signatures_for(partition, test):

@@ -24,6 +24,9 @@ MAX_PATTERNS = 1 << 20
 MIN_WINDOW = 256
 MAX_WINDOW = 65536
 CAPTURE_TIMEOUT_CYCLES = 4096
+CAPTURE_ENTRIES = 8
+MAX_CAPTURE_USED = 4
+PULSE_MASK_W = 4
 LOCK_STABLE_CYCLES = 1024
 MAX_INTERVAL_LOG = 20
 MIN_INTERVAL_SHIFTS = 8
@@ -158,7 +161,16 @@ RECORD_MICROCODE = 0x03
 RECORD_XMASK = 0x04
 RECORD_RANGE_MASK = 0x05
 RECORD_TRIM_TABLE = 0x06
-RECORD_TYPES = (RECORD_TEST, RECORD_SIGNATURES, RECORD_MICROCODE, RECORD_XMASK, RECORD_RANGE_MASK, RECORD_TRIM_TABLE)
+RECORD_CAPTURE_TABLE = 0x08
+RECORD_TYPES = (
+    RECORD_TEST,
+    RECORD_SIGNATURES,
+    RECORD_MICROCODE,
+    RECORD_XMASK,
+    RECORD_RANGE_MASK,
+    RECORD_TRIM_TABLE,
+    RECORD_CAPTURE_TABLE,
+)
 
 # session states
 SESSION_RESET = 0
@@ -198,6 +210,8 @@ REG_FUSE_CTRL = 0x060
 REG_FUSE_STATUS = 0x064
 REG_TRIM_STATUS = 0x068
 REG_BUILD = 0x06C
+REG_CAPTURE_TABLE0 = 0x070
+REG_CAPTURE_TABLE1 = 0x074
 
 # reset values; TRIM_STATUS resets to the fuse codes and BUILD depends on the build
 FAULT_CLASS0_RESET = sum(CLASS_RECOVERABLE << (2 * source) for source in range(15)) | (CLASS_UNRECOVERABLE << 30)
@@ -223,6 +237,8 @@ REGISTER_RESET = {
     REG_CLOCK_CFG: 0x01000010,
     REG_FUSE_CTRL: 0,
     REG_FUSE_STATUS: 0,
+    REG_CAPTURE_TABLE0: 0x01010301,
+    REG_CAPTURE_TABLE1: 0x01010101,
 }
 WRITE_ONLY_REGISTERS = (REG_KEY, REG_SESSION_CTRL, REG_FAULT_INJECT, REG_RQ_POP, REG_PARITY_INJECT)
 
@@ -308,8 +324,9 @@ LBIST_FIELDS = [
     ("chain_length", 152, 10),
     ("interval_log", 162, 5),
     ("sig_base", 167, 8),
-    ("two_pulses", 175, 1),
     ("at_speed", 176, 1),
+    ("capture_first", 177, 3),
+    ("capture_count", 180, 2),
 ]
 MBIST_FIELDS = [
     ("program_start", 64, 5),
@@ -412,6 +429,56 @@ INSTR_LAYOUT = Layout(
         ("end", 20, 1),
     ],
 )
+
+
+# capture procedures, entry e of the table at [8e+4:8e] of the record payload and the registers
+CAPTURE_PROC_LAYOUT = Layout(5, [("mask", 0, PULSE_MASK_W), ("los", 4, 1)])
+
+
+@dataclass(frozen=True)
+class CaptureProc:
+    """Pulse mask (bit i is a pulse in cycle i of the capture window) and launch-on-shift."""
+
+    mask: int
+    los: bool = False
+
+    def pack(self):
+        return CAPTURE_PROC_LAYOUT.pack(mask=self.mask, los=int(self.los))
+
+    @classmethod
+    def unpack(cls, value):
+        return cls(CAPTURE_PROC_LAYOUT.get(value, "mask"), bool(CAPTURE_PROC_LAYOUT.get(value, "los")))
+
+
+CAPTURE_TABLE_RESET = (CaptureProc(0b0001), CaptureProc(0b0011)) + (CaptureProc(0b0001),) * 6
+
+
+def pack_capture_table(table):
+    """The 64-bit payload of a capture table record, also CAPTURE_TABLE1 and CAPTURE_TABLE0 read
+    as one word."""
+    return sum(proc.pack() << (8 * e) for e, proc in enumerate(table))
+
+
+def unpack_capture_table(payload):
+    """Procedures of a capture table payload; reserved bits are ignored."""
+    return tuple(CaptureProc.unpack(payload >> (8 * e)) for e in range(CAPTURE_ENTRIES))
+
+
+def capture_table_port(table):
+    """The table as capture_table_t, entry e at [5e+4:5e]."""
+    return sum(proc.pack() << (CAPTURE_PROC_LAYOUT.width * e) for e, proc in enumerate(table))
+
+
+def capture_table_registers(table):
+    """Read-back values of CAPTURE_TABLE0 and CAPTURE_TABLE1."""
+    word = pack_capture_table(table)
+    return {REG_CAPTURE_TABLE0: word & 0xFFFFFFFF, REG_CAPTURE_TABLE1: word >> 32}
+
+
+def capture_entries(fields):
+    """Table entries used by an LBIST descriptor's fields, in pattern order."""
+    first = fields["capture_first"]
+    return list(range(first, first + fields["capture_count"] + 1))
 
 
 def pack_range(first, last, chain, partition, valid=1):

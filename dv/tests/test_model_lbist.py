@@ -112,8 +112,8 @@ def test_masks_hide_a_chain():
     quiet = make_test(xmask=1 << 10 | 1 << 11)
     ranged = make_test(range_masks=(rec.pack_range(0, 20, 10, 4), rec.pack_range(0, 20, 11, 4)))
     other = make_test(range_masks=(rec.pack_range(0, 20, 10, 5), rec.pack_range(0, 20, 11, 5)))
-    faulty.capture = lambda pulses=1: None
-    partition.capture = lambda pulses=1: None
+    faulty.capture_window = lambda mask, los=False, at_speed=False: []
+    partition.capture_window = lambda mask, los=False, at_speed=False: []
     # with capture disabled the faults stay on their own chains, so masking both chains hides them
     assert lbist.signatures_for(partition, quiet) == lbist.signatures_for(faulty, quiet)
     assert lbist.signatures_for(partition, ranged) == lbist.signatures_for(faulty, ranged)
@@ -128,7 +128,7 @@ def test_all_chains_masked_gives_zero():
 
 def test_two_pulses_differ():
     partition = lbist.Partition(6, seed=9)
-    assert lbist.signatures_for(partition, make_test()) != lbist.signatures_for(partition, make_test(two_pulses=True))
+    assert lbist.signatures_for(partition, make_test()) != lbist.signatures_for(partition, make_test(capture_first=1))
 
 
 def test_response_signatures_match_a_run():

@@ -42,7 +42,9 @@ def test_descriptor_bits():
     assert rec.pack_desc(rec.KIND_LBIST, weight=0xFF) == 0xFF << 16
     assert rec.pack_desc(rec.KIND_LBIST, watchdog=0xFFFF) == 0xFFFF << 24
     assert rec.pack_desc(rec.KIND_LBIST, at_speed=1) == 1 << 176
-    assert rec.pack_desc(rec.KIND_LBIST, two_pulses=1) == 1 << 175
+    assert rec.pack_desc(rec.KIND_LBIST, capture_first=7) == 7 << 177
+    assert rec.pack_desc(rec.KIND_LBIST, capture_count=3) == 3 << 180
+    assert rec.KIND_LAYOUTS[rec.KIND_LBIST].unused_bits(1 << 175) == 1 << 175
     assert rec.pack_desc(rec.KIND_LBIST, sig_base=0xFF) == 0xFF << 167
     assert rec.pack_desc(rec.KIND_LBIST, chain_length=512) == 512 << 152
     assert rec.pack_desc(rec.KIND_MBIST, repair_enable=1) == 1 << 99 | 1
