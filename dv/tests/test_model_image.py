@@ -273,3 +273,125 @@ def test_random_records_are_legal_and_faults_break_them():
             records[position] = image.break_record(rng, build, records[position])
             result = image.boot(image.build_image({}, records), build)
             assert result.fallback and result.failed_record == position
+
+
+MIXED_TABLE = (
+    rec.CaptureProc(0b0001),
+    rec.CaptureProc(0b0011),
+    rec.CaptureProc(0b0001, True),
+    rec.CaptureProc(0b0101),
+    rec.CaptureProc(0b1111),
+    rec.CaptureProc(0b0011, True),
+    rec.CaptureProc(0b1000),
+    rec.CaptureProc(0b0010),
+)
+
+
+def test_capture_table_record_loads_the_table():
+    data = image.build_image({}, [image.capture_table_record(MIXED_TABLE), image.test_record(0, lbist_desc())])
+    result = image.boot(data)
+    assert result.valid and result.capture_table == MIXED_TABLE
+    assert result.capture_registers() == {rec.REG_CAPTURE_TABLE0: 0x05110301, rec.REG_CAPTURE_TABLE1: 0x0208130F}
+    assert image.boot(full_image()).capture_table == rec.CAPTURE_TABLE_RESET
+    assert image.boot(full_image()).capture_registers() == {rec.REG_CAPTURE_TABLE0: 0x01010301,
+                                                            rec.REG_CAPTURE_TABLE1: 0x01010101}
+
+    # index, count and reserved payload bits are not checked
+    noisy = image.capture_table_record(MIXED_TABLE, index=0xA5, count=0, reserved=(1 << 192) - 1)
+    result = image.boot(image.build_image({}, [image.xmask_record(1, 3), noisy]))
+    assert result.valid and result.capture_table == MIXED_TABLE
+    assert result.writes == [("xmask", 1, 3)] and result.record_writes[1] == []
+
+
+@pytest.mark.parametrize("entry", range(8))
+def test_capture_table_mask_not_zero(entry):
+    table = list(MIXED_TABLE)
+    table[entry] = rec.CaptureProc(0, table[entry].los)
+    data = image.build_image({}, [image.xmask_record(0, 1), image.capture_table_record(table)])
+    result = expect(data, rec.BOOT_CAUSE_RANGE, 1)
+    assert result.capture_table == rec.CAPTURE_TABLE_RESET
+    assert rec.BOOT_STATUS_LAYOUT.unpack(result.boot_status())["failed_record"] == 1
+
+
+def test_capture_table_record_order():
+    table = image.capture_table_record(MIXED_TABLE)
+    other = image.capture_table_record(rec.CAPTURE_TABLE_RESET)
+    data = image.build_image({}, [image.signature_record(0, [1]), table, image.test_record(0, mbist_desc())])
+    assert image.boot(data).valid
+
+    # after a test record of any kind, and a second one, are out of range
+    for test in (lbist_desc(), mbist_desc(), trim_desc(), trace_desc()):
+        expect(image.build_image({}, [image.test_record(0, test), table]), rec.BOOT_CAUSE_RANGE, 1)
+    expect(image.build_image({}, [table, image.xmask_record(0, 1), other]), rec.BOOT_CAUSE_RANGE, 2)
+    expect(image.build_image({}, [table, table]), rec.BOOT_CAUSE_RANGE, 1)
+
+    # the first capture table record was written before the failure
+    result = image.boot(image.build_image({}, [table, image.test_record(0, mbist_desc()), other]))
+    assert (result.cause, result.failed_record) == (rec.BOOT_CAUSE_RANGE, 2)
+    assert result.capture_table == MIXED_TABLE
+
+    # a CRC or type error of the second record comes before its range check
+    expect(image.corrupt_crc(image.build_image({}, [table, table]), 1), rec.BOOT_CAUSE_RECORD_CRC, 1)
+
+
+def test_capture_entries_in_range():
+    def boot_one(table, **fields):
+        records = [image.test_record(0, lbist_desc(**fields))]
+        if table is not None:
+            records.insert(0, image.capture_table_record(table))
+        return image.boot(image.build_image({}, records))
+
+    for first in range(8):
+        for count in range(4):
+            result = boot_one(None, capture_first=first, capture_count=count)
+            assert result.valid == (first + count + 1 <= 8), (first, count)
+            if not result.valid:
+                assert (result.cause, result.failed_record) == (rec.BOOT_CAUSE_RANGE, 0)
+
+    # entries 2 and 5 of the mixed table launch on shift
+    for first in range(8):
+        for count in range(4):
+            used = set(range(first, first + count + 1))
+            for at_speed in (0, 1):
+                result = boot_one(MIXED_TABLE, capture_first=first, capture_count=count, at_speed=at_speed)
+                legal = max(used) < 8 and (at_speed or not used & {2, 5})
+                assert result.valid == legal, (first, count, at_speed)
+                if not legal:
+                    assert (result.cause, result.failed_record) == (rec.BOOT_CAUSE_RANGE, 1)
+
+
+def test_capture_rules_of_the_boot_status():
+    table = image.capture_table_record(MIXED_TABLE)
+    los = image.test_record(1, lbist_desc(capture_first=2, at_speed=0))
+    data = image.build_image({}, [table, image.test_record(0, mbist_desc()), los])
+    result = expect(data, rec.BOOT_CAUSE_RANGE, 2)
+    assert result.boot_status() == rec.BOOT_STATUS_LAYOUT.pack(done=1, fallback=1, cause=6, failed_record=2,
+                                                               entries=len(image.builtin_schedule()))
+    data = image.build_image({}, [table, image.test_record(0, mbist_desc()),
+                                  image.test_record(1, lbist_desc(capture_first=2, at_speed=1))])
+    assert image.boot(data).boot_status() == rec.BOOT_STATUS_LAYOUT.pack(done=1, valid=1, entries=2)
+
+
+def test_random_images_with_capture_tables():
+    rng = random.Random(11)
+    seen = 0
+    for _ in range(40):
+        records = image.random_records(rng, rec.DEFAULT_BUILD, rng.randrange(2, 40), capture_table=True)
+        table = image.image_capture_table(records)
+        result = image.boot(image.build_image({}, records))
+        assert result.valid and result.capture_table == table
+        tests = [i for i, unit in enumerate(records) if image.record_fields(unit)["type"] == rec.RECORD_TEST]
+        position = [image.record_fields(unit)["type"] for unit in records].index(rec.RECORD_CAPTURE_TABLE)
+        assert position <= min(tests, default=len(records))
+        for desc in result.schedule:
+            fields = rec.unpack_desc(desc)
+            if fields["kind"] == rec.KIND_LBIST and any(table[e].los for e in rec.capture_entries(fields)):
+                assert fields["at_speed"]
+                seen += 1
+        broken = list(records)
+        index = rng.randrange(len(records))
+        broken[index] = image.break_record(rng, rec.DEFAULT_BUILD, records[index], table)
+        result = image.boot(image.build_image({}, broken))
+        assert result.fallback and result.failed_record == index
+    assert seen > 5
+    assert image.launch_faults(MIXED_TABLE) == [{"at_speed": 0, "capture_first": e, "capture_count": 0} for e in (2, 5)]

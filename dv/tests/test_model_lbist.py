@@ -1,6 +1,7 @@
 import random
 
 import galois
+import pytest
 
 from model import lbist
 from model import records as rec
@@ -148,3 +149,289 @@ def test_response_signatures_match_a_run():
             copy.capture()
     assert lbist.compacted_responses(test, responses) == run.vectors
     assert lbist.response_signatures(test, responses) == run.signatures
+
+
+def loc(mask):
+    return rec.CaptureProc(mask)
+
+
+def los(mask):
+    return rec.CaptureProc(mask, True)
+
+
+TABLE = (loc(0b0001), loc(0b0011), los(0b0001), loc(0b0101), loc(0b1111), los(0b0011), loc(0b1000), los(0b0101))
+
+
+def reference_run(partition, test):
+    """Signatures, absorbed words, strobes and launch shifts of a run, computed again without the
+    model's sequencing: the PRPG with galois, chains as lists and the transition rule of
+    lbist.Partition written out per flop."""
+    modulus = galois.Poly.Degrees(list(lbist.PRPG_DEGREES))
+    step = galois.Poly.Degrees([1])
+    prpg = galois.Poly.Int(test.seed)
+    chains, length = partition.chains, partition.depth
+    state = [[int(partition.state[c, i]) for i in range(length)] for c in range(chains)]
+    sources = {
+        divmod(int(flop), length): [divmod(int(source), length) for source in row]
+        for flop, row in zip(partition.flops, partition.inputs)
+    }
+
+    def force():
+        for (chain, flop), value in partition.faults.items():
+            state[chain][flop] = value
+
+    def next_values(values):
+        result = {}
+        for (chain, flop), ((ca, fa), (cb, fb), (cc, fc)) in sources.items():
+            result[chain, flop] = values[chain][flop] ^ values[ca][fa] ^ (values[cb][fb] & values[cc][fc])
+        return result
+
+    def shift():
+        nonlocal prpg
+        word = int(prpg)
+        prpg = (prpg * step) % modulus
+        out = [state[c][length - 1] for c in range(chains)]
+        for c in range(chains):
+            bit = sum(word >> tap & 1 for tap in PHASE_TAPS[c]) % 2
+            state[c] = [bit] + state[c][:-1]
+        force()
+        return out
+
+    responses = [[] for _ in range(test.patterns)]
+    strobes = launches = 0
+    for pattern in range(test.patterns):
+        procedure = test.capture_table[test.capture_first + pattern % (test.capture_count + 1)]
+        for _ in range(length - 1 if procedure.los else length):
+            out = shift()
+            strobes += 1
+            if pattern:
+                responses[pattern - 1].append(out)
+        previous_cycle = previous_state = None
+        if procedure.los:
+            previous_cycle, previous_state = -1, [row[:] for row in state]
+            out = shift()
+            launches += 1
+            if pattern:
+                responses[pattern - 1].append(out)
+        for cycle in range(4):
+            if not procedure.mask >> cycle & 1:
+                continue
+            values = next_values(state)
+            if test.at_speed and previous_cycle == cycle - 1:
+                old = next_values(previous_state)
+                for flop, slow in partition.transitions.items():
+                    if values[flop] == slow and old[flop] != slow:
+                        values[flop] = old[flop]
+            previous_cycle, previous_state = cycle, [row[:] for row in state]
+            for (chain, flop), value in values.items():
+                state[chain][flop] = value
+            force()
+    for _ in range(length):
+        responses[-1].append(shift())
+        strobes += 1
+
+    vectors = [sum((out[2 * i] ^ out[2 * i + 1]) << i for i in range(chains // 2)) for words in responses for out in words]
+    size = 1 << test.interval_log
+    ends = [min(end, test.patterns) for end in range(size, test.patterns + size, size)]
+    signatures = [lbist.misr_remainder(vectors[: end * length]) for end in ends]
+    return signatures, vectors, strobes, launches
+
+
+def faulty_partition(length, seed, rng, transitions=24, stuck=2):
+    partition = lbist.Partition(length, seed=seed)
+    partition.state[:, :] = [[rng.getrandbits(1) for _ in range(length)] for _ in range(partition.chains)]
+    for _ in range(transitions):
+        partition.inject_transition(rng.randrange(128), rng.randrange(length), rng.random() < 0.5)
+    for _ in range(stuck):
+        partition.inject(rng.randrange(128), rng.randrange(length), rng.getrandbits(1))
+    return partition
+
+
+REFERENCE_CASES = {
+    "loc_one_pulse": dict(capture_first=0, at_speed=False),
+    "loc_two_pulses": dict(capture_first=1, at_speed=True),
+    "los": dict(capture_first=2, at_speed=True),
+    "loc_gapped": dict(capture_first=3, at_speed=True),
+    "los_gapped": dict(capture_first=7, at_speed=True),
+    "mixed": dict(capture_first=1, capture_count=3, at_speed=True),
+    "mixed_los_first": dict(capture_first=5, capture_count=2, at_speed=True, patterns=10),
+    "los_length_one": dict(capture_first=5, capture_count=1, at_speed=True, length=1, interval_log=3, patterns=13),
+}
+
+
+@pytest.mark.parametrize("case", REFERENCE_CASES)
+def test_signatures_match_an_independent_run(case):
+    fields = dict(patterns=11, length=4, interval_log=1, capture_table=TABLE)
+    fields.update(REFERENCE_CASES[case])
+    test = make_test(**fields)
+    partition = faulty_partition(test.length, 9, random.Random(case))
+    signatures, vectors, strobes, launches = reference_run(partition.copy(), test)
+    run = lbist.run_lbist(partition.copy(), test, keep_vectors=True)
+    assert run.vectors == vectors
+    assert run.signatures == signatures and len(signatures) == test.intervals
+    assert (run.strobes, run.launches) == (strobes, launches)
+    procedures = [test.procedure(j) for j in range(test.patterns)]
+    assert launches == sum(proc.los for proc in procedures)
+    assert strobes + launches == (test.patterns + 1) * test.length
+    assert len(vectors) == test.patterns * test.length
+
+
+def test_pattern_procedures():
+    test = make_test(capture_table=TABLE, capture_first=5, capture_count=2, patterns=7)
+    assert [test.procedure(j) for j in range(7)] == [TABLE[5], TABLE[6], TABLE[7]] * 2 + [TABLE[5]]
+    assert make_test().procedure(3) == loc(1) and make_test(capture_first=1).procedure(4) == loc(3)
+    fields = dict(kind=rec.KIND_LBIST, target=4, seed=5, patterns=9, chain_length=7, interval_log=2, at_speed=1,
+                  capture_first=2, capture_count=3)
+    test = lbist.LbistTest.from_desc(rec.pack_desc(**fields), capture_table=TABLE)
+    assert (test.capture_first, test.capture_count, test.capture_entries, test.at_speed) == (2, 3, 4, True)
+    assert test.capture_table == TABLE and test.procedure(3) == TABLE[5]
+
+
+def test_steps_of_a_mixed_test():
+    test = make_test(capture_table=TABLE, capture_first=1, capture_count=1, patterns=3, length=3)
+    steps = [(step.kind, step.index, step.response) for step in lbist.lbist_steps(test)]
+    assert steps == [
+        ("strobe", 0, None), ("strobe", 1, None), ("strobe", 2, None), ("capture", 0, None),
+        ("strobe", 3, 0), ("strobe", 4, 0), ("launch", 5, 0), ("capture", 1, None),
+        ("strobe", 6, 1), ("strobe", 7, 1), ("strobe", 8, 1), ("capture", 2, None),
+        ("strobe", 9, 2), ("strobe", 10, 2), ("strobe", 11, 2),
+    ]
+    first = make_test(capture_table=TABLE, capture_first=2, patterns=1, length=2)
+    assert [(step.kind, step.index, step.response) for step in lbist.lbist_steps(first)] == [
+        ("strobe", 0, None), ("launch", 1, None), ("capture", 0, None), ("strobe", 2, 0), ("strobe", 3, 0),
+    ]
+
+
+def copy_network(partition, sources):
+    """Next-state of flop (0, f) is flop (0, sources[f]) of the state before the pulse."""
+    for f, source in sources.items():
+        row = partition.flops.tolist().index(f)
+        partition.inputs[row] = [f, source, source]
+
+
+def test_transition_rule_on_one_flop():
+    # flop 0 toggles (flop 3 stuck at 1, flop 2 stuck at 0) and flop 1 captures flop 0
+    def partition(rising):
+        model = lbist.Partition(4, chains=1)
+        model.inputs[0] = [3, 2, 2]
+        copy_network(model, {1: 0, 2: 2, 3: 3})
+        model.inject(0, 3, 1)
+        model.inject(0, 2, 0)
+        if rising is not None:
+            model.inject_transition(0, 1, rising)
+        return model
+
+    def window(rising, mask, launch, at_speed, state=(0, 0), scan_in=1):
+        model = partition(rising)
+        model.state[0, :2] = state
+        if launch:
+            model.launch_shift(scan_in)
+        pulses = model.capture_window(mask, launch, at_speed)
+        return int(model.state[0, 1]), pulses
+
+    # launch-on-shift: the launch moves 1 into flop 0, and the pulse right after it is at speed
+    assert window(None, 0b0001, True, True) == (1, [(0, True)])
+    assert window(True, 0b0001, True, True) == (0, [(0, True)])
+    assert window(True, 0b0001, True, False) == (1, [(0, False)])
+    assert window(True, 0b0010, True, True) == (1, [(1, False)])
+    assert window(False, 0b0001, True, True, state=(1, 1), scan_in=0) == (1, [(0, True)])
+    assert window(None, 0b0001, True, True, state=(1, 1), scan_in=0) == (0, [(0, True)])
+
+    # launch-on-capture: the first pulse toggles flop 0, the second captures it one cycle later
+    assert window(None, 0b0011, False, True) == (1, [(0, False), (1, True)])
+    assert window(True, 0b0011, False, True) == (0, [(0, False), (1, True)])
+    assert window(True, 0b0101, False, True) == (1, [(0, False), (2, False)])
+    assert window(True, 0b1001, False, True)[0] == 1
+    assert window(True, 0b0011, False, False) == (1, [(0, False), (1, False)])
+    assert window(True, 0b0001, False, True) == (0, [(0, False)])
+    # a falling transition at the third pulse
+    assert window(None, 0b0111, False, True)[0] == 0
+    assert window(False, 0b0111, False, True) == (1, [(0, False), (1, True), (2, True)])
+    assert window(True, 0b0111, False, True)[0] == 0
+
+
+def test_launch_on_shift_needs_its_launch():
+    model = lbist.Partition(4, seed=2)
+    with pytest.raises(RuntimeError):
+        model.capture_window(0b0001, los=True, at_speed=True)
+    model.launch_shift(5)
+    model.shift(3)
+    with pytest.raises(RuntimeError):
+        model.capture_window(0b0001, los=True, at_speed=True)
+    with pytest.raises(ValueError):
+        model.capture_window(0)
+
+
+def test_release_one_capture_is_unchanged():
+    # capture(pulses) of release 1.0 is the launch-on-capture window of adjacent pulses
+    rng = random.Random(6)
+    partition = faulty_partition(5, 4, rng, transitions=0)
+    for pulses in (1, 2):
+        legacy = partition.copy()
+        legacy.capture(pulses)
+        window = partition.copy()
+        window.capture_window((1 << pulses) - 1, False, True)
+        assert (legacy.state == window.state).all()
+    two = make_test(capture_first=1, length=5)
+    gapped = make_test(capture_first=3, length=5, capture_table=TABLE, at_speed=True)
+    assert lbist.signatures_for(partition, two) == lbist.signatures_for(partition, gapped)
+
+
+def test_transition_faults_by_procedure():
+    partition = lbist.Partition(5, seed=21)
+    table = (los(0b0001), loc(0b0011), loc(0b0101), los(0b0010), loc(0b0001)) + (loc(0b0001),) * 3
+
+    def test(entry, at_speed=True):
+        return make_test(patterns=4, length=5, interval_log=1, capture_table=table, capture_first=entry,
+                         at_speed=at_speed)
+
+    good = {entry: lbist.signatures_for(partition, test(entry)) for entry in range(5)}
+    slow = lbist.signatures_for(partition, test(1, at_speed=False))
+    caught = {entry: set() for entry in range(5)}
+    missed_slow = True
+    for chain in range(0, 128, 8):
+        for flop in range(5):
+            for rising in (False, True):
+                faulty = partition.copy()
+                faulty.inject_transition(chain, flop, rising)
+                for entry in range(5):
+                    if lbist.signatures_for(faulty, test(entry)) != good[entry]:
+                        caught[entry].add((chain, flop, rising))
+                if lbist.signatures_for(faulty, test(1, at_speed=False)) != slow:
+                    missed_slow = False
+    on_shift, on_capture = caught[0], caught[1]
+    assert on_shift - on_capture and on_capture - on_shift
+    assert len(on_shift) > 60 and len(on_capture) > 60
+    # no pulse of a gapped mask, a single launch-on-capture pulse or a slow test is at speed
+    assert caught[2] == caught[3] == caught[4] == set()
+    assert missed_slow
+
+
+@pytest.mark.parametrize("entry", [0, 1, 2, 3, 5, 7])
+def test_stuck_flops_with_every_procedure(entry):
+    partition = lbist.Partition(6, seed=9)
+    test = make_test(capture_table=TABLE, capture_first=entry, at_speed=True)
+    signatures = lbist.signatures_for(partition, test)
+    rng = random.Random(entry)
+    detected = 0
+    for _ in range(30):
+        faulty = partition.copy()
+        faulty.inject(rng.randrange(128), rng.randrange(6), rng.randint(0, 1))
+        run = lbist.run_lbist(faulty.copy(), test, expected=signatures)
+        if not run.passed:
+            detected += 1
+            assert run.signatures[:-1] == signatures[: run.interval]
+    assert detected >= 25
+
+
+def test_copy_keeps_faults_apart():
+    partition = lbist.Partition(4, seed=2)
+    partition.inject_transition(3, 1, True)
+    partition.launch_shift(7)
+    other = partition.copy()
+    other.inject_transition(4, 2, False)
+    other.capture_window(0b0001, los=True, at_speed=True)
+    assert partition.transitions == {(3, 1): 1}
+    assert partition.before_launch is not None and other.before_launch is None
+    partition.clear_faults()
+    assert partition.transitions == {} and other.transitions == {(3, 1): 1, (4, 2): 0}

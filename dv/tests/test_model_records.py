@@ -134,3 +134,47 @@ def test_config_packing():
     filled = rec.pack_config(random.Random(2), lock_timeout=7)
     assert rec.CONFIG_LAYOUT.get(filled, "lock_timeout") == 7
     assert rec.CONFIG_LAYOUT.unused_bits(filled) == 0 and filled != rec.pack_config(lock_timeout=7)
+
+
+def test_capture_table_reset_and_registers():
+    table = rec.CAPTURE_TABLE_RESET
+    assert [(proc.mask, proc.los) for proc in table] == [(1, False), (3, False)] + [(1, False)] * 6
+    assert rec.pack_capture_table(table) == 0x01010101_01010301
+    assert rec.capture_table_registers(table) == {rec.REG_CAPTURE_TABLE0: 0x01010301, rec.REG_CAPTURE_TABLE1: 0x01010101}
+    assert rec.REGISTER_RESET[rec.REG_CAPTURE_TABLE0] == 0x01010301
+    assert rec.REGISTER_RESET[rec.REG_CAPTURE_TABLE1] == 0x01010101
+    assert (rec.REG_CAPTURE_TABLE0, rec.REG_CAPTURE_TABLE1) == (0x070, 0x074)
+    # capture_table_t packs entry e at [5e+4:5e]
+    assert rec.capture_table_port(table) == sum((3 if e == 1 else 1) << (5 * e) for e in range(8))
+
+
+def test_capture_table_payload():
+    table = tuple(rec.CaptureProc(mask, los) for mask, los in
+                  [(0xF, True), (0x1, False), (0x5, True), (0xA, False), (0x2, True), (0x8, True), (0x3, False),
+                   (0x6, True)])
+    word = rec.pack_capture_table(table)
+    assert word & 0xFF == 0x1F and word >> 16 & 0xFF == 0x15 and word >> 56 == 0x16
+    assert word < 1 << 64
+    assert rec.unpack_capture_table(word) == table
+    # reserved bits of every byte and above bit 63 are ignored
+    noisy = word | sum(0xE0 << (8 * e) for e in range(8)) | 0xABC << 64
+    assert rec.unpack_capture_table(noisy) == table
+    registers = rec.capture_table_registers(table)
+    assert registers[rec.REG_CAPTURE_TABLE0] == 0x0A15011F
+    assert registers[rec.REG_CAPTURE_TABLE1] == 0x16031812
+    rng = random.Random(8)
+    for _ in range(100):
+        table = tuple(rec.CaptureProc(rng.randrange(16), rng.random() < 0.5) for _ in range(8))
+        assert rec.unpack_capture_table(rec.pack_capture_table(table)) == table
+        port = rec.capture_table_port(table)
+        assert [(port >> (5 * e) & 0xF, bool(port >> (5 * e + 4) & 1)) for e in range(8)] == [
+            (proc.mask, proc.los) for proc in table
+        ]
+
+
+def test_capture_fields_of_the_lbist_descriptor():
+    fields = rec.unpack_desc(rec.pack_desc(rec.KIND_LBIST, capture_first=5, capture_count=2, at_speed=1))
+    assert (fields["capture_first"], fields["capture_count"], fields["at_speed"]) == (5, 2, 1)
+    assert rec.capture_entries(fields) == [5, 6, 7]
+    assert "two_pulses" not in fields
+    assert rec.RECORD_CAPTURE_TABLE == 0x08 and rec.RECORD_CAPTURE_TABLE in rec.RECORD_TYPES
