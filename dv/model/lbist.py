@@ -72,6 +72,19 @@ def misr_of(values, misr=0):
     return misr
 
 
+def window_pulses(mask, los=False, at_speed=False):
+    """Pulses of a capture window as (cycle, at speed) pairs, with the rule of Partition."""
+    if not 0 < mask < 1 << rec.PULSE_MASK_W:
+        raise ValueError(f"capture mask {mask:#x}")
+    previous = -1 if los else None
+    pulses = []
+    for cycle in range(rec.PULSE_MASK_W):
+        if mask >> cycle & 1:
+            pulses.append((cycle, bool(at_speed) and previous == cycle - 1))
+            previous = cycle
+    return pulses
+
+
 class Partition:
     """Scan partition with chains of programmable length and a seeded capture function.
 
@@ -85,8 +98,9 @@ class Partition:
     A pulse is at speed when the test is at speed and the previous edge of its window (the
     launch shift or the previous pulse) was at the cycle before. At an at-speed pulse, flop f
     with a slow-to-rise fault captures 0 when its next-state value from the current state is 1
-    and its next-state value from the state before the previous edge was 0, and slow-to-fall is
-    the same with 0 and 1 exchanged. Every other pulse captures the next-state value, so LOC
+    and its next-state value from the state before the previous edge (before the launch shift
+    for the first pulse of launch-on-shift) was 0, and slow-to-fall is the same with 0 and 1
+    exchanged. Every other pulse captures the next-state value, so LOC
     0001, gapped masks and tests not at speed never show a transition fault. The states used
     are those the faulty partition really held."""
 
@@ -161,20 +175,12 @@ class Partition:
     def capture_window(self, mask, los=False, at_speed=False):
         """The pulses of one capture window, after launch_shift for launch-on-shift. Returns the
         pulses as (cycle, at speed) pairs."""
-        if not 0 < mask < 1 << rec.PULSE_MASK_W:
-            raise ValueError(f"capture mask {mask:#x}")
-        if los:
-            if self.before_launch is None:
-                raise RuntimeError("launch-on-shift window without its launch shift")
-            before, previous = self.before_launch, -1
-        else:
-            before, previous = None, None
+        pulses = window_pulses(mask, los, at_speed)
+        if los and self.before_launch is None:
+            raise RuntimeError("launch-on-shift window without its launch shift")
+        before = self.before_launch
         self.before_launch = None
-        pulses = []
-        for cycle in range(rec.PULSE_MASK_W):
-            if not mask >> cycle & 1:
-                continue
-            fast = bool(at_speed) and previous == cycle - 1
+        for _, fast in pulses:
             new = self.next_state()
             if fast and self.transitions:
                 old = self.next_state(before)
@@ -184,8 +190,6 @@ class Partition:
             before = self.state.copy()
             self.state[:, :] = new
             self._force()
-            pulses.append((cycle, fast))
-            previous = cycle
         return pulses
 
     def capture(self, pulses=1, at_speed=False):

@@ -230,7 +230,8 @@ def reference_run(partition, test):
         responses[-1].append(shift())
         strobes += 1
 
-    vectors = [sum((out[2 * i] ^ out[2 * i + 1]) << i for i in range(chains // 2)) for words in responses for out in words]
+    words = [out for response in responses for out in response]
+    vectors = [sum((out[2 * i] ^ out[2 * i + 1]) << i for i in range(chains // 2)) for out in words]
     size = 1 << test.interval_log
     ends = [min(end, test.patterns) for end in range(size, test.patterns + size, size)]
     signatures = [lbist.misr_remainder(vectors[: end * length]) for end in ends]
@@ -348,6 +349,16 @@ def test_transition_rule_on_one_flop():
     assert window(None, 0b0111, False, True)[0] == 0
     assert window(False, 0b0111, False, True) == (1, [(0, False), (1, True), (2, True)])
     assert window(True, 0b0111, False, True)[0] == 0
+
+
+def test_window_pulses():
+    assert lbist.window_pulses(0b0001, los=True, at_speed=True) == [(0, True)]
+    assert lbist.window_pulses(0b0001, los=False, at_speed=True) == [(0, False)]
+    assert lbist.window_pulses(0b1011, los=True, at_speed=True) == [(0, True), (1, True), (3, False)]
+    assert lbist.window_pulses(0b1100, los=False, at_speed=True) == [(2, False), (3, True)]
+    assert lbist.window_pulses(0b1111, los=True, at_speed=False) == [(c, False) for c in range(4)]
+    with pytest.raises(ValueError):
+        lbist.window_pulses(0x10)
 
 
 def test_launch_on_shift_needs_its_launch():

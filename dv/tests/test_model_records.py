@@ -140,7 +140,8 @@ def test_capture_table_reset_and_registers():
     table = rec.CAPTURE_TABLE_RESET
     assert [(proc.mask, proc.los) for proc in table] == [(1, False), (3, False)] + [(1, False)] * 6
     assert rec.pack_capture_table(table) == 0x01010101_01010301
-    assert rec.capture_table_registers(table) == {rec.REG_CAPTURE_TABLE0: 0x01010301, rec.REG_CAPTURE_TABLE1: 0x01010101}
+    registers = {rec.REG_CAPTURE_TABLE0: 0x01010301, rec.REG_CAPTURE_TABLE1: 0x01010101}
+    assert rec.capture_table_registers(table) == registers
     assert rec.REGISTER_RESET[rec.REG_CAPTURE_TABLE0] == 0x01010301
     assert rec.REGISTER_RESET[rec.REG_CAPTURE_TABLE1] == 0x01010101
     assert (rec.REG_CAPTURE_TABLE0, rec.REG_CAPTURE_TABLE1) == (0x070, 0x074)
@@ -173,7 +174,8 @@ def test_capture_table_payload():
 
 
 def test_capture_fields_of_the_lbist_descriptor():
-    fields = rec.unpack_desc(rec.pack_desc(rec.KIND_LBIST, capture_first=5, capture_count=2, at_speed=1))
+    desc = rec.pack_desc(rec.KIND_LBIST, capture_first=5, capture_count=2, at_speed=1)
+    fields = rec.unpack_desc(desc)
     assert (fields["capture_first"], fields["capture_count"], fields["at_speed"]) == (5, 2, 1)
     assert rec.capture_entries(fields) == [5, 6, 7]
     assert "two_pulses" not in fields
