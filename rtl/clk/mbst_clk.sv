@@ -18,14 +18,17 @@ module mbst_clk #(
     output logic                      o_pll_ready,
 
     // capture channels
-    input  logic [NUM_PARTITIONS-1:0] i_capture_req,
-    input  logic [NUM_PARTITIONS-1:0] i_capture_two,
+    input logic [NUM_PARTITIONS-1:0] i_capture_req,
+    input logic [NUM_PARTITIONS-1:0][mbst_pkg::PULSE_MASK_W-1:0] i_capture_mask,
+    input logic [NUM_PARTITIONS-1:0] i_capture_los,
+    output logic [NUM_PARTITIONS-1:0] o_launch_sample,
     output logic [NUM_PARTITIONS-1:0] o_capture_ack,
     output logic [NUM_PARTITIONS-1:0] o_capture_busy,
     output logic [NUM_PARTITIONS-1:0] o_capture_stuck,
     output logic [NUM_PARTITIONS-1:0] o_cap_req,
-    output logic [NUM_PARTITIONS-1:0] o_cap_two,
-    input  logic [NUM_PARTITIONS-1:0] i_cap_done,
+    output logic [NUM_PARTITIONS-1:0][mbst_pkg::PULSE_MASK_W-1:0] o_cap_mask,
+    output logic [NUM_PARTITIONS-1:0] o_cap_los,
+    input logic [NUM_PARTITIONS-1:0] i_cap_done,
 
     // events
     output logic                 o_lock_lost,
@@ -316,13 +319,16 @@ module mbst_clk #(
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
         .i_capture_req(i_capture_req[p]),
-        .i_capture_two(i_capture_two[p]),
+        .i_capture_mask(i_capture_mask[p]),
+        .i_capture_los(i_capture_los[p]),
+        .o_launch_sample(o_launch_sample[p]),
         .o_capture_ack(o_capture_ack[p]),
         .o_capture_busy(o_capture_busy[p]),
         .o_capture_stuck(o_capture_stuck[p]),
         .o_stuck_event(stuck_event[p]),
         .o_cap_req(o_cap_req[p]),
-        .o_cap_two(o_cap_two[p]),
+        .o_cap_mask(o_cap_mask[p]),
+        .o_cap_los(o_cap_los[p]),
         .i_cap_done(cap_done_sync[p])
     );
   end

@@ -5,17 +5,20 @@ module mbst_clk_capture #(
     input logic i_rst_n,
 
     // lbist side
-    input  logic i_capture_req,
-    input  logic i_capture_two,
-    output logic o_capture_ack,
-    output logic o_capture_busy,
-    output logic o_capture_stuck,
-    output logic o_stuck_event,
+    input  logic                              i_capture_req,
+    input  logic [mbst_pkg::PULSE_MASK_W-1:0] i_capture_mask,
+    input  logic                              i_capture_los,
+    output logic                              o_launch_sample,
+    output logic                              o_capture_ack,
+    output logic                              o_capture_busy,
+    output logic                              o_capture_stuck,
+    output logic                              o_stuck_event,
 
     // partition clock controller, i_cap_done already synchronized
     output logic o_cap_req,
-    output logic o_cap_two,
-    input  logic i_cap_done
+    output logic [mbst_pkg::PULSE_MASK_W-1:0] o_cap_mask,
+    output logic o_cap_los,
+    input logic i_cap_done
 );
 
   localparam int TIMER_W = $clog2(TIMEOUT_CYCLES + 1);
@@ -36,9 +39,12 @@ module mbst_clk_capture #(
   logic [TIMER_W-1:0] timer_nxt;
   logic in_handshake;
   logic timer_expired;
+  logic request_rise;
   logic cap_req_r;
-  logic cap_two_r;
-  logic cap_two_nxt;
+  logic [mbst_pkg::PULSE_MASK_W-1:0] cap_mask_r;
+  logic [mbst_pkg::PULSE_MASK_W-1:0] cap_mask_nxt;
+  logic cap_los_r;
+  logic cap_los_nxt;
   logic ack_r;
   logic busy_r;
   logic stuck_r;
@@ -46,6 +52,7 @@ module mbst_clk_capture #(
   assign in_handshake = (state_r == CAP_WAIT_LOW) || (state_r == CAP_REQUEST) ||
                         (state_r == CAP_DROP);
   assign timer_expired = timer_r == TIMER_LAST;
+  assign request_rise = (state_r != CAP_REQUEST) && (state_nxt == CAP_REQUEST);
 
   // handshake sequencing
   // The timeout is checked ahead of done, so a done that moves in the last
@@ -94,40 +101,52 @@ module mbst_clk_capture #(
     end
   end
 
-  // pulse count follows the request
+  // mask and launch mode follow the request
   always_comb begin
-    cap_two_nxt = 1'b0;
-    if (state_nxt == CAP_REQUEST) begin
-      cap_two_nxt = (state_r == CAP_REQUEST) ? cap_two_r : i_capture_two;
+    cap_mask_nxt = '0;
+    cap_los_nxt  = 1'b0;
+    if (request_rise) begin
+      cap_mask_nxt = i_capture_mask;
+      cap_los_nxt  = i_capture_los;
+    end else if (state_nxt == CAP_REQUEST) begin
+      cap_mask_nxt = cap_mask_r;
+      cap_los_nxt  = cap_los_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r   <= CAP_IDLE;
-      timer_r   <= '0;
-      cap_req_r <= 1'b0;
-      cap_two_r <= 1'b0;
-      ack_r     <= 1'b0;
-      busy_r    <= 1'b0;
-      stuck_r   <= 1'b0;
+      state_r    <= CAP_IDLE;
+      timer_r    <= '0;
+      cap_req_r  <= 1'b0;
+      cap_mask_r <= '0;
+      cap_los_r  <= 1'b0;
+      ack_r      <= 1'b0;
+      busy_r     <= 1'b0;
+      stuck_r    <= 1'b0;
     end else begin
-      state_r   <= state_nxt;
-      timer_r   <= timer_nxt;
-      cap_req_r <= state_nxt == CAP_REQUEST;
-      cap_two_r <= cap_two_nxt;
-      ack_r     <= state_nxt == CAP_ACK;
-      busy_r    <= state_nxt != CAP_IDLE;
-      stuck_r   <= state_nxt == CAP_STUCK;
+      state_r    <= state_nxt;
+      timer_r    <= timer_nxt;
+      cap_req_r  <= state_nxt == CAP_REQUEST;
+      cap_mask_r <= cap_mask_nxt;
+      cap_los_r  <= cap_los_nxt;
+      ack_r      <= state_nxt == CAP_ACK;
+      busy_r     <= state_nxt != CAP_IDLE;
+      stuck_r    <= state_nxt == CAP_STUCK;
     end
   end
 
   assign o_cap_req = cap_req_r;
-  assign o_cap_two = cap_two_r;
+  assign o_cap_mask = cap_mask_r;
+  assign o_cap_los = cap_los_r;
   assign o_capture_ack = ack_r;
   assign o_capture_busy = busy_r;
   assign o_capture_stuck = stuck_r;
   assign o_stuck_event = in_handshake && (state_nxt == CAP_STUCK);
+
+  // The scan-out bit moved by the launch shift is sampled on the edge that raises o_cap_req,
+  // the last edge before the clock controller can see the request.
+  assign o_launch_sample = request_rise && i_capture_los;
 
 `ifndef SYNTHESIS
   default clocking assert_clock @(posedge i_clk);
@@ -141,7 +160,17 @@ module mbst_clk_capture #(
   assert property (o_cap_req |-> o_capture_busy);
   assert property (o_capture_stuck |=> o_capture_stuck);
   assert property (o_capture_stuck |-> !o_cap_req && !o_capture_ack);
-  assert property (o_cap_req && $past(o_cap_req) |-> $stable(o_cap_two));
+
+  // request fields
+  assert property (o_cap_req |-> o_cap_mask != '0);
+  assert property (!o_cap_req |-> o_cap_mask == '0 && !o_cap_los);
+  assert property (o_cap_req && $past(o_cap_req) |-> $stable(o_cap_mask) && $stable(o_cap_los));
+  assert property (request_rise |-> i_capture_mask != '0);
+
+  // one launch sample per launch-on-shift request, in the cycle before it rises
+  assert property (o_launch_sample |=> $rose(o_cap_req) && o_cap_los);
+  assert property ($rose(o_cap_req) && o_cap_los |-> $past(o_launch_sample));
+  assert property (o_launch_sample |-> !o_cap_req && i_capture_req);
 `endif
 
 endmodule

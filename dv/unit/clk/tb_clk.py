@@ -26,6 +26,11 @@ LAG = range(-2, 3)
 PLL_SIGNALS = ["pll_req", "pll_ready", "clk_sel_req", "clock_ready", "lock_lost", "lock_timeout",
                "clksel_timeout"]
 CAPTURE_SIGNALS = ["cap_req", "capture_ack", "capture_busy", "capture_stuck"]
+MASK_W = 4
+
+
+def field(word, index, width):
+    return (word >> (index * width)) & ((1 << width) - 1)
 
 
 def pack_config(**values):
@@ -38,23 +43,29 @@ class CaptureModel:
 
     def __init__(self):
         self.phase = "idle"
-        self.two = 0
+        self.mask = 0
+        self.los = 0
         self.elapsed = 0
+        self.launch_sample = 0
 
-    def step(self, request, two, done):
+    def step(self, request, mask, los, done):
         stuck_event = False
+        self.launch_sample = 0
         if self.phase == "idle":
             if request:
                 # a done still high from an earlier handshake has to fall first
                 self.phase = "wait_low" if done else "request"
-                self.two = two
+                self.mask = mask
+                self.los = los
                 self.elapsed = 0
+                self.launch_sample = int(self.phase == "request" and los)
         elif self.phase == "ack":
             self.phase = "idle"
         elif self.phase in ("wait_low", "request", "drop"):
             self.elapsed += 1
             if self.phase == "wait_low" and not done:
                 self.phase = "request"
+                self.launch_sample = int(self.los and self.elapsed <= CAPTURE_TIMEOUT_CYCLES)
             elif self.phase == "request" and done:
                 self.phase = "drop"
             elif self.phase == "drop" and not done:
@@ -67,7 +78,8 @@ class CaptureModel:
     def outputs(self):
         return {
             "cap_req": int(self.phase == "request"),
-            "cap_two": self.two if self.phase == "request" else 0,
+            "cap_mask": self.mask if self.phase == "request" else 0,
+            "cap_los": self.los if self.phase == "request" else 0,
             "capture_ack": int(self.phase == "ack"),
             "capture_busy": int(self.phase != "idle"),
             "capture_stuck": int(self.phase == "stuck"),
@@ -189,8 +201,8 @@ class ClockModel:
             self.select_elapsed = 0
 
         for p, channel in enumerate(self.channels):
-            if channel.step((inputs["capture_req"] >> p) & 1, (inputs["capture_two"] >> p) & 1,
-                            (done >> p) & 1):
+            if channel.step((inputs["capture_req"] >> p) & 1, field(inputs["capture_mask"], p, MASK_W),
+                            (inputs["capture_los"] >> p) & 1, (done >> p) & 1):
                 pulses["capture_timeout"] = 1
         self.pulses = pulses
 
@@ -206,9 +218,15 @@ class ClockModel:
         for bit, name in CLK_FAULTS.items():
             fault |= self.pulses[name] << bit
         out["fault_events"] = fault
-        for name in CAPTURE_SIGNALS + ["cap_two"]:
+        for name in CAPTURE_SIGNALS + ["cap_los"]:
             out[name] = sum(channel.outputs()[name] << p for p, channel in enumerate(self.channels))
+        out["cap_mask"] = sum(channel.outputs()["cap_mask"] << (MASK_W * p)
+                              for p, channel in enumerate(self.channels))
         return out
+
+    def launch_samples(self):
+        """Launch sample of every channel in the cycle of the last step."""
+        return sum(channel.launch_sample << p for p, channel in enumerate(self.channels))
 
 
 def edges(trace, key, bit=None):
@@ -240,7 +258,7 @@ class Bench:
         self.lock_timeout = lock_timeout
         self.clksel_timeout = clksel_timeout
         self.inputs = {"rst_n": 0, "at_speed": 0, "osc_need": 0, "pll_lock": 0, "clk_sel_ack": 0,
-                       "capture_req": 0, "capture_two": 0, "cap_done": 0}
+                       "capture_req": 0, "capture_mask": 0, "capture_los": 0, "cap_done": 0}
         self.in_trace = []
         self.out_trace = []
         self.agents = []
@@ -257,7 +275,8 @@ class Bench:
         dut.i_pll_lock.value = self.inputs["pll_lock"]
         dut.i_clk_sel_ack.value = self.inputs["clk_sel_ack"]
         dut.i_capture_req.value = self.inputs["capture_req"]
-        dut.i_capture_two.value = self.inputs["capture_two"]
+        dut.i_capture_mask.value = self.inputs["capture_mask"]
+        dut.i_capture_los.value = self.inputs["capture_los"]
         dut.i_cap_done.value = self.inputs["cap_done"]
 
     def sample(self):
@@ -272,7 +291,9 @@ class Bench:
             "clksel_timeout": int(dut.o_clksel_timeout.value),
             "fault_events": int(dut.o_fault_events.value),
             "cap_req": int(dut.o_cap_req.value),
-            "cap_two": int(dut.o_cap_two.value),
+            "cap_mask": int(dut.o_cap_mask.value),
+            "cap_los": int(dut.o_cap_los.value),
+            "launch_sample": int(dut.o_launch_sample.value),
             "capture_ack": int(dut.o_capture_ack.value),
             "capture_busy": int(dut.o_capture_busy.value),
             "capture_stuck": int(dut.o_capture_stuck.value),
@@ -288,6 +309,9 @@ class Bench:
             for agent in self.agents:
                 agent.step(self, out)
             self.drive()
+            # the launch sample depends on this cycle's request, so it is read after the drive
+            await ReadOnly()
+            out["launch_sample"] = int(self.dut.o_launch_sample.value)
             self.in_trace.append(dict(self.inputs))
             self.cycle += 1
 
@@ -296,6 +320,10 @@ class Bench:
         self.inputs["rst_n"] = 0
         await self.run(cycles)
         self.inputs["rst_n"] = 1
+
+    def set_field(self, key, index, width, value):
+        clear = self.inputs[key] & ~(((1 << width) - 1) << (index * width))
+        self.inputs[key] = clear | (value << (index * width))
 
     def set_bit(self, key, bit, value):
         if value:
@@ -307,8 +335,10 @@ class Bench:
         """Compare every output against the model run over the same input trace."""
         model = ClockModel(self.lock_timeout, self.clksel_timeout)
         expected = [model.outputs()]
+        samples = []
         for inputs in self.in_trace[:-1]:
             model.step(inputs)
+            samples.append(model.launch_samples())
             expected.append(model.outputs())
         for name in PLL_SIGNALS:
             compare_edges(name, edges(expected, name), edges(self.out_trace, name))
@@ -320,11 +350,17 @@ class Bench:
         for p in range(NUM_PARTITIONS):
             for name in CAPTURE_SIGNALS:
                 compare_edges(f"{name}[{p}]", edges(expected, name, p), edges(self.out_trace, name, p))
-            model_two = [(expected[c]["cap_two"] >> p) & 1 for c, _ in edges(expected, "cap_req", p)
-                         if (expected[c]["cap_req"] >> p) & 1]
-            rtl_two = [(self.out_trace[c]["cap_two"] >> p) & 1 for c, _ in
-                       edges(self.out_trace, "cap_req", p) if (self.out_trace[c]["cap_req"] >> p) & 1]
-            assert model_two == rtl_two, f"cap_two[{p}]: model {model_two}, RTL {rtl_two}"
+            model_fields = [(field(expected[c]["cap_mask"], p, MASK_W), (expected[c]["cap_los"] >> p) & 1)
+                            for c, value in edges(expected, "cap_req", p) if value]
+            rtl_fields = [(field(self.out_trace[c]["cap_mask"], p, MASK_W),
+                           (self.out_trace[c]["cap_los"] >> p) & 1)
+                          for c, value in edges(self.out_trace, "cap_req", p) if value]
+            assert model_fields == rtl_fields, f"request fields[{p}]: model {model_fields}, RTL {rtl_fields}"
+            # one launch sample per launch-on-shift request, as many as the model has
+            model_samples = sum((sample >> p) & 1 for sample in samples)
+            rtl_samples = sum((out["launch_sample"] >> p) & 1 for out, inputs in zip(self.out_trace, self.in_trace)
+                              if inputs["rst_n"])
+            assert model_samples == rtl_samples, f"launch samples[{p}]: model {model_samples}, RTL {rtl_samples}"
         self.check_invariants()
 
     def check_invariants(self):
@@ -336,6 +372,24 @@ class Bench:
             assert not out["clock_ready"] or (out["pll_ready"] and out["clk_sel_req"]), cycle
             assert not out["pll_ready"] or out["pll_req"], cycle
             assert out["cap_req"] & out["capture_stuck"] == 0, cycle
+        # request fields held with the request and 0 without it, and the launch sample in the cycle
+        # whose ending edge raises a launch-on-shift request
+        for p in range(NUM_PARTITIONS):
+            for cycle, out in enumerate(self.out_trace):
+                mask = field(out["cap_mask"], p, MASK_W)
+                los = (out["cap_los"] >> p) & 1
+                if (out["cap_req"] >> p) & 1:
+                    assert mask != 0, (p, cycle)
+                    before = self.out_trace[cycle - 1]
+                    if (before["cap_req"] >> p) & 1:
+                        assert (mask, los) == (field(before["cap_mask"], p, MASK_W), (before["cap_los"] >> p) & 1)
+                else:
+                    assert mask == 0 and los == 0, (p, cycle)
+                sample = (out["launch_sample"] >> p) & 1
+                if cycle + 1 < len(self.out_trace) and self.in_trace[cycle]["rst_n"]:
+                    after = self.out_trace[cycle + 1]
+                    rising = (after["cap_req"] >> p) & 1 and not (out["cap_req"] >> p) & 1
+                    assert sample == int(bool(rising and (after["cap_los"] >> p) & 1)), (p, cycle)
         # a request is raised only when the synchronized done is low
         for p in range(NUM_PARTITIONS):
             for cycle, value in edges(self.out_trace, "cap_req", p):
@@ -426,7 +480,8 @@ class ClockController:
                     self.done = 0
                 else:
                     self.done = 1
-                    self.captures.append((out["cap_two"] >> self.partition) & 1)
+                    self.captures.append((field(out["cap_mask"], self.partition, MASK_W),
+                                          (out["cap_los"] >> self.partition) & 1))
         elif not self.done and request and not self.never:
             self.wait = random.randint(*self.rise)
         elif self.done and not request and not self.stuck_high:
@@ -457,9 +512,11 @@ class Sequencer:
             if self.wait == 0:
                 self.requesting = True
                 self.remaining -= 1
-                two = random.getrandbits(1)
-                self.requested.append(two)
-                bench.set_bit("capture_two", self.partition, two)
+                # every mask but 0, either launch mode
+                procedure = (random.randint(1, (1 << MASK_W) - 1), random.getrandbits(1))
+                self.requested.append(procedure)
+                bench.set_field("capture_mask", self.partition, MASK_W, procedure[0])
+                bench.set_bit("capture_los", self.partition, procedure[1])
             else:
                 self.wait -= 1
         bench.set_bit("capture_req", self.partition, self.requesting)
@@ -710,6 +767,30 @@ async def capture_handshakes(dut):
         assert sequencer.acks == 12 == len(controller.captures)
         assert controller.captures == sequencer.requested
     assert bench.count("capture_stuck", 0) == 0
+
+
+@cocotb.test()
+async def launch_on_shift_samples(dut):
+    """Launch-on-shift requests on every channel, mixed with launch-on-capture ones and with done
+    levels left high by a reset: one launch sample for each, in the cycle before the request."""
+    bench = await start(dut)
+    controllers = [ClockController(p, rise=(1, 6), fall=(1, 6)) for p in range(NUM_PARTITIONS)]
+    sequencers = [Sequencer(p, captures=20, gap=(0, 3)) for p in range(NUM_PARTITIONS)]
+    bench.agents = controllers + sequencers
+    await bench.run(120)
+    await bench.reset(2)
+    before = []
+    for sequencer in sequencers:
+        sequencer.requesting = False
+        before.append(len(sequencer.requested))
+    await bench.run(900)
+    bench.check()
+    for p, sequencer in enumerate(sequencers):
+        assert sequencer.remaining == 0 and not sequencer.requesting
+        launches = sum(los for _, los in sequencer.requested[before[p]:])
+        samples = sum((out["launch_sample"] >> p) & 1 for out, inputs in
+                      zip(bench.out_trace[-900:], bench.in_trace[-900:]) if inputs["rst_n"])
+        assert samples == launches > 0, f"channel {p}: {samples} launch samples, {launches} requests"
 
 
 @cocotb.test()
