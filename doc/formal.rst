@@ -136,9 +136,19 @@ full-size check and the second the check of the reduced configuration.
      - smtbmc, Yices
      - unbounded
      - pass
-   * - ``pulse_count_held``
-     - ``o_cap_two`` equals ``i_capture_two`` of the request while
-       ``o_cap_req`` is high
+   * - ``request_fields_held``, ``request_fields_zero``,
+       ``request_mask_nonzero``
+     - ``o_cap_mask`` and ``o_cap_los`` equal the mask and launch mode of
+       the request while ``o_cap_req`` is high, so the mask is never 0 and
+       both stay stable, and are 0 while it is low
+     - ``mbst_clk_capture``
+     - smtbmc, Yices
+     - unbounded
+     - pass
+   * - ``launch_before_rise``, ``launch_once``, ``launch_for_los``
+     - ``o_launch_sample`` is high exactly in the cycles before a rise of
+       ``o_cap_req`` with ``o_cap_los`` high, at most once per request, and
+       every acknowledged launch-on-shift request had its sample
      - ``mbst_clk_capture``
      - smtbmc, Yices
      - unbounded
@@ -360,7 +370,7 @@ Sizes and environments
      - ``TIMEOUT_CYCLES`` 6, and 9 for the progress proof
      - Reset first. The LBIST side holds its request until the acknowledge
        or a stuck channel, drops it in the cycle after the acknowledge and
-       keeps ``i_capture_two`` with it. Done is free. For the progress proof
+       keeps a mask other than 0 and the launch mode with it. Done is free. For the progress proof
        done changes only to the value the request had in the cycle before
        and differs from the request for at most 3 cycles in a row.
    * - ``mbst_part_channel``

@@ -9,7 +9,8 @@ module mbst_formal_clk_capture_tb #(
   logic clk;
   logic rst_n;
   logic capture_req;
-  logic capture_two;
+  logic [mbst_pkg::PULSE_MASK_W-1:0] capture_mask;
+  logic capture_los;
   logic cap_done;
 
   mbst_formal_clk_capture #(
@@ -18,11 +19,12 @@ module mbst_formal_clk_capture_tb #(
       .DONE_DELAY    (DONE_DELAY),
       .CHECK_TIMEOUT (CHECK_TIMEOUT)
   ) u_harness (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_capture_req(capture_req),
-      .i_capture_two(capture_two),
-      .i_cap_done   (cap_done)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_capture_req (capture_req),
+      .i_capture_mask(capture_mask),
+      .i_capture_los (capture_los),
+      .i_cap_done    (cap_done)
   );
 
   initial begin
@@ -31,13 +33,14 @@ module mbst_formal_clk_capture_tb #(
   end
 
   // stimulus
-  // The lbist side raises a request at random, holds it until the acknowledge
-  // or a stuck channel, and drops it after. The partition side either toggles
+  // The lbist side raises a request at random, with a random mask and launch
+  // mode, holds it until the acknowledge or a stuck channel, and drops it after. The partition side either toggles
   // done at random or answers the request within DONE_DELAY cycles. A stuck
   // channel is revived by a reset.
   logic counting;
   int   acks;
   int   stucks;
+  int   launches;
   int   lag;
   int   response;
 
@@ -45,7 +48,8 @@ module mbst_formal_clk_capture_tb #(
     counting = 1'b0;
     rst_n = 1'b0;
     capture_req = 1'b0;
-    capture_two = 1'b0;
+    capture_mask = 4'b0001;
+    capture_los = 1'b0;
     cap_done = 1'b0;
     lag = 0;
     response = 1;
@@ -59,8 +63,9 @@ module mbst_formal_clk_capture_tb #(
       if (u_harness.capture_ack || u_harness.capture_stuck || !rst_n) begin
         capture_req <= 1'b0;
       end else if (!capture_req && $urandom_range(3) == 0) begin
-        capture_req <= 1'b1;
-        capture_two <= 1'($urandom_range(1));
+        capture_req  <= 1'b1;
+        capture_mask <= 4'($urandom_range(15, 1));
+        capture_los  <= 1'($urandom_range(1));
       end
 
       if (!DONE_BEHAVES) begin
@@ -80,8 +85,9 @@ module mbst_formal_clk_capture_tb #(
         lag = 0;
       end
     end
-    $display("capture: %0d acknowledges, %0d stuck channels", acks, stucks);
-    if (acks == 0 || (!DONE_BEHAVES && stucks == 0)) begin
+    $display("capture: %0d acknowledges, %0d stuck channels, %0d launch samples", acks, stucks,
+             launches);
+    if (acks == 0 || launches == 0 || (!DONE_BEHAVES && stucks == 0)) begin
       $fatal(1, "capture: stimulus missed a case");
     end
     $finish;
@@ -90,11 +96,13 @@ module mbst_formal_clk_capture_tb #(
   // case counts
   always_ff @(posedge clk) begin
     if (!counting) begin
-      acks   <= 0;
-      stucks <= 0;
+      acks     <= 0;
+      stucks   <= 0;
+      launches <= 0;
     end else begin
-      acks   <= acks + int'(u_harness.capture_ack);
-      stucks <= stucks + int'(u_harness.stuck_event);
+      acks     <= acks + int'(u_harness.capture_ack);
+      stucks   <= stucks + int'(u_harness.stuck_event);
+      launches <= launches + int'(u_harness.launch_sample && rst_n);
     end
   end
 
