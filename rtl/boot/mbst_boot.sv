@@ -6,46 +6,47 @@ module mbst_boot
     parameter bit OSC_EN = 1'b1,
     parameter logic [AXI_ADDR_W-1:0] FLASH_BASE = '0
 ) (
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
-    output logic                                         o_arvalid,
-    input  logic                                         i_arready,
-    output logic         [                 AXI_ID_W-1:0] o_arid,
-    output logic         [               AXI_ADDR_W-1:0] o_araddr,
-    output logic         [                          7:0] o_arlen,
-    output logic         [                          2:0] o_arsize,
-    output logic         [                          1:0] o_arburst,
-    output logic                                         o_arlock,
-    output logic         [                          3:0] o_arcache,
-    output logic         [                          2:0] o_arprot,
-    input  logic                                         i_rvalid,
-    output logic                                         o_rready,
-    input  logic         [                 AXI_ID_W-1:0] i_rid,
-    input  logic         [               AXI_DATA_W-1:0] i_rdata,
-    input  logic         [                          1:0] i_rresp,
-    input  logic                                         i_rlast,
-    input  logic                                         i_watchdog_expired,
-    output logic                                         o_sched_write,
-    output logic         [                  ENTRY_W-1:0] o_sched_write_index,
-    output test_desc_t                                   o_sched_write_desc,
-    output logic                                         o_sig_write,
-    output logic         [               SIG_ADDR_W-1:0] o_sig_write_addr,
-    output logic         [                   MISR_W-1:0] o_sig_write_data,
-    output logic                                         o_ucode_write,
-    output logic         [             UCODE_ADDR_W-1:0] o_ucode_write_addr,
-    output march_instr_t                                 o_ucode_write_data,
-    output logic                                         o_xmask_write,
-    output logic         [                   PART_W-1:0] o_xmask_write_partition,
-    output logic         [               NUM_CHAINS-1:0] o_xmask_write_data,
-    output logic                                         o_range_write,
-    output logic         [              RANGE_IDX_W-1:0] o_range_write_index,
-    output range_entry_t                                 o_range_write_data,
-    output logic                                         o_trim_table_write,
-    output logic         [TRIM_TABLE_ENTRIES*TEMP_W-1:0] o_trim_table_data,
-    output boot_status_t                                 o_boot_status,
-    output logic                                         o_boot_config_valid,
-    output boot_config_t                                 o_boot_config,
-    output fault_vec_t                                   o_fault_events
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    output logic                                           o_arvalid,
+    input  logic                                           i_arready,
+    output logic           [                 AXI_ID_W-1:0] o_arid,
+    output logic           [               AXI_ADDR_W-1:0] o_araddr,
+    output logic           [                          7:0] o_arlen,
+    output logic           [                          2:0] o_arsize,
+    output logic           [                          1:0] o_arburst,
+    output logic                                           o_arlock,
+    output logic           [                          3:0] o_arcache,
+    output logic           [                          2:0] o_arprot,
+    input  logic                                           i_rvalid,
+    output logic                                           o_rready,
+    input  logic           [                 AXI_ID_W-1:0] i_rid,
+    input  logic           [               AXI_DATA_W-1:0] i_rdata,
+    input  logic           [                          1:0] i_rresp,
+    input  logic                                           i_rlast,
+    input  logic                                           i_watchdog_expired,
+    output logic                                           o_sched_write,
+    output logic           [                  ENTRY_W-1:0] o_sched_write_index,
+    output test_desc_t                                     o_sched_write_desc,
+    output logic                                           o_sig_write,
+    output logic           [               SIG_ADDR_W-1:0] o_sig_write_addr,
+    output logic           [                   MISR_W-1:0] o_sig_write_data,
+    output logic                                           o_ucode_write,
+    output logic           [             UCODE_ADDR_W-1:0] o_ucode_write_addr,
+    output march_instr_t                                   o_ucode_write_data,
+    output logic                                           o_xmask_write,
+    output logic           [                   PART_W-1:0] o_xmask_write_partition,
+    output logic           [               NUM_CHAINS-1:0] o_xmask_write_data,
+    output logic                                           o_range_write,
+    output logic           [              RANGE_IDX_W-1:0] o_range_write_index,
+    output range_entry_t                                   o_range_write_data,
+    output logic                                           o_trim_table_write,
+    output logic           [TRIM_TABLE_ENTRIES*TEMP_W-1:0] o_trim_table_data,
+    output capture_table_t                                 o_capture_table,
+    output boot_status_t                                   o_boot_status,
+    output logic                                           o_boot_config_valid,
+    output boot_config_t                                   o_boot_config,
+    output fault_vec_t                                     o_fault_events
 );
 
   localparam int UNIT_W = 8 * RECORD_BYTES;
@@ -152,7 +153,11 @@ module mbst_boot
   logic type_ok;
   logic range_ok;
   logic unit_test;
+  logic unit_capture;
   logic unit_offline;
+  capture_table_t capture_table_r;
+  logic capture_loaded_r;
+  logic test_seen_r;
 
   mbst_boot_crc u_crc (
       .i_clk  (i_clk),
@@ -170,16 +175,20 @@ module mbst_boot
       .REPAIR_EN(REPAIR_EN),
       .OSC_EN   (OSC_EN)
   ) u_check (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_valid    (unit_valid_r),
-      .i_unit     (unit_r),
-      .o_valid    (check_valid),
-      .o_header_ok(header_ok),
-      .o_type_ok  (type_ok),
-      .o_range_ok (range_ok),
-      .o_test     (unit_test),
-      .o_offline  (unit_offline)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_valid         (unit_valid_r),
+      .i_unit          (unit_r),
+      .i_capture_table (capture_table_r),
+      .i_capture_loaded(capture_loaded_r),
+      .i_test_seen     (test_seen_r),
+      .o_valid         (check_valid),
+      .o_header_ok     (header_ok),
+      .o_type_ok       (type_ok),
+      .o_range_ok      (range_ok),
+      .o_test          (unit_test),
+      .o_capture       (unit_capture),
+      .o_offline       (unit_offline)
   );
 
   // An axi error is delayed as long as the unit checks, so a unit completed
@@ -320,13 +329,47 @@ module mbst_boot
     end
   end
 
+  // capture table
+  // The table is written here rather than through the writer, because the
+  // range check of the next record already reads it.
+  flash_record_t unit_record;
+  logic          unused_record_fields;
+
+  assign unit_record = flash_record_t'(unit_r);
+  assign unused_record_fields = ^{
+    unit_record.crc, unit_record.reserved, unit_record.count, unit_record.index, unit_record.kind
+  };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      capture_table_r  <= CAPTURE_TABLE_RESET;
+      capture_loaded_r <= 1'b0;
+      test_seen_r      <= 1'b0;
+    end else if (record_pass) begin
+      if (unit_capture) begin
+        for (int entry = 0; entry < CAPTURE_ENTRIES; entry++) begin
+          capture_table_r[entry] <=
+              capture_proc_t'(unit_record.payload[8*entry+:$bits(capture_proc_t)]);
+        end
+        capture_loaded_r <= 1'b1;
+      end
+      if (unit_test) begin
+        test_seen_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_capture_table = capture_table_r;
+
   // table writes
   logic writer_idle;
+  logic writer_push;
   logic fallback_start;
   logic fallback_done;
   logic [ENTRY_W:0] tests_written;
 
   assign fallback_start = (state_r == STATE_DRAIN) && writer_idle && failed_r;
+  assign writer_push = record_pass && !unit_capture;
 
   mbst_boot_writer #(
       .OSC_EN      (OSC_EN),
@@ -334,7 +377,7 @@ module mbst_boot
   ) u_writer (
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),
-      .i_push                 (record_pass),
+      .i_push                 (writer_push),
       .i_push_record          (unit_r[UNIT_W-CRC_W-1:0]),
       .o_pop                  (record_pop),
       .i_fallback_start       (fallback_start),
@@ -476,6 +519,51 @@ module mbst_boot
       o_boot_status.fallback
   ))
   else $error("boot: fallback fault without the fallback status");
+
+  // capture table
+  // entries first to first + count, walked pattern by pattern
+  function automatic logic capture_selection_ok(input test_desc_t desc,
+                                                input capture_table_t table_now);
+    logic [CAPTURE_IDX_W:0] selected;
+    if (desc.common.kind != KIND_LBIST) begin
+      return 1'b1;
+    end
+    for (int pattern = 0; pattern < MAX_CAPTURE_USED; pattern++) begin
+      selected = (CAPTURE_IDX_W + 1)'(desc.fields.lbist.capture_first)
+          + (CAPTURE_IDX_W + 1)'(pattern);
+      if (pattern <= 32'(desc.fields.lbist.capture_count)) begin
+        if (32'(selected) >= CAPTURE_ENTRIES) begin
+          return 1'b0;
+        end
+        if (table_now[selected[CAPTURE_IDX_W-1:0]].los && !desc.fields.lbist.at_speed) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$stable(
+      capture_table_r
+  ) |-> $past(
+      record_pass && unit_capture
+  ))
+  else $error("boot: capture table changed without a passing capture table record");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      record_pass && unit_capture |-> !capture_loaded_r && !test_seen_r)
+  else $error("boot: capture table record passed after another or after a test");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      record_pass && unit_test |-> capture_selection_ok(
+      test_desc_t'(unit_record.payload), capture_table_r
+  ))
+  else $error("boot: test passed with capture entries out of the table or launch-on-shift slow");
+
+  for (genvar entry = 0; entry < CAPTURE_ENTRIES; entry++) begin : g_capture_mask_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_capture_table[entry].mask != '0)
+    else $error("boot: capture table entry without a pulse");
+  end
 `endif
 
 endmodule

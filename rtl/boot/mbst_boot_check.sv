@@ -5,16 +5,20 @@ module mbst_boot_check
     parameter bit REPAIR_EN = 1'b1,
     parameter bit OSC_EN = 1'b1
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_valid,
-    input  logic [8*RECORD_BYTES-1:0] i_unit,
-    output logic                      o_valid,
-    output logic                      o_header_ok,
-    output logic                      o_type_ok,
-    output logic                      o_range_ok,
-    output logic                      o_test,
-    output logic                      o_offline
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_valid,
+    input  logic           [8*RECORD_BYTES-1:0] i_unit,
+    input  capture_table_t                      i_capture_table,
+    input  logic                                i_capture_loaded,
+    input  logic                                i_test_seen,
+    output logic                                o_valid,
+    output logic                                o_header_ok,
+    output logic                                o_type_ok,
+    output logic                                o_range_ok,
+    output logic                                o_test,
+    output logic                                o_capture,
+    output logic                                o_offline
 );
 
   localparam int RANGE_SLOTS = 3;
@@ -30,6 +34,7 @@ module mbst_boot_check
   trim_fields_t trim;
   trace_fields_t trace;
   range_entry_t [RANGE_SLOTS-1:0] range_entries;
+  capture_table_t capture_entries;
 
   assign header = flash_header_t'(i_unit);
   assign record = flash_record_t'(i_unit);
@@ -38,6 +43,12 @@ module mbst_boot_check
   assign mbist  = desc.fields.mbist;
   assign trim   = desc.fields.trim;
   assign trace  = desc.fields.trace;
+
+  always_comb begin
+    for (int entry = 0; entry < CAPTURE_ENTRIES; entry++) begin
+      capture_entries[entry] = capture_proc_t'(record.payload[8*entry+:$bits(capture_proc_t)]);
+    end
+  end
 
   always_comb begin
     for (int slot = 0; slot < RANGE_SLOTS; slot++) begin
@@ -64,8 +75,7 @@ module mbst_boot_check
     record.crc,
     record.reserved,
     lbist.reserved,
-    lbist.at_speed,
-    lbist.two_pulses,
+    lbist.reserved_capture,
     mbist.reserved,
     mbist.background,
     mbist.fast_row,
@@ -88,40 +98,48 @@ module mbst_boot_check
   endfunction
 
   // first stage: field compares
-  logic                        s1_valid_r;
-  logic                        s1_magic_ok_r;
-  logic                        s1_count_ok_r;
-  logic                        s1_is_test_r;
-  logic                        s1_is_sig_r;
-  logic                        s1_is_ucode_r;
-  logic                        s1_is_xmask_r;
-  logic                        s1_is_range_r;
-  logic                        s1_is_trim_table_r;
-  logic                        s1_common_ok_r;
-  test_kind_e                  s1_kind_r;
-  logic                        s1_offline_r;
-  logic                        s1_lbist_ok_r;
-  logic       [ PATTERN_W-1:0] s1_intervals_floor_r;
-  logic                        s1_intervals_partial_r;
-  logic       [SIG_ROOM_W-1:0] s1_sig_room_r;
-  logic                        s1_mbist_ok_r;
-  logic                        s1_trim_ok_r;
-  logic                        s1_trace_ok_r;
-  logic                        s1_sig_ok_r;
-  logic                        s1_ucode_ok_r;
-  logic                        s1_xmask_ok_r;
-  logic                        s1_range_ok_r;
-  logic                        s1_trim_table_ok_r;
+  logic                         s1_valid_r;
+  logic                         s1_magic_ok_r;
+  logic                         s1_count_ok_r;
+  logic                         s1_is_test_r;
+  logic                         s1_is_sig_r;
+  logic                         s1_is_ucode_r;
+  logic                         s1_is_xmask_r;
+  logic                         s1_is_range_r;
+  logic                         s1_is_trim_table_r;
+  logic                         s1_is_capture_table_r;
+  logic                         s1_common_ok_r;
+  test_kind_e                   s1_kind_r;
+  logic                         s1_offline_r;
+  logic                         s1_lbist_ok_r;
+  logic                         s1_capture_ok_r;
+  logic       [  PATTERN_W-1:0] s1_intervals_floor_r;
+  logic                         s1_intervals_partial_r;
+  logic       [ SIG_ROOM_W-1:0] s1_sig_room_r;
+  logic                         s1_mbist_ok_r;
+  logic                         s1_trim_ok_r;
+  logic                         s1_trace_ok_r;
+  logic                         s1_sig_ok_r;
+  logic                         s1_ucode_ok_r;
+  logic                         s1_xmask_ok_r;
+  logic                         s1_range_ok_r;
+  logic                         s1_trim_table_ok_r;
+  logic                         s1_capture_table_ok_r;
 
-  logic                        kind_built;
-  logic                        target_ok;
-  logic                        mode_ok;
-  logic                        lbist_ok;
-  logic       [ PATTERN_W-1:0] pattern_mask;
-  logic                        mbist_ok;
-  logic                        trim_ok;
-  logic                        trace_ok;
-  logic                        range_entries_ok;
+  logic                         kind_built;
+  logic                         target_ok;
+  logic                         mode_ok;
+  logic                         lbist_ok;
+  logic       [  PATTERN_W-1:0] pattern_mask;
+  logic                         mbist_ok;
+  logic                         trim_ok;
+  logic                         trace_ok;
+  logic                         range_entries_ok;
+  logic       [CAPTURE_IDX_W:0] capture_used;
+  logic       [CAPTURE_IDX_W:0] capture_end;
+  logic                         capture_los;
+  logic                         capture_ok;
+  logic                         capture_masks_ok;
 
   always_comb begin
     kind_built = (desc.common.kind == KIND_LBIST) || (desc.common.kind == KIND_MBIST) || OSC_EN;
@@ -142,6 +160,18 @@ module mbst_boot_check
         && interval_long_enough(lbist.chain_length, lbist.interval_log);
     pattern_mask = ~({PATTERN_W{1'b1}} << lbist.interval_log);
 
+    // capture entries first to first + n - 1 of the table loaded so far
+    capture_used = (CAPTURE_IDX_W + 1)'(lbist.capture_count) + (CAPTURE_IDX_W + 1)'(1);
+    capture_end = (CAPTURE_IDX_W + 1)'(lbist.capture_first) + capture_used;
+    capture_los = 1'b0;
+    for (int entry = 0; entry < CAPTURE_ENTRIES; entry++) begin
+      if ((32'(entry) >= 32'(lbist.capture_first)) && (32'(entry) < 32'(capture_end))
+          && i_capture_table[entry].los) begin
+        capture_los = 1'b1;
+      end
+    end
+    capture_ok = (32'(capture_end) <= CAPTURE_ENTRIES) && (lbist.at_speed || !capture_los);
+
     mbist_ok = (mbist.address_bits != '0)
         && (32'(mbist.address_bits) <= MEM_ADDR_WIDTH)
         && (mbist.column_bits <= mbist.address_bits)
@@ -161,6 +191,13 @@ module mbst_boot_check
         && (trace.samples >= 8'd3)
         && (trace.osc_low <= trace.osc_high)
         && (trace.pll_low <= trace.pll_high);
+
+    capture_masks_ok = 1'b1;
+    for (int entry = 0; entry < CAPTURE_ENTRIES; entry++) begin
+      if (capture_entries[entry].mask == '0) begin
+        capture_masks_ok = 1'b0;
+      end
+    end
 
     range_entries_ok = 1'b1;
     for (int slot = 0; slot < RANGE_SLOTS; slot++) begin
@@ -194,12 +231,14 @@ module mbst_boot_check
       s1_is_xmask_r <= record.kind == RECORD_XMASK;
       s1_is_range_r <= record.kind == RECORD_RANGE_MASK;
       s1_is_trim_table_r <= record.kind == RECORD_TRIM_TABLE;
+      s1_is_capture_table_r <= record.kind == RECORD_CAPTURE_TABLE;
 
       s1_common_ok_r <= kind_built && target_ok && mode_ok && (desc.common.watchdog != '0);
       s1_kind_r <= desc.common.kind;
       s1_offline_r <= desc.common.offline;
 
       s1_lbist_ok_r <= lbist_ok;
+      s1_capture_ok_r <= capture_ok;
       s1_intervals_floor_r <= lbist.patterns >> lbist.interval_log;
       s1_intervals_partial_r <= (lbist.patterns & pattern_mask) != '0;
       s1_sig_room_r <= SIG_ROOM_W'(SIG_DEPTH) - SIG_ROOM_W'(lbist.sig_base);
@@ -220,6 +259,7 @@ module mbst_boot_check
           && (32'(record.index) + 32'(record.count) <= RANGE_ENTRIES)
           && range_entries_ok;
       s1_trim_table_ok_r <= OSC_EN;
+      s1_capture_table_ok_r <= capture_masks_ok && !i_capture_loaded && !i_test_seen;
     end
   end
 
@@ -236,7 +276,7 @@ module mbst_boot_check
     sig_fit = s1_intervals_floor_r <= PATTERN_W'(sig_room_left);
 
     case (s1_kind_r)
-      KIND_LBIST: test_ok = s1_lbist_ok_r && sig_fit;
+      KIND_LBIST: test_ok = s1_lbist_ok_r && s1_capture_ok_r && sig_fit;
       KIND_MBIST: test_ok = s1_mbist_ok_r;
       KIND_TRIM: test_ok = s1_trim_ok_r;
       default: test_ok = s1_trace_ok_r;
@@ -249,6 +289,7 @@ module mbst_boot_check
   logic type_ok_r;
   logic range_ok_r;
   logic test_r;
+  logic capture_r;
   logic offline_r;
 
   always_ff @(posedge i_clk) begin
@@ -263,14 +304,16 @@ module mbst_boot_check
     if (s1_valid_r) begin
       header_ok_r <= s1_magic_ok_r && s1_count_ok_r;
       type_ok_r <= s1_is_test_r || s1_is_sig_r || s1_is_ucode_r || s1_is_xmask_r
-          || s1_is_range_r || s1_is_trim_table_r;
+          || s1_is_range_r || s1_is_trim_table_r || s1_is_capture_table_r;
       range_ok_r <= (s1_is_test_r && test_ok)
           || (s1_is_sig_r && s1_sig_ok_r)
           || (s1_is_ucode_r && s1_ucode_ok_r)
           || (s1_is_xmask_r && s1_xmask_ok_r)
           || (s1_is_range_r && s1_range_ok_r)
-          || (s1_is_trim_table_r && s1_trim_table_ok_r);
+          || (s1_is_trim_table_r && s1_trim_table_ok_r)
+          || (s1_is_capture_table_r && s1_capture_table_ok_r);
       test_r <= s1_is_test_r;
+      capture_r <= s1_is_capture_table_r;
       offline_r <= s1_offline_r;
     end
   end
@@ -280,6 +323,7 @@ module mbst_boot_check
   assign o_type_ok = type_ok_r;
   assign o_range_ok = range_ok_r;
   assign o_test = test_r;
+  assign o_capture = capture_r;
   assign o_offline = offline_r;
 
 `ifndef SYNTHESIS
