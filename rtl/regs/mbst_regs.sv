@@ -38,6 +38,7 @@ module mbst_regs
     input  logic                                 i_fuse_load_done,
     input  logic           [                7:0] i_fuse_bad_count,
     input  trim_codes_t                          i_trim_codes,
+    input  capture_table_t                       i_capture_table,
     output fault_vec_t                           o_fault_events
 );
 
@@ -49,6 +50,7 @@ module mbst_regs
   localparam int IRQ_QUEUE_BIT = 30;
   localparam int INJECT_STATUS_LSB = 30;
   localparam int SESSION_START_BIT = 8;
+  localparam int CAPTURE_PER_WORD = DATA_W / 8;
 
   function automatic logic [2*NUM_FAULT_SRC-1:0] class_reset();
     logic [2*NUM_FAULT_SRC-1:0] classes;
@@ -110,6 +112,7 @@ module mbst_regs
   logic                                        hit_fuse_status;
   logic                                        hit_trim_status;
   logic                                        hit_build;
+  logic           [                       1:0] hit_capture_table;
   logic                                        hit_read_only;
   logic                                        hit_absent;
   logic                                        hit_protected;
@@ -205,16 +208,19 @@ module mbst_regs
   assign hit_fuse_status = i_paddr == REG_FUSE_STATUS;
   assign hit_trim_status = i_paddr == REG_TRIM_STATUS;
   assign hit_build = i_paddr == REG_BUILD;
+  assign hit_capture_table[0] = i_paddr == REG_CAPTURE_TABLE0;
+  assign hit_capture_table[1] = i_paddr == REG_CAPTURE_TABLE1;
 
   assign mapped = hit_id || hit_key || hit_lock || hit_boot_status || hit_session_status ||
       hit_session_ctrl || hit_budget || hit_reset_policy || hit_fault_status ||
       hit_fault_class0 || hit_fault_class1 || hit_fault_irq_en || hit_fault_inject ||
       hit_event_status || hit_rq_status || hit_rq_threshold || (|hit_rq_data) || hit_rq_pop ||
       hit_parity_inject || hit_quiesce_cfg || hit_clock_cfg || hit_fuse_ctrl ||
-      hit_fuse_status || hit_trim_status || hit_build;
+      hit_fuse_status || hit_trim_status || hit_build || (|hit_capture_table);
 
   assign hit_read_only = hit_id || hit_boot_status || hit_session_status || hit_reset_policy ||
-      hit_rq_status || (|hit_rq_data) || hit_fuse_status || hit_trim_status || hit_build;
+      hit_rq_status || (|hit_rq_data) || hit_fuse_status || hit_trim_status || hit_build ||
+      (|hit_capture_table);
 
   assign hit_absent = (hit_session_ctrl && !ONLINE_EN) ||
       ((hit_fuse_ctrl || hit_fuse_status) && !REPAIR_EN) || (hit_trim_status && !OSC_EN);
@@ -328,6 +334,13 @@ module mbst_regs
       read_data[15:8] = 8'(NUM_PARTITIONS);
       read_data[23:16] = 8'(NUM_GROUPS);
       read_data[31:24] = 8'(NUM_ENGINES);
+    end
+    for (int word = 0; word < 2; word++) begin
+      if (hit_capture_table[word]) begin
+        for (int entry = 0; entry < CAPTURE_PER_WORD; entry++) begin
+          read_data[8*entry+:$bits(capture_proc_t)] = i_capture_table[CAPTURE_PER_WORD*word+entry];
+        end
+      end
     end
   end
 
