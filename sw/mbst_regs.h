@@ -29,6 +29,8 @@
 #define MBST_FUSE_STATUS     0x064u
 #define MBST_TRIM_STATUS     0x068u
 #define MBST_BUILD           0x06Cu
+#define MBST_CAPTURE_TABLE0  0x070u
+#define MBST_CAPTURE_TABLE1  0x074u
 
 #define MBST_ID_VALUE        0x4D420100u
 #define MBST_KEY_FIRST       0x4D425354u
@@ -130,6 +132,38 @@ enum mbst_fault_source {
 #define MBST_TRIM_COARSE(v)      ((v) & 0x1Fu)
 #define MBST_TRIM_FINE(v)        (((v) >> 5) & 0x7Fu)
 #define MBST_TRIM_TEMP(v)        (((v) >> 12) & 0xFu)
+
+/* CAPTURE_TABLE0 and CAPTURE_TABLE1, entry e at byte e % 4 of its register */
+#define MBST_CAPTURE_ENTRIES       8u
+#define MBST_CAPTURE_TABLE(e)      (MBST_CAPTURE_TABLE0 + 4u * ((e) >> 2))
+#define MBST_CAPTURE_ENTRY(v, e)   (((v) >> (8u * ((e) & 3u))) & 0x1Fu)
+#define MBST_CAPTURE_TABLE0_RESET  0x01010301u
+#define MBST_CAPTURE_TABLE1_RESET  0x01010101u
+
+/* capture procedure, one byte of a capture table register or record */
+#define MBST_CAPTURE_MASK(c)       ((c) & 0xFu)
+#define MBST_CAPTURE_LOS           (1u << 4)
+#define MBST_CAPTURE_PROC(mask, los) \
+  (((los) ? MBST_CAPTURE_LOS : 0u) | ((uint32_t)(mask) & 0xFu))
+
+/* flash record types */
+enum mbst_record_type {
+  MBST_RECORD_TEST = 0x01,
+  MBST_RECORD_SIGNATURES = 0x02,
+  MBST_RECORD_MICROCODE = 0x03,
+  MBST_RECORD_XMASK = 0x04,
+  MBST_RECORD_RANGE_MASK = 0x05,
+  MBST_RECORD_TRIM_TABLE = 0x06,
+  MBST_RECORD_CAPTURE_TABLE = 0x08
+};
+
+/* LBIST descriptor, the 32-bit payload word that holds bits 191:160 */
+#define MBST_LBIST_CAPTURE_WORD        5u
+#define MBST_LBIST_AT_SPEED            (1u << 16)
+#define MBST_LBIST_CAPTURE_FIRST(w)    (((w) >> 17) & 0x7u)
+#define MBST_LBIST_CAPTURE_USED(w)     ((((w) >> 20) & 0x3u) + 1u)
+#define MBST_LBIST_CAPTURE_VALUE(first, used) \
+  ((((uint32_t)(first) & 0x7u) << 17) | ((((uint32_t)(used) - 1u) & 0x3u) << 20))
 
 /* result record, word n of RQ_DATA */
 struct mbst_record {
