@@ -1058,7 +1058,13 @@ def cover_points(plan, bench, records, modes):
                    if other > index and sessions[other] == sessions[index] and seen.start < run.start]
         if len(younger) >= 4:
             passed_over += 1
+    procedures = Counter(f"{'launch-on-shift' if los else 'launch-on-capture'} {mask:04b}"
+                         for procs in bench.scan.capture_procs for mask, los in procs)
+    transitions = Counter(rec.STATUS_NAMES[r.status] for r in records
+                          if r.kind == rec.KIND_LBIST and plan.items[r.entry].entry.transitions)
     return {
+        "capture requests": dict(sorted(procedures.items())),
+        "records of LBISTs with a transition fault": dict(sorted(transitions.items())),
         "statuses": dict(sorted(statuses.items())),
         "skip causes": dict(sorted(skips.items())),
         "retries": retries,
