@@ -77,7 +77,8 @@ async def capture_table_records(dut):
     with a wrong CRC or a zero mask, one after a test record, a second one, a test that is not
     at speed but uses a launch-on-shift entry, and a test whose entries run past the table each
     select the built-in schedule with the boot-fallback fault and the boot status the model
-    gives, and the stored LBISTs never run."""
+    gives, the table keeps what was loaded before the failing record, and the stored LBISTs
+    never run."""
     bench = Bench(dut, seed=71)
     scenario = table_scenario()
     good = scenario.image()
@@ -114,6 +115,7 @@ async def capture_table_records(dut):
             continue
         shifts = sum(bench.scan.shifts)
         problems += await bootcheck.boot_case(bench, name, data, boot)
+        problems += register_problems(name, await capture_registers(bench), boot.capture_registers())
         await bench.until(lambda: bench.memory.first_access[0] is not None, 4_000, f"{name}: fallback march")
         if sum(bench.scan.shifts) != shifts:
             problems.append(f"{name}: scan shifts with the built-in schedule")
