@@ -8,6 +8,7 @@ module mbst_prpg_channel #(
     // slot
     input logic i_start_valid,
     input mbst_pkg::lbist_fields_t i_test,
+    input mbst_pkg::capture_table_t i_capture_table,
     input logic i_abort,
     output logic o_done_valid,
     input logic i_done_ready,
@@ -28,12 +29,14 @@ module mbst_prpg_channel #(
 
     // capture channel and clock
     output logic o_capture_req,
-    output logic o_capture_two,
-    input  logic i_capture_ack,
-    input  logic i_capture_busy,
-    input  logic i_capture_stuck,
+    output logic [mbst_pkg::PULSE_MASK_W-1:0] o_capture_mask,
+    output logic o_capture_los,
+    output logic o_launch_absorb,
+    input logic i_capture_ack,
+    input logic i_capture_busy,
+    input logic i_capture_stuck,
     output logic o_at_speed,
-    input  logic i_clock_ready
+    input logic i_clock_ready
 );
 
   import mbst_pkg::*;
@@ -72,8 +75,16 @@ module mbst_prpg_channel #(
   logic scan_en_nxt;
   logic capture_req_r;
   logic capture_req_nxt;
-  logic two_pulses_r;
-  logic two_pulses_nxt;
+  capture_proc_t [MAX_CAPTURE_USED-1:0] procs_r;
+  capture_proc_t [MAX_CAPTURE_USED-1:0] procs_nxt;
+  logic [1:0] proc_last_r;
+  logic [1:0] proc_last_nxt;
+  logic [1:0] proc_index_r;
+  logic [1:0] proc_index_nxt;
+  capture_proc_t proc_r;
+  capture_proc_t proc_nxt;
+  logic single_r;
+  logic single_nxt;
   logic at_speed_r;
   logic at_speed_nxt;
   logic [PHASE_W-1:0] phase_r;
@@ -96,6 +107,8 @@ module mbst_prpg_channel #(
   slot_done_t done_nxt;
   logic finish;
   logic strobe;
+  logic launch;
+  logic pattern_begin;
   slot_done_t verdict_fail;
   slot_done_t verdict_pass;
   slot_done_t verdict_aborted;
@@ -103,10 +116,12 @@ module mbst_prpg_channel #(
   logic unused_test;
 
   // the response channel reads the signature fields
-  assign unused_test = ^{i_test.reserved, i_test.sig_base, i_test.interval_log};
+  assign unused_test = ^{
+    i_test.reserved, i_test.reserved_capture, i_test.sig_base, i_test.interval_log
+  };
 
   // prpg and phase shifter
-  assign prpg_step   = {prpg_r[PRPG_W-2:0], 1'b0} ^ (prpg_r[PRPG_W-1] ? PRPG_FEEDBACK : '0);
+  assign prpg_step = {prpg_r[PRPG_W-2:0], 1'b0} ^ (prpg_r[PRPG_W-1] ? PRPG_FEEDBACK : '0);
 
   for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_phase
     assign phase_out[c] = ^(prpg_r & PHASE_TAPS[c]);
@@ -141,7 +156,11 @@ module mbst_prpg_channel #(
     last_strobe_nxt = 1'b0;
     scan_en_nxt = scan_en_r;
     capture_req_nxt = capture_req_r;
-    two_pulses_nxt = two_pulses_r;
+    procs_nxt = procs_r;
+    proc_last_nxt = proc_last_r;
+    proc_index_nxt = proc_index_r;
+    proc_nxt = proc_r;
+    single_nxt = single_r;
     at_speed_nxt = at_speed_r;
     phase_nxt = phase_r;
     chain_length_nxt = chain_length_r;
@@ -154,6 +173,8 @@ module mbst_prpg_channel #(
     done_nxt = done_r;
     finish = 1'b0;
     strobe = 1'b0;
+    launch = 1'b0;
+    pattern_begin = 1'b0;
 
     case (state_r)
       SEQ_IDLE: begin
@@ -162,15 +183,20 @@ module mbst_prpg_channel #(
           chain_length_nxt = i_test.chain_length;
           bits_left_nxt = i_test.chain_length;
           patterns_left_nxt = i_test.patterns;
-          two_pulses_nxt = i_test.two_pulses;
+          single_nxt = i_test.chain_length == CHAIN_LEN_W'(1);
+          for (int i = 0; i < MAX_CAPTURE_USED; i++) begin
+            procs_nxt[i] = i_capture_table[CAPTURE_IDX_W'(i_test.capture_first+CAPTURE_IDX_W'(i))];
+          end
+          proc_last_nxt = i_test.capture_count;
+          proc_index_nxt = '0;
+          proc_nxt = i_capture_table[i_test.capture_first];
           at_speed_nxt = i_test.at_speed;
-          phase_nxt = '0;
           absorb_pass_nxt = 1'b0;
           unload_nxt = 1'b0;
           stop_pending_nxt = 1'b0;
           scan_en_nxt = 1'b1;
           done_nxt = '0;
-          state_nxt = SEQ_SHIFT;
+          pattern_begin = 1'b1;
         end
       end
 
@@ -185,7 +211,8 @@ module mbst_prpg_channel #(
           strobe = 1'b1;
           phase_nxt = PHASE_W'(STROBE_PERIOD - 1);
           bits_left_nxt = bits_left_r - 1'b1;
-          last_strobe_nxt = bits_left_r == CHAIN_LEN_W'(1);
+          // the launch, not the last strobe, ends the previous response of a launch-on-shift pattern
+          last_strobe_nxt = (bits_left_r == CHAIN_LEN_W'(1)) && (unload_r || !proc_r.los);
           if (bits_left_r == CHAIN_LEN_W'(1)) begin
             state_nxt = unload_r ? SEQ_VERDICT : SEQ_CAPTURE;
           end
@@ -196,8 +223,11 @@ module mbst_prpg_channel #(
 
       SEQ_CAPTURE: begin
         if (!capture_req_r) begin
-          // scan enable falls after the last strobe, together with the request
-          scan_en_nxt = 1'b0;
+          // a launch-on-capture pattern drops scan enable after its last strobe, together with
+          // the request, while a launch-on-shift pattern keeps it high through the request
+          if (!proc_r.los) begin
+            scan_en_nxt = 1'b0;
+          end
           if (i_resp_fail) begin
             done_nxt = verdict_fail;
             finish   = 1'b1;
@@ -209,6 +239,7 @@ module mbst_prpg_channel #(
             finish   = 1'b1;
           end else if (!i_capture_busy && (!at_speed_r || i_clock_ready)) begin
             capture_req_nxt = 1'b1;
+            launch = proc_r.los;
           end
         end else begin
           // a request in flight is held until the channel acknowledges or gives up
@@ -227,11 +258,11 @@ module mbst_prpg_channel #(
               finish = 1'b1;
             end else begin
               scan_en_nxt = 1'b1;
-              phase_nxt = '0;
-              bits_left_nxt = chain_length_r;
               absorb_pass_nxt = 1'b1;
               unload_nxt = patterns_left_r == PATTERN_W'(1);
-              state_nxt = SEQ_SHIFT;
+              proc_index_nxt = (proc_index_r == proc_last_r) ? '0 : proc_index_r + 1'b1;
+              proc_nxt = procs_r[proc_index_nxt];
+              pattern_begin = 1'b1;
             end
           end else if (i_capture_stuck) begin
             capture_req_nxt = 1'b0;
@@ -268,7 +299,21 @@ module mbst_prpg_channel #(
       end
     endcase
 
-    if (strobe) begin
+    // A launch-on-shift pattern gives one strobe less. Its launch word is the next PRPG word,
+    // placed with the request, so it is on the scan inputs a cycle before o_cap_req rises.
+    if (pattern_begin) begin
+      phase_nxt = '0;
+      bits_left_nxt = chain_length_nxt;
+      state_nxt = SEQ_SHIFT;
+      if (proc_nxt.los && !unload_nxt) begin
+        bits_left_nxt = chain_length_nxt - 1'b1;
+        if (single_nxt) begin
+          state_nxt = SEQ_CAPTURE;
+        end
+      end
+    end
+
+    if (strobe || launch) begin
       scan_in_nxt = phase_out;
       prpg_nxt = prpg_step;
     end
@@ -296,7 +341,11 @@ module mbst_prpg_channel #(
       channel_stop_r <= 1'b0;
       scan_en_r <= 1'b0;
       capture_req_r <= 1'b0;
-      two_pulses_r <= 1'b0;
+      procs_r <= '0;
+      proc_last_r <= '0;
+      proc_index_r <= '0;
+      proc_r <= '0;
+      single_r <= 1'b0;
       at_speed_r <= 1'b0;
       phase_r <= '0;
       chain_length_r <= '0;
@@ -316,7 +365,11 @@ module mbst_prpg_channel #(
       channel_stop_r <= channel_stop_nxt;
       scan_en_r <= scan_en_nxt;
       capture_req_r <= capture_req_nxt;
-      two_pulses_r <= two_pulses_nxt;
+      procs_r <= procs_nxt;
+      proc_last_r <= proc_last_nxt;
+      proc_index_r <= proc_index_nxt;
+      proc_r <= proc_nxt;
+      single_r <= single_nxt;
       at_speed_r <= at_speed_nxt;
       phase_r <= phase_nxt;
       chain_length_r <= chain_length_nxt;
@@ -343,7 +396,9 @@ module mbst_prpg_channel #(
   assign o_response_end = response_end_r;
   assign o_channel_stop = channel_stop_r;
   assign o_capture_req = capture_req_r;
-  assign o_capture_two = capture_req_r && two_pulses_r;
+  assign o_capture_mask = capture_req_r ? proc_r.mask : '0;
+  assign o_capture_los = capture_req_r && proc_r.los;
+  assign o_launch_absorb = capture_req_r && proc_r.los && absorb_pass_r;
   assign o_at_speed = at_speed_r;
   assign o_done_valid = done_valid_r;
   assign o_done = done_r;
@@ -359,6 +414,10 @@ module mbst_prpg_channel #(
   assert property (i_start_valid |-> i_test.patterns != '0);
   assert property (i_start_valid |-> i_test.chain_length != '0);
   assert property (i_start_valid |-> 32'(i_test.chain_length) <= MAX_CHAIN_LENGTH);
+  assert property (i_start_valid |->
+    32'(i_test.capture_first) + 32'(i_test.capture_count) < CAPTURE_ENTRIES);
+  assert property (o_capture_req |-> o_capture_mask != '0);
+  assert property (o_capture_req && proc_r.los |-> at_speed_r);
   assert property (o_done_valid && !i_done_ready |=> o_done_valid && $stable(o_done));
   assert property (o_done_valid |-> o_done.status != DONE_SKIPPED);
 
@@ -368,8 +427,17 @@ module mbst_prpg_channel #(
   assert property (o_absorb |-> o_shift);
   assert property (!o_scan_en |-> !o_shift);
 
+  // scan enable of both launch modes
+  assert property (o_capture_req && !o_capture_los |-> !o_scan_en);
+  assert property (o_capture_req && o_capture_los |-> o_scan_en);
+
+  // launch word, held from the request to the acknowledge, with no strobe or response end
+  assert property ($rose(o_capture_req) && o_capture_los |-> o_scan_in == $past(phase_out));
+  assert property (o_capture_req && o_capture_los && $past(o_capture_req) |-> $stable(o_scan_in));
+  assert property (o_capture_req && o_capture_los |-> !o_shift && !o_response_end);
+  assert property (o_launch_absorb |-> o_capture_req && o_capture_los);
+
   // capture handshake
-  assert property (o_capture_req |-> !o_scan_en);
   assert property (o_capture_req && !i_capture_ack && !i_capture_stuck |=> o_capture_req);
   assert property (i_capture_ack |-> o_capture_req);
   assert property ($rose(o_capture_req) && at_speed_r |-> $past(i_clock_ready));

@@ -13,7 +13,8 @@ STROBE_PERIOD = 4
 MAX_OVERHEAD = 4
 ABORT_BOUND = 3
 INPUTS = ("i_start_valid", "i_start", "i_abort", "i_done_ready", "i_resp_fail", "i_resp_pass",
-          "i_resp_result", "i_capture_ack", "i_capture_busy", "i_capture_stuck", "i_clock_ready")
+          "i_resp_result", "i_capture_ack", "i_capture_busy", "i_capture_stuck", "i_clock_ready",
+          "i_capture_table")
 
 
 def value(signal):
@@ -24,17 +25,45 @@ def field(word, index, width):
     return (word >> (index * width)) & ((1 << width) - 1)
 
 
+CAPTURE_FIRST = (177, 3)
+CAPTURE_COUNT = (180, 2)
+PROC_W = 5
+MASK_W = 4
+LOC = 0
+LOS = 1
+# capture channel latency between the sequencer ports and the partition ports: o_cap_req rises
+# one cycle after the request, and the acknowledge comes one cycle after done is seen low
+CHANNEL_STAGES = 2
+# entry 0 one pulse, entry 1 the two pulses of a launch-on-capture transition test, the rest one pulse
+TABLE_RESET = [(LOC, 0b0001), (LOC, 0b0011)] + [(LOC, 0b0001)] * 6
+# both launch modes with single, double, gapped and full masks
+TABLE_MIXED = [(LOC, 0b0001), (LOC, 0b0011), (LOS, 0b0001), (LOS, 0b0101),
+               (LOC, 0b1010), (LOS, 0b1111), (LOC, 0b0100), (LOS, 0b0011)]
+
+
+def pack_table(table):
+    """capture_table_t of (launch mode, mask) entries, entry e at [5e+4:5e]."""
+    return sum(((los << MASK_W) | mask) << (PROC_W * e) for e, (los, mask) in enumerate(table))
+
+
+def set_bits(word, position, value):
+    lsb, size = position
+    return (word & ~(((1 << size) - 1) << lsb)) | (value << lsb)
+
+
 class Lane:
     """One partition: capture channel, response stub and completion port, with an output trace."""
 
-    def __init__(self, partition, seed, patterns, chain_length, at_speed=0, two_pulses=0,
+    def __init__(self, partition, seed, patterns, chain_length, at_speed=0, first=0, count=1,
                  ack_delay=(1, 6), ready_chance=0.5):
         self.partition = partition
         self.seed = seed
         self.patterns = patterns
         self.chain_length = chain_length
         self.at_speed = at_speed
-        self.two_pulses = two_pulses
+        self.first = first
+        self.count = count
+        self.table = None
         self.ack_delay = ack_delay
         self.ready_chance = ready_chance
         self.result = random.getrandbits(rec.DETAIL_W)
@@ -66,16 +95,23 @@ class Lane:
         self.verdict_cycle = None
         self.verdict = None
 
+    def procedure(self, pattern):
+        """Launch mode and mask of a pattern: entry first + (j mod n) of the table."""
+        return self.table[self.first + pattern % self.count]
+
     def start_word(self):
-        return unit_bench.lbist_start_word({
+        word = unit_bench.lbist_start_word({
             "seed": self.seed,
             "patterns": self.patterns,
             "chain_length": self.chain_length,
             "interval_log": random.getrandbits(5),
             "sig_base": random.getrandbits(8),
-            "two_pulses": self.two_pulses,
             "at_speed": self.at_speed,
         })
+        desc = rec.START_LAYOUT.get(word, "desc")
+        desc = set_bits(desc, CAPTURE_FIRST, self.first)
+        desc = set_bits(desc, CAPTURE_COUNT, self.count - 1)
+        return rec.START_LAYOUT.set(word, "desc", desc)
 
     def step(self, cycle, out):
         """Observe this cycle's outputs and return this cycle's inputs."""
@@ -84,25 +120,32 @@ class Lane:
         absorb = (out["absorb"] >> p) & 1
         scan_en = (out["scan_en"] >> p) & 1
         capture_req = (out["capture_req"] >> p) & 1
-        capture_two = (out["capture_two"] >> p) & 1
         done_valid = (out["done_valid"] >> p) & 1
+        scan_in = field(out["scan_in"], p, rec.NUM_CHAINS)
         self.trace[cycle] = {
             "scan_en": scan_en,
+            "scan_in": scan_in,
+            "shift": shift,
             "capture_req": capture_req,
-            "capture_two": capture_two,
+            "mask": field(out["capture_mask"], p, MASK_W),
+            "los": (out["capture_los"] >> p) & 1,
+            "launch_absorb": (out["launch_absorb"] >> p) & 1,
             "at_speed": (out["at_speed"] >> p) & 1,
         }
         inputs = {"abort": 0, "ready": 0, "fail": 0, "pass": 0, "ack": 0, "busy": 0,
                   "stuck": self.stuck}
 
         if shift:
-            self.strobes.append((cycle, field(out["scan_in"], p, rec.NUM_CHAINS), absorb))
+            self.strobes.append((cycle, scan_in, absorb))
             if self.abort_on_strobe == len(self.strobes):
                 self.abort_cycles.add(cycle)
             if self.fail_on_strobe == len(self.strobes):
                 self.verdict = ("fail", cycle)
+        # a response ends with a response end, or with the launch of a launch-on-shift pattern
+        launch_end = capture_req and self.request_cycle is None and self.trace[cycle]["launch_absorb"]
         if (out["response_end"] >> p) & 1:
             self.response_ends.append(cycle)
+        if (out["response_end"] >> p) & 1 or launch_end:
             self.responses += 1
             if self.responses == self.patterns and self.verdict is None:
                 self.verdict = ("pass", cycle + random.randint(1, 6))
@@ -158,16 +201,38 @@ class Lane:
     # checks
 
     def passes(self):
-        """Strobes grouped by scan pass (patterns, then the final unload)."""
-        length = self.chain_length
-        return [self.strobes[i:i + length] for i in range(0, len(self.strobes), length)]
+        """Strobes grouped by pattern, each group ending at its capture request, then the unload."""
+        groups = []
+        rest = list(self.strobes)
+        for request, _ in self.captures:
+            groups.append([s for s in rest if s[0] < request])
+            rest = [s for s in rest if s[0] > request]
+        groups.append(rest)
+        return groups
 
-    def check_stream(self, strobes):
-        expected = lbist.scan_in_stream(self.seed, strobes)
-        assert len(self.strobes) == strobes, f"{len(self.strobes)} strobes, expected {strobes}"
-        for k, ((cycle, word, absorb), model) in enumerate(zip(self.strobes, expected)):
-            assert word == model, f"strobe {k} (cycle {cycle}): scan-in {word:#x}, model {model:#x}"
-            assert absorb == int(k >= self.chain_length), f"strobe {k}: absorb {absorb}"
+    def shifts(self):
+        """Every shift in order: strobes, and the launch word of each launch-on-shift request."""
+        shifts = [(cycle, word, "strobe") for cycle, word, _ in self.strobes]
+        for index, (request, _) in enumerate(self.captures):
+            if self.procedure(index)[0] == LOS:
+                shifts.append((request, self.trace[request]["scan_in"], "launch"))
+        return sorted(shifts)
+
+    def check_stream(self, shifts):
+        """Scan-in words against the model's PRPG stream, with every launch as one shift."""
+        expected = lbist.scan_in_stream(self.seed, shifts)
+        observed = self.shifts()
+        assert len(observed) == shifts, f"{len(observed)} shifts, expected {shifts}"
+        for k, ((cycle, word, kind), model) in enumerate(zip(observed, expected)):
+            assert word == model, f"shift {k} ({kind}, cycle {cycle}): scan-in {word:#x}, model {model:#x}"
+        groups = self.passes()
+        for index, group in enumerate(groups):
+            los = index < len(self.captures) and self.procedure(index)[0] == LOS
+            if index < self.patterns or len(group) == self.chain_length:
+                assert len(group) == self.chain_length - los, \
+                    f"pattern {index}: {len(group)} strobes, launch-on-shift {los}"
+            for _, _, absorb in group:
+                assert absorb == int(index > 0), f"pattern {index}: absorb {absorb}"
 
     def check_spacing(self):
         for group in self.passes():
@@ -175,43 +240,82 @@ class Lane:
             assert gaps <= {STROBE_PERIOD}, f"strobe spacing {sorted(gaps)} inside a pass"
 
     def check_responses(self):
+        """A response ends after the last strobe of a launch-on-capture pattern and of the unload,
+        never after the last strobe of a launch-on-shift pattern."""
         groups = self.passes()
-        expected = [group[-1][0] + 1 for group in groups[1:] if len(group) == self.chain_length]
+        expected = []
+        for index, group in enumerate(groups[1:], start=1):
+            unload = index == len(self.captures)
+            if group and (unload or self.procedure(index)[0] == LOC):
+                if len(group) == self.chain_length:
+                    expected.append(group[-1][0] + 1)
         assert self.response_ends == expected, \
             f"response ends at {self.response_ends}, expected {expected}"
 
     def check_captures(self):
-        """Captures sit between passes, scan enable is low only around them; returns overheads."""
-        groups = self.passes()
+        """Request fields, scan enable and launch word around each capture; returns the overheads."""
         overheads = []
+        previous = self.start_cycle
+        groups = self.passes()
+        requests = set()
         for index, (request, ack) in enumerate(self.captures):
-            last = groups[index][-1][0]
-            assert request > last, f"capture {index} requested before the last strobe"
-            if index + 1 < len(groups) and ack is not None:
-                first = groups[index + 1][0][0]
-                assert first > ack, f"strobe of pass {index + 1} before the capture acknowledge"
-                period = first - groups[index][0][0]
-                overheads.append(period - STROBE_PERIOD * self.chain_length - (ack - request))
-            for cycle in range(request, (ack or request) + 1):
-                assert self.trace[cycle]["scan_en"] == 0, f"scan enable high during capture {index}"
-                assert self.trace[cycle]["capture_two"] == self.two_pulses
+            los, mask = self.procedure(index)
+            end = ack if ack is not None else max(c for c in self.trace if self.trace[c]["capture_req"])
+            launch_word = self.trace[request]["scan_in"]
+            for cycle in range(request, end + 1):
+                requests.add(cycle)
+                sample = self.trace[cycle]
+                assert sample["capture_req"] == 1
+                assert (sample["los"], sample["mask"]) == (los, mask), \
+                    f"capture {index} cycle {cycle}: request fields {(sample['los'], sample['mask'])}"
+                assert sample["shift"] == 0, f"strobe during capture {index}"
+                assert sample["scan_en"] == los, f"scan enable {sample['scan_en']} during capture {index}"
+                assert sample["launch_absorb"] == int(los == LOS and index > 0), \
+                    f"launch absorb {sample['launch_absorb']} during capture {index}"
+                if los == LOS:
+                    assert sample["scan_in"] == launch_word, f"launch word changed in capture {index}"
+            if groups[index]:
+                assert request > groups[index][-1][0], f"capture {index} requested before the last strobe"
+            if ack is not None:
+                # the handshake at the partition ports, from o_cap_req rising to done seen low
+                handshake = ack - request - CHANNEL_STAGES
+                strobes = len(groups[index])
+                overheads.append(ack - previous - STROBE_PERIOD * strobes - handshake)
+                previous = ack
+                if index + 1 < len(groups) and groups[index + 1]:
+                    assert groups[index + 1][0][0] > ack + 1, f"strobe of pass {index + 1} too early"
 
+        # fields are 0 outside requests, and scan enable is low only around launch-on-capture ones
         end = self.done_cycles[0] if self.done_cycles else max(self.trace) + 1
-        strobe_cycles = {s[0] for s in self.strobes}
-        low = [c for c in range(self.start_cycle + 1, end) if not self.trace[c]["scan_en"]]
+        for cycle, sample in self.trace.items():
+            if cycle not in requests:
+                assert sample["mask"] == 0 and sample["los"] == 0 and sample["launch_absorb"] == 0
         windows = []
         for index, group in enumerate(groups[:self.patterns]):
-            if len(group) == self.chain_length:
-                following = groups[index + 1][0][0] if index + 1 < len(groups) else end
-                windows.append((group[-1][0], following - 1))
-        for cycle in low:
-            assert cycle not in strobe_cycles
-            assert any(a < cycle <= b + 1 for a, b in windows), \
-                f"scan enable low at cycle {cycle} outside a capture"
+            if self.procedure(index)[0] == LOC and len(group) == self.chain_length:
+                following = groups[index + 1] if index + 1 < len(groups) else []
+                windows.append((group[-1][0], following[0][0] if following else end))
+        for cycle in range(self.start_cycle + 1, end):
+            if not self.trace[cycle]["scan_en"]:
+                assert any(a < cycle <= b for a, b in windows), \
+                    f"scan enable low at cycle {cycle} outside a launch-on-capture capture"
         outside = [c for c in self.trace if c <= self.start_cycle or c >= end]
         assert all(self.trace[c]["scan_en"] == 0 for c in outside), "scan enable high outside the test"
         for cycle in range(self.start_cycle + 1, end):
             assert self.trace[cycle]["at_speed"] == self.at_speed, f"at-speed flag at cycle {cycle}"
+        return overheads
+
+    def check_run(self, clock_wait=False):
+        """A run that ended with its pass: all checks; returns the per-pattern overheads. The first
+        pattern's overhead also holds the wait for the clock switch when there is one."""
+        self.check_stream((self.patterns + 1) * self.chain_length)
+        self.check_spacing()
+        self.check_responses()
+        overheads = self.check_captures()
+        assert len(self.captures) == len(overheads) == self.patterns
+        bounded = overheads[1:] if clock_wait else overheads
+        assert max(bounded) <= MAX_OVERHEAD, f"per-pattern overhead {overheads}"
+        self.check_done(DONE_PASS, CAUSE_NONE, self.result)
         return overheads
 
     def check_done(self, status, cause, detail):
@@ -234,11 +338,13 @@ class Bench:
         self.lanes = []
         self.clock_ready = 1
         self.pending_starts = []
+        self.table = TABLE_RESET
 
     async def reset(self):
         await unit_bench.reset(self.dut, INPUTS)
 
     def start(self, lane):
+        lane.table = self.table
         self.lanes.append(lane)
         self.pending_starts.append(lane)
 
@@ -254,7 +360,9 @@ class Bench:
             "response_end": value(dut.o_response_end),
             "channel_stop": value(dut.o_channel_stop),
             "capture_req": value(dut.o_capture_req),
-            "capture_two": value(dut.o_capture_two),
+            "capture_mask": value(dut.o_capture_mask),
+            "capture_los": value(dut.o_capture_los),
+            "launch_absorb": value(dut.o_launch_absorb),
             "at_speed": value(dut.o_at_speed),
             "done_valid": value(dut.o_done_valid),
             "done": value(dut.o_done),
@@ -285,6 +393,7 @@ class Bench:
         dut.i_capture_busy.value = vectors["busy"]
         dut.i_capture_stuck.value = vectors["stuck"]
         dut.i_clock_ready.value = self.clock_ready
+        dut.i_capture_table.value = pack_table(self.table)
         return out
 
     async def run_until_done(self, limit=20000):
@@ -301,70 +410,136 @@ def random_seed():
     return random.getrandbits(64) or 1
 
 
+
+def loc_lane(partition, patterns, chain_length, **options):
+    return Lane(partition, random_seed(), patterns, chain_length, **options)
+
+
+def at_speed_lane(partition, patterns, chain_length, first, count, **options):
+    return Lane(partition, random_seed(), patterns, chain_length, at_speed=1, first=first,
+                count=count, **options)
+
+
 @cocotb.test()
 async def short_lbist(dut):
-    """Chain length 5, 3 patterns: scan-in stream strobe by strobe, spacing and overhead."""
+    """Chain length 5, 3 patterns of the reset table: scan-in stream strobe by strobe, spacing and
+    overhead."""
     bench = Bench(dut)
     await bench.reset()
-    lane = Lane(3, random_seed(), patterns=3, chain_length=5)
+    lane = loc_lane(3, patterns=3, chain_length=5)
     bench.start(lane)
     await bench.run_until_done()
-
-    lane.check_stream((lane.patterns + 1) * lane.chain_length)
-    lane.check_spacing()
-    lane.check_responses()
-    overheads = lane.check_captures()
-    assert len(lane.captures) == lane.patterns
-    assert len(overheads) == lane.patterns
-    assert max(overheads) <= MAX_OVERHEAD, f"per-pattern overhead {overheads}"
-    lane.check_done(DONE_PASS, CAUSE_NONE, lane.result)
+    overheads = lane.check_run()
     dut._log.info("per-pattern overhead beyond %d-cycle strobes and the capture handshake: %s",
                   STROBE_PERIOD, overheads)
 
 
 @cocotb.test()
-async def concurrent_partitions(dut):
-    """Several partitions at once, fastest capture handshakes, one at speed with two pulses."""
+async def launch_on_shift(dut):
+    """Launch-on-shift patterns only, from one pulse to four, down to a chain of one flop."""
     bench = Bench(dut)
     await bench.reset()
+    bench.table = TABLE_MIXED
     lanes = [
-        Lane(0, random_seed(), patterns=6, chain_length=1, ack_delay=(1, 1)),
-        Lane(5, random_seed(), patterns=4, chain_length=3, two_pulses=1, at_speed=1),
-        Lane(9, random_seed(), patterns=2, chain_length=8, ack_delay=(1, 2)),
-        Lane(15, random_seed(), patterns=1, chain_length=4, two_pulses=1),
+        at_speed_lane(0, 6, 1, first=2, count=1),
+        at_speed_lane(4, 5, 2, first=3, count=1, ack_delay=(1, 1)),
+        at_speed_lane(8, 4, 6, first=5, count=1),
+        at_speed_lane(12, 5, 3, first=7, count=1, ack_delay=(1, 2)),
     ]
     for lane in lanes:
         bench.start(lane)
     await bench.run_until_done()
-
     for lane in lanes:
-        lane.check_stream((lane.patterns + 1) * lane.chain_length)
-        lane.check_spacing()
-        lane.check_responses()
-        overheads = lane.check_captures()
-        assert max(overheads) <= MAX_OVERHEAD, f"per-pattern overhead {overheads}"
-        lane.check_done(DONE_PASS, CAUSE_NONE, lane.result)
+        lane.check_run()
+
+
+@cocotb.test()
+async def mixed_procedures(dut):
+    """Tests that step through two to four table entries of both launch modes, with gapped masks."""
+    bench = Bench(dut)
+    await bench.reset()
+    bench.table = TABLE_MIXED
+    lanes = [
+        at_speed_lane(1, 9, 1, first=0, count=4),
+        at_speed_lane(3, 7, 2, first=2, count=4, ack_delay=(1, 1)),
+        at_speed_lane(5, 6, 5, first=4, count=4),
+        at_speed_lane(7, 5, 3, first=6, count=2),
+        at_speed_lane(9, 4, 4, first=1, count=3, ack_delay=(1, 3)),
+        loc_lane(11, 4, 2, first=0, count=2),
+        loc_lane(13, 3, 1, first=4, count=1),
+    ]
+    for lane in lanes:
+        bench.start(lane)
+    await bench.run_until_done()
+    for lane in lanes:
+        lane.check_run()
+
+
+@cocotb.test()
+async def overhead_by_procedure(dut):
+    """Per-pattern overhead of launch-on-capture, launch-on-shift and mixed tests at L = 1, 2, 16."""
+    bench = Bench(dut)
+    await bench.reset()
+    bench.table = TABLE_MIXED
+    kinds = {"LOC": (0, 1), "LOS": (2, 1), "mixed": (0, 4)}
+    lanes = {}
+    partition = 0
+    for length in (1, 2, 16):
+        for name, (first, count) in kinds.items():
+            lanes[(name, length)] = at_speed_lane(partition, 8 if length < 16 else 4, length, first, count)
+            partition += 1
+    for lane in lanes.values():
+        bench.start(lane)
+    await bench.run_until_done()
+    for (name, length), lane in lanes.items():
+        overheads = lane.check_run()
+        dut._log.info("overhead %-5s L=%-2d %s", name, length, overheads)
+
+
+@cocotb.test()
+async def concurrent_partitions(dut):
+    """Several partitions at once, fastest capture handshakes, at speed with both launch modes."""
+    bench = Bench(dut)
+    await bench.reset()
+    bench.table = TABLE_MIXED
+    lanes = [
+        loc_lane(0, 6, 1, ack_delay=(1, 1)),
+        at_speed_lane(5, 4, 3, first=1, count=2),
+        loc_lane(9, 2, 8, ack_delay=(1, 2), first=4, count=1),
+        at_speed_lane(15, 1, 4, first=5, count=1),
+        at_speed_lane(2, 1, 1, first=2, count=1, ack_delay=(1, 1)),
+    ]
+    for lane in lanes:
+        bench.start(lane)
+    await bench.run_until_done()
+    for lane in lanes:
+        lane.check_run()
 
 
 @cocotb.test()
 async def at_speed_waits_for_clock(dut):
-    """An at-speed capture is requested only once the clock is ready."""
+    """An at-speed capture of either mode is requested, and a launch word placed, only once the
+    clock is ready."""
     bench = Bench(dut)
     await bench.reset()
+    bench.table = TABLE_MIXED
     bench.clock_ready = 0
-    lane = Lane(7, random_seed(), patterns=2, chain_length=2, at_speed=1)
-    bench.start(lane)
+    loc = Lane(7, random_seed(), patterns=2, chain_length=2, at_speed=1)
+    los = at_speed_lane(10, 2, 2, first=3, count=1)
+    for lane in (loc, los):
+        bench.start(lane)
     for _ in range(60):
         await bench.step()
-    assert lane.captures == [], "capture requested before the clock was ready"
-    assert len(lane.strobes) == lane.chain_length
-    assert lane.trace[bench.cycle]["at_speed"] == 1
+    for lane in (loc, los):
+        assert lane.captures == [], "capture requested before the clock was ready"
+        assert lane.trace[bench.cycle]["at_speed"] == 1
+    assert len(loc.strobes) == 2 and len(los.strobes) == 1
+    assert los.trace[bench.cycle]["scan_in"] == los.strobes[-1][1], "launch word placed before the request"
     bench.clock_ready = 1
     await bench.run_until_done()
-    lane.check_stream((lane.patterns + 1) * lane.chain_length)
-    lane.check_captures()
-    lane.check_done(DONE_PASS, CAUSE_NONE, lane.result)
-    assert lane.captures[0][0] > 60
+    for lane in (loc, los):
+        lane.check_run(clock_wait=True)
+        assert lane.captures[0][0] > 60
 
 
 @cocotb.test()
@@ -373,12 +548,12 @@ async def abort_runs(dut):
     bench = Bench(dut)
     await bench.reset()
     bench.clock_ready = 0
-    shift = Lane(1, random_seed(), patterns=4, chain_length=6)
+    shift = loc_lane(1, 4, 6)
     shift.abort_on_strobe = 9
-    capture = Lane(2, random_seed(), patterns=4, chain_length=3, ack_delay=(6, 10))
+    capture = loc_lane(2, 4, 3, ack_delay=(6, 10))
     capture.abort_on_capture = 2
     clock = Lane(4, random_seed(), patterns=3, chain_length=2, at_speed=1)
-    verdict = Lane(6, random_seed(), patterns=2, chain_length=2)
+    verdict = loc_lane(6, 2, 2)
     for lane in (shift, capture, clock, verdict):
         bench.start(lane)
 
@@ -408,10 +583,35 @@ async def abort_runs(dut):
 
 
 @cocotb.test()
+async def abort_during_launch(dut):
+    """An abort during a launch-on-shift capture, the first one of a one-flop chain included,
+    completes the handshake with the launch word and scan enable held."""
+    bench = Bench(dut)
+    await bench.reset()
+    bench.table = TABLE_MIXED
+    later = at_speed_lane(3, 4, 2, first=2, count=2, ack_delay=(6, 10))
+    later.abort_on_capture = 2
+    first = at_speed_lane(5, 4, 1, first=5, count=1, ack_delay=(6, 10))
+    first.abort_on_capture = 1
+    first.abort_delay = 4
+    for lane in (later, first):
+        bench.start(lane)
+    await bench.run_until_done()
+    for lane in (later, first):
+        lane.check_done(DONE_ABORTED, CAUSE_NONE, 0)
+        lane.check_captures()
+        request, ack = lane.captures[-1]
+        assert ack is not None and ack > min(lane.abort_cycles)
+        assert lane.done_cycles[0] == ack + 1
+    assert len(later.captures) == 2 and len(first.captures) == 1
+    assert first.strobes == [] and len(first.shifts()) == 1
+
+
+@cocotb.test()
 async def abort_ignored_when_idle_or_done(dut):
     bench = Bench(dut)
     await bench.reset()
-    lane = Lane(8, random_seed(), patterns=1, chain_length=2, ready_chance=0.0)
+    lane = loc_lane(8, 1, 2, ready_chance=0.0)
     lane.abort_cycles.add(1)
     bench.start(lane)
     while not lane.done_cycles:
@@ -431,14 +631,15 @@ async def response_fail(dut):
     """A mismatch ends the run at once in shift, and after the handshake during a capture."""
     bench = Bench(dut)
     await bench.reset()
-    shift = Lane(10, random_seed(), patterns=5, chain_length=4)
+    bench.table = TABLE_MIXED
+    shift = loc_lane(10, 5, 4)
     shift.fail_on_strobe = 10
-    capture = Lane(11, random_seed(), patterns=5, chain_length=4, ack_delay=(5, 8))
+    capture = at_speed_lane(11, 5, 4, first=2, count=2, ack_delay=(5, 8))
     capture.fail_on_capture = 3
-    both = Lane(12, random_seed(), patterns=5, chain_length=4)
+    both = loc_lane(12, 5, 4)
     both.fail_on_strobe = 7
     both.abort_on_strobe = 7
-    later = Lane(13, random_seed(), patterns=5, chain_length=2, ack_delay=(6, 8))
+    later = at_speed_lane(13, 5, 2, first=3, count=1, ack_delay=(6, 8))
     later.fail_on_capture = 2
     later.abort_on_capture = 2
     later.abort_delay = 3
@@ -453,25 +654,31 @@ async def response_fail(dut):
     assert len(both.strobes) == 7
     request, ack = capture.captures[2]
     assert capture.done_cycles[0] == ack + 1
-    assert len(capture.strobes) == 3 * capture.chain_length
+    # entries 2 and 3 are both launch-on-shift, so each pattern has one strobe less
+    assert len(capture.strobes) == 3 * (capture.chain_length - 1)
 
 
 @cocotb.test()
 async def capture_stuck(dut):
-    """A stuck capture channel ends the run as a capture timeout, also after an abort."""
+    """A stuck capture channel ends the run as a capture timeout, also after an abort and in a
+    launch-on-shift capture."""
     bench = Bench(dut)
     await bench.reset()
-    plain = Lane(13, random_seed(), patterns=3, chain_length=3)
+    bench.table = TABLE_MIXED
+    plain = loc_lane(13, 3, 3)
     plain.stuck_capture = 2
-    aborted = Lane(14, random_seed(), patterns=3, chain_length=3)
+    aborted = loc_lane(14, 3, 3)
     aborted.stuck_capture = 1
     aborted.abort_on_capture = 1
-    for lane in (plain, aborted):
+    launch = at_speed_lane(15, 3, 1, first=5, count=1)
+    launch.stuck_capture = 2
+    for lane in (plain, aborted, launch):
         bench.start(lane)
     await bench.run_until_done()
 
-    for lane in (plain, aborted):
+    for lane in (plain, aborted, launch):
         lane.check_done(DONE_FAIL, CAUSE_CAPTURE_TIMEOUT, 0)
+        lane.check_captures()
         assert lane.done_cycles[0] == lane.stuck_cycle + 1
         assert lane.captures[-1][1] is None
         assert all(not t["capture_req"] for c, t in lane.trace.items() if c > lane.stuck_cycle)
