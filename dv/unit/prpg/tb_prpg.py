@@ -25,30 +25,14 @@ def field(word, index, width):
     return (word >> (index * width)) & ((1 << width) - 1)
 
 
-CAPTURE_FIRST = (177, 3)
-CAPTURE_COUNT = (180, 2)
-PROC_W = 5
-MASK_W = 4
-LOC = 0
-LOS = 1
+MASK_W = rec.PULSE_MASK_W
 # capture channel latency between the sequencer ports and the partition ports: o_cap_req rises
 # one cycle after the request, and the acknowledge comes one cycle after done is seen low
 CHANNEL_STAGES = 2
-# entry 0 one pulse, entry 1 the two pulses of a launch-on-capture transition test, the rest one pulse
-TABLE_RESET = [(LOC, 0b0001), (LOC, 0b0011)] + [(LOC, 0b0001)] * 6
 # both launch modes with single, double, gapped and full masks
-TABLE_MIXED = [(LOC, 0b0001), (LOC, 0b0011), (LOS, 0b0001), (LOS, 0b0101),
-               (LOC, 0b1010), (LOS, 0b1111), (LOC, 0b0100), (LOS, 0b0011)]
-
-
-def pack_table(table):
-    """capture_table_t of (launch mode, mask) entries, entry e at [5e+4:5e]."""
-    return sum(((los << MASK_W) | mask) << (PROC_W * e) for e, (los, mask) in enumerate(table))
-
-
-def set_bits(word, position, value):
-    lsb, size = position
-    return (word & ~(((1 << size) - 1) << lsb)) | (value << lsb)
+TABLE_MIXED = (rec.CaptureProc(0b0001), rec.CaptureProc(0b0011), rec.CaptureProc(0b0001, True),
+               rec.CaptureProc(0b0101, True), rec.CaptureProc(0b1010), rec.CaptureProc(0b1111, True),
+               rec.CaptureProc(0b0100), rec.CaptureProc(0b0011, True))
 
 
 class Lane:
@@ -95,23 +79,26 @@ class Lane:
         self.verdict_cycle = None
         self.verdict = None
 
+    @property
+    def test(self):
+        return lbist.LbistTest(seed=self.seed, patterns=self.patterns, length=self.chain_length,
+                               interval_log=0, at_speed=bool(self.at_speed), capture_first=self.first,
+                               capture_count=self.count - 1, capture_table=tuple(self.table))
+
     def procedure(self, pattern):
-        """Launch mode and mask of a pattern: entry first + (j mod n) of the table."""
-        return self.table[self.first + pattern % self.count]
+        return self.test.procedure(pattern)
 
     def start_word(self):
-        word = unit_bench.lbist_start_word({
+        return unit_bench.lbist_start_word({
             "seed": self.seed,
             "patterns": self.patterns,
             "chain_length": self.chain_length,
             "interval_log": random.getrandbits(5),
             "sig_base": random.getrandbits(8),
             "at_speed": self.at_speed,
+            "capture_first": self.first,
+            "capture_count": self.count - 1,
         })
-        desc = rec.START_LAYOUT.get(word, "desc")
-        desc = set_bits(desc, CAPTURE_FIRST, self.first)
-        desc = set_bits(desc, CAPTURE_COUNT, self.count - 1)
-        return rec.START_LAYOUT.set(word, "desc", desc)
 
     def step(self, cycle, out):
         """Observe this cycle's outputs and return this cycle's inputs."""
@@ -210,29 +197,42 @@ class Lane:
         groups.append(rest)
         return groups
 
+    def events(self):
+        """Strobes, launches and capture requests in order, as (kind, cycle, word, absorb)."""
+        events = [("strobe", cycle, word, absorb) for cycle, word, absorb in self.strobes]
+        for request, _ in self.captures:
+            sample = self.trace[request]
+            if sample["los"]:
+                events.append(("launch", request, sample["scan_in"], sample["launch_absorb"]))
+            events.append(("capture", request, None, None))
+        order = {"strobe": 0, "launch": 1, "capture": 2}
+        return sorted(events, key=lambda event: (event[1], order[event[0]]))
+
     def shifts(self):
-        """Every shift in order: strobes, and the launch word of each launch-on-shift request."""
-        shifts = [(cycle, word, "strobe") for cycle, word, _ in self.strobes]
-        for index, (request, _) in enumerate(self.captures):
-            if self.procedure(index)[0] == LOS:
-                shifts.append((request, self.trace[request]["scan_in"], "launch"))
-        return sorted(shifts)
+        return [event for event in self.events() if event[0] != "capture"]
 
     def check_stream(self, shifts):
-        """Scan-in words against the model's PRPG stream, with every launch as one shift."""
-        expected = lbist.scan_in_stream(self.seed, shifts)
-        observed = self.shifts()
-        assert len(observed) == shifts, f"{len(observed)} shifts, expected {shifts}"
-        for k, ((cycle, word, kind), model) in enumerate(zip(observed, expected)):
-            assert word == model, f"shift {k} ({kind}, cycle {cycle}): scan-in {word:#x}, model {model:#x}"
-        groups = self.passes()
-        for index, group in enumerate(groups):
-            los = index < len(self.captures) and self.procedure(index)[0] == LOS
-            if index < self.patterns or len(group) == self.chain_length:
-                assert len(group) == self.chain_length - los, \
-                    f"pattern {index}: {len(group)} strobes, launch-on-shift {los}"
-            for _, _, absorb in group:
-                assert absorb == int(index > 0), f"pattern {index}: absorb {absorb}"
+        """Strobes, launches and captures against the model's steps, with the scan-in words of its
+        PRPG stream, the absorb flags and the response ends."""
+        steps = list(lbist.lbist_steps(self.test))
+        stream = lbist.scan_in_stream(self.seed, shifts)
+        events = self.events()
+        assert len(self.shifts()) == shifts, f"{len(self.shifts())} shifts, expected {shifts}"
+        assert [e[0] for e in events] == [s.kind for s in steps[:len(events)]], "order of steps"
+        ends = []
+        for position, (event, step) in enumerate(zip(events, steps)):
+            kind, cycle, word, absorb = event
+            if kind == "capture":
+                continue
+            assert word == stream[step.index], \
+                f"shift {step.index} ({kind}, cycle {cycle}): scan-in {word:#x}, model {stream[step.index]:#x}"
+            assert absorb == int(step.response is not None), f"shift {step.index}: absorb {absorb}"
+            # the last word of a response taken by a strobe ends that response a cycle later
+            following = [s for s in steps[position + 1:] if s.kind != "capture"]
+            last = step.response is not None and (not following or following[0].response != step.response)
+            if last and kind == "strobe":
+                ends.append(cycle + 1)
+        self.expected_ends = ends
 
     def check_spacing(self):
         for group in self.passes():
@@ -240,17 +240,9 @@ class Lane:
             assert gaps <= {STROBE_PERIOD}, f"strobe spacing {sorted(gaps)} inside a pass"
 
     def check_responses(self):
-        """A response ends after the last strobe of a launch-on-capture pattern and of the unload,
-        never after the last strobe of a launch-on-shift pattern."""
-        groups = self.passes()
-        expected = []
-        for index, group in enumerate(groups[1:], start=1):
-            unload = index == len(self.captures)
-            if group and (unload or self.procedure(index)[0] == LOC):
-                if len(group) == self.chain_length:
-                    expected.append(group[-1][0] + 1)
-        assert self.response_ends == expected, \
-            f"response ends at {self.response_ends}, expected {expected}"
+        """Response ends where the model's steps end a response with a strobe."""
+        assert self.response_ends == self.expected_ends, \
+            f"response ends at {self.response_ends}, expected {self.expected_ends}"
 
     def check_captures(self):
         """Request fields, scan enable and launch word around each capture; returns the overheads."""
@@ -259,7 +251,8 @@ class Lane:
         groups = self.passes()
         requests = set()
         for index, (request, ack) in enumerate(self.captures):
-            los, mask = self.procedure(index)
+            procedure = self.procedure(index)
+            los, mask = int(procedure.los), procedure.mask
             end = ack if ack is not None else max(c for c in self.trace if self.trace[c]["capture_req"])
             launch_word = self.trace[request]["scan_in"]
             for cycle in range(request, end + 1):
@@ -270,9 +263,9 @@ class Lane:
                     f"capture {index} cycle {cycle}: request fields {(sample['los'], sample['mask'])}"
                 assert sample["shift"] == 0, f"strobe during capture {index}"
                 assert sample["scan_en"] == los, f"scan enable {sample['scan_en']} during capture {index}"
-                assert sample["launch_absorb"] == int(los == LOS and index > 0), \
+                assert sample["launch_absorb"] == int(los and index > 0), \
                     f"launch absorb {sample['launch_absorb']} during capture {index}"
-                if los == LOS:
+                if los:
                     assert sample["scan_in"] == launch_word, f"launch word changed in capture {index}"
             if groups[index]:
                 assert request > groups[index][-1][0], f"capture {index} requested before the last strobe"
@@ -292,7 +285,7 @@ class Lane:
                 assert sample["mask"] == 0 and sample["los"] == 0 and sample["launch_absorb"] == 0
         windows = []
         for index, group in enumerate(groups[:self.patterns]):
-            if self.procedure(index)[0] == LOC and len(group) == self.chain_length:
+            if not self.procedure(index).los and len(group) == self.chain_length:
                 following = groups[index + 1] if index + 1 < len(groups) else []
                 windows.append((group[-1][0], following[0][0] if following else end))
         for cycle in range(self.start_cycle + 1, end):
@@ -338,7 +331,7 @@ class Bench:
         self.lanes = []
         self.clock_ready = 1
         self.pending_starts = []
-        self.table = TABLE_RESET
+        self.table = rec.CAPTURE_TABLE_RESET
 
     async def reset(self):
         await unit_bench.reset(self.dut, INPUTS)
@@ -393,7 +386,7 @@ class Bench:
         dut.i_capture_busy.value = vectors["busy"]
         dut.i_capture_stuck.value = vectors["stuck"]
         dut.i_clock_ready.value = self.clock_ready
-        dut.i_capture_table.value = pack_table(self.table)
+        dut.i_capture_table.value = rec.capture_table_port(self.table)
         return out
 
     async def run_until_done(self, limit=20000):
