@@ -12,6 +12,8 @@ module mbst_resp #(
     input logic [NUM_PARTITIONS-1:0] i_absorb,
     input logic [NUM_PARTITIONS-1:0] i_response_end,
     input logic [NUM_PARTITIONS-1:0] i_channel_stop,
+    input logic [NUM_PARTITIONS-1:0] i_launch_sample,
+    input logic [NUM_PARTITIONS-1:0] i_launch_absorb,
     output logic [NUM_PARTITIONS-1:0] o_resp_fail,
     output logic [NUM_PARTITIONS-1:0] o_resp_pass,
     output mbst_pkg::lbist_detail_t [NUM_PARTITIONS-1:0] o_resp_result,
@@ -37,6 +39,8 @@ module mbst_resp #(
 
   // signature read port
   logic [NUM_PARTITIONS-1:0] sig_request;
+  logic [NUM_PARTITIONS-1:0] sig_first;
+  logic [NUM_PARTITIONS-1:0] sig_candidates;
   logic [NUM_PARTITIONS-1:0][SIG_ADDR_W-1:0] sig_addr;
   logic [NUM_PARTITIONS-1:0] sig_higher;
   logic [NUM_PARTITIONS-1:0] sig_pick;
@@ -93,10 +97,13 @@ module mbst_resp #(
   end
 
   // round-robin read grant, writes from boot take the port
+  // The first signature of a run goes ahead of the others, so a run whose only interval ends
+  // within a few patterns never waits for a full round of the other channels.
   always_comb begin
-    sig_higher = sig_request & ~({last_grant_r, 1'b0} - 1'b1);
-    sig_pick   = (|sig_higher) ? sig_higher : sig_request;
-    sig_grant  = i_sig_write ? '0 : sig_pick & (~sig_pick + 1'b1);
+    sig_candidates = (|(sig_request & sig_first)) ? sig_request & sig_first : sig_request;
+    sig_higher = sig_candidates & ~({last_grant_r, 1'b0} - 1'b1);
+    sig_pick = (|sig_higher) ? sig_higher : sig_candidates;
+    sig_grant = i_sig_write ? '0 : sig_pick & (~sig_pick + 1'b1);
   end
 
   always_comb begin
@@ -156,10 +163,13 @@ module mbst_resp #(
         .i_absorb(i_absorb[p]),
         .i_response_end(i_response_end[p]),
         .i_channel_stop(i_channel_stop[p]),
+        .i_launch_sample(i_launch_sample[p]),
+        .i_launch_absorb(i_launch_absorb[p]),
         .i_xmask(xmask_r[p]),
         .i_range_table(range_r),
         .i_range_chains(range_chains),
         .o_sig_request(sig_request[p]),
+        .o_sig_first(sig_first[p]),
         .o_sig_addr(sig_addr[p]),
         .i_sig_grant(sig_grant[p]),
         .i_sig_return(sig_return_r[p]),
@@ -181,6 +191,7 @@ module mbst_resp #(
   assert property (i_sig_write |-> sig_grant == '0);
   assert property (ram_we_r |-> ram_en_r);
   assert property ($onehot0(i_start_valid));
+  assert property (|(sig_request & sig_first) && !i_sig_write |-> |(sig_grant & sig_first));
 `endif
 
 endmodule

@@ -12,6 +12,8 @@ module mbst_resp_channel #(
     input logic i_absorb,
     input logic i_response_end,
     input logic i_channel_stop,
+    input logic i_launch_sample,
+    input logic i_launch_absorb,
 
     // masks
     input logic [NUM_CHAINS-1:0] i_xmask,
@@ -20,6 +22,7 @@ module mbst_resp_channel #(
 
     // signature read port
     output logic o_sig_request,
+    output logic o_sig_first,
     output logic [mbst_pkg::SIG_ADDR_W-1:0] o_sig_addr,
     input logic i_sig_grant,
     input logic i_sig_return,
@@ -63,6 +66,9 @@ module mbst_resp_channel #(
   logic advance_mask;
 
   // absorb datapath
+  logic launch;
+  logic launch_end_r;
+  logic response_end;
   logic absorb_r;
   logic end_r;
   logic [NUM_CHAINS-1:0] scan_r;
@@ -81,6 +87,7 @@ module mbst_resp_channel #(
   // signature prefetch
   logic [1:0] sig_count_r;
   logic sig_inflight_r;
+  logic sig_first_r;
   logic sig_discard_r;
   logic [SIG_SLOTS-1:0][MISR_W-1:0] sig_r;
   logic [SIG_ADDR_W-1:0] sig_addr_r;
@@ -95,7 +102,20 @@ module mbst_resp_channel #(
   lbist_detail_t result_r;
   logic unused_test;
 
-  assign unused_test = ^{i_test.reserved, i_test.at_speed, i_test.two_pulses, i_test.seed};
+  assign unused_test = ^{
+    i_test.reserved,
+    i_test.capture_count,
+    i_test.capture_first,
+    i_test.at_speed,
+    i_test.reserved_capture,
+    i_test.seed
+  };
+
+  // The launch shift of a launch-on-shift pattern moves out the last word of the previous
+  // response. It is sampled like a strobe and ends that response one cycle later, as the
+  // sequencer's response end would.
+  assign launch = i_launch_sample && i_launch_absorb;
+  assign response_end = i_response_end || launch_end_r;
 
   // pattern range mask, one response ahead
   always_comb begin
@@ -116,7 +136,7 @@ module mbst_resp_channel #(
 
   // The mask trails range_index_r by two cycles, so a start primes mask_cur_r with
   // response 0 three cycles later, and each response end then steps to the next one.
-  assign advance_mask = prime_r[PRIME_STAGES-1] || (active_r && i_response_end);
+  assign advance_mask = prime_r[PRIME_STAGES-1] || (active_r && response_end);
 
   // x-mask, range mask and compactor
   assign masked = scan_r & ~i_xmask & ~mask_cur_r;
@@ -153,12 +173,14 @@ module mbst_resp_channel #(
       interval_index_r <= '0;
       range_index_r <= '0;
       prime_r <= '0;
+      launch_end_r <= 1'b0;
       absorb_r <= 1'b0;
       end_r <= 1'b0;
       cmp_pending_r <= 1'b0;
       cmp_last_r <= 1'b0;
       sig_count_r <= '0;
       sig_inflight_r <= 1'b0;
+      sig_first_r <= 1'b0;
       sig_discard_r <= 1'b0;
       sig_addr_r <= '0;
       unfetched_r <= '0;
@@ -166,8 +188,9 @@ module mbst_resp_channel #(
       pass_r <= 1'b0;
       result_r <= '0;
     end else begin
-      absorb_r <= active_r && i_absorb && !i_channel_stop;
-      end_r <= active_r && i_response_end && !i_channel_stop;
+      launch_end_r <= active_r && launch && !i_channel_stop;
+      absorb_r <= active_r && (i_absorb || launch) && !i_channel_stop;
+      end_r <= active_r && response_end && !i_channel_stop;
       prime_r <= {prime_r[PRIME_STAGES-2:0], 1'b0};
       fail_r <= 1'b0;
       pass_r <= 1'b0;
@@ -179,6 +202,7 @@ module mbst_resp_channel #(
       // signature read port
       if (i_sig_grant) begin
         sig_inflight_r <= 1'b1;
+        sig_first_r <= 1'b0;
         sig_addr_r <= sig_addr_r + 1'b1;
         unfetched_r <= (unfetched_r > interval_size_r) ? unfetched_r - interval_size_r : '0;
       end
@@ -217,10 +241,12 @@ module mbst_resp_channel #(
 
       if (i_channel_stop || i_start_valid) begin
         sig_count_r <= '0;
+        sig_first_r <= 1'b0;
         cmp_pending_r <= 1'b0;
         fail_r <= 1'b0;
         pass_r <= 1'b0;
         active_r <= 1'b0;
+        launch_end_r <= 1'b0;
         absorb_r <= 1'b0;
         end_r <= 1'b0;
       end
@@ -228,6 +254,7 @@ module mbst_resp_channel #(
       // a read still in flight belongs to the previous run and is dropped
       if (i_start_valid) begin
         active_r <= 1'b1;
+        sig_first_r <= 1'b1;
         sig_discard_r <= sig_inflight_r && !i_sig_return;
         legal_r <= (32'(i_test.interval_log) >= LEGAL_LOG) ||
                    (32'(interval_shifts) >= MIN_INTERVAL_SHIFTS);
@@ -252,7 +279,7 @@ module mbst_resp_channel #(
       mask_cur_r <= mask_next_r;
     end
 
-    if (i_absorb) begin
+    if (i_absorb || launch) begin
       scan_r <= i_scan_out;
     end
 
@@ -276,6 +303,7 @@ module mbst_resp_channel #(
 
   assign o_sig_request = active_r && !sig_inflight_r && (sig_count_r != 2'(SIG_SLOTS)) &&
                          (unfetched_r != '0);
+  assign o_sig_first = sig_first_r;
   assign o_sig_addr = sig_addr_r;
   assign o_resp_fail = fail_r;
   assign o_resp_pass = pass_r;
@@ -303,8 +331,12 @@ module mbst_resp_channel #(
   assert property (end_r && interval_end && legal_r |-> !cmp_pending_r || compare);
 
   // the range mask for a response settles before its first bit
-  assert property (active_r && i_response_end |-> $past(range_index_r, 2) == range_index_r);
-  assert property (active_r && i_absorb |-> prime_r == '0);
+  assert property (active_r && response_end |-> $past(range_index_r, 2) == range_index_r);
+  assert property (active_r && (i_absorb || launch) |-> prime_r == '0);
+
+  // a launch sample is neither a strobe nor next to a response end of the sequencer
+  assert property (!(launch && i_absorb));
+  assert property (!(launch_end_r && i_response_end));
 
   // verdicts
   assert property (!(o_resp_fail && o_resp_pass));

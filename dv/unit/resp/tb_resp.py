@@ -14,7 +14,14 @@ CYCLE_LIMIT = 50_000
 INPUTS = ("i_start_valid", "i_start", "i_scan_out", "i_absorb", "i_response_end", "i_channel_stop",
           "i_sig_write", "i_sig_write_addr", "i_sig_write_data", "i_xmask_write",
           "i_xmask_write_partition", "i_xmask_write_data", "i_range_write", "i_range_write_index",
-          "i_range_write_data")
+          "i_range_write_data", "i_launch_sample", "i_launch_absorb")
+# launch modes of the mixed tests, with launch-on-shift first so that pattern 0 launches as well
+TABLE_MIXED = (rec.CaptureProc(0b0001, True), rec.CaptureProc(0b0011), rec.CaptureProc(0b0101, True),
+               rec.CaptureProc(0b1010), rec.CaptureProc(0b0001, True)) + (rec.CaptureProc(0b0001),) * 3
+# capture handshake, from the request to the next pattern, in cycles
+HANDSHAKE = (4, 9)
+# the shortest of the sequencer with the capture channel and its synchronizer
+FASTEST_HANDSHAKE = (8, 12)
 
 
 def value(signal):
@@ -25,22 +32,28 @@ class RespLane:
     """The sequencer side of one partition, driving absorbs and response ends as mbst_prpg does."""
 
     def __init__(self, partition, patterns, chain_length, interval_log, sig_base, xmask=0,
-                 entries=(), gap=(1, 1), lead=2):
+                 entries=(), gap=(1, 1), lead=2, first=0, count=1, table=rec.CAPTURE_TABLE_RESET,
+                 handshake=HANDSHAKE):
         self.partition = partition
         self.patterns = patterns
         self.chain_length = chain_length
         self.interval_log = interval_log
         self.sig_base = sig_base
         self.gap = gap
+        self.handshake = handshake
         self.lead = lead
         self.xmask = xmask
         self.test = response_test(partition, patterns, chain_length, interval_log, xmask, entries)
+        self.test.capture_first = first
+        self.test.capture_count = count - 1
+        self.test.capture_table = tuple(table)
         self.responses = [[random.getrandbits(rec.NUM_CHAINS) for _ in range(chain_length)]
                           for _ in range(patterns)]
         self.expected = lbist.response_signatures(self.test, self.responses)
         self.stored = list(self.expected)
         self.driven = [list(words) for words in self.responses]
         self.events = {}
+        self.window = set()
         self.verdicts = []
         self.start_cycle = None
         self.stop_cycle = None
@@ -58,27 +71,48 @@ class RespLane:
             "chain_length": self.chain_length,
             "interval_log": self.interval_log,
             "sig_base": self.sig_base,
-            "two_pulses": random.getrandbits(1),
             "at_speed": random.getrandbits(1),
+            "capture_first": self.test.capture_first,
+            "capture_count": self.test.capture_count,
         })
 
     def schedule(self, start):
-        """Strobes every four cycles, a capture gap after each pass, response end after a pass."""
+        """The model's steps of the test in time: strobes every four cycles with a response end
+        after the one that ends a response, and for a launch-on-shift pattern the launch sample
+        within the launch absorb window of its request."""
         self.start_cycle = start
         self.events = {}
-        first = start + self.lead
-        last = first + STROBE_PERIOD * (self.chain_length - 1)
-        for words in self.driven:
-            first = last + 3 + random.randint(*self.gap)
-            for bit, word in enumerate(words):
-                self.events[first + STROBE_PERIOD * bit] = ("absorb", word)
-            last = first + STROBE_PERIOD * (self.chain_length - 1)
-            self.events[last + 1] = ("end", None)
+        self.window = set()
+        steps = list(lbist.lbist_steps(self.test))
+        words = [iter(response) for response in self.driven]
+        strobe = start + self.lead
+        request = strobe
+        for position, step in enumerate(steps):
+            word = next(words[step.response]) if step.response is not None else None
+            if step.kind == "strobe":
+                if word is not None:
+                    self.events[strobe] = ("absorb", word)
+                following = [s for s in steps[position + 1:] if s.kind != "capture"]
+                if word is not None and (not following or following[0].response != step.response):
+                    self.events[strobe + 1] = ("end", None)
+                request = strobe + 1
+                strobe += STROBE_PERIOD
+            elif step.kind == "launch":
+                # the sample is on the edge that raises the request, which may come a little late
+                sample = request + random.randint(0, 2)
+                self.events[sample] = ("launch", word)
+                done = sample + random.randint(*self.handshake)
+                if word is not None:
+                    self.window.update(range(request, done + 1))
+                strobe = request = done + 1 + random.randint(*self.gap)
+            elif steps[position - 1].kind != "launch":
+                strobe = request = request + random.randint(*self.handshake) + random.randint(*self.gap)
 
     def step(self, cycle, fail, passed, result):
         if fail or passed:
             self.verdicts.append(("fail" if fail else "pass", rec.LBIST_DETAIL.unpack(result)))
             self.events = {c: e for c, e in self.events.items() if c <= cycle}
+            self.window = {c for c in self.window if c <= cycle}
             self.stop_cycle = cycle + 1
         return self.events.pop(cycle, None)
 
@@ -89,6 +123,7 @@ class Bench:
         self.cycle = 0
         self.lanes = []
         self.pending_starts = []
+        self.start_period = 2
         self.blocked = set()
         self.stops = {}
 
@@ -135,24 +170,35 @@ class Bench:
 
         absorb = 0
         response_end = 0
+        launch_sample = 0
+        launch_absorb = 0
         stop = 0
         scan_out = 0
         for lane in self.lanes:
             p = lane.partition
             event = lane.step(self.cycle, (fail >> p) & 1, (passed >> p) & 1,
                               (results >> (p * rec.DETAIL_W)) & ((1 << rec.DETAIL_W) - 1))
+            # scan-out is random whenever it is not sampled
+            word = random.getrandbits(rec.NUM_CHAINS)
             if event and event[0] == "absorb":
                 absorb |= 1 << p
-                scan_out |= event[1] << (p * rec.NUM_CHAINS)
+                word = event[1]
+            elif event and event[0] == "launch":
+                launch_sample |= 1 << p
+                if event[1] is not None:
+                    word = event[1]
             elif event:
                 response_end |= 1 << p
+            if self.cycle in lane.window:
+                launch_absorb |= 1 << p
+            scan_out |= word << (p * rec.NUM_CHAINS)
             if lane.stop_cycle == self.cycle:
                 stop |= 1 << p
         if self.cycle in self.stops:
             stop |= 1 << self.stops[self.cycle]
 
         start_valid = 0
-        if self.pending_starts and self.cycle % 2 == 0:
+        if self.pending_starts and self.cycle % self.start_period == 0:
             lane = self.pending_starts.pop(0)
             lane.schedule(self.cycle)
             start_valid = 1 << lane.partition
@@ -162,6 +208,8 @@ class Bench:
         dut.i_response_end.value = response_end
         dut.i_channel_stop.value = stop
         dut.i_scan_out.value = scan_out
+        dut.i_launch_sample.value = launch_sample
+        dut.i_launch_absorb.value = launch_absorb
 
         # boot writes to a spare address take the signature port from the channels
         blocked = self.cycle in self.blocked
@@ -375,3 +423,97 @@ async def stop_and_restart(dut):
     await bench.run()
     assert first.verdicts == []
     check_pass(third)
+
+
+@cocotb.test()
+async def launch_on_shift_responses(dut):
+    """Responses whose last word is a launch sample, in tests of one mode and of mixed modes, with
+    a launch of pattern 0 that absorbs nothing and random scan-out in every other cycle."""
+    bench = Bench(dut)
+    await bench.reset()
+    entries = [
+        {"valid": 1, "partition": 2, "chain": 40, "first": 1, "last": 2},
+        {"valid": 1, "partition": 7, "chain": 3, "first": 4, "last": 4},
+    ]
+    lanes = [
+        RespLane(0, 9, 1, 3, 0, first=0, count=1, table=TABLE_MIXED),
+        RespLane(2, 8, 2, 2, 10, first=0, count=4, table=TABLE_MIXED, entries=entries,
+                 xmask=random_masks(9, [40])),
+        RespLane(4, 7, 5, 1, 20, first=2, count=2, table=TABLE_MIXED, gap=(1, 4)),
+        RespLane(7, 6, 3, 2, 30, first=1, count=3, table=TABLE_MIXED, entries=entries),
+        RespLane(9, 5, 4, 1, 40, first=4, count=1, table=TABLE_MIXED),
+        RespLane(11, 12, 1, 3, 50, first=0, count=2, table=TABLE_MIXED),
+    ]
+    for lane in lanes:
+        lane.check_against_galois()
+    # the range entry of partition 2 covers responses whose last word is a launch sample
+    assert lanes[1].test.procedure(2).los and lanes[1].test.procedure(3).los is False
+    await bench.load(lanes, entries)
+    for lane in lanes:
+        bench.start(lane)
+    await bench.run()
+    for lane in lanes:
+        check_pass(lane)
+
+
+@cocotb.test()
+async def launch_word_counts(dut):
+    """A fault seen only in the launch sample of the last launch-on-shift pattern fails its
+    interval, and one in the launch of pattern 0, which is not absorbed, does not."""
+    bench = Bench(dut)
+    await bench.reset()
+    faulty = RespLane(3, 6, 3, 1, 0, first=0, count=1, table=TABLE_MIXED)
+    faulty.driven[-2][-1] ^= 1 << random.randrange(rec.NUM_CHAINS)
+    clean = RespLane(5, 6, 3, 1, 8, first=0, count=1, table=TABLE_MIXED)
+    await bench.load([faulty, clean])
+    for lane in (faulty, clean):
+        bench.start(lane)
+    await bench.run()
+    signatures = lbist.response_signatures(faulty.test, faulty.driven)
+    check_fail(faulty, 2, signatures[2])
+    check_pass(clean)
+
+
+@cocotb.test()
+async def first_signature_in_time(dut):
+    """Sixteen channels started back to back, most with many short intervals that keep the
+    signature port busy, and four with one pattern of one flop (N = 1, L = 1, k = 3), whose only
+    interval ends 12 to 20 cycles after the start: no compare of a legal run waits."""
+    bench = Bench(dut)
+    await bench.reset()
+    bench.start_period = 1
+    lanes = []
+    base = 0
+    for p in range(rec.NUM_PARTITIONS):
+        if p % 4 == 3:
+            # the sequencer's unload strobe of one pattern at its fastest, launch-on-shift or not
+            first = random.choice([0, 1])
+            lane = RespLane(p, 1, 1, 3, base, first=first, table=TABLE_MIXED, gap=(0, 0),
+                            handshake=FASTEST_HANDSHAKE)
+        else:
+            lane = RespLane(p, random.randint(40, 64), 1, 3, base, lead=1, gap=(0, 1))
+        base += len(lane.expected)
+        lanes.append(lane)
+    assert base <= SPARE_ADDRESS
+    await bench.load(lanes)
+    # the short runs start last, when the others still fetch their first two words
+    for lane in sorted(lanes, key=lambda lane: lane.patterns == 1):
+        bench.start(lane)
+
+    waited = dict.fromkeys(range(rec.NUM_PARTITIONS), 0)
+    ends = {}
+    while not all(lane.verdicts for lane in lanes):
+        await bench.step()
+        for lane in lanes:
+            channel = dut.g_channel[lane.partition].u_channel
+            if value(channel.cmp_pending_r):
+                ends.setdefault(lane.partition, bench.cycle - lane.start_cycle)
+                if not value(channel.sig_count_r):
+                    waited[lane.partition] += 1
+    for lane in lanes:
+        check_pass(lane)
+    short = [lane.partition for lane in lanes if lane.patterns == 1]
+    dut._log.info("single-interval compares %s cycles after their starts",
+                  [ends[p] for p in short])
+    assert all(12 <= ends[p] <= 20 for p in short), "single interval not at its shortest"
+    assert not any(waited.values()), f"compares waited for their signature: {waited}"
