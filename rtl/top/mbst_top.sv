@@ -657,6 +657,33 @@ module mbst_top
     ) |-> !o_clamp[p]);
   end
 
+  // scan enable and launch word of both launch modes
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_capture_checks
+    capture_fields_with_request :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cap_req[p] ? o_cap_mask[p] != '0 : o_cap_mask[p] == '0 && !o_cap_los[p]);
+
+    loc_scan_enable_low :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      capture_req[p] && !capture_los[p] |-> !o_scan_en[p]);
+
+    loc_scan_enable_before_request :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $rose(o_cap_req[p]) && !o_cap_los[p] |-> $past(!o_scan_en[p]));
+
+    los_scan_enable_high :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      capture_req[p] && capture_los[p] |-> o_scan_en[p] && !o_shift[p]);
+
+    los_launch_word_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cap_req[p] && o_cap_los[p] |-> $stable(o_scan_in[p]));
+
+    launch_sample_at_request :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      launch_sample[p] |=> $rose(o_cap_req[p]) && o_cap_los[p]);
+  end
+
   // group g lies inside partition g
   for (genvar g = 0; g < NUM_GROUPS && g < NUM_PARTITIONS; g++) begin : g_group_checks
     lbist_off_while_mbist :
