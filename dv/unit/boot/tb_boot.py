@@ -18,8 +18,8 @@ from model import records as rec
 from model.records import (
     BOOT_CAUSE_AXI_ERROR, BOOT_CAUSE_HEADER_CRC, BOOT_CAUSE_HEADER_FIELD, BOOT_CAUSE_OFFLINE_COUNT,
     BOOT_CAUSE_RANGE, BOOT_CAUSE_RECORD_CRC, BOOT_CAUSE_RECORD_TYPE, BOOT_CAUSE_WATCHDOG, KIND_LBIST,
-    KIND_MBIST, KIND_TRACE, KIND_TRIM, RECORD_MICROCODE, RECORD_RANGE_MASK, RECORD_SIGNATURES,
-    RECORD_TRIM_TABLE, RECORD_XMASK, UNIT_BYTES)
+    KIND_MBIST, KIND_TRACE, KIND_TRIM, RECORD_CAPTURE_TABLE, RECORD_MICROCODE, RECORD_RANGE_MASK,
+    RECORD_SIGNATURES, RECORD_TEST, RECORD_TRIM_TABLE, RECORD_XMASK, UNIT_BYTES)
 
 CLOCK_PS = 2500
 FLASH_SIZE = 1 << 18
@@ -85,6 +85,7 @@ class Observation:
         self.errors = []
         self.done_cycle = None
         self.cycle = 0
+        self.capture_tables = []
 
     @property
     def status(self):
@@ -198,6 +199,11 @@ class Env:
             if strobes > 1:
                 obs.errors.append(f"cycle {obs.cycle}: {strobes} table writes at once")
 
+            # capture table, every change with its cycle
+            table = int(dut.o_capture_table.value)
+            if not obs.capture_tables or obs.capture_tables[-1][1] != table:
+                obs.capture_tables.append((obs.cycle, table))
+
             # status, configuration and fault
             status = int(dut.o_boot_status.value)
             obs.statuses.append(status)
@@ -247,9 +253,22 @@ def check_sequence(obs, expected_status, success, config=None):
             f"fault events {obs.fault_pulses}, expected one fallback pulse at {done}"
 
 
+def check_capture_table(obs, expected):
+    """The table leaves reset with its reset value and changes at most once, before done."""
+    reset = rec.capture_table_port(rec.CAPTURE_TABLE_RESET)
+    wanted = rec.capture_table_port(expected.capture_table)
+    values = [value for _, value in obs.capture_tables]
+    assert values[0] == reset, f"capture table {values[0]:#x} after reset, expected {reset:#x}"
+    assert values[-1] == wanted, f"capture table {values[-1]:#x}, expected {wanted:#x}"
+    assert len(values) <= 2, f"capture table changed {len(values) - 1} times"
+    assert all(cycle < obs.done_cycle for cycle, _ in obs.capture_tables[1:]), \
+        "capture table changed at or after done"
+
+
 def check_outcome(obs, expected):
     assert obs.writes == expected.writes, first_difference(obs.writes, expected.writes)
     check_sequence(obs, expected.port_status(), expected.valid, expected.config)
+    check_capture_table(obs, expected)
 
 
 def check_fetch_plan(obs, base, record_count):
@@ -290,13 +309,20 @@ async def boot_and_check(env, units, axi_error_unit=None, errors=(), expect_caus
     return obs, expected
 
 
+P = rec.CaptureProc
+SAMPLE_CAPTURE_TABLE = (P(0b0001), P(0b0011), P(0b0101), P(0b1111, True), P(0b0001, True), P(0b0010),
+                        P(0b1001), P(0b1000, True))
+
+
 def sample_records(build):
     """One legal record of every type the build takes, at limits where possible."""
     records = [
         descriptor_record(KIND_LBIST, target=15, offline=1, weight=7, watchdog=1, seed=1 << 63,
-                          patterns=1 << 20, chain_length=512, interval_log=20, sig_base=255),
+                          patterns=1 << 20, chain_length=512, interval_log=20, sig_base=255,
+                          at_speed=1, capture_first=4, capture_count=3),
         descriptor_record(KIND_LBIST, target=0, offline=1, weight=1, watchdog=0xFFFF, seed=5,
-                          patterns=1000, chain_length=8, interval_log=6, sig_base=240),
+                          patterns=1000, chain_length=8, interval_log=6, sig_base=240,
+                          capture_first=0, capture_count=2),
         descriptor_record(KIND_LBIST, target=3, offline=1, weight=2, watchdog=3, seed=9, patterns=1,
                           chain_length=1, interval_log=3, sig_base=0),
         descriptor_record(KIND_MBIST, target=7, offline=1, retry=1, weight=3, watchdog=10, program_start=31,
@@ -322,6 +348,9 @@ def sample_records(build):
                               osc_low=3, osc_high=3, pll_low=0, pll_high=0xFFFFF),
             image.record(RECORD_TRIM_TABLE, 0, 0, (1 << 128) - 3),
         ]
+    # the capture table goes ahead of every test
+    records.insert(0, image.capture_table_record(SAMPLE_CAPTURE_TABLE, index=0xFF, count=0xFF,
+                                                 reserved=(1 << 192) - 1))
     return records
 
 
@@ -369,8 +398,10 @@ async def test_flash_backpressure(dut):
 
     env.flash.ar_channel.set_pause_generator(gaps(0.6))
     env.flash.r_channel.set_pause_generator(gaps(0.4))
-    records = image.random_records(env.rng, env.build, 100)
-    records[10:10] = sample_records(env.build)
+    # a capture table record must come ahead of every test, so the sample goes in without it
+    records = image.random_records(env.rng, env.build, 100, capture_table=False)
+    records[10:10] = [unit for unit in sample_records(env.build)
+                      if image.record_fields(unit)["type"] != RECORD_CAPTURE_TABLE]
     records = records[:128]
     units = [header_for(records, env.rng)] + records
     obs, expected = await boot_and_check(env, units)
@@ -416,9 +447,9 @@ async def test_record_crc(dut):
 
 @cocotb.test()
 async def test_record_type(dut):
-    """Record types other than 1 to 6 fall back."""
+    """Record types other than 1 to 6 and 8 fall back."""
     env = Env(dut)
-    for position, kind in ((0, 0x00), (5, 0x07), (9, 0xFF)):
+    for position, kind in ((0, 0x00), (5, 0x07), (7, 0x09), (9, 0xFF)):
         records = image.random_records(env.rng, env.build, 10)
         records[position] = image.with_record_fields(records[position], type=kind)
         obs, _ = await boot_and_check(env, [header_for(records)] + records, expect_cause=BOOT_CAUSE_RECORD_TYPE)
@@ -426,7 +457,8 @@ async def test_record_type(dut):
 
 
 async def range_case(env, bad, position=4, total=9, passes=False):
-    records = image.random_records(env.rng, env.build, total)
+    # the records around the case keep the reset capture table, which every LBIST case fits
+    records = image.random_records(env.rng, env.build, total, capture_table=False)
     records[position] = bad
     units = [header_for(records)] + records
     obs, expected = await boot_and_check(env, units, expect_cause=None if passes else BOOT_CAUSE_RANGE)
@@ -500,6 +532,91 @@ async def test_range_classes(dut):
     entries = rec.pack_range(0, 0, 0, 0) | rec.pack_range(8, 7, 1, 1) << 64
     await range_case(env, image.record(RECORD_RANGE_MASK, 0, 2, entries))
     await range_case(env, image.record(RECORD_RANGE_MASK, 0, 1, entries), passes=True)
+
+
+def lbist_record(first, count, at_speed=0, target=2, extra=0):
+    """An LBIST test record using capture entries first to first + count; extra is ORed into the
+    payload."""
+    payload = rec.pack_desc(KIND_LBIST, target=target, offline=1, weight=1, watchdog=1, seed=3, patterns=10,
+                            chain_length=8, interval_log=0, sig_base=0, at_speed=at_speed,
+                            capture_first=first, capture_count=count)
+    return image.record(RECORD_TEST, 0, 0, payload | extra)
+
+
+async def capture_case(env, records, failing=None):
+    """Boots the records after a header; failing is the index of the record that must fail its
+    range check, None for a good image."""
+    units = [header_for(records)] + records
+    obs, expected = await boot_and_check(env, units,
+                                         expect_cause=None if failing is None else BOOT_CAUSE_RANGE)
+    if failing is None:
+        assert expected.valid, f"image expected to pass fails with {expected.port_status()}"
+    else:
+        assert obs.status["failed_record"] == failing
+    return obs, expected
+
+
+@cocotb.test()
+async def test_capture_table(dut):
+    """The capture table record, the range rules it brings and the table it leaves."""
+    env = Env(dut)
+    table = SAMPLE_CAPTURE_TABLE
+    loaded = image.capture_table_record(table)
+    mbist = descriptor_record(KIND_MBIST, target=1, offline=1, weight=1, watchdog=1, builtin=1,
+                              address_bits=4, data_width=8, read_latency=1)
+    data = image.record(RECORD_XMASK, 3, 0, 0x55)
+
+    # without the record the reset table holds, and any window that fits passes without at speed
+    _, expected = await capture_case(env, [data, lbist_record(0, 3), lbist_record(4, 3), lbist_record(7, 0)])
+    assert expected.capture_table == rec.CAPTURE_TABLE_RESET
+    assert expected.capture_registers() == {rec.REG_CAPTURE_TABLE0: 0x01010301, rec.REG_CAPTURE_TABLE1: 0x01010101}
+
+    # a loaded table: windows of launch-on-capture entries need no at speed, launch-on-shift ones do
+    good = [data, loaded, mbist, lbist_record(0, 2), lbist_record(5, 1), lbist_record(4, 3, at_speed=1),
+            lbist_record(2, 1, at_speed=1), lbist_record(6, 0), lbist_record(7, 0, at_speed=1)]
+    _, expected = await capture_case(env, good)
+    assert expected.capture_table == table
+
+    # reserved bits, index and count of the record, and LBIST bit 175, are not checked
+    spare = image.capture_table_record(table, index=0x5A, count=0xA5, reserved=(1 << 192) - 1)
+    await capture_case(env, [spare, lbist_record(0, 0, extra=1 << 175)])
+
+    # the capture fields of other kinds are not capture entries
+    await capture_case(env, [loaded, image.record(RECORD_TEST, 0, 0, image.record_fields(mbist)["payload"]
+                                                  | (0x1F << 177))])
+
+    # every entry needs a pulse
+    for entry in range(rec.CAPTURE_ENTRIES):
+        payload = image.capture_table_faults(rec.pack_capture_table(table))[entry]
+        obs, _ = await capture_case(env, [data, image.record(RECORD_CAPTURE_TABLE, 0, 1, payload), mbist],
+                                    failing=1)
+
+    # at most one record, and none after a test record
+    await capture_case(env, [loaded, data, image.capture_table_record(table)], failing=2)
+    await capture_case(env, [loaded, image.capture_table_record(rec.CAPTURE_TABLE_RESET)], failing=1)
+    await capture_case(env, [data, mbist, loaded], failing=2)
+    await capture_case(env, [lbist_record(0, 0), loaded], failing=1)
+
+    # first plus n at most 8
+    for first, count in ((7, 1), (5, 3), (6, 2), (7, 3)):
+        await capture_case(env, [loaded, lbist_record(first, count, at_speed=1)], failing=1)
+        await capture_case(env, [lbist_record(first, count)], failing=0)
+
+    # a launch-on-shift entry anywhere in the window needs at speed, also under a failing later record
+    for first, count in ((3, 0), (2, 1), (1, 2), (0, 3), (4, 0), (7, 0), (5, 2)):
+        obs, expected = await capture_case(env, [loaded, data, lbist_record(first, count)], failing=2)
+        assert expected.capture_table == table
+
+    # random tables, each window checked against the model
+    for _ in range(6):
+        table = image.random_capture_table(env.rng, los=0.4)
+        records = [image.capture_table_record(table, env.rng.randrange(256), env.rng.randrange(256),
+                                              env.rng.getrandbits(192))]
+        for _ in range(8):
+            count = env.rng.randrange(4)
+            records.append(lbist_record(env.rng.randrange(8), count, at_speed=env.rng.randrange(2)))
+        units = [header_for(records)] + records
+        await boot_and_check(env, units)
 
 
 @cocotb.test()
@@ -708,7 +825,8 @@ async def test_random_images(dut):
         axi_unit = None
         if count and env.rng.random() < 0.5:
             position = env.rng.randrange(count)
-            records[position] = image.break_record(env.rng, env.build, records[position])
+            table = image.image_capture_table(records[:position])
+            records[position] = image.break_record(env.rng, env.build, records[position], table)
         elif count and env.rng.random() < 0.2:
             beat = env.rng.randrange(4 * (count + 1))
             axi_unit = beat // 4

@@ -35,18 +35,19 @@ FUSE_CTRL = rec.REG_FUSE_CTRL
 FUSE_STATUS = rec.REG_FUSE_STATUS
 TRIM_STATUS = rec.REG_TRIM_STATUS
 BUILD = rec.REG_BUILD
+CAPTURE_TABLE = [rec.REG_CAPTURE_TABLE0, rec.REG_CAPTURE_TABLE1]
 
 KEY_FIRST = rec.KEY_FIRST
 KEY_SECOND = rec.KEY_SECOND
 ID_VALUE = rec.ID_VALUE
 
 READ_ONLY = {ID, BOOT_STATUS, SESSION_STATUS, RESET_POLICY, RQ_STATUS, *RQ_DATA, FUSE_STATUS,
-             TRIM_STATUS, BUILD}
+             TRIM_STATUS, BUILD, *CAPTURE_TABLE}
 WRITE_ONLY = {KEY, SESSION_CTRL, FAULT_INJECT, RQ_POP, PARITY_INJECT}
 MAPPED = {ID, KEY, LOCK, BOOT_STATUS, SESSION_STATUS, SESSION_CTRL, BUDGET, RESET_POLICY,
           FAULT_STATUS, FAULT_CLASS0, FAULT_CLASS1, FAULT_IRQ_EN, FAULT_INJECT, EVENT_STATUS,
           RQ_STATUS, RQ_THRESHOLD, *RQ_DATA, RQ_POP, PARITY_INJECT, QUIESCE_CFG, CLOCK_CFG,
-          FUSE_CTRL, FUSE_STATUS, TRIM_STATUS, BUILD}
+          FUSE_CTRL, FUSE_STATUS, TRIM_STATUS, BUILD, *CAPTURE_TABLE}
 WRITABLE = MAPPED - READ_ONLY
 IDLE_ONLY = {SESSION_CTRL, BUDGET, QUIESCE_CFG, CLOCK_CFG}
 CONFIG_REGS = {BUDGET, FAULT_CLASS0, FAULT_CLASS1, FAULT_IRQ_EN, RQ_THRESHOLD, QUIESCE_CFG,
@@ -104,6 +105,7 @@ class RegsModel:
         self.fuse_load_done = 0
         self.fuse_bad_count = 0
         self.trim_codes = 0
+        self.capture_table = rec.CAPTURE_TABLE_RESET
         self.reset()
 
     def reset(self):
@@ -193,6 +195,8 @@ class RegsModel:
         if address == BUILD:
             return (int(self.online_en) | (int(self.repair_en) << 1) | (int(self.osc_en) << 2)
                     | (NUM_PARTITIONS << 8) | (NUM_GROUPS << 16) | (NUM_ENGINES << 24))
+        if address in CAPTURE_TABLE:
+            return rec.capture_table_registers(self.capture_table)[address]
         raise AssertionError(f"no read rule for {address:#x}")
 
     def write_error(self, address, data, strobe):
@@ -369,6 +373,8 @@ class Bench:
                      "i_session_target", "i_push_valid", "i_push_record", "i_fuse_load_done",
                      "i_fuse_bad_count", "i_trim_codes"):
             getattr(self.dut, name).value = 0
+        # the boot unit holds the reset table until a capture table record is loaded
+        self.set_capture_table(rec.CAPTURE_TABLE_RESET)
 
     async def start(self):
         dut = self.dut
@@ -494,6 +500,10 @@ class Bench:
             setattr(self.model, name, value)
             getattr(self.dut, "i_" + name).value = value
 
+    def set_capture_table(self, table):
+        self.model.capture_table = tuple(table)
+        self.dut.i_capture_table.value = rec.capture_table_port(table)
+
     async def boot_load(self, values):
         await FallingEdge(self.dut.i_clk)
         self.dut.i_boot_config.value = pack(BOOT_CONFIG_T, values)
@@ -516,7 +526,8 @@ async def reset_values(dut):
     expected = {ID: ID_VALUE, LOCK: 1, BUDGET: 0xFFF, RESET_POLICY: 0, FAULT_STATUS: 0,
                 FAULT_CLASS0: 0x95555555, FAULT_CLASS1: 0x1, FAULT_IRQ_EN: 0, EVENT_STATUS: 0,
                 RQ_STATUS: 0x100, RQ_THRESHOLD: 0, QUIESCE_CFG: 0x00100010,
-                CLOCK_CFG: 0x01000010, FUSE_CTRL: 0, BOOT_STATUS: 0, SESSION_STATUS: 0}
+                CLOCK_CFG: 0x01000010, FUSE_CTRL: 0, BOOT_STATUS: 0, SESSION_STATUS: 0,
+                **{address: rec.REGISTER_RESET[address] for address in CAPTURE_TABLE}}
     for address in sorted(MAPPED):
         data, error = await bench.read(address)
         assert error == 0
@@ -631,8 +642,8 @@ async def strobes_and_addresses(dut):
         for strobe in (0x0, 0x1, 0x7, 0xE, 0x8):
             assert await bench.write(address, random.getrandbits(32), strobe) == 1
     for _ in range(40):
-        address = random.choice([random.randrange(0x070, 0x1000),
-                                 random.randrange(0, 0x070) | random.randrange(1, 4)])
+        address = random.choice([random.randrange(0x078, 0x1000),
+                                 random.randrange(0, 0x078) | random.randrange(1, 4)])
         if address in MAPPED:
             continue
         await bench.write(address, random.getrandbits(32))
@@ -694,6 +705,44 @@ async def status_views(dut):
         for address in (FAULT_STATUS, EVENT_STATUS, BOOT_STATUS, SESSION_STATUS, FUSE_STATUS,
                         TRIM_STATUS):
             await bench.read(address)
+
+
+def random_capture_table():
+    return tuple(rec.CaptureProc(random.randrange(1, 16), bool(random.getrandbits(1)))
+                 for _ in range(rec.CAPTURE_ENTRIES))
+
+
+@cocotb.test()
+async def capture_table_readback(dut):
+    bench = await new_bench(dut)
+    model = bench.model
+    bench.set_session(SESSION_IDLE)
+
+    # one entry at a time, so a swapped entry or field shows
+    for entry in range(rec.CAPTURE_ENTRIES):
+        for proc in (rec.CaptureProc(0b1000, True), rec.CaptureProc(0b0101), rec.CaptureProc(0b1111, True)):
+            table = list(rec.CAPTURE_TABLE_RESET)
+            table[entry] = proc
+            bench.set_capture_table(table)
+            for address in CAPTURE_TABLE:
+                await bench.read(address)
+
+    # random tables, read locked and unlocked; writes are refused and change nothing
+    for step in range(24):
+        if step == 12:
+            await bench.unlock()
+        bench.set_capture_table(random_capture_table())
+        for address in CAPTURE_TABLE:
+            for strobe in (0xF, 0x1):
+                assert await bench.write(address, random.getrandbits(32), strobe) == 1
+            data, error = await bench.read(address)
+            assert error == 0
+            assert data == rec.capture_table_registers(model.capture_table)[address]
+    assert not model.locked
+
+    # the read-back is not part of the configuration parity
+    await bench.cycles(4)
+    assert bench.parity_events == 0
 
 
 @cocotb.test()
@@ -841,13 +890,14 @@ async def parity_injection(dut):
 async def random_traffic(dut):
     bench = await new_bench(dut)
     model = bench.model
-    addresses = sorted(MAPPED) + [0x070, 0x0FC, 0xFFC, 0x001, 0x016]
+    addresses = sorted(MAPPED) + [0x078, 0x0FC, 0xFFC, 0x001, 0x016, 0x072]
     for step in range(1500):
         if step % 100 == 0:
             bench.set_session(random.choice([SESSION_IDLE, SESSION_IDLE, SESSION_ONLINE,
                                              SESSION_BOOT]), random.getrandbits(5))
             bench.set_status(fault_status=random.getrandbits(NUM_FAULT_SRC),
                              trim_codes=random.getrandbits(16))
+            bench.set_capture_table(random_capture_table())
             bench.push_rate = random.choice([0.0, 0.05, 0.3, 0.9])
         if step % 250 == 10 and model.session_state == SESSION_BOOT:
             await bench.boot_load({"budget": random.getrandbits(12),
