@@ -1171,6 +1171,9 @@ LBIST fields, payload bits:
    * - 174:167
      - signature base
      - base plus ceil(N / 2^k) at most 256
+   * - 175
+     - reserved
+     -
    * - 176
      - at speed (capture on the PLL clock)
      -
@@ -1179,7 +1182,8 @@ LBIST fields, payload bits:
      -
    * - 181:180
      - capture table entries used, minus one (n = 1 to 4)
-     - f plus n at most 8; an entry with launch-on-shift needs at speed
+     - f plus n at most 8; launch-on-shift in any of entries f to f + n - 1
+       needs at speed
 
 MBIST fields, payload bits:
 
@@ -1235,7 +1239,8 @@ partition below 16 and a first pattern not above the last.
 
 Capture procedure, 5 bits: [3:0] pulse mask (not 0), [4] launch-on-shift
 (else launch-on-capture). Bits [8e+7:8e+5] and [191:64] of the capture table
-payload are reserved. The table is loaded only from this record and is read
+payload are reserved, and the index and count of the record are not
+checked. The table is loaded only from this record and is read
 back through ``CAPTURE_TABLE0`` and ``CAPTURE_TABLE1``. Without a capture
 table record it keeps its reset values: entry 0 launch-on-capture with mask
 ``0001`` (one pulse), entry 1 launch-on-capture with mask ``0011`` (the two
@@ -1291,6 +1296,9 @@ window 1,024, 3 samples, limits 0 to 0xFFFFF). It uses no table loaded from
 flash and holds no LBIST, because LBIST needs stored signatures. The budget
 and the other header-loaded registers keep their reset values. After a
 watchdog expiry ``o_rready`` stays high and late beats are dropped.
+The capture table keeps what a capture table record loaded before the
+failure, and ``CAPTURE_TABLE0`` and ``CAPTURE_TABLE1`` read it back, although
+the built-in schedule never uses it.
 
 LBIST
 -----
