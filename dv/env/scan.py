@@ -369,9 +369,7 @@ class ScanBank:
             request = self.requests[partition]
             if request is not None and request.los and (state != "idle" or s.cap_req >> partition & 1):
                 los |= 1 << partition
-        for partition in bits(rising):
-            if s.cap_los >> partition & 1:
-                los |= 1 << partition
+        los = los & ~rising | s.cap_los & rising
         if s.scan_en & busy & ~los:
             bench.error(f"scan enable high during a launch-on-capture handshake {s.scan_en & busy & ~los:#06x}")
         if ~s.scan_en & los:
@@ -439,12 +437,14 @@ class ScanBank:
                 self.bench.error(f"partition {partition} capture mask {mask:#x} and launch mode {los} changed from "
                                  f"{request.mask:#x} and {int(request.los)} during the request")
 
-    def pattern_overheads(self, partition, since=0):
-        """Per pattern after the first: cycles from one capture request to the next, less the
-        capture handshake (request to capture-done seen low) and 4 cycles per strobe between
-        them. Returns (overhead, strobes, procedure of the later pattern)."""
-        requests = [cycle for cycle in self.captures[partition] if cycle >= since]
-        procs = self.capture_procs[partition][len(self.captures[partition]) - len(requests):]
+    def pattern_overheads(self, partition, since=0, count=None):
+        """Per pattern after the first, over count requests from a cycle on: cycles from one
+        capture request to the next, less the capture handshake (request to capture-done seen
+        low) and 4 cycles per strobe between them. Returns (overhead, strobes, procedure of the
+        later pattern)."""
+        skipped = sum(1 for cycle in self.captures[partition] if cycle < since)
+        requests = self.captures[partition][skipped:][:count]
+        procs = self.capture_procs[partition][skipped:]
         falls = self.done_falls[partition]
         shifts = self.shift_cycles[partition]
         result = []

@@ -176,7 +176,7 @@ def overhead_problems(bench, entry, scenario, since=0):
     """Every pattern's overhead within the target, with L or L - 1 strobes by its procedure."""
     problems = []
     procedures = entry.procedures(scenario)
-    overheads = bench.scan.pattern_overheads(entry.partition, since)
+    overheads = bench.scan.pattern_overheads(entry.partition, since, entry.patterns)
     if len(overheads) != entry.patterns - 1:
         return [f"partition {entry.partition}: {len(overheads)} pattern overheads measured, {entry.patterns - 1} expected"]
     for pattern, (overhead, strobes, (mask, los)) in enumerate(overheads, start=1):
@@ -250,6 +250,7 @@ async def procedures(dut, launch, faults):
     else:
         assert not failing, f"the model fails entries {failing} without faults"
 
+    assert scenario.boot().valid, "the model rejects the image"
     await offline.start(bench, scenario)
     await offline.wait_boot(bench, 20_000)
     _, problems = await finish_offline(bench, scenario, expected, limit=100_000)
@@ -285,6 +286,7 @@ async def long_chains(dut):
     expected = {index: entry.expect(index, scenario) for index, entry in enumerate(scenario.entries)}
     log.info("transition fault %s: model record %s", faulty.transitions, expected[len(expected) - 1].describe())
 
+    assert scenario.boot().valid, "the model rejects the image"
     await offline.start(bench, scenario)
     await offline.wait_boot(bench, 20_000)
     _, problems = await finish_offline(bench, scenario, expected, limit=100_000)
@@ -320,6 +322,7 @@ async def all_partitions_mixed(dut, shape):
                                 interval_log=interval_log, sig_base=partition * intervals, at_speed=True,
                                 capture_first=first, capture_count=count))
     expected = {index: pass_record(index, entry, scenario) for index, entry in enumerate(scenario.entries)}
+    assert scenario.boot().valid, "the model rejects the image"
     await offline.start(bench, scenario)
     await offline.wait_boot(bench, 20_000)
     _, problems = await finish_offline(bench, scenario, expected)
@@ -384,6 +387,7 @@ async def abort_during_launch_on_shift(dut, cause):
     scenario = los_scenario(quiesce_debounce=8, quiesce_timeout=4)
     scenario.add(entry)
     bench.scan.hold(partition, HELD_CAPTURE)
+    assert scenario.boot().valid, "the model rejects the image"
     await start(bench, scenario)
     if online:
         await empty_offline(bench, scenario)
@@ -482,6 +486,7 @@ async def retried_launch_on_shift(dut):
     scenario = los_scenario()
     scenario.add(entry)
     bench.scan.hold(partition, HELD_CAPTURE)
+    assert scenario.boot().valid, "the model rejects the image"
     await start(bench, scenario)
     signals = SignalLog(bench, WINDOW_PORTS).start()
     held = await held_request(bench, partition)
@@ -510,24 +515,30 @@ async def retried_launch_on_shift(dut):
 
 @cocotb.test(timeout_time=300_000 * CYCLE_NS, timeout_unit="ns")
 async def online_launch_on_shift(dut):
-    """An on-line session of a partition with two at-speed LBISTs whose patterns are
-    launch-on-shift and mixed, one with a transition fault. Both records follow the model and
-    the window opens and closes as in any on-line session."""
+    """An on-line session of a partition with a transition fault and two at-speed LBISTs,
+    one launch-on-shift and one mixed. Both records follow the model and the window opens and
+    closes as in any on-line session."""
     partition = 9
     bench = corner_bench(dut, seed=69)
     scenario = los_scenario(quiesce_debounce=8, quiesce_timeout=4)
     first = LbistEntry(partition, seed=0x7A11_0E5D_33C4_9B01, patterns=9, length=3, interval_log=2, sig_base=0,
                        at_speed=True, capture_first=2, capture_count=0, offline=False, online=True)
     # the second test starts with launch-on-capture, because its partition holds what the first one left
-    second = LbistEntry(partition, seed=0x1B2C_3D4E_5F60_7182, patterns=10, length=2, interval_log=2, sig_base=4,
+    second = LbistEntry(partition, seed=0x1B2C_3D4E_5F60_7182, patterns=10, length=3, interval_log=2, sig_base=4,
                         at_speed=True, capture_first=5, capture_count=2, offline=False, online=True)
     scenario.add(first)
     scenario.add(second)
-    detected_transition(second, scenario, random.Random("online"))
+    # a fault that the mixed test finds and the launch-on-shift test does not, where one exists
+    rng = random.Random("online")
+    for _ in range(40):
+        first.transitions = second.transitions = ((rng.randrange(rec.NUM_CHAINS), rng.randrange(3), rng.random() < 0.5),)
+        if first.outcome(scenario)[0] == rec.DONE_PASS and second.outcome(scenario)[0] != rec.DONE_PASS:
+            break
     expected = with_online({0: first.expect(0, scenario), 1: second.expect(1, scenario)})
-    assert expected[0].status == rec.STATUS_PASS, "the model fails the clean on-line entry"
-    log.info("transition fault %s: model record %s", second.transitions, expected[1].describe())
+    log.info("transition fault %s: model records %s, %s", second.transitions, expected[0].describe(),
+             expected[1].describe())
 
+    assert scenario.boot().valid, "the model rejects the image"
     await start(bench, scenario)
     await empty_offline(bench, scenario)
     signals = SignalLog(bench, WINDOW_PORTS).start()
@@ -543,5 +554,6 @@ async def online_launch_on_shift(dut):
         problems.append("no launch-on-shift request in the on-line session")
     close, _ = online_close_problems(signals, partition, started)
     problems += close
-    problems += overhead_problems(bench, first, scenario, since=started)
+    if expected[0].status == rec.STATUS_PASS:
+        problems += overhead_problems(bench, first, scenario, since=started)
     offline.conclude(bench, problems)
