@@ -330,7 +330,8 @@ class Plan:
                 faults = ((rng.randrange(rec.NUM_CHAINS), rng.randrange(length), rng.randint(0, 1)),)
             fast = rng.random() < self.at_speed_rate and (at_speed or not self.events)
             transitions = ()
-            if not clean and self.capture_rng.random() < 0.4:
+            # none where the watchdog must expire first
+            if not clean and at_speed and self.capture_rng.random() < 0.4:
                 capture_rng = self.capture_rng
                 transitions = ((capture_rng.randrange(rec.NUM_CHAINS), capture_rng.randrange(length),
                                 capture_rng.random() < 0.5),)
