@@ -1242,7 +1242,9 @@ table record it keeps its reset values: entry 0 launch-on-capture with mask
 pulses of a launch-on-capture transition test), and entries 2 to 7
 launch-on-capture with mask ``0001``. A capture table record after a test
 record, or a second capture table record, is out of range, so every test is
-checked against the final table.
+checked against the final table. A capture table record that passed its
+checks stays loaded when a later record selects the built-in schedule, which
+holds no LBIST.
 
 March instruction, 24 bits: [0] down order, [3:1] last operation index,
 [11:4] operation is a read (bit i for operation i), [19:12] operation data
