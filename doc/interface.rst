@@ -1348,7 +1348,12 @@ GF(2) remainder of the sum of v_i x^(n-1-i) modulo Q.
 Each channel holds two prefetched signatures, the current interval's and
 the next one's, because a partial last interval can be a single response
 and only a full interval is long enough to cover the worst round-robin
-wait. Interval i ends when the response of pattern min((i+1) 2^k, N) has been
+wait. The first signature of a run is read ahead of the round-robin order
+of the other channels' reads, because the first interval of a run with N
+below 2^k ends after the final unload, which can be 14 cycles after the
+start. Runs start at most one every second cycle, so the first signature is
+in the channel four cycles after the start unless a boot write holds the
+port or a read of a stopped run is still in flight. Interval i ends when the response of pattern min((i+1) 2^k, N) has been
 absorbed, so the last interval may be partial and always ends after the
 final unload. At the end of each interval the MISR is compared with
 signature base + i. The first mismatch ends the test as failed, with that

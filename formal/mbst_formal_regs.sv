@@ -23,6 +23,7 @@ module mbst_formal_regs
     input logic                                 i_fuse_load_done,
     input logic           [                7:0] i_fuse_bad_count,
     input trim_codes_t                          i_trim_codes,
+    input capture_table_t                       i_capture_table,
     input result_record_t                       i_token,
     input logic                                 i_token_pick
 );
@@ -78,6 +79,7 @@ module mbst_formal_regs
       .i_fuse_load_done   (i_fuse_load_done),
       .i_fuse_bad_count   (i_fuse_bad_count),
       .i_trim_codes       (i_trim_codes),
+      .i_capture_table    (i_capture_table),
       .o_fault_events     (fault_events)
   );
 

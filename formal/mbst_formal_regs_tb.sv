@@ -42,6 +42,7 @@ module mbst_formal_regs_tb
       .i_fuse_load_done   (1'b0),
       .i_fuse_bad_count   (8'd0),
       .i_trim_codes       ('0),
+      .i_capture_table    (CAPTURE_TABLE_RESET),
       .i_token            (token),
       .i_token_pick       (token_pick)
   );
