@@ -1,6 +1,6 @@
 from dataclasses import dataclass, field
 
-from model import image, lbist, march, trim
+from model import bira, image, lbist, march, trim
 from model import records as rec
 
 
@@ -214,7 +214,7 @@ class MbistEntry:
         for index, word in enumerate(self.program()):
             microcode[self.program_start + index] = word
         test = march.MarchTest.from_desc(self.desc(), microcode)
-        repairs = image.load_fuses(scenario.fuse_words)[0] if build.repair_en else {}
+        repairs = bira.load_fuses(scenario.fuse_words).repairs if build.repair_en else {}
         return march.mbist_test(
             self.macros(repairs, factories),
             test,
@@ -386,6 +386,18 @@ class Scenario:
     def add(self, entry):
         self.entries.append(entry)
         return len(self.entries) - 1
+
+    def share_faults(self):
+        """Give every MBIST entry the faults of all MBIST entries of its group. The bench keeps one
+        memory model per group, which each entry configures, so the entries of a group must test
+        macros apart and share one geometry."""
+        faults = {}
+        for entry in self.entries:
+            if entry.kind == rec.KIND_MBIST:
+                faults.setdefault(entry.group, {}).update(entry.faults)
+        for entry in self.entries:
+            if entry.kind == rec.KIND_MBIST:
+                entry.faults = dict(faults[entry.group])
 
     @property
     def fuse_trim(self):

@@ -139,7 +139,8 @@ package mbst_pkg;
     CAUSE_INVALID_WINDOW   = 4'd11,
     CAUSE_LIMIT            = 4'd12,
     CAUSE_CLKSEL_TIMEOUT   = 4'd13,
-    CAUSE_CAPTURE_TIMEOUT  = 4'd14
+    CAUSE_CAPTURE_TIMEOUT  = 4'd14,
+    CAUSE_CAPTURE_STUCK    = 4'd15
   } cause_e;
 
   typedef enum logic [1:0] {
@@ -382,6 +383,16 @@ package mbst_pkg;
   } fuse_word_t;
 
   localparam int FUSE_W = $bits(fuse_word_t);
+
+  // reasons a fuse word is dropped at load
+  typedef struct packed {
+    logic conflict;
+    logic macro;
+    logic row;
+    logic column;
+    logic reserved;
+    logic crc;
+  } fuse_reject_t;
 
   typedef struct packed {
     logic [TEMP_W-1:0]   temp;
