@@ -277,3 +277,39 @@ defects that review found, each fixed in the design.
      - The count is cleared in the first cycle in which no slot is busy and
        no record waits to be pushed, and the session continues.
      - ``test_sched_smoke.reservation_upset``
+   * - CR-12
+     - After a capture timeout the partition's capture channel stayed stuck
+       until cold reset, yet a retry of the test and later LBIST entries on
+       the partition, in the same session or a later one, were still
+       started against it.
+     - medium
+     - A run that ends once its partition's channel is stuck, cause capture
+       timeout included, is never retried. The scheduler marks the partition
+       until cold reset and skips every later LBIST entry on it with the new
+       cause capture stuck (15), without a window request. MBIST of the
+       group is not affected.
+     - ``top_stuck_channel.stuck_channel_offline``,
+       ``top_stuck_channel.stuck_channel_online``,
+       ``test_sched_smoke.capture_stuck``
+   * - CR-13
+     - A fuse word with a valid CRC was loaded whatever its reserved bits and
+       spare numbers held, so a spare column past bit 143 took a spare that
+       repaired nothing. Of two words for one macro the later one won even
+       when it dropped a spare of the earlier one, and the specification
+       said nothing of either case.
+     - medium
+     - A word with a reserved bit set or a valid spare outside the build is
+       dropped like one with a bad CRC. Each word is compared with the
+       stored word of its macro, and a later word that does not keep every
+       valid spare in its slot clears the macro's repair and counts as
+       corrupt. The sampling of ``FUSE_CTRL`` and the withdrawal of a
+       program request by a core reset are specified.
+     - ``top_fuse_words.reserved_bits_with_valid_crc``,
+       ``top_fuse_words.spare_column_past_data_width``,
+       ``top_fuse_words.spare_row_past_macro_words``,
+       ``top_fuse_words.two_words_for_one_macro``,
+       ``top_fuse_words.field_repair_second_word``,
+       ``top_fuse_words.core_reset_while_program_waits``,
+       ``top_fuse_words.fuse_ctrl_around_verifying_run``,
+       ``top_fuse.fuse_soft_repair``, ``tb_bira.fuse_load_and_boot_shift``,
+       ``tb_bira_narrow.spares_past_the_build``

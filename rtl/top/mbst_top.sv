@@ -333,6 +333,7 @@ module mbst_top
     .i_clksel_timeout(clksel_timeout),
     .i_quiesce_lost(quiesce_lost),
     .i_quiesce_timeout(quiesce_timeout),
+    .i_capture_stuck(capture_stuck),
     .o_window_request(window_request),
     .i_window_open(window_open),
     .o_partition_busy(partition_busy),
@@ -541,7 +542,9 @@ module mbst_top
     .REPAIR_EN(REPAIR_EN),
     .NUM_GROUPS(NUM_GROUPS),
     .GROUP_MACROS(GROUP_MACROS),
-    .NUM_ENGINES(NUM_ENGINES)
+    .NUM_ENGINES(NUM_ENGINES),
+    .MEM_ADDR_WIDTH(MEM_ADDR_WIDTH),
+    .MEM_DATA_WIDTH(MEM_DATA_WIDTH)
   ) u_bira (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),

@@ -106,7 +106,8 @@ def random_desc(rng, kind, target, weight, retry=0, offline=1, online=0, at_spee
             chain_length=rng.randint(1, 512),
             interval_log=rng.randint(3, 20),
             sig_base=rng.randint(0, 200),
-            two_pulses=rng.randint(0, 1),
+            capture_first=rng.randint(0, 4),
+            capture_count=rng.randint(0, 3),
             at_speed=rng.randint(0, 1) if at_speed is None else at_speed,
             **common,
         )
@@ -187,8 +188,8 @@ class Bench:
         dut.i_config.value = pack_config(budget=budget)
         for name in ("i_online_cmd", "i_sched_write", "i_sched_write_index", "i_sched_write_desc", "i_boot_status",
                      "i_repair_ready", "i_done_valid", "i_done", "i_watchdog_expired", "i_lock_lost",
-                     "i_lock_timeout", "i_clksel_timeout", "i_quiesce_lost", "i_quiesce_timeout", "i_window_open",
-                     "i_release_done", "i_rq_level"):
+                     "i_lock_timeout", "i_clksel_timeout", "i_quiesce_lost", "i_quiesce_timeout", "i_capture_stuck",
+                     "i_window_open", "i_release_done", "i_rq_level"):
             getattr(dut, name).value = 0
         for _ in range(5):
             await RisingEdge(dut.i_clk)
