@@ -138,6 +138,10 @@ class ScanBank:
         self.prev_cap_req = 0
         self.prev_scan_en = 0
         self.requests = [None] * count
+        self.busy = 0
+        self.los_busy = 0
+        self.held_mask = 0
+        self.held_los = 0
         self.scan_in_changed = [0] * count
 
         # quiesce
@@ -238,7 +242,7 @@ class ScanBank:
                     self.cap_state[partition] = "done"
                 else:
                     self.cap_done &= ~(1 << partition)
-                    self.cap_state[partition] = "idle"
+                    self._idle(partition)
                     self.done_falls[partition].append(now)
                 cap_changed = True
             else:
@@ -337,7 +341,7 @@ class ScanBank:
                 if online >> partition & 1 and not self.ack >> partition & 1:
                     if s.cycle - self.ack_low_since[partition] > QUIESCE_GRACE:
                         bench.error(f"partition {partition} shifts without the quiesce acknowledge")
-                if self.cap_state[partition] != "idle" or s.cap_req >> partition & 1:
+                if (self.busy | s.cap_req) >> partition & 1:
                     bench.error(f"partition {partition} shift strobe during the capture handshake")
                 chains = self.chains[partition]
                 if chains is None:
@@ -359,46 +363,49 @@ class ScanBank:
         self.prev_cap_req = s.cap_req
         previous_scan_en = self.prev_scan_en
         self.prev_scan_en = s.scan_en
-        if s.cap_req or s.cap_mask or s.cap_los or falling:
-            self._check_held(s, rising)
-        busy = s.cap_req
-        los = 0
-        for partition, state in enumerate(self.cap_state):
-            if state != "idle":
-                busy |= 1 << partition
-            request = self.requests[partition]
-            if request is not None and request.los and (state != "idle" or s.cap_req >> partition & 1):
-                los |= 1 << partition
-        los = los & ~rising | s.cap_los & rising
+        busy = self.busy | s.cap_req
+        los = self.los_busy & ~rising | s.cap_los & rising
         if s.scan_en & busy & ~los:
             bench.error(f"scan enable high during a launch-on-capture handshake {s.scan_en & busy & ~los:#06x}")
         if ~s.scan_en & los:
             bench.error(f"scan enable low during a launch-on-shift handshake {~s.scan_en & los & 0xFFFF:#06x}")
-        if not (rising or falling):
-            return
+        if rising or falling:
+            self._rising(s, rising, previous_scan_en)
+            self._falling(s, falling)
+        if s.cap_mask != self.held_mask or s.cap_los != self.held_los:
+            self._check_held(s)
+
+    def _rising(self, s, rising, previous_scan_en):
+        bench = self.bench
+        width = rec.PULSE_MASK_W
         for partition in bits(rising):
+            mask = s.cap_mask >> (width * partition) & ((1 << width) - 1)
+            los = s.cap_los >> partition & 1
+            self.held_mask |= mask << (width * partition)
+            self.held_los |= los << partition
             if self.cap_state[partition] != "idle":
                 bench.error(f"partition {partition} capture request before capture-done fell")
                 continue
             if self.at_speed[partition] and not bench.pll.selected:
                 bench.error(f"partition {partition} at-speed capture before the clock-select acknowledge")
-            mask = s.cap_mask >> (rec.PULSE_MASK_W * partition) & ((1 << rec.PULSE_MASK_W) - 1)
-            request = Request(s.cycle, mask, bool(s.cap_los >> partition & 1), self.cap_mode[partition])
+            request = Request(s.cycle, mask, bool(los), self.cap_mode[partition])
             if not mask:
                 bench.error(f"partition {partition} capture request with mask 0")
                 request.mask = 1
-            if not request.los and previous_scan_en >> partition & 1:
+            if not los and previous_scan_en >> partition & 1:
                 bench.error(f"partition {partition} launch-on-capture request less than a cycle after scan enable fell")
             self.requests[partition] = request
             self.captures[partition].append(s.cycle)
             self.capture_procs[partition].append((mask, request.los))
             self.cap_state[partition] = "request"
+            self.busy |= 1 << partition
+            self.los_busy |= los << partition
             chains = self.chains[partition]
             if chains is None:
                 bench.error(f"capture on partition {partition} without a chain model")
                 self._release(partition)
                 continue
-            if request.los:
+            if los:
                 if self.words[partition] is not None:
                     self.words[partition].append(("launch", self.scan_in_ports[partition](), self.scan_out[partition]))
                 delay = bench.rng.randint(*self.launch_delay[partition])
@@ -408,34 +415,43 @@ class ScanBank:
                     self._launch(partition)
             else:
                 self._pulses(partition)
+
+    def _falling(self, s, falling):
+        width = rec.PULSE_MASK_W
         for partition in bits(falling):
+            self.held_mask &= ~(((1 << width) - 1) << (width * partition))
+            self.held_los &= ~(1 << partition)
             state = self.cap_state[partition]
             if state == "request":
                 # the controller gave up on a handshake that never ended
                 for kind in ("done", "launch", "pulses"):
                     self._cancel(kind, partition)
                 self.abandoned[partition] += 1
-                self.cap_state[partition] = "idle"
+                self._idle(partition)
             elif state == "done":
                 self.cap_state[partition] = "release"
-                self._schedule(s.cycle + 1 + bench.rng.randint(*self.cap_delay[partition]), "done", partition, 0)
+                self._schedule(s.cycle + 1 + self.bench.rng.randint(*self.cap_delay[partition]), "done", partition, 0)
 
-    def _check_held(self, s, rising):
+    def _idle(self, partition):
+        self.cap_state[partition] = "idle"
+        self.busy &= ~(1 << partition)
+        self.los_busy &= ~(1 << partition)
+
+    def _check_held(self, s):
         """Mask and launch mode are held with the request and 0 while it is low."""
         width = rec.PULSE_MASK_W
         for partition in range(rec.NUM_PARTITIONS):
             mask = s.cap_mask >> (width * partition) & ((1 << width) - 1)
             los = s.cap_los >> partition & 1
-            if not s.cap_req >> partition & 1:
-                if mask or los:
-                    self.bench.error(f"partition {partition} capture mask {mask:#x} and launch mode {los} without a request")
+            held = self.held_mask >> (width * partition) & ((1 << width) - 1)
+            held_los = self.held_los >> partition & 1
+            if (mask, los) == (held, held_los):
                 continue
-            request = self.requests[partition]
-            if rising >> partition & 1 or request is None:
-                continue
-            if (mask, bool(los)) != (request.mask, request.los):
+            if s.cap_req >> partition & 1:
                 self.bench.error(f"partition {partition} capture mask {mask:#x} and launch mode {los} changed from "
-                                 f"{request.mask:#x} and {int(request.los)} during the request")
+                                 f"{held:#x} and {held_los} during the request")
+            else:
+                self.bench.error(f"partition {partition} capture mask {mask:#x} and launch mode {los} without a request")
 
     def pattern_overheads(self, partition, since=0, count=None):
         """Per pattern after the first, over count requests from a cycle on: cycles from one
