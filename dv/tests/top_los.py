@@ -135,15 +135,18 @@ def masked_chains(entry, scenario, pattern):
     return mask
 
 
-def port_problems(bench, entry, scenario, signatures):
+def port_problems(bench, entry, scenario, signatures, complete):
     """The port words of a run against galois: the scan-in stream, launch words included, is the
     phase-shifted PRPG sequence, a launch takes the place of its pattern's last shift, and the
-    responses the strobes and launches sampled give the signatures."""
+    responses the strobes and launches sampled give the signatures. A complete run ends with
+    the final unload of L strobes."""
     words = bench.scan.words[entry.partition]
     name = f"partition {entry.partition}"
     length, patterns = entry.length, entry.patterns
     procedures = entry.procedures(scenario)
     problems = []
+    if complete and len(words) != (patterns + 1) * length:
+        problems.append(f"{name}: {len(words)} shifts and launches, {(patterns + 1) * length} expected")
     stream = galois_scan_in(entry.seed, len(words))
     for shift, ((kind, scan_in, _), want) in enumerate(zip(words, stream)):
         if scan_in != want:
@@ -193,11 +196,16 @@ def overhead_problems(bench, entry, scenario, since=0):
 
 
 def log_overheads(bench, entries, what):
-    values = [value for entry in entries for value, _, _ in bench.scan.pattern_overheads(entry.partition)]
+    overheads = [item for entry in entries for item in bench.scan.pattern_overheads(entry.partition)]
+    values = [value for value, _, _ in overheads]
     if values:
+        worst = {}
+        for value, _, (mask, los) in overheads:
+            name = f"{'launch-on-shift' if los else 'launch-on-capture'} {mask:04b}"
+            worst[name] = max(worst.get(name, 0), value)
         log.info("%s: overhead per pattern beyond 4 cycles per strobe and the capture handshake: min %d, max %d, "
-                 "mean %.2f over %d patterns (target at most %d)", what, min(values), max(values),
-                 sum(values) / len(values), len(values), OVERHEAD_TARGET)
+                 "mean %.2f over %d patterns (target at most %d), worst by procedure %s", what, min(values),
+                 max(values), sum(values) / len(values), len(values), OVERHEAD_TARGET, worst)
 
 
 # procedures
@@ -259,7 +267,7 @@ async def procedures(dut, launch, faults):
             signatures = lbist.run_lbist(entry.partition_model(), entry.test(scenario)).signatures
         else:
             signatures = entry.signatures(scenario)
-        problems += port_problems(bench, entry, scenario, signatures)
+        problems += port_problems(bench, entry, scenario, signatures, index not in failing)
         if index not in failing:
             problems += overhead_problems(bench, entry, scenario)
     log_overheads(bench, scenario.entries, f"{launch} launch")
@@ -290,9 +298,9 @@ async def long_chains(dut):
     await offline.start(bench, scenario)
     await offline.wait_boot(bench, 20_000)
     _, problems = await finish_offline(bench, scenario, expected, limit=100_000)
-    for entry in scenario.entries:
+    for index, entry in enumerate(scenario.entries):
         signatures = lbist.run_lbist(entry.partition_model(), entry.test(scenario)).signatures
-        problems += port_problems(bench, entry, scenario, signatures)
+        problems += port_problems(bench, entry, scenario, signatures, expected[index].status == rec.STATUS_PASS)
         if not entry.transitions:
             problems += overhead_problems(bench, entry, scenario)
     log_overheads(bench, scenario.entries, "length 512")
@@ -311,7 +319,8 @@ ALL_SHAPES = {"length8": (8, 0, 16), "length1": (1, 3, 64)}
 async def all_partitions_mixed(dut, shape):
     """LBIST on all sixteen partitions at once at the shortest legal interval (2^k times L is
     8), each with its own mix of procedures. Every record passes and every pattern's overhead
-    beyond 4 cycles per strobe and the capture handshake is at most four cycles."""
+    beyond 4 cycles per strobe and the capture handshake is at most four cycles. The port
+    words give the same signatures with galois."""
     length, interval_log, patterns = ALL_SHAPES[shape]
     assert length << interval_log == rec.MIN_INTERVAL_SHIFTS
     bench = Bench(dut, seed=66)
@@ -322,11 +331,14 @@ async def all_partitions_mixed(dut, shape):
                                 interval_log=interval_log, sig_base=partition * intervals, at_speed=True,
                                 capture_first=first, capture_count=count))
     expected = {index: pass_record(index, entry, scenario) for index, entry in enumerate(scenario.entries)}
+    for entry in scenario.entries:
+        bench.scan.record_words(entry.partition)
     assert scenario.boot().valid, "the model rejects the image"
     await offline.start(bench, scenario)
     await offline.wait_boot(bench, 20_000)
     _, problems = await finish_offline(bench, scenario, expected)
     for entry in scenario.entries:
+        problems += port_problems(bench, entry, scenario, entry.signatures(scenario), True)
         problems += overhead_problems(bench, entry, scenario)
     log_overheads(bench, scenario.entries, f"16 partitions, {shape}")
     offline.conclude(bench, problems)
