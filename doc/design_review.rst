@@ -161,6 +161,52 @@ Second review
        included, returns the trim outputs to the fuse codes.
      - ``top_review.aborted_trim_returns_fuse_codes``, ``tb_osc.abort_mid_trim``
 
+Review of the transition-pattern plan
+-------------------------------------
+
+The plan for launch-on-shift patterns and programmable capture was reviewed
+before its design work in the same way. The rows below are the findings
+that bear on that feature. The findings on reseeding belong to a feature
+not yet built and are not listed here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LR-1
+     - The capture clock is asynchronous and can be faster than the
+       controller, so a clock controller that synchronizes the request in
+       two flops of a fast clock launches before the controller's next
+       edge. A launch bit sampled in the cycle after the request, or a
+       launch word written on the request's own edge, gave a signature that
+       depended on clock phase.
+     - high
+     - The launch word is on ``o_scan_in`` from at least one cycle before
+       the request and is held until capture-done is seen, and the launch
+       bit is sampled on the edge that raises the request.
+     - ``top_los.procedures`` (zero-latency launch mode, L = 1 and 2, each
+       procedure), ``top_los.long_chains`` (L = 512),
+       ``top_los.all_partitions_mixed``, the scan-in and scan-enable checks
+       of the partition model, the top-level assertion
+       ``los_launch_word_held``, formal ``clk_capture`` (launch sample)
+   * - LR-3
+     - Records were checked as they arrived. A test without the at-speed
+       flag that selected table entry 2 passed against its reset value, a
+       later capture table record made entry 2 launch-on-shift, and the
+       test then issued launch-on-shift requests without a clock switch.
+       Swapping the records flipped the verdict.
+     - medium
+     - An image holds at most one capture table record, before every test
+       record, and anything else fails the range check.
+     - ``top_los_boot.capture_table_records`` (a record after a test
+       record, two records, a test not at speed selecting a launch-on-shift
+       entry), ``tb_boot.test_capture_table``
+
 Code review
 -----------
 

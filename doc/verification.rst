@@ -82,6 +82,10 @@ reached, not what a unit test drove.
    * - Repair outcomes
      - none, repaired, unrepairable and disabled in an MBIST record, CAM
        overflow, a fuse program request
+   * - Capture procedures
+     - a launch-on-capture and a launch-on-shift request, a gapped mask in
+       each mode, and a lock loss, quiesce loss, watchdog abort and capture
+       timeout while a launch-on-shift request is up
    * - Fuse words
      - a word dropped for its CRC, reserved bits, a spare column or a spare
        row past the build, a second word that does not keep the first
@@ -115,3 +119,10 @@ that holds or never qualifies, a slow acknowledge or none. The records of
 at-speed LBISTs are then predicted from the model and the runs seen at the
 ports, and the monitors check the lock-timeout and clock-select-timeout
 timing and the restore order. Seeds 201 to 203 run on the reduced build.
+
+Most seeds of the default build also draw a capture table, the capture
+procedures of every LBIST and transition faults on next-state nets, from a
+generator of their own, so the schedule of a seed is the same as without
+them. A partition with transition faults never starts a test with a
+launch-on-shift pattern, because that launch depends on chain content left
+by earlier activity, which the model does not carry from run to run.
