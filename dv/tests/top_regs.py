@@ -83,7 +83,7 @@ async def registers_and_key_sequence(dut):
     await apb.lock()
 
     # unmapped and unaligned
-    for address in (0x070, 0x0F0, 0x400, 0xFFC, 0x002, 0x019):
+    for address in (0x078, 0x0F0, 0x400, 0xFFC, 0x002, 0x019):
         data = await apb.read(address, error=True)
         problems.expect(data == 0, f"read of {address:#x}: data {data:#x}")
         await apb.write(address, 0xFFFFFFFF, error=True)
