@@ -106,7 +106,8 @@ def random_desc(rng, kind, target, weight, retry=0, offline=1, online=0, at_spee
             chain_length=rng.randint(1, 512),
             interval_log=rng.randint(3, 20),
             sig_base=rng.randint(0, 200),
-            two_pulses=rng.randint(0, 1),
+            capture_first=rng.randint(0, 4),
+            capture_count=rng.randint(0, 3),
             at_speed=rng.randint(0, 1) if at_speed is None else at_speed,
             **common,
         )
