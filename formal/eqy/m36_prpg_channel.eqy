@@ -1,0 +1,40 @@
+# m36 of the mutant table: the reset value of the last capture table entry of a run, proc_last_r <= '1. The register is loaded with the test's entry count at every start, and it is read only when a capture is acknowledged, which happens only after a start, so its reset value never reaches an output.
+# Run from the repository root: eqy -f -j 8 -d build/eqy/m36 formal/eqy/m36_prpg_channel.eqy
+
+# The simulated reset cycle writes each version's reset state back as its
+# initial state, so the proof covers every input sequence from reset on.
+# Registers without a reset keep no initial value.
+[gold]
+read_slang -DSYNTHESIS --top mbst_prpg_channel rtl/common/mbst_pkg.sv rtl/prpg/mbst_phase_pkg.sv rtl/prpg/mbst_prpg_channel.sv
+prep -top mbst_prpg_channel
+sim -clock i_clk -resetn i_rst_n -rstlen 1 -n 1 -w mbst_prpg_channel
+
+[gate]
+!python3 formal/eqy/mutant.py m36 build/eqy/gates/m36/mbst_prpg_channel.sv
+read_slang -DSYNTHESIS --top mbst_prpg_channel rtl/common/mbst_pkg.sv rtl/prpg/mbst_phase_pkg.sv build/eqy/gates/m36/mbst_prpg_channel.sv
+prep -top mbst_prpg_channel
+sim -clock i_clk -resetn i_rst_n -rstlen 1 -n 1 -w mbst_prpg_channel
+
+# The register and its next value differ until the first start, so they stay
+# inside the partitions of their readers, together with the state register
+# that decides when they are read.
+[match mbst_prpg_channel]
+gold-nomatch proc_last_r
+gate-nomatch proc_last_r
+gold-nomatch proc_last_nxt
+gate-nomatch proc_last_nxt
+gold-nomatch proc_index_nxt
+gate-nomatch proc_index_nxt
+gold-nomatch state_r
+gate-nomatch state_r
+gold-nomatch state_nxt
+gate-nomatch state_nxt
+
+[strategy sat]
+use sat
+depth 1
+
+[strategy pdr]
+use sby
+engine abc pdr
+xprop off

@@ -39,6 +39,9 @@ ASAP7 and verified with cocotb on Verilator against a Python reference model.
   PRPG and generated phase shifter per partition, X-mask and pattern-range
   masks, 128-to-64 compactor, 64-bit MISR, interval signatures with a
   partial last interval.
+- Transition patterns: launch-on-capture and launch-on-shift capture
+  procedures with a four-bit pulse mask, from an eight-entry capture table
+  loaded from flash, mixed pattern by pattern within one test.
 - March memory BIST over 16 groups of 16 macros (up to 4,096 x 144): eight
   engines, 32-instruction microcode store plus a built-in March C-, fast-row
   and fast-column orders, four backgrounds, read latency 1 to 3.
@@ -112,6 +115,8 @@ by a run that is not listed.
 |---|---|---|---|
 | March C- on 4,096 words, read latency 1 / 2 / 3 | at most 10N + 32 | 10N + 16 / 17 / 18 | `make test` (dv/unit/march) |
 | LBIST per-pattern overhead | at most 4 cycles | within 4 (printed by the test) | `make test` (dv/unit/prpg) |
+| LBIST per-pattern overhead by capture procedure, L = 1 / 2 / 16 | at most 4 cycles | launch-on-capture 1 / 1 / 1, launch-on-shift 4 / 1 / 1, mixed at most 4 / 1 / 1 | `make test` (dv/unit/prpg) |
+| The same at the top level, 16 partitions with mixed procedures at the shortest legal interval | at most 4 cycles | 4 for launch-on-shift patterns at L = 1, 1 for every other shape | `make test` (top_los) |
 | Trim within ±0.5% in at most 32 windows, 40 seeded runs, 1,024 counts, ±3 noise, 2% outliers | at least 95% | 39 of 40, 30 windows each | `make test` (dv/unit/osc) |
 | The same through `mbst_top`, oscillator model following the trim ports | at least 95% | 40 of 40, 30 windows each, largest error 0.198% | `make test-slow` (top_trim) |
 | LBIST per-pattern overhead at the top level, 16 partitions at the shortest legal interval | at most 4 cycles | 1 cycle | `make test` (top_review) |
