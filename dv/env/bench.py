@@ -23,6 +23,10 @@ from .scan import ScanBank
 
 CORE_PERIOD_PS = 2_500
 PLL_OBS_PERIOD_PS = 4_000
+# Tests that measure neither clock run the oscillator at its nominal 25 MHz and the PLL
+# observation clock at 50 MHz, because every edge of any clock costs a full evaluation.
+UNMEASURED_OSC_PERIOD_PS = 40_000
+UNMEASURED_PLL_OBS_PERIOD_PS = 20_000
 ALL_PARTITIONS = (1 << rec.NUM_PARTITIONS) - 1
 
 # inputs at their idle values before the first clock edge
@@ -121,6 +125,7 @@ class Bench:
         self.ports = {name: reader(getattr(dut, name)) for name in WATCHED}
         self._first_rise = None
         self._period = get_sim_steps(CORE_PERIOD_PS, "ps")
+        self.pll_obs_period_ps = PLL_OBS_PERIOD_PS
         self._wake = Event()
 
         self.apb = Apb(self)
@@ -142,6 +147,13 @@ class Bench:
     def check(self):
         self.monitors.finish()
         assert not self.errors, f"{len(self.errors)} check failures, first: " + "; ".join(self.errors[:5])
+
+    def unmeasured_counter_clocks(self, oscillator=True):
+        """Slow the PLL observation clock, and with oscillator also the oscillator, in a test
+        that counts neither of them. Called before power_on."""
+        if oscillator:
+            self.osc.unmeasured_period = UNMEASURED_OSC_PERIOD_PS
+        self.pll_obs_period_ps = UNMEASURED_PLL_OBS_PERIOD_PS
 
     def start_task(self, coroutine):
         return cocotb.start_soon(coroutine)
@@ -177,7 +189,7 @@ class Bench:
 
         self.clocks["core"] = Clock(dut.i_clk, CORE_PERIOD_PS, unit="ps")
         self.clocks["ref"] = Clock(dut.i_ref_clk, REF_PERIOD_PS, unit="ps")
-        self.clocks["pll"] = Clock(dut.i_pll_obs_clk, PLL_OBS_PERIOD_PS, unit="ps")
+        self.clocks["pll"] = Clock(dut.i_pll_obs_clk, self.pll_obs_period_ps, unit="ps")
         for clock in self.clocks.values():
             clock.start(start_high=False)
         self._first_rise = sim_steps() + self._period // 2

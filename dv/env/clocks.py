@@ -98,12 +98,14 @@ class Oscillator:
         self.codes = None
         self.period = None
         self.history = []
+        self.unmeasured_period = None
 
     def period_of(self, coarse, fine, temp):
         counts = max(1.0, self.model.ideal(coarse, fine, temp))
         return max(400, int(round(self.window * trim.REF_PERIOD_PS / counts)))
 
     def expected_count(self, coarse, fine, temp):
+        assert not self.unmeasured_period, "a count expected from an oscillator at its unmeasured period"
         return self.window * trim.REF_PERIOD_PS / self.period_of(coarse, fine, temp)
 
     def start(self):
@@ -120,7 +122,7 @@ class Oscillator:
         )
 
     def _retune(self, coarse, fine, temp, jitter=0.0):
-        period = self.period_of(coarse, fine, temp)
+        period = self.unmeasured_period or self.period_of(coarse, fine, temp)
         if jitter:
             period = max(400, int(round(period * (1 + jitter))))
         if period == self.period and self.clock is not None:
