@@ -1,7 +1,7 @@
 import logging
 
 import cocotb
-from cocotb.triggers import RisingEdge, Timer
+from cocotb.triggers import First, RisingEdge, Timer, ValueChange
 from cocotb.utils import get_sim_time
 
 from env import offline
@@ -102,17 +102,20 @@ async def trim_output_problems(bench, codes, when):
 async def wait_request(bench, level, limit):
     """Cycle at which o_pll_req reaches level, or None when the session goes idle or the limit
     passes first."""
-    waited = 0
-    while waited < limit:
-        step = min(200, limit - waited)
-        for _ in range(step):
-            await RisingEdge(bench.dut.i_clk)
-            if bench.lines.level("o_pll_req") == level:
-                return bench.cycle
-        waited += step
+    request = bench.dut.o_pll_req
+    started = bench.cycle
+    while bench.lines.level("o_pll_req") != level:
+        waited = bench.cycle - started
+        if waited >= limit:
+            return None
+        await First(ValueChange(request), Timer(min(200, limit - waited) * CORE_PS, "ps"))
+        if bench.lines.level("o_pll_req") == level:
+            return bench.cycle
         if level and await bench.apb.session_state() == rec.SESSION_IDLE:
             return None
-    return None
+    # reached before the call or while the session state was read
+    changes = [cycle for cycle, value in bench.lines.changes["o_pll_req"] if value == level]
+    return changes[-1] if changes else bench.cycle
 
 
 async def pop_within(bench, limit, poll=16):
@@ -130,16 +133,21 @@ class LossSearch:
     """Loss offsets after the lock rise, in core cycles. The first probe loses lock in the
     middle of PLL window 1. The next ones bisect for the earliest offset at which the result
     of PLL window LOSS_AFTER is taken before the loss, so the last probes lose lock just after
-    that result, while the trace waits for its next PLL window."""
+    that result, while the trace waits for its next PLL window. The search starts from the
+    nominal window placement and its final upper end is itself a probe at that earliest
+    offset, so the last probes lie one to eight cycles beyond it."""
 
     LOSS_AFTER = 2
-    BISECTIONS = 9
-    BETWEEN = (0, 1, 2, 4, 8)
+    SPAN = 128
+    BISECTIONS = 7
+    BETWEEN = (1, 2, 4, 8)
 
     def __init__(self):
-        self.low = rec.LOCK_STABLE_CYCLES + (self.LOSS_AFTER + 1) * WINDOW_CYCLES - 64
-        self.high = self.low + 512
+        nominal = rec.LOCK_STABLE_CYCLES + (HEAD + (self.LOSS_AFTER + 1) * STRIDE) * REF_CYCLES
+        self.low = nominal - self.SPAN // 2
+        self.high = self.low + self.SPAN
         self.probes = 1 + self.BISECTIONS + len(self.BETWEEN)
+        self.sides = set()
 
     def offset(self, probe):
         if probe == 0:
@@ -156,8 +164,18 @@ class LossSearch:
         results = record.detail_fields()["windows"] - samples - (record.cause == rec.CAUSE_INVALID_WINDOW)
         if results > self.LOSS_AFTER:
             self.high = offset
+            self.sides.add("after")
         else:
             self.low = offset
+            self.sides.add("before")
+
+    def problems(self):
+        """The search must end on two probed offsets one cycle apart, one on each side."""
+        if self.sides != {"before", "after"} or self.high - self.low != 1:
+            return [f"the search for the end of PLL window {self.LOSS_AFTER} ended between offsets {self.low} and "
+                    f"{self.high} with probes {sorted(self.sides)} of it, not on two probed offsets one cycle "
+                    f"apart"]
+        return []
 
 
 def pll_windows_bound(offset):
@@ -250,6 +268,8 @@ async def trace_lock_loss(dut):
         result = predict(entry, trimmed, counts, (trace.PLL, pll_windows, trace.LOCK_LOSS))
         expected[index] = result.record(index)
         checks[index] = detail_check(result, counts)
+
+    problems += search.problems()
 
     # the window count grows with the loss offset
     ordered = sorted(seen)
@@ -359,6 +379,7 @@ async def trim_skipped(dut):
     and one after a trace timed out for want of a lock (its watchdog is shorter than the lock
     timeout). A later trace is skipped too, and the trim outputs keep the fuse codes."""
     bench = Bench(dut, seed=93)
+    bench.unmeasured_counter_clocks(oscillator=False)
     bench.pll.mode = "never"
     budget = 8
     scenario = Scenario(rec.DEFAULT_BUILD, budget=budget, lock_timeout=0xFFFF)
