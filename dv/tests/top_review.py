@@ -51,6 +51,7 @@ async def quiesce_loss_during_repair_shift(dut):
     into the chain. The shift and update complete before the window closes."""
     group, number = 12, 1
     bench = corner_bench(dut, seed=31)
+    bench.unmeasured_counter_clocks()
     entry = MbistEntry(
         group,
         first_macro=0,
@@ -150,6 +151,7 @@ SR2_CASES = {
 async def fuse_program_after_verified_repair(dut, case):
     """SR-2: a new repair is sent to the fuses only after the second run passes."""
     bench = corner_bench(dut, seed=32)
+    bench.unmeasured_counter_clocks()
     factory = SR2_CASES[case]
     factories = {(SR2_GROUP, SR2_MACRO): factory} if factory else {}
     bench.memory.factories.update(factories)
@@ -294,6 +296,7 @@ async def abort_in_late_capture_delays_retry(dut):
     capture-done. The retry starts only after the handshake has ended."""
     partition = SR4_PARTITION
     bench = corner_bench(dut, seed=34)
+    bench.unmeasured_counter_clocks()
     entry = LbistEntry(partition, patterns=8, length=8, interval_log=3, sig_base=0, retry=True, watchdog=1)
     scenario = Scenario()
     scenario.add(entry)
@@ -339,6 +342,7 @@ async def capture_done_never_comes(dut, abort):
     on until the next cold reset. With abort the watchdog expires first."""
     partition = SR4_PARTITION
     bench = corner_bench(dut, seed=35)
+    bench.unmeasured_counter_clocks()
     entry = LbistEntry(partition, patterns=8, length=8, interval_log=3, sig_base=0, watchdog=1 if abort else 16)
     other = LbistEntry(2, patterns=8, length=8, interval_log=3, sig_base=1)
     scenario = Scenario()
@@ -409,6 +413,7 @@ async def aborted_trim_returns_fuse_codes(dut, mode):
     """SR-5: a trim that ends without passing, by its watchdog (with the reference clock running
     or stopped) or by an invalid window, returns the trim outputs to the fuse codes."""
     bench = corner_bench(dut, seed=36)
+    bench.unmeasured_counter_clocks(oscillator=False)
     scenario = Scenario()
     scenario.fuse_codes = SR5_FUSE_CODES
     scenario.trim_table = [8 + (coarse % 3) - 1 for coarse in range(rec.TRIM_TABLE_ENTRIES)]
@@ -460,7 +465,10 @@ async def aborted_trim_returns_fuse_codes(dut, mode):
 DR2_LENGTH = 8
 DR2_PATTERNS = 16
 DR2_WATCHDOG = 1
-DR2_OFFSETS = list(range(24, -33, -3))
+# The first strobes of the partitions are an even number of cycles apart, so an odd step
+# alternates the parity of the distances and the offsets together meet every distance near
+# the bound.
+DR2_OFFSETS = list(range(24, -33, -7))
 dr2_results = []
 dr2_latency = [4 * DR2_LENGTH + 12]
 
@@ -489,6 +497,7 @@ async def completions_meet_watchdog(dut, offset):
     the earliest runs end a few cycles before or after it. Every entry has exactly one record,
     and a run is timed out only when its completion came after its watchdog."""
     bench = corner_bench(dut, seed=40)
+    bench.unmeasured_counter_clocks()
     scenario = dr2_scenario()
     bench.scan.cap_delay = [(2, 2)] * rec.NUM_PARTITIONS
     for partition in range(rec.NUM_PARTITIONS):
@@ -579,6 +588,7 @@ async def all_partitions_shortest_interval(dut, shape):
     length, interval_log, patterns = DR9_SHAPES[shape]
     assert length << interval_log == 8
     bench = corner_bench(dut, seed=41)
+    bench.unmeasured_counter_clocks()
     scenario = Scenario()
     intervals = patterns >> interval_log
     for partition in range(rec.NUM_PARTITIONS):
@@ -634,6 +644,7 @@ async def fuse_repair_survives_resets(dut):
     the repair, and an on-line MBIST still passes."""
     group = DR10_GROUP
     bench = corner_bench(dut, seed=42)
+    bench.unmeasured_counter_clocks()
     scenario = Scenario(reset_policy=rec.POLICY_ALWAYS << (2 * group))
     scenario.fuse_words = [
         image.fuse_word(group * 16 + 1, rows=[9], columns=[33]),
