@@ -1,9 +1,12 @@
 from pathlib import Path
 
+import pytest
+
 from env import builds
 
-HERE = Path(__file__).resolve().parent
+MODULE = Path(__file__).resolve().parent / "top_osc_lock.py"
 
 
-def test_top_osc_lock():
-    builds.run(HERE / "top_osc_lock.py", seed=7)
+@pytest.mark.parametrize("tests", builds.items(MODULE))
+def test_top_osc_lock(tests):
+    builds.run(MODULE, seed=7, tests=tests)
