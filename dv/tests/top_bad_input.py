@@ -69,6 +69,7 @@ async def chattering_pll_lock(dut):
     follows passes."""
     partition = 6
     bench = Bench(dut, seed=92)
+    bench.unmeasured_counter_clocks()
     bench.pll.mode = "chatter"
     bench.pll.chatter_pulses = 200
     scenario = Scenario(rec.DEFAULT_BUILD, lock_timeout=3)
@@ -106,6 +107,7 @@ async def chattering_quiesce_acknowledge(dut):
     partition is never clamped or tested."""
     partition = 5
     bench = Bench(dut, seed=93)
+    bench.unmeasured_counter_clocks()
     scenario = Scenario(rec.DEFAULT_BUILD, quiesce_debounce=16, quiesce_timeout=2)
     lbist = LbistEntry(partition, patterns=8, length=4, interval_log=2, offline=False, online=True)
     mbist = MbistEntry(partition, last_macro=0, address_bits=4, column_bits=1, offline=False, online=True)
@@ -161,6 +163,7 @@ async def corrupt_fuse_word(dut):
     good word passes."""
     group = 3
     bench = Bench(dut, seed=94)
+    bench.unmeasured_counter_clocks()
     good_row, bad_row = 3, 5
     column_bits = 2
     scenario = Scenario(rec.DEFAULT_BUILD)

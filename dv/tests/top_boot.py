@@ -74,6 +74,7 @@ def error_cases(scenario, build):
 @cocotb.test(timeout_time=2_000_000 * CYCLE_NS, timeout_unit="ns")
 async def boot_checks_select_fallback(dut):
     bench = Bench(dut, seed=21)
+    bench.unmeasured_counter_clocks(oscillator=False)
     scenario = bootcheck.boot_scenario()
     scenario.configure(bench)
     bootcheck.configure_fallback_memories(bench)
@@ -106,6 +107,7 @@ async def boot_checks_select_fallback(dut):
 @cocotb.test(timeout_time=600_000 * CYCLE_NS, timeout_unit="ns")
 async def boot_watchdog_with_stalled_slave(dut):
     bench = Bench(dut, seed=22)
+    bench.unmeasured_counter_clocks()
     scenario = bootcheck.boot_scenario()
     scenario.configure(bench)
     bootcheck.configure_fallback_memories(bench)
@@ -150,6 +152,7 @@ async def partial_intervals_and_signature_end(dut):
     ending at the last RAM word pass, and a wrong stored signature fails its own interval,
     whether it is the first, a middle, the last full or the last partial one."""
     bench = Bench(dut, seed=24)
+    bench.unmeasured_counter_clocks()
     scenario = Scenario(rec.DEFAULT_BUILD)
     shapes = [
         # partition, patterns, k, base, seed, wrong interval, flipped bits
@@ -202,6 +205,7 @@ async def bypass_then_online(dut):
     """Bypass skips the off-line session only: partitions are released at once, and an on-line
     session runs the stored on-line entries of its target."""
     bench = Bench(dut, seed=25)
+    bench.unmeasured_counter_clocks()
     scenario = Scenario(rec.DEFAULT_BUILD, bypass=1, quiesce_debounce=8, quiesce_timeout=4)
     scenario.add(LbistEntry(7, patterns=10, length=4, interval_log=2, sig_base=0, offline=True, online=True))
     scenario.add(MbistEntry(7, last_macro=1, address_bits=4, column_bits=1, offline=False, online=True))

@@ -37,6 +37,7 @@ async def clock_select_never_acknowledged(dut):
     among them an at-speed LBIST of the same partition, which requests the PLL afresh and
     passes once its select is acknowledged."""
     bench = Bench(dut, seed=131)
+    bench.unmeasured_counter_clocks()
     scenario = Scenario(rec.DEFAULT_BUILD, lock_timeout=LOCK_TIMEOUT_UNITS, clksel_timeout=CLKSEL_TIMEOUT)
     first = LbistEntry(3, seed=0x5A17_0C3E_9B21_4471, patterns=8, length=8, interval_log=2, sig_base=0,
                        at_speed=True, retry=True, watchdog=32)

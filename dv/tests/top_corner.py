@@ -42,6 +42,7 @@ async def watchdog_in_last_capture_of_retry(dut):
     capture waits for capture-done."""
     partition = 4
     bench = corner_bench(dut, seed=21)
+    bench.unmeasured_counter_clocks()
     entry = LbistEntry(
         partition, patterns=8, length=8, interval_log=3, sig_base=0, retry=True, watchdog=1, faults=((10, 2, 1),)
     )
@@ -103,6 +104,7 @@ async def quiesce_loss_mid_online_lbist(dut):
     the later entries on the partition are skipped and the window closes in order."""
     partition = 9
     bench = corner_bench(dut, seed=22)
+    bench.unmeasured_counter_clocks()
     scenario = Scenario()
     lbist = LbistEntry(
         partition, patterns=12, length=8, interval_log=2, sig_base=0, retry=True, watchdog=16, offline=False, online=True
@@ -169,6 +171,7 @@ async def lock_loss_after_clock_select(dut):
     lock loss, without retry, and the clock select and PLL request are restored in order."""
     partition = 11
     bench = corner_bench(dut, seed=23)
+    bench.unmeasured_counter_clocks()
     bench.pll.mode = "lose_after_select"
     entry = LbistEntry(
         partition, patterns=8, length=8, interval_log=3, sig_base=0, at_speed=True, retry=True, watchdog=16
@@ -223,6 +226,7 @@ async def cam_overflow_on_fuse_repaired_macro(dut):
     unrepairable with CAM overflow, and neither the fuses nor the collar change."""
     group, number = 6, 2
     bench = corner_bench(dut, seed=24)
+    bench.unmeasured_counter_clocks()
     fuse = image.fuse_word(group * 16 + number, rows=[5], columns=[17])
     cells = {1: (1, 2, 3), 2: (4, 5, 6), 3: (7, 8, 9)}
     faults = [march.stuck_at(row << 2, bit, 1) for row, bits in cells.items() for bit in bits]
@@ -267,6 +271,7 @@ async def xmask_record_for_missing_partition(dut, position):
     """An X-mask record for partition 20 with a good CRC, in an otherwise good image: fallback
     with cause range and the record's index, and the built-in schedule runs."""
     bench = corner_bench(dut, seed=25)
+    bench.unmeasured_counter_clocks()
     scenario = Scenario()
     for partition in range(rec.NUM_PARTITIONS + 4):
         scenario.add(LbistEntry(partition % rec.NUM_PARTITIONS, patterns=4, length=8, interval_log=2, sig_base=partition))

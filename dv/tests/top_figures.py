@@ -44,6 +44,7 @@ def lbist_overhead(bench):
 @cocotb.test(timeout_time=120_000 * CYCLE_NS, timeout_unit="ns")
 async def measured_figures(dut):
     bench = Bench(dut, seed=51)
+    bench.unmeasured_counter_clocks()
     bench.scan.cap_delay = [(2, 2)] * rec.NUM_PARTITIONS
     scenario = figures_scenario()
     await offline.start(bench, scenario)

@@ -64,6 +64,7 @@ async def first_signature_all_partitions(dut, at_speed, patterns):
     per pattern stays within four cycles."""
     assert LENGTH << INTERVAL_LOG == 8 and patterns % (1 << INTERVAL_LOG) == 1
     bench = corner_bench(dut, seed=47 + patterns + 2 * at_speed)
+    bench.unmeasured_counter_clocks()
     # capture-done in the cycle after each request edge, for the earliest compare the controller allows
     bench.scan.cap_delay = [(0, 0)] * rec.NUM_PARTITIONS
     scenario = Scenario()

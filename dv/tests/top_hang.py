@@ -69,6 +69,7 @@ async def select_acknowledge_stuck_high(dut):
     partition = 5
     select_timeout = 64
     bench = corner_bench(dut, seed=41)
+    bench.unmeasured_counter_clocks()
     entry = LbistEntry(partition, patterns=4, length=8, interval_log=0, at_speed=True, retry=True, watchdog=8)
     scenario = Scenario(clksel_timeout=select_timeout)
     scenario.add(entry)
@@ -170,6 +171,7 @@ async def trace_waits_for_aborted_capture(dut):
 async def march_aborted_without_repair(dut, build, seed):
     group = 9
     bench = corner_bench(dut, seed=seed) if build == rec.DEFAULT_BUILD else Bench(dut, seed=seed, build=build)
+    bench.unmeasured_counter_clocks()
     entry = MbistEntry(group, first_macro=0, last_macro=3, address_bits=6, column_bits=2, repair=False,
                        watchdog=1)
     scenario = Scenario(build)
@@ -210,6 +212,7 @@ async def quiesce_loss_in_second_run_shift(dut):
     second run's first failing read."""
     group, number = 13, 2
     bench = corner_bench(dut, seed=56)
+    bench.unmeasured_counter_clocks()
     factories = {(group, number): functools.partial(LateFaultMacro, late=[march.stuck_at(0x30, 5, 1)])}
     bench.memory.factories.update(factories)
     entry = MbistEntry(group, first_macro=0, last_macro=3, address_bits=6, column_bits=2, latency=2, repair=True,
@@ -265,6 +268,7 @@ async def watchdog_in_second_run_shift(dut):
     address_bits, units = 6, 3
     words = 1 << address_bits
     bench = corner_bench(dut, seed=57)
+    bench.unmeasured_counter_clocks()
     # March C- reads every word five times
     factories = {(group, late): functools.partial(SecondRunFaultMacro, late=[march.stuck_at(0x24, 9, 1)],
                                                    after_reads=5 * words)}

@@ -13,6 +13,7 @@ async def leaves_reset_from_random_state(dut):
     """From the random initial state of the seed, the design must reach reset without an
     assertion failure, hold its ports idle in reset, and boot a one-test image."""
     bench = Bench(dut, seed=71)
+    bench.unmeasured_counter_clocks()
     scenario = Scenario(rec.DEFAULT_BUILD)
     scenario.add(MbistEntry(0, last_macro=0, address_bits=2, column_bits=0))
     await offline.start(bench, scenario)

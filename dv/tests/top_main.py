@@ -80,6 +80,7 @@ def trim_check(bench, scenario, entry):
 
 async def run_main(dut, seed, lbist=None, mbist=None, trim_entry=True, fuse_program=False):
     bench = Bench(dut, seed=seed)
+    bench.unmeasured_counter_clocks(oscillator=False)
     bench.osc.jitter = 0.0008
     scenario = main_scenario(trim_entry=trim_entry, lbist=lbist, mbist=mbist)
     scenario.fuse_program = fuse_program

@@ -428,6 +428,7 @@ def reduced_cases():
 async def run_boot(dut, cases, build, seed, label, fuse_words=()):
     started = time.monotonic()
     bench = Bench(dut, seed=seed, build=build)
+    bench.unmeasured_counter_clocks()
     scenario = FaultScenario(cases, build)
     scenario.fuse_words = list(fuse_words)
     await offline.start(bench, scenario)

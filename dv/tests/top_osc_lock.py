@@ -79,6 +79,7 @@ async def offline_trace_lock_timeout(dut):
     before its watchdog, as skipped with cause lock timeout. The trim outputs stay at the fuse
     codes, the lock-timeout fault is set, and the second trace requests the PLL afresh."""
     bench = Bench(dut, seed=71)
+    bench.unmeasured_counter_clocks(oscillator=False)
     bench.pll.mode = "never"
     scenario = lock_scenario()
     first = TraceEntry(window=256, samples=3, watchdog=64)

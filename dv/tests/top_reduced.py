@@ -26,6 +26,7 @@ async def reduced_main_path(dut):
     """Off-line session of the reduced build: no fuse load, no repair chain, no trim outputs
     but the fuse codes, and the option registers read 0 and refuse writes."""
     bench = Bench(dut, seed=61, build=BUILD)
+    bench.unmeasured_counter_clocks()
     scenario = reduced_scenario()
     await offline.start(bench, scenario)
     await offline.wait_boot(bench, 20_000)
@@ -58,6 +59,7 @@ async def reduced_range_checks(dut):
     """Records that need an absent option fail the range check, and the built-in schedule
     holds no trace entry (DR-11)."""
     bench = Bench(dut, seed=62, build=BUILD)
+    bench.unmeasured_counter_clocks()
     scenario = reduced_scenario()
     scenario.configure(bench)
     bootcheck.configure_fallback_memories(bench)

@@ -54,6 +54,7 @@ async def key_faults(bench):
 @cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
 async def registers_and_key_sequence(dut):
     bench = Bench(dut, seed=41)
+    bench.unmeasured_counter_clocks()
     scenario = quiet_scenario()
     scenario.configure(bench)
     await bench.power_on(fuse_trim=scenario.fuse_trim)
@@ -162,6 +163,7 @@ async def pready_cycle(bench, count):
 @cocotb.test(timeout_time=100_000 * CYCLE_NS, timeout_unit="ns")
 async def fault_classes_injection_and_parity(dut):
     bench = Bench(dut, seed=42)
+    bench.unmeasured_counter_clocks()
     scenario = quiet_scenario()
     scenario.fuse_words = []
     scenario.configure(bench)
@@ -257,6 +259,7 @@ async def queue_full_online_session(dut):
     """61 off-line records are left in the queue; an on-line session of eight tests fills it,
     waits while no reservation is free and resumes as records are popped (DR-8)."""
     bench = Bench(dut, seed=43)
+    bench.unmeasured_counter_clocks()
     scenario = queue_scenario()
     await offline.start(bench, scenario, irq=0)
     await offline.wait_boot(bench, 20_000)

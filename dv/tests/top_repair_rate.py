@@ -64,6 +64,7 @@ def split_runs(cycles):
 async def stuck_column_at_line_rate(dut):
     """March C- with repair on a 4,096-word macro with a stuck-at-0 column."""
     bench = Bench(dut, seed=61)
+    bench.unmeasured_counter_clocks()
     entry = MbistEntry(
         GROUP,
         first_macro=0,

@@ -58,6 +58,7 @@ async def core_reset_mid_session(dut):
     partition in reset from the reset until the rerun session ends (DR-4) and reruns the
     session from the boot."""
     bench = Bench(dut, seed=31)
+    bench.unmeasured_counter_clocks()
     scenario = session_scenario()
     await offline.start(bench, scenario)
     await bench.until(
@@ -89,6 +90,7 @@ async def core_reset_mid_boot(dut):
     """A core reset while the flash bursts and the fuse words are in flight: the boot restarts
     from the header and the fuse load from its first word."""
     bench = Bench(dut, seed=36)
+    bench.unmeasured_counter_clocks()
     scenario = session_scenario(patterns=8)
     scenario.fuse_words = [image.fuse_word(MBIST_GROUP * 16 + m, rows=[m]) for m in range(6)]
     bench.fuses.gap = (2, 6)
@@ -112,6 +114,7 @@ async def core_reset_idle_first_access(dut):
     the first cycle after it completes with one wait state, the queue is empty, and the
     partitions are held again until the rerun session ends."""
     bench = Bench(dut, seed=32)
+    bench.unmeasured_counter_clocks()
     scenario = session_scenario(patterns=8)
     await offline.start(bench, scenario)
     await offline.wait_boot(bench, 20_000)
@@ -162,6 +165,7 @@ async def trim_with_domain_reset(dut, domain, seed, cycles):
     fails and the retry runs. A second reset in the retry ends just before its first window
     request, and that measurement must be taken normally, so the retry passes."""
     bench = Bench(dut, seed=seed)
+    bench.unmeasured_counter_clocks(oscillator=False)
     scenario = trim_scenario()
     entry = scenario.entries[0]
     await offline.start(bench, scenario)

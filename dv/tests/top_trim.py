@@ -204,6 +204,7 @@ async def trim_runs(dut, seed, count, first_run=0):
     targets = [rng.randint(990, 1060) for _ in range(count)]
     models = [run_oscillator(seed * 1000 + run) for run in range(count)]
     bench = Bench(dut, seed=seed)
+    bench.unmeasured_counter_clocks(oscillator=False)
     bench.osc = NoisyOscillator(bench, models[0], WINDOW, noise=3, outlier_rate=0.02, seed=seed + 5)
     first_codes = (1 << (trim.COARSE_BITS - 1), trim.FINE_START, FUSE_CODES[2])
     started = []
