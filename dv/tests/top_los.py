@@ -220,6 +220,7 @@ async def procedures(dut, launch, faults):
     partitions. With faults each partition has a transition fault that the model finds where it
     can, and the records follow the model."""
     bench = Bench(dut, seed=61 + 2 * faults + (launch == "zero"))
+    bench.unmeasured_counter_clocks()
     set_launch_mode(bench, launch)
     scenario = los_scenario()
     rng = random.Random(f"procedures {launch} {faults}")
@@ -279,6 +280,7 @@ async def long_chains(dut):
     """Every procedure at chain length 512 with three patterns and the zero-latency launch,
     galois signatures from the port words, and a transition fault on launch-on-shift."""
     bench = Bench(dut, seed=65)
+    bench.unmeasured_counter_clocks()
     set_launch_mode(bench, "zero")
     scenario = los_scenario()
     base = 0
@@ -324,6 +326,7 @@ async def all_partitions_mixed(dut, shape):
     length, interval_log, patterns = ALL_SHAPES[shape]
     assert length << interval_log == rec.MIN_INTERVAL_SHIFTS
     bench = Bench(dut, seed=66)
+    bench.unmeasured_counter_clocks()
     scenario = los_scenario()
     intervals = -(-patterns >> interval_log)
     for partition, (first, count) in enumerate(MIXES):
@@ -394,6 +397,7 @@ async def abort_during_launch_on_shift(dut, cause):
     word stay put through it, and the record carries the cause without a retry."""
     partition = ABORT_PARTITION
     bench = corner_bench(dut, seed=67)
+    bench.unmeasured_counter_clocks()
     online = cause == "quiesce_loss"
     entry = abort_entry(retry=cause in ("lock_loss", "quiesce_loss"), watchdog=2, offline=not online, online=online)
     scenario = los_scenario(quiesce_debounce=8, quiesce_timeout=4)
@@ -494,6 +498,7 @@ async def retried_launch_on_shift(dut):
     from the seed and passes."""
     partition = ABORT_PARTITION
     bench = corner_bench(dut, seed=68)
+    bench.unmeasured_counter_clocks()
     entry = abort_entry(retry=True, watchdog=2)
     scenario = los_scenario()
     scenario.add(entry)
@@ -532,6 +537,7 @@ async def online_launch_on_shift(dut):
     closes as in any on-line session."""
     partition = 9
     bench = corner_bench(dut, seed=69)
+    bench.unmeasured_counter_clocks()
     scenario = los_scenario(quiesce_debounce=8, quiesce_timeout=4)
     first = LbistEntry(partition, seed=0x7A11_0E5D_33C4_9B01, patterns=9, length=3, interval_log=2, sig_base=0,
                        at_speed=True, capture_first=2, capture_count=0, offline=False, online=True)

@@ -167,6 +167,7 @@ async def stuck_channel_offline(dut):
     its group runs as the model says, and the partition stays in reset with its clamps on
     through a later on-line session until the next cold reset."""
     bench = corner_bench(dut, seed=61)
+    bench.unmeasured_counter_clocks()
     scenario = stuck_scenario(online=False)
     bench.scan.hold(PARTITION, HELD_CAPTURE)
     await start(bench, scenario)
@@ -208,6 +209,7 @@ async def stuck_channel_online(dut):
     a second on-line session ends at once with a quiesce timeout, and a cold reset frees the
     partition."""
     bench = corner_bench(dut, seed=62)
+    bench.unmeasured_counter_clocks()
     scenario = stuck_scenario(online=True)
     bench.scan.hold(PARTITION, HELD_CAPTURE)
     await start(bench, scenario)
@@ -278,6 +280,7 @@ async def stuck_channel_skip_priority(dut):
     session an LBIST of the partition alone is skipped as capture stuck without asking for a
     window, so no quiesce request rises and no quiesce-timeout fault is raised."""
     bench = corner_bench(dut, seed=63)
+    bench.unmeasured_counter_clocks()
     scenario = priority_scenario()
     march_cycles = 4 * 10 * (1 << 6)
     assert march_cycles > rec.WDOG_UNIT_CYCLES, "the march would end before its watchdog"
@@ -337,6 +340,7 @@ async def mismatch_then_stuck(dut):
     first boot with every capture-done shows that the run requests that capture before it ends
     with the mismatch."""
     bench = corner_bench(dut, seed=64)
+    bench.unmeasured_counter_clocks()
     scenario = mismatch_scenario()
     entry = scenario.entries[0]
     status, cause, detail = entry.outcome(scenario)
