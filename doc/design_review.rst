@@ -86,8 +86,11 @@ First review
        compared stale signatures.
      - medium
      - An interval must be at least 32 cycles. A compare waits for its
-       signature, and an assertion checks that it never has to.
-     - ``top_review.all_partitions_shortest_interval``, ``tb_resp.compare_waits_for_signature``
+       signature, and an assertion checks that it never has to. The first
+       signature read of a run goes ahead of the other channels' reads,
+       because a run with N below 2^k compares once, after its final
+       unload, about 14 cycles after the start.
+     - ``top_review.all_partitions_shortest_interval``, ``top_first_signature.first_signature_all_partitions``, ``tb_resp.compare_waits_for_signature``, ``tb_resp.first_signature_in_time``
    * - DR-10
      - Fuse repair in the collars was cleared by the partition's scan and
        resets and never reloaded.

@@ -88,23 +88,24 @@ runs the long forms of two top-level tests whose short forms run in `make
 test`. `make synth`, `make synth-<unit>`, `make pnr` and `make
 fault-coverage` run outside CI.
 
-## Release 1.0
+## Release status
 
-This is release 1.0 of Mirach-BIST. It contains every feature of the
-requirements in both builds, and `KNOWN_ISSUES.md` lists no known data
-corruption or hang. Not every sign-off item of a release is met, and
-`KNOWN_ISSUES.md` says why:
+Release 1.0 contained every feature of the requirements' first part. Since
+then launch-on-shift transition patterns with programmable capture have
+been added, a stuck capture channel ends every later LBIST of its partition
+as skipped, and corrupt fuse words are dropped with a fault. The later
+features of the requirements other than launch-on-shift are not built.
+`KNOWN_ISSUES.md` lists no known data corruption or hang. Not every
+sign-off item of a release is met, and `KNOWN_ISSUES.md` says why:
 
-- `make pnr` has completed on `mbst_fault`, `mbst_osc`, `mbst_part`,
-  `mbst_regs` and `mbst_clk` at full size, and on `mbst_boot` at the
-  revision before its CRC state reset. The layouts of `mbst_march` (4
-  groups, 2 engines, 72-bit data) and `mbst_bira` (4 groups, 2 engines)
-  met timing after global routing but did not finish detailed routing.
-  `mbst_sched`, `mbst_prpg` (20% core) and `mbst_resp` (2 partitions) have
-  not been laid out with the present constraints.
-- `make synth`, `make gate` and `make fault-coverage` ran on earlier
-  revisions of the RTL, before the oscillator, clock-select, march-abort,
-  repair-outcome and scheduler fixes of this release.
+- `make pnr` has completed on `mbst_march` (2 groups, 2 engines, 72-bit
+  data, 25% core) on the present RTL, and earlier on `mbst_fault`,
+  `mbst_osc`, `mbst_part`, `mbst_regs` and `mbst_clk` at full size, the
+  last two before the launch-on-shift changes. `mbst_bira` did not finish
+  detailed routing in two attempts. `mbst_sched`, `mbst_prpg`, `mbst_resp`
+  and `mbst_boot` have no completed layout of the present RTL.
+- `make synth`, `make fault-coverage` and `make gate` ran on the present
+  RTL.
 
 ## Measured results
 
@@ -123,13 +124,13 @@ by a run that is not listed.
 | March C- at the top level, N = 4,096, read latency 1 / 2 / 3, first access to last read data | at most 10N + 32 | 10N + 1 / 2 / 3 | `make test` (top_figures) |
 | March C- with repair, N = 4,096, one stuck-at column (3 CAM writes), start to last read data | at most 10N + 32 + 16 per CAM write | 10N + 6 | `make test` (dv/unit/bira, bira_rate) |
 | The same at the top level, first access to last read data, first / verifying run | at most 10N + 80 / 10N + 32 | 10N + 1 / 10N + 1 | `make test` (top_repair_rate) |
-| Stuck-at coverage with 16,384 PRPG patterns, full scan, `mbst_march` / `mbst_sched` | at least 90% | 95.63% / 96.60% | `make fault-coverage` |
+| Stuck-at coverage with 16,384 PRPG patterns, full scan, `mbst_march` / `mbst_sched` | at least 90% | 95.46% / 96.17% on the present RTL | `make fault-coverage` |
 | Line / branch coverage of the RTL, every test of both builds merged | at least 90% / 90% | 97.52% / 97.68%, 65 of 65 cover points hit | `make coverage` |
 | Formal proofs | pass, bounded depths stated | every task passes: result queue, its pop path through `mbst_regs`, slot watchdog, capture channel, partition channel and partition unit unbounded; scheduler bounded at 15 cycles at full size (14 for the record properties) and 22 cycles on a reduced package, which includes one complete retry | `make formal` |
-| Mutants, one-line RTL faults | 30, at most 2 waived | 26 killed, 4 proved equivalent with eqy, none waived | `make mutants` |
+| Mutants, one-line RTL faults | 30, at most 2 waived, and rows added on the lines of each later feature | 40 rows (30 of release 1.0 and 10 on the launch-on-shift lines): 34 killed, 6 proved equivalent with eqy, none waived | `make mutants` |
 | `make test` wall time, 8 workers | about 10 minutes | 33 min 20 s for 269 items (266 passed, 3 slow forms skipped) in the last `.ci/run`, on a machine shared with two layouts; 6 min 6 s for 239 items on a quieter machine earlier | `make test` |
 | `.ci/run` wall time | about 30 minutes | 66 min 22 s on a machine shared with two layouts (test 33 min 20 s); 1,786 s on a quieter machine earlier | `.ci/run` |
-| Worst setup slack before placement, slow corner, 2.5 ns, per unit | at least 0 | 334.6 ps (`mbst_bira`) to 1,995.2 ps (`mbst_fault`), every unit positive | `make synth` |
+| Worst setup slack before placement, slow corner, 2.5 ns, per unit | at least 0 | 398.5 ps (`mbst_bira`) to 1,995.2 ps (`mbst_fault`), every unit positive, on the present RTL | `make synth` |
 | Gate-level netlist from X: control outputs known after reset, bypass boot and ID read | pass | both pass on the netlist of an earlier revision, control outputs known from the second core cycle of reset | `make gate` |
 | Layout at 2.5 ns: nets routed, no router DRC violation, setup and hold at slow and fast corners | every unit | every net routed, no DRC violation, setup and hold met at both corners on the six units above; `mbst_march` and `mbst_bira` stopped in detailed routing (setup slack after global routing 865.4 ps and 484.2 ps); three units not laid out | `make pnr` |
 

@@ -191,143 +191,90 @@ classes are printed.
 
 ## Results
 
-The last `make synth` of the whole default design ran on revision 9ae4222,
-with the boot CRC state reset. Its Yosys runs took 835 seconds with
-`SYN_JOBS=3` on 8 cores shared with a layout and other work. The design has
-632,687 cells, of which 89,759 are flops, and 92,402.9 µm² of cell and macro
-area. Every unit meets setup at the slow corner and 2.5 ns with zero total
-negative slack, and every hold check passes with ideal clocks (worst 47.3 ps,
-at an address pin of the signature RAM macro of `mbst_resp`).
+The last `make synth` of the whole default design ran on the present RTL,
+with launch-on-shift, the stuck capture channel and the fuse word checks.
+Its Yosys runs took 2,040 seconds with `SYN_JOBS=2` on 8 cores shared with
+a layout, formal runs and tests. The design has 635,889 cells, of which
+90,532 are flops, and 92,926.8 µm² of cell and macro area. Every unit meets
+setup at the slow corner and 2.5 ns with zero total negative slack, and every
+hold check passes with ideal clocks (worst 47.3 ps, at an address pin of the
+signature RAM macro of `mbst_resp`). The paths to the top-level outputs have
+1,642.2 ps of slack.
 
 | Unit | Cells | Flops | Area (µm²) | Worst setup slack (ps) |
 |---|---|---|---|---|
-| `mbst_regs` | 3,785 | 698 | 1,018.6 | 1,152.2 |
-| `mbst_boot` | 14,973 | 3,255 | 2,350.4 | 932.3 |
-| `mbst_sched` | 31,665 | 5,436 | 7,593.7 | 1,059.9 |
+| `mbst_regs` | 3,846 | 698 | 1,023.0 | 1,164.5 |
+| `mbst_boot` | 15,092 | 3,301 | 2,375.9 | 925.7 |
+| `mbst_sched` | 31,975 | 5,468 | 7,624.6 | 1,087.3 |
 | `mbst_fault` | 4,663 | 747 | 654.0 | 1,995.2 |
-| `mbst_part` | 6,762 | 1,153 | 963.9 | 1,520.6 |
-| `mbst_clk` | 2,449 | 549 | 378.1 | 1,526.2 |
-| `mbst_prpg` | 30,974 | 5,744 | 4,656.9 | 1,909.6 |
-| `mbst_resp` | 137,493 | 17,802 | 19,591.8 | 1,410.4 |
-| `mbst_march` | 207,206 | 33,497 | 28,796.1 | 803.6 |
-| `mbst_bira` | 184,599 | 19,531 | 25,224.5 | 334.6 |
-| `mbst_osc` | 8,118 | 1,347 | 1,174.9 | 1,021.5 |
+| `mbst_part` | 6,733 | 1,153 | 960.9 | 1,499.5 |
+| `mbst_clk` | 2,726 | 628 | 427.3 | 1,522.7 |
+| `mbst_prpg` | 32,144 | 6,208 | 4,932.3 | 1,764.4 |
+| `mbst_resp` | 137,754 | 17,834 | 19,625.8 | 1,230.9 |
+| `mbst_march` | 208,221 | 33,641 | 28,937.2 | 810.5 |
+| `mbst_bira` | 184,498 | 19,504 | 25,180.6 | 398.5 |
+| `mbst_osc` | 8,237 | 1,350 | 1,185.2 | 1,037.7 |
 
-The paths to the top-level outputs have 1,642.2 ps of slack. The reset of the
-boot CRC state added 106 cells to `mbst_boot`, and its worst path now ends at
-that register (`u_crc.state_r[19]`). `mbst_sched` grew
-by the flops of the first-run detail store, which the RAM wrapper builds from
-flops at its size. An earlier run, before the repair unit was pipelined, gave
--1,871.8 ps in `mbst_bira` on the paths from the fuse word register through
-the CRC check into the fuse program state (`g_repair.u_fuse`) and from the
-spare allocation into `new_columns_r` of the engines.
+The units changed by launch-on-shift were also timed alone with `make
+synth-<unit>` on the same RTL before the scheduler and repair changes were
+merged, with their ports constrained like top-level ports: `mbst_prpg`
+1,107.1 ps, `mbst_clk` 729.8 ps, `mbst_boot` 925.7 ps and `mbst_regs`
+1,081.9 ps of setup slack. An earlier run, before the repair unit was
+pipelined, gave -1,871.8 ps in `mbst_bira`, which the registered fuse CRC,
+the registered program clears and the pipelined allocator removed.
 
-The fuse CRC is now a parity tree per bit with its result registered before
-the write request, the engines' program clears are registered in the fuse
-unit, and the allocator is pipelined with registered outputs. With the
-line-rate fault capture also in place, `make synth-bira` gives the figures
-below (Yosys took 701 seconds). Every endpoint meets setup, and the total
-negative slack is zero.
+Layouts were run with `make pnr PNR_UNITS=<unit>`, one unit at a time on a
+machine shared with test runs and synthesis, so the run times are wall-clock
+figures of a loaded machine. Each finished unit routes every net with no DRC
+violation and meets setup and hold at both corners.
 
-| Cells | Flops | Area (µm²) | Setup, flops (ps) | Setup, inputs (ps) | Setup, outputs (ps) | Hold (ps) |
-|---|---|---|---|---|---|---|
-| 185,033 | 19,531 | 25,284.0 | 424.5 | 1,386.9 | 1,642.2 | 47.9 |
+| Unit | RTL | Run time | Nets | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
+|---|---|---|---|---|---|---|---|
+| `mbst_march`, 2 groups, 2 engines, 72-bit data, 25% core | present | 83 min | 33,240 | 783.9 | 64.5 | 1,318.5 | 32.1 |
+| `mbst_regs` | before the capture table registers | 46 min | 5,902 | 1,008.1 | 0.7 | 1,375.0 | 5.4 |
+| `mbst_clk` | before launch-on-shift | 73 min | 3,036 | 1,311.4 | 10.3 | 1,564.4 | 47.1 |
+| `mbst_fault`, 50 ps minimum input delay | present | 17 min | 5,393 | 1,250.1 | 10.8 | 1,514.5 | 24.8 |
+| `mbst_osc`, 50 ps minimum input delay | before the trace's lock-loss handling | 34 min | 10,195 | 1,234.5 | 14.0 | 1,506.8 | 19.4 |
+| `mbst_part`, 50 ps minimum input delay | present | 34 min | 7,414 | 1,014.1 | 15.5 | 1,418.9 | 19.5 |
+| `mbst_boot`, 50 ps minimum input delay | before its CRC state reset | 44 min | 17,781 | 1,125.9 | 69.2 | 1,542.1 | 38.9 |
 
-The three worst paths start at the round-robin pointer of the repair RAM
-arbiter (`g_repair.last_r`) and pass through an engine's commit into the
-pending program requests of the fuse unit.
+`mbst_march` at 2 groups has 32,369 cells and a design area of 4,705 µm² on
+a 17,661 µm² core. Its first detailed routing pass left 8,701 violations,
+mostly end-of-line keep-out and spacing on M2, which the optimization passes
+removed, and the router peaked at 13.7 GB. The earlier attempt at 4 groups
+on a 40% core was killed for lack of memory at 12.8 GB in the first
+optimization pass.
 
-| Endpoint | Arrival (ps) | Slack (ps) |
-|---|---|---|
-| `g_repair.u_fuse.pending_r[220]` | 2,067.1 | 424.5 |
-| `g_repair.u_fuse.pending_r[236]` | 2,067.1 | 424.5 |
-| `g_repair.u_fuse.pending_r[92]` | 2,066.0 | 425.6 |
+`mbst_bira` did not complete in two attempts. The first, at 4 groups and
+2 engines on a 40% core (38,137 cells then), stopped in detailed routing
+with 4,417 violations at 40% of the first pass. The second, at 2 groups and
+2 engines on a 25% core, has 63,074 cells with the fuse word checks, passed
+placement, clock tree synthesis and global routing with 569.6 ps of setup
+slack at the slow corner with estimated parasitics, and reached 15,559
+violations at 80% of the first detailed routing pass at 20.6 GB. It was
+stopped there, because the machine had 1 GB of memory left. `mbst_sched`,
+`mbst_prpg` (20% core, for its 5,708 ports) and `mbst_resp` (2 partitions)
+have no completed layout.
 
-The worst paths into other registers have these slacks: the registered
-clears 444.4 ps, the CAM 527.8 ps, `new_columns_r` 627.9 ps, the fuse program
-state 810.7 ps, the fuse CRC check 1,655.4 ps and the allocator 1,678.2 ps.
-
-After the clock-select change of this release, `make synth-clk` gives
-2,503 cells, 564 flops and 387.3 µm² for `mbst_clk`, with 1,189.9 ps of
-setup slack and 87.8 ps of hold slack with the unit as the top. The other
-units changed since the full `make synth` run (`mbst_osc`, `mbst_march`,
-`mbst_bira` and `mbst_sched`) have not been synthesized again.
-
-Layouts were run with `make pnr PNR_UNITS=<units>`, up to three units at a
-time on a machine shared with test runs, so the run times are wall-clock
-figures of a loaded machine. Each finished unit routes every net with no
-DRC violation and meets setup and hold at both corners. `mbst_fault`,
-`mbst_osc` and `mbst_part` were laid out with the earlier minimum input
-delay of 50 ps, which only makes their input hold checks harder. The RTL of
-`mbst_fault` and `mbst_part` has not changed since, while `mbst_osc` has
-since gained the trace's lock-loss handling. The `mbst_boot` row is from the
-revision before the CRC state register of `mbst_boot_crc` was given a reset,
-also with 50 ps, and a layout of the present `mbst_boot` was still in
-detailed routing when these figures were written. The `mbst_regs` and
-`mbst_clk` rows are from the present constraints and RTL.
-
-| Unit | Run time | Nets | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
-|---|---|---|---|---|---|---|
-| `mbst_fault` | 17 min | 5,393 | 1,250.1 | 10.8 | 1,514.5 | 24.8 |
-| `mbst_osc` | 34 min | 10,195 | 1,234.5 | 14.0 | 1,506.8 | 19.4 |
-| `mbst_part` | 34 min | 7,414 | 1,014.1 | 15.5 | 1,418.9 | 19.5 |
-| `mbst_regs` | 46 min | 5,902 | 1,008.1 | 0.7 | 1,375.0 | 5.4 |
-| `mbst_clk` | 73 min | 3,036 | 1,311.4 | 10.3 | 1,564.4 | 47.1 |
-| `mbst_boot`, before its CRC state reset, 50 ps | 44 min | 17,781 | 1,125.9 | 69.2 | 1,542.1 | 38.9 |
-
-Two layouts at reduced size did not complete. Both passed placement, clock
-tree synthesis with hold repair and global routing, and at global routing
-the timing, with estimated parasitics at the slow corner, was met.
-
-| Unit | Layout size | Area, utilization | Setup WC after global routing (ps) | Stopped in |
-|---|---|---|---|---|
-| `mbst_march` | 4 groups, 2 engines, 72-bit data | 4,850 µm², 43% | 865.4, no hold violation | detailed routing, killed for lack of memory after 79 minutes at 12.8 GB, 7,088 violations left in the first optimization pass |
-| `mbst_bira` | 4 groups, 2 engines | 8,512 µm², 43% | 484.2, no hold violation | detailed routing, stopped after 40 minutes with 4,417 violations at 40% of the first pass, to free memory for other runs |
-
-Both stopped in detailed routing with thousands of violations at the 40%
-core utilization of `config.mk`, while their timing after global routing
-was met. `mbst_sched` was still being placed, and `mbst_prpg` (on a 20% core,
-because its 5,708 ports need the perimeter) and `mbst_resp` (2 partitions)
-have not been laid out. An earlier `mbst_resp` run with the 50 ps minimum
-input delay stopped in clock tree synthesis on input hold at the buffer
-limit, and an earlier `mbst_prpg` run on a 40% core stopped in pin placement.
-
-`make gate` was run on the netlist of that `make synth` run. The Icarus
-compile took 85 seconds and the two tests 261 seconds of simulation.
-
-| Test | Result |
-|---|---|
-| `outputs_known_after_reset` | passed, every control output known from the second core cycle in reset and 64 cycles after release |
-| `bypass_boot_and_id` | passed, boot seen done at cycle 31 of the testbench, test ended at cycle 1,041 (4.6 cycles per second) |
-
-At the end of the reset the data outputs `o_araddr` (29 bits), `o_arlen`,
-`o_fuse_prog_data` and `o_scan_in` are X, and 64 cycles after the release
-`o_fuse_prog_data` and `o_scan_in` still are. Their registers have no reset
-and are written before their qualifier is asserted. The fuse unit loads
-`prog_data_r` from the repair RAM before it raises `o_fuse_prog_valid`, and a
-PRPG channel loads its seed into `prpg_r` at the start of a test, before
-`scan_in_r` is shifted out.
-
-A run with flops that start at random values, as the RTL tests do, was tried
-with a behavioural flop model on an earlier netlist, but Icarus did not finish
-compiling it within 20 minutes.
-
-`make fault-coverage` took 5 to 7 minutes on 8 cores over four runs, so it is
-not part of `make test`. The gate counts are kyupy's, after it splits each
-`ANDNOT` and `ORNOT` cell into an inverter and a gate.
+`make fault-coverage` ran on the present RTL, one unit at a time with
+`--jobs 2` on a machine shared with a layout and tests: about 9 minutes for
+`mbst_march` and 2.5 minutes for `mbst_sched`. It is not part of `make
+test`. The gate counts are kyupy's, after it splits each `ANDNOT` and
+`ORNOT` cell into an inverter and a gate.
 
 | Unit | Simulated gates | Flops | Collapsed faults | Detected | Coverage |
 |---|---|---|---|---|---|
-| `mbst_march` | 135,068 | 11,329 | 414,004 | 395,919 | 95.63% |
-| `mbst_sched` | 27,152 | 2,745 | 74,600 | 72,066 | 96.60% |
+| `mbst_march` | 135,649 | 11,337 | 414,936 | 396,118 | 95.46% |
+| `mbst_sched` | 27,670 | 2,777 | 75,740 | 72,840 | 96.17% |
 
-The last run took about 28 minutes on a heavily shared machine. Both units meet
-the 90% target. The largest class left in `mbst_sched` lies behind the
-candidate verdicts of `u_eval` (`ready_r`), followed by the per-slot
-registers written at a start (`weight_r`, `slot_entry`), because a start
-reaches one given slot in few patterns.
+Both units meet the 90% target. The largest class left in `mbst_sched` lies
+behind the candidate verdicts of `u_eval` (`ready_r`, 825 faults), followed
+by the record push and the per-slot registers written at a start
+(`weight_r`, `slot_entry`), because a start reaches one given slot in few
+patterns.
 
 The largest class in `mbst_march` lies in the cone of the lowest-failing-bit
-encoders of the compare pipelines (`fail_low_bit`). A priority encoder over
-144 bits tells its upper positions apart only when every lower bit of the
-compare vector is zero, and a random vector almost always has a low bit set.
+encoders of the compare pipelines (`fail_low_bit`, 8,571 not propagated and
+3,232 never driven to 0). A priority encoder over 144 bits tells its upper
+positions apart only when every lower bit of the compare vector is zero,
+and a random vector almost always has a low bit set.
