@@ -136,7 +136,18 @@ applies the chain's X-mask and the range-mask entries for the current
 response, compacts 128 bits to 64 and steps the MISR. Each channel
 prefetches its next interval's signature from the shared signature RAM
 through a round-robin read port, so the compare at an interval end finds it
-waiting. Interval compares end the test at the first mismatch.
+waiting. The first signature read of a run goes ahead of the other
+channels' reads. Interval compares end the test at the first mismatch.
+
+At run start the sequencer latches the up to four capture procedures of
+the test from the capture table, which ``mbst_boot`` holds and loads from
+flash, and steps through them pattern by pattern. A launch-on-shift pattern
+gives one strobe less and places the word of its last shift on the scan
+inputs with the capture request, so the partition's clock controller
+performs the launch shift. The capture channel of ``mbst_clk`` carries the
+pulse mask and launch mode to the ports and marks the cycle whose edge
+raises the request, and the response channel samples the launch bit on
+that edge as the last word of the previous response.
 
 MBIST and repair
 ----------------

@@ -4,25 +4,24 @@ Each line is a failing test, a missed or unmeasured target, a feature not
 yet built, or a weakness found by review, with its reason.
 
 - Long forms outside `make test`: `top_fallback.fallback_fails_faulty_group` (DR-1) and `top_review.fallback_trace_requests_pll` (SR-3) march all 16 groups of 4,096-word macros and run only with `make test-slow`. Their short forms run in `make test`. The long forms were not rerun after the top-level environment was made faster.
-- Simulation speed: the Verilator model runs at about 900 cycles per CPU second with all four clocks, most of it in logic driven by the inputs, which Verilator evaluates again at every clock edge. The environment adds under 10%.
+- Simulation speed: the Verilator model runs at about 900 cycles per CPU second with all four clocks, most of it in logic driven by the inputs, which Verilator evaluates again at every clock edge. The environment adds under 10%. Tests that measure neither counter clock run the oscillator at 25 MHz and the PLL observation clock at 50 MHz (`Bench.unmeasured_counter_clocks`), which raised the idle simulation speed by about half; `top_fuse`, `top_fuse_words` and `top_random` do not use it yet.
 - Undriven nets: Yosys `read_slang` ties undriven nets to x, so `make elab` cannot see them. They are caught by `make lint` (Verilator UNDRIVEN and the slang checks in `rtl/lint/slang.f`).
 - Formal depth: the scheduler proof is bounded, at 15 cycles from reset at full size (14 for the record properties), and at 22 cycles on a reduced package (4 partitions, 2 engines, 16 entries) with one entry per session, no clock or quiesce events and an unpopped queue, which includes one complete retry. Deferred and cancelled retries, and retries beside other entries, are covered by simulation only. The capture channel is proved at a small timeout and the partition unit at 2 partitions.
 - Repair throughput: a failing read that writes the fault CAM holds the fail queue for up to 9 cycles, plus 5 for the first read of a macro, and the repair RAM port can add up to 24 cycles under contention, which no test covers. Reads that change nothing in the CAM are taken one per cycle.
 - First-run detail of the scheduler: the detail kept between the runs of a retried test is a 25 by 96 RAM that the wrapper builds from about 2,400 flops.
 - Port monitors: the oscillator unit's weight counts only in cycles where the trim codes change, and a trace is not seen at the ports. An MBIST counts at the lowest weight its session gives the group.
-- Random regression: `top_random` runs six base seeds and four seeds with PLL events on the default build, and three seeds on the reduced build. No lock loss is drawn while a trace measures its PLL windows (`top_trace` covers it directed), and no quiesce loss and clock event meet in one on-line session. An at-speed LBIST that starts or ends within 32 cycles of a clock event may end either way, and the check accepts both records. The fault of a late loss next to the release of the clock select may or may not be set.
+- Random regression: `top_random` runs six base seeds and four seeds with PLL events on the default build, and three seeds on the reduced build. No lock loss is drawn while a trace measures its PLL windows (`top_trace` covers it directed), and no quiesce loss and clock event meet in one on-line session. An at-speed LBIST that starts or ends within 32 cycles of a clock event may end either way, and the check accepts both records. The fault of a late loss next to the release of the clock select may or may not be set. Transition faults and capture procedures are drawn on the default build only.
 - Memory fault classes at the top: the 252 cases of `top_memory_faults` run on the default build with fuse programming off. The 51 cases of one boot, which cover every class, also run on the reduced build with repair cleared. With fuse programming on, `top_fuse` runs all 36 variants of the SRAM model's fault classes, three to a group on 32- and 64-word macros, not every placement.
 - Fuse row check: the fuse unit knows only the build's largest macro, so a valid spare row past a smaller macro's words is loaded, takes a spare row and never matches a used address (specified under Repair word). The check of row bits at or above `MEM_ADDR_WIDTH` cannot fire in the default build; it is tested only by the unit test `tb_bira_narrow` on 1,024-word macros, and its cover point `cp_fuse_reject_row` is excluded. A top-level build with fewer address bits was not made (Verilator reports width warnings in the march unit at that width, which were not looked into).
 - Fuse load during a RAM upset: a stored word that reads back with bad parity during the fuse load raises the parity fault and counts as no word, so the next word for that macro loads as if it were the first. Found by reading, no test.
-- Layout (`make pnr`): the layouts of `mbst_march` (4 groups, 2 engines, 72-bit data) and `mbst_bira` (4 groups, 2 engines) did not complete. Both met timing after global routing (865.4 ps and 484.2 ps of setup slack at the slow corner, no hold violation) and stopped in detailed routing with thousands of violations at 40% core utilization, `mbst_march` killed for lack of memory at 12.8 GB and `mbst_bira` stopped to free memory. A second attempt at lower utilization has not been run. `mbst_boot` was laid out on the revision before its CRC state reset (it met every check), and the layout of the present `mbst_boot` was still routing at the end of the session. `mbst_sched` was still being placed, and `mbst_prpg` and `mbst_resp` have not been laid out with the present constraints. `mbst_clk` and `mbst_regs` are laid out on the present RTL and constraints and meet every check. `mbst_osc` was laid out before the trace's lock-loss handling was added. `mbst_fault`, `mbst_osc` and `mbst_part` were laid out with the earlier minimum input delay of 50 ps.
-- Gate-level check: `make gate` runs two tests from an all-X start (reset to known control outputs, and a bypass boot with ID and BUILD reads), on the netlist of the revision named in the synthesis notes. It covers no test session and no run with random flop start values. `o_fuse_prog_data` and `o_scan_in` stay X until first written, because their registers have no reset and are written before their valid or enable output is raised.
+- Layout (`make pnr`): on the present RTL only `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) has a completed layout, which meets every check. `mbst_bira` did not complete in two attempts: at 4 groups and 2 engines on a 40% core it stopped with 4,417 detailed routing violations, and at 2 groups and 2 engines on a 25% core (63,074 cells, 569.6 ps of setup slack after global routing) it reached 15,559 violations at 80% of the first detailed routing pass at 20.6 GB and was stopped for lack of memory. A smaller size (one engine, or a narrower data path) has not been tried. `mbst_sched` was being laid out at the end of the session. `mbst_prpg`, `mbst_resp` and `mbst_boot` have no layout of the present RTL, and `mbst_clk` and `mbst_regs` were laid out before the launch-on-shift changes (both met every check then). `mbst_fault` and `mbst_part` were laid out on their present RTL but with the earlier minimum input delay of 50 ps, and `mbst_osc` before the trace's lock-loss handling.
+- Gate-level check: `make gate` runs two tests from an all-X start (reset to known control outputs, and a bypass boot with ID and BUILD reads), on the netlist of the present RTL. It covers no test session and no run with random flop start values. `o_fuse_prog_data` and `o_scan_in` stay X until first written, because their registers have no reset and are written before their valid or enable output is raised.
 - Output hold: the minimum output delay of zero leaves out the receiving flop's clock insertion, so the reported output hold slack is optimistic by that amount.
 - Response testbench constant: `tb_resp` keeps the shift strobe period of four cycles as a local number, because the package has no constant for it.
 - eqy proofs of the equivalent mutants (m04, m13, m19, m24, m36, m37, configs in `formal/eqy/`) are not rerun by CI. m24 was proved again after its file changed for the capture table registers, and m36 and m37 were proved on the present RTL; the files of m04, m13 and m19 have not changed since their proofs.
 - The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its first four runs run in `make test` as `test_top_trim_short`.
 - LBIST verdict next to a lock loss: an at-speed LBIST that reports its own mismatch a few cycles after a lock loss is recorded as fail with cause mismatch and retried. The LBIST section of the interface specification keeps a mismatch found while a capture is in flight over a later abort, and `top_review.capture_done_never_comes` and `completions_meet_watchdog` rely on that. Whether the mismatch was found before the loss is not told apart. Found by reading and one exploratory run, no test kept.
 - CI time on a shared machine: the last `.ci/run` took 66 min 22 s, with `make test` at 33 min 20 s, while two layouts ran on the same 8 cores. The aims are about 10 minutes for `make test` and half an hour for the whole run. On a quieter machine `make test` took 6 min 6 s and the whole run 1,786 s.
-- Figures of earlier revisions: `make synth`, `make gate` and `make fault-coverage` were last run before the oscillator's lock-loss handling, the clock-select timer, the march engine's abort during the closing chain shift, the repair-outcome bit of the fail stream and the scheduler's reservation recovery were added, so their figures are of earlier revisions of `mbst_osc`, `mbst_clk`, `mbst_march`, `mbst_bira` and `mbst_sched`.
 - Launch-on-shift first pattern: the launch of a test's first pattern in launch-on-shift mode starts from what the chains held before the test, so the transition it launches depends on earlier activity (specified under LBIST). The model predicts every run from the partition state it is given and does not carry the chain content of one run into the next, so the top-level tests start partitions with transition faults from the model's own state, and `top_random` never starts a test with a launch-on-shift pattern on a partition with transition faults.
 - Partition model: the testbench keeps one chain length per partition model, so a partition whose tests use different chain lengths is not exercised with transition faults at the top.
 - Later work of the requirements not yet built: LFSR reseeding from stored seeds, JTAG access, MBIST for two-port register files and TCAMs, and failing-pattern scan dumps over AXI writes.
