@@ -159,24 +159,24 @@ class ScanBank:
         self.bench.start_task(self._watch_scan_in())
 
     async def _watch_scan_in(self):
-        """Cycle of the last change of each partition's scan-in word."""
+        """Cycle of the last change of each partition's scan-in word.
+
+        The words are compared as bit strings, because a gate-level netlist leaves them unknown
+        until a test first writes them."""
         handle = self.dut.o_scan_in
-        read = reader(handle)
+        raw = handle._handle
         width = rec.NUM_CHAINS
-        mask = (1 << width) - 1
-        previous = read()
+        total = len(handle)
+        slices = [slice(total - (partition + 1) * width, total - partition * width) for partition in range(total // width)]
+        previous = raw.get_signal_val_binstr()
         while True:
             await ValueChange(handle)
-            value = read()
-            changed = value ^ previous
-            previous = value
+            value = raw.get_signal_val_binstr()
             cycle = self.bench.sample_cycle()
-            partition = 0
-            while changed:
-                if changed & mask:
+            for partition, bits in enumerate(slices):
+                if value[bits] != previous[bits]:
                     self.scan_in_changed[partition] = cycle
-                changed >>= width
-                partition += 1
+            previous = value
 
     def record_words(self, partition):
         """Keep the scan-in and scan-out words of every shift and launch of a partition."""

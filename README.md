@@ -125,8 +125,8 @@ by a run that is not listed.
 | March C- with repair, N = 4,096, one stuck-at column (3 CAM writes), start to last read data | at most 10N + 32 + 16 per CAM write | 10N + 6 | `make test` (dv/unit/bira, bira_rate) |
 | The same at the top level, first access to last read data, first / verifying run | at most 10N + 80 / 10N + 32 | 10N + 1 / 10N + 1 | `make test` (top_repair_rate) |
 | Stuck-at coverage with 16,384 PRPG patterns, full scan, `mbst_march` / `mbst_sched` | at least 90% | 95.46% / 96.17% on the present RTL | `make fault-coverage` |
-| Line / branch coverage of the RTL, every test of both builds merged | at least 90% / 90% | 97.52% / 97.68%, 65 of 65 cover points hit | `make coverage` |
-| Formal proofs | pass, bounded depths stated | every task passes: result queue, its pop path through `mbst_regs`, slot watchdog, capture channel, partition channel and partition unit unbounded; scheduler bounded at 15 cycles at full size (14 for the record properties) and 22 cycles on a reduced package, which includes one complete retry | `make formal` |
+| Line / branch coverage of the RTL, every test of both builds merged | at least 90% / 90% | 97.45% / 97.54%, 80 of 80 cover points hit or excluded (one exclusion, with its reason) | `make coverage` |
+| Formal proofs | pass, bounded depths stated | every task passes in 309 s: result queue, its pop path through `mbst_regs`, slot watchdog, capture channel with its launch-on-shift request, partition channel and partition unit unbounded; scheduler bounded at 15 cycles at full size (14 for the record properties) and 22 cycles on a reduced package, which includes one complete retry | `make formal` |
 | Mutants, one-line RTL faults | 30, at most 2 waived, and rows added on the lines of each later feature | 40 rows (30 of release 1.0 and 10 on the launch-on-shift lines): 34 killed, 6 proved equivalent with eqy, none waived | `make mutants` |
 | `make test` wall time, 8 workers | about 10 minutes | 33 min 20 s for 269 items (266 passed, 3 slow forms skipped) in the last `.ci/run`, on a machine shared with two layouts; 6 min 6 s for 239 items on a quieter machine earlier | `make test` |
 | `.ci/run` wall time | about 30 minutes | 66 min 22 s on a machine shared with two layouts (test 33 min 20 s); 1,786 s on a quieter machine earlier | `.ci/run` |
