@@ -413,6 +413,17 @@ def at_speed_lane(partition, patterns, chain_length, first, count, **options):
                 count=count, **options)
 
 
+async def run_lanes(dut, lanes):
+    """Runs lanes together on the mixed capture table and checks each; returns their overheads."""
+    bench = Bench(dut)
+    await bench.reset()
+    bench.table = TABLE_MIXED
+    for lane in lanes:
+        bench.start(lane)
+    await bench.run_until_done()
+    return [lane.check_run() for lane in lanes]
+
+
 @cocotb.test()
 async def short_lbist(dut):
     """Chain length 5, 3 patterns of the reset table: scan-in stream strobe by strobe, spacing and
@@ -430,29 +441,18 @@ async def short_lbist(dut):
 @cocotb.test()
 async def launch_on_shift(dut):
     """Launch-on-shift patterns only, from one pulse to four, down to a chain of one flop."""
-    bench = Bench(dut)
-    await bench.reset()
-    bench.table = TABLE_MIXED
-    lanes = [
+    await run_lanes(dut, [
         at_speed_lane(0, 6, 1, first=2, count=1),
         at_speed_lane(4, 5, 2, first=3, count=1, ack_delay=(1, 1)),
         at_speed_lane(8, 4, 6, first=5, count=1),
         at_speed_lane(12, 5, 3, first=7, count=1, ack_delay=(1, 2)),
-    ]
-    for lane in lanes:
-        bench.start(lane)
-    await bench.run_until_done()
-    for lane in lanes:
-        lane.check_run()
+    ])
 
 
 @cocotb.test()
 async def mixed_procedures(dut):
     """Tests that step through two to four table entries of both launch modes, with gapped masks."""
-    bench = Bench(dut)
-    await bench.reset()
-    bench.table = TABLE_MIXED
-    lanes = [
+    await run_lanes(dut, [
         at_speed_lane(1, 9, 1, first=0, count=4),
         at_speed_lane(3, 7, 2, first=2, count=4, ack_delay=(1, 1)),
         at_speed_lane(5, 6, 5, first=4, count=4),
@@ -460,20 +460,12 @@ async def mixed_procedures(dut):
         at_speed_lane(9, 4, 4, first=1, count=3, ack_delay=(1, 3)),
         loc_lane(11, 4, 2, first=0, count=2),
         loc_lane(13, 3, 1, first=4, count=1),
-    ]
-    for lane in lanes:
-        bench.start(lane)
-    await bench.run_until_done()
-    for lane in lanes:
-        lane.check_run()
+    ])
 
 
 @cocotb.test()
 async def overhead_by_procedure(dut):
     """Per-pattern overhead of launch-on-capture, launch-on-shift and mixed tests at L = 1, 2, 16."""
-    bench = Bench(dut)
-    await bench.reset()
-    bench.table = TABLE_MIXED
     kinds = {"LOC": (0, 1), "LOS": (2, 1), "mixed": (0, 4)}
     lanes = {}
     partition = 0
@@ -481,32 +473,21 @@ async def overhead_by_procedure(dut):
         for name, (first, count) in kinds.items():
             lanes[(name, length)] = at_speed_lane(partition, 8 if length < 16 else 4, length, first, count)
             partition += 1
-    for lane in lanes.values():
-        bench.start(lane)
-    await bench.run_until_done()
-    for (name, length), lane in lanes.items():
-        overheads = lane.check_run()
-        dut._log.info("overhead %-5s L=%-2d %s", name, length, overheads)
+    overheads = await run_lanes(dut, list(lanes.values()))
+    for (name, length), lane_overheads in zip(lanes, overheads):
+        dut._log.info("overhead %-5s L=%-2d %s", name, length, lane_overheads)
 
 
 @cocotb.test()
 async def concurrent_partitions(dut):
     """Several partitions at once, fastest capture handshakes, at speed with both launch modes."""
-    bench = Bench(dut)
-    await bench.reset()
-    bench.table = TABLE_MIXED
-    lanes = [
+    await run_lanes(dut, [
         loc_lane(0, 6, 1, ack_delay=(1, 1)),
         at_speed_lane(5, 4, 3, first=1, count=2),
         loc_lane(9, 2, 8, ack_delay=(1, 2), first=4, count=1),
         at_speed_lane(15, 1, 4, first=5, count=1),
         at_speed_lane(2, 1, 1, first=2, count=1, ack_delay=(1, 1)),
-    ]
-    for lane in lanes:
-        bench.start(lane)
-    await bench.run_until_done()
-    for lane in lanes:
-        lane.check_run()
+    ])
 
 
 @cocotb.test()

@@ -21,7 +21,7 @@ yet built, or a weakness found by review, with its reason.
 - eqy proofs of the equivalent mutants (m04, m13, m19, m24, m36, m37, configs in `formal/eqy/`) are not rerun by CI. m24 was proved again after its file changed for the capture table registers, and m36 and m37 were proved on the present RTL; the files of m04, m13 and m19 have not changed since their proofs.
 - The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its first four runs run in `make test` as `test_top_trim_short`.
 - LBIST verdict next to a lock loss: an at-speed LBIST that reports its own mismatch a few cycles after a lock loss is recorded as fail with cause mismatch and retried. The LBIST section of the interface specification keeps a mismatch found while a capture is in flight over a later abort, and `top_review.capture_done_never_comes` and `completions_meet_watchdog` rely on that. Whether the mismatch was found before the loss is not told apart. Found by reading and one exploratory run, no test kept.
-- CI time on a shared machine: the last `.ci/run` took 66 min 22 s, with `make test` at 33 min 20 s, while two layouts ran on the same 8 cores. The aims are about 10 minutes for `make test` and half an hour for the whole run. On a quieter machine `make test` took 6 min 6 s and the whole run 1,786 s.
+- Test time: `make test` took 12 min 42 s for 347 items with 8 workers in the last `.ci/run` (2,001 s in all), on a machine shared with a layout and a gate-level simulation, against the aim of about 10 minutes; the whole run is past the half-hour aim by about three minutes. The longest items are unit-test builds (about 20 separate Verilator builds), the march and trim unit runs, and the seeds of `top_random`.
 - Launch-on-shift first pattern: the launch of a test's first pattern in launch-on-shift mode starts from what the chains held before the test, so the transition it launches depends on earlier activity (specified under LBIST). The model predicts every run from the partition state it is given and does not carry the chain content of one run into the next, so the top-level tests start partitions with transition faults from the model's own state, and `top_random` never starts a test with a launch-on-shift pattern on a partition with transition faults.
 - Partition model: the testbench keeps one chain length per partition model, so a partition whose tests use different chain lengths is not exercised with transition faults at the top.
 - Later work of the requirements not yet built: LFSR reseeding from stored seeds, JTAG access, MBIST for two-port register files and TCAMs, and failing-pattern scan dumps over AXI writes.

@@ -128,11 +128,11 @@ by a run that is not listed.
 | Line / branch coverage of the RTL, every test of both builds merged | at least 90% / 90% | 97.45% / 97.54%, 80 of 80 cover points hit or excluded (one exclusion, with its reason) | `make coverage` |
 | Formal proofs | pass, bounded depths stated | every task passes in 309 s: result queue, its pop path through `mbst_regs`, slot watchdog, capture channel with its launch-on-shift request, partition channel and partition unit unbounded; scheduler bounded at 15 cycles at full size (14 for the record properties) and 22 cycles on a reduced package, which includes one complete retry | `make formal` |
 | Mutants, one-line RTL faults | 30, at most 2 waived, and rows added on the lines of each later feature | 40 rows (30 of release 1.0 and 10 on the launch-on-shift lines): 34 killed, 6 proved equivalent with eqy, none waived | `make mutants` |
-| `make test` wall time, 8 workers | about 10 minutes | 33 min 20 s for 269 items (266 passed, 3 slow forms skipped) in the last `.ci/run`, on a machine shared with two layouts; 6 min 6 s for 239 items on a quieter machine earlier | `make test` |
-| `.ci/run` wall time | about 30 minutes | 66 min 22 s on a machine shared with two layouts (test 33 min 20 s); 1,786 s on a quieter machine earlier | `.ci/run` |
+| `make test` wall time, 8 workers | about 10 minutes | 12 min 42 s for 347 items (344 passed, 3 slow forms skipped) in a `.ci/run` on a machine shared with a layout and a gate-level simulation | `make test` |
+| `.ci/run` wall time | about 30 minutes | 33 min 21 s (2,001 s) on the same shared machine, of which `make test` 12 min 42 s, `make formal` 309 s of proofs and `make mutants` 40 rows | `.ci/run` |
 | Worst setup slack before placement, slow corner, 2.5 ns, per unit | at least 0 | 398.5 ps (`mbst_bira`) to 1,995.2 ps (`mbst_fault`), every unit positive, on the present RTL | `make synth` |
 | Gate-level netlist from X: control outputs known after reset, bypass boot and ID read | pass | both pass on the netlist of an earlier revision, control outputs known from the second core cycle of reset | `make gate` |
-| Layout at 2.5 ns: nets routed, no router DRC violation, setup and hold at slow and fast corners | every unit | every net routed, no DRC violation, setup and hold met at both corners on the six units above; `mbst_march` and `mbst_bira` stopped in detailed routing (setup slack after global routing 865.4 ps and 484.2 ps); three units not laid out | `make pnr` |
+| Layout at 2.5 ns: nets routed, no router DRC violation, setup and hold at slow and fast corners | every unit | `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) on the present RTL: every net routed, no DRC violation, setup 783.9 / 1,318.5 ps and hold 64.5 / 32.1 ps at the slow / fast corner; five more units met every check on earlier RTL or constraints; `mbst_bira` stopped in detailed routing in both attempts (569.6 ps of setup slack after global routing); `mbst_sched` was still being placed at the end of the session; `mbst_prpg`, `mbst_resp` and `mbst_boot` have no layout of the present RTL | `make pnr` |
 
 `syn/README.md` gives the synthesis, layout and scan coverage runs in full,
 with the slack of every unit and the reduced sizes used for layout.
