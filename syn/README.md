@@ -256,6 +256,29 @@ stopped there, because the machine had 1 GB of memory left. `mbst_sched`,
 `mbst_prpg` (20% core, for its 5,708 ports) and `mbst_resp` (2 partitions)
 have no completed layout.
 
+`make gate` ran on the netlist of that `make synth` run. The Icarus compile
+took 71 seconds and the two tests 1,160 seconds of simulation on the shared
+machine. The first run of `bypass_boot_and_id` on this netlist failed in the
+testbench, not in the netlist: the partition model's scan-in watcher, added
+for the launch-on-shift checks, read the unknown scan-in word as an integer.
+It now compares bit strings, and both tests pass.
+
+| Test | Result |
+|---|---|
+| `outputs_known_after_reset` | passed, every control output known from the second core cycle in reset and 64 cycles after release |
+| `bypass_boot_and_id` | passed, boot seen done by cycle 31 of the testbench, test ended at cycle 1,041 (1.3 cycles per second) |
+
+At the end of the reset the data outputs `o_araddr` (29 bits), `o_arlen`,
+`o_fuse_prog_data` and `o_scan_in` are X, and 64 cycles after the release
+`o_fuse_prog_data` and `o_scan_in` still are. Their registers have no reset
+and are written before their qualifier is asserted. The fuse unit loads
+`prog_data_r` from the repair RAM before it raises `o_fuse_prog_valid`, and a
+PRPG channel loads its scan-in word at the first shift of a test.
+
+A run with flops that start at random values, as the RTL tests do, was tried
+with a behavioural flop model on an earlier netlist, but Icarus did not finish
+compiling it within 20 minutes.
+
 `make fault-coverage` ran on the present RTL, one unit at a time with
 `--jobs 2` on a machine shared with a layout and tests: about 9 minutes for
 `mbst_march` and 2.5 minutes for `mbst_sched`. It is not part of `make
