@@ -132,7 +132,7 @@ by a run that is not listed.
 | `.ci/run` wall time | about 30 minutes | 33 min 21 s (2,001 s) on the same shared machine, of which `make test` 12 min 42 s, `make formal` 309 s of proofs and `make mutants` 40 rows | `.ci/run` |
 | Worst setup slack before placement, slow corner, 2.5 ns, per unit | at least 0 | 398.5 ps (`mbst_bira`) to 1,995.2 ps (`mbst_fault`), every unit positive, on the present RTL | `make synth` |
 | Gate-level netlist from X: control outputs known after reset, bypass boot and ID read | pass | both pass on the netlist of the present RTL, control outputs known from the second core cycle of reset, boot done by cycle 31 | `make gate` |
-| Layout at 2.5 ns: nets routed, no router DRC violation, setup and hold at slow and fast corners | every unit | `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) on the present RTL: every net routed, no DRC violation, setup 783.9 / 1,318.5 ps and hold 64.5 / 32.1 ps at the slow / fast corner; five more units met every check on earlier RTL or constraints; `mbst_bira` stopped in detailed routing in both attempts (569.6 ps of setup slack after global routing); `mbst_sched` was still being placed at the end of the session; `mbst_prpg`, `mbst_resp` and `mbst_boot` have no layout of the present RTL | `make pnr` |
+| Layout at 2.5 ns: nets routed, no router DRC violation, setup and hold at slow and fast corners | every unit | `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) on the present RTL: every net routed, no DRC violation, setup 783.9 / 1,318.5 ps and hold 64.5 / 32.1 ps at the slow / fast corner; five more units met every check on earlier RTL or constraints; `mbst_bira` stopped in detailed routing in both attempts (569.6 ps of setup slack after global routing); `mbst_sched` was in global routing at the end of the session; `mbst_prpg`, `mbst_resp` and `mbst_boot` have no layout of the present RTL | `make pnr` |
 
 `syn/README.md` gives the synthesis, layout and scan coverage runs in full,
 with the slack of every unit and the reduced sizes used for layout.
