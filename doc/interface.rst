@@ -835,7 +835,7 @@ register returns PSLVERR and changes nothing.
      - RO
      - 0
      - [0] done, [1] flash schedule valid, [2] fallback, [3] bypass,
-       [7:4] cause, [14:8] failing record, [23:16] entries
+       [7:4] cause, [15:8] failing record or seed block, [23:16] entries
    * - 0x010
      - SESSION_STATUS
      - RO
@@ -1065,7 +1065,9 @@ Flash image
 -----------
 
 The image starts at ``FLASH_BASE`` with a 32-byte header followed by
-``record_count`` records of 32 bytes. Byte i of a header or record is bits
+``record_count`` records of 32 bytes and then by the seed blocks, one for
+every three seeds of the header's seed count (rounded up). Seed blocks do
+not count toward the 128 records. Byte i of a header or record is bits
 [8i+7:8i] of the 256-bit value, and beat j of a 64-bit read holds bytes 8j
 to 8j+7. Bytes 28 to 31 hold a CRC-32 (the IEEE polynomial, reflected, as
 zlib computes it) over bytes 0 to 27, stored least significant byte first.
@@ -1100,7 +1102,10 @@ Header
    * - 16 to 17, 18 to 19
      - quiesce debounce, quiesce timeout
      -
-   * - 20 to 27
+   * - 20 to 21
+     - seed count
+     - at most 512
+   * - 22 to 27
      - reserved
      -
    * - 28 to 31
@@ -1161,12 +1166,16 @@ Records
      - trim table
      - payload [127:0], temperature code for coarse code c at [4c+3:4c];
        only with ``OSC_EN``
+   * - 0x07
+     - seed block
+     - only after the records, see Seed blocks
    * - 0x08
      - capture table
      - payload [63:0], capture procedure e at [8e+4:8e]; at most one, before
        every test record
 
-Any other type is an error. The trim table and the trim and trace tests
+Any other type is an error, and so is a seed block among the
+``record_count`` records. The trim table and the trim and trace tests
 need ``OSC_EN``, on-line tests need ``ONLINE_EN``, and a march test with
 repair enabled needs ``REPAIR_EN``.
 
@@ -1196,9 +1205,28 @@ Test descriptor, payload bits:
    * - 39:24
      - watchdog bound, units of 1,024 cycles
      - not 0
+   * - 48:40
+     - seed base b (LBIST only)
+     - see below
+   * - 58:49
+     - seed count S (LBIST only)
+     - at most 512
+   * - 62:59
+     - patterns per seed, log2 (LBIST only), so P = 1 to 256
+     - at most 8
+   * - 63
+     - reserved
+     - 0
    * - 191:64
      - kind fields
      - below
+
+Bits [63:40] must be 0 in every record whose kind is not LBIST. In an LBIST
+record with S not 0, b + S must not exceed the header's seed count, P times
+L must be at least 8, and N times L must be at least 8. With S = 0 the seed
+base and the patterns-per-seed field are not used and not checked. The test
+runs T = N + S·P patterns, and every rule and count below that depends on
+the number of patterns uses T.
 
 LBIST fields, payload bits:
 
@@ -1213,7 +1241,7 @@ LBIST fields, payload bits:
      - not 0
    * - 151:128
      - pattern count N
-     - 1 to 2^20
+     - 1 to 2^20, and T at most 2^20
    * - 161:152
      - chain length L
      - 1 to 512
@@ -1222,7 +1250,7 @@ LBIST fields, payload bits:
      - at most 20, and 2^k times L at least 8
    * - 174:167
      - signature base
-     - base plus ceil(N / 2^k) at most 256
+     - base plus ceil(T / 2^k) at most 256
    * - 175
      - reserved
      -
@@ -1285,6 +1313,19 @@ limits, [123:104] and [143:124] PLL low and high limits, [167:151] window
 length (256 to 65,536), [175:168] samples (at least 3). Each low limit must
 not exceed its high limit.
 
+Seed blocks
+~~~~~~~~~~~
+
+Seed block i (counted from 0) holds seeds 3i to 3i + 2 of the seed table.
+Byte 0 is the type 0x07, byte 1 the block index i, byte 2 the number of
+seeds in the block, which is 3 for every block but the last and the
+remaining 1 to 3 seeds for the last, and byte 3 is reserved. Seed 3i + s is
+at payload [64s+63:64s] for s below the count, and every seed in the block
+must be nonzero. Payload slots past the count are not checked. A block is
+checked like a record, CRC first, then type and index, then count and
+seeds, and its seeds are written into the seed RAM only after its own
+checks pass.
+
 Range-mask entry, 64 bits: [23:0] first pattern, [47:24] last pattern,
 [54:48] chain, [58:55] partition, [63] valid. A valid entry needs a
 partition below 16 and a first pattern not above the last.
@@ -1315,9 +1356,12 @@ Checks and fallback
 Records are checked in the order they arrive: CRC, then type, then range.
 A record is written into its table only after its own checks pass, and the
 schedule counts as valid only after every record has passed. Any failure
-selects the built-in schedule and records the cause and the index of the
-failing record, counted from 0 in image order, in ``BOOT_STATUS`` (0 for
-the header, an AXI error or the boot watchdog):
+selects the built-in schedule and records the cause and an index in
+``BOOT_STATUS``. For causes 4 to 7 the index is that of the failing
+record, counted from 0 in image order. For causes 9 to 11 it is the index
+of the failing seed block, counted from 0 from the first block, because the
+image index of a seed block can pass 127. It is 0 for the header, an AXI
+error and the boot watchdog.
 
 .. list-table::
    :header-rows: 1
@@ -1340,6 +1384,21 @@ the header, an AXI error or the boot watchdog):
      - more than 64 off-line tests
    * - 8
      - boot watchdog
+   * - 9
+     - seed block CRC
+   * - 10
+     - seed block type or index out of order
+   * - 11
+     - seed block count or a zero seed
+
+A header seed count past 512 is a header field error (cause 3). An LBIST
+record whose seeds lie outside the header's seed count is a field out of
+range (cause 6) at that record.
+
+``BOOT_WATCHDOG_CYCLES`` covers the fuse load and the fetch of the longest
+image, a header, 128 records and 171 seed blocks (300 units of 32 bytes),
+when the flash returns each unit within 3,400 cycles on average. The fuse
+load runs beside the fetch and takes at most 7 cycles a word.
 
 The built-in schedule replaces entries 0 to 15 with a March C- of every
 group from a constant program of its own (off-line, weight 1, bound 0xFFFF,
@@ -1366,6 +1425,24 @@ c the XOR of the state bits of S_k listed for c in the phase-shifter table,
 where S_0 is the seed and S_k+1 is one step from S_k. The table is generated by
 ``scripts/gen_phase_taps.py`` and every pair of chains is at least 2^20 PRPG
 steps apart.
+
+A test with a seed count S above 0 continues after its N pseudo-random
+patterns with S times P top-up patterns. Pattern N + iP, for i from 0 to
+S - 1, starts from seed b + i of the seed RAM: its first shift is taken
+from that seed, so S_k for k = (N + iP)·L is seed b + i instead of one step
+from S_k-1, and the PRPG steps as usual between reloads, the final unload
+included. The MISR, the intervals and the capture procedures run on across
+the reloads, and pattern numbers j count all T = N + S·P patterns. A retry
+starts again from the record seed and seed b.
+
+The 16 sequencers read the seed RAM through a round-robin port of their
+own. A sequencer reads seed b when its run starts, ahead of the round-robin
+order as for the first signature, and keeps up to two seeds, so each later
+seed is read while an earlier pattern shifts. The rules P·L at least 8 and
+N·L at least 8 give every seed at least 32 cycles between its read request
+and the shift that needs it, which covers the worst round-robin wait. In a
+legal configuration a reload therefore adds no cycle, and the per-pattern
+overhead limit holds across reloads.
 
 Pattern j of a test (counted from 0) uses the capture procedure in entry
 f + (j mod n) of the capture table, f and n being the test's first entry and
@@ -1411,7 +1488,7 @@ of the other channels' reads, because the first interval of a run with N
 below 2^k ends after the final unload, which can be 14 cycles after the
 start. Runs start at most one every second cycle, so the first signature is
 in the channel four cycles after the start unless a boot write holds the
-port or a read of a stopped run is still in flight. Interval i ends when the response of pattern min((i+1) 2^k, N) has been
+port or a read of a stopped run is still in flight. Interval i ends when the response of pattern min((i+1) 2^k, T) has been
 absorbed, so the last interval may be partial and always ends after the
 final unload. At the end of each interval the MISR is compared with
 signature base + i. The first mismatch ends the test as failed, with that

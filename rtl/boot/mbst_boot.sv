@@ -227,7 +227,8 @@ module mbst_boot
   logic unused_header_fields;
 
   assign unused_header_fields = ^{
-    header.crc, header.reserved_high, header.reserved_budget, header.reserved_flags, header.magic
+    header.crc, header.reserved_high, header.seed_count, header.reserved_budget, header.reserved_flags,
+    header.magic
   };
 
   always_comb begin
@@ -462,7 +463,7 @@ module mbst_boot
         status_r.done                       <= 1'b1;
         status_r.fallback                   <= 1'b1;
         status_r.cause                      <= cause_r;
-        status_r.failed_record              <= failed_record_r;
+        status_r.failed_index               <= 8'(failed_record_r);
         status_r.entries                    <= (ENTRY_W + 1)'(FALLBACK_ENTRIES);
         fault_events_r[FAULT_BOOT_FALLBACK] <= 1'b1;
       end

@@ -63,6 +63,7 @@ module mbst_boot_check
   assign unused_fields = ^{
     header.crc,
     header.reserved_high,
+    header.seed_count,
     header.quiesce_timeout,
     header.quiesce_debounce,
     header.clksel_timeout,

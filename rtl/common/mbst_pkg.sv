@@ -39,6 +39,15 @@ package mbst_pkg;
   localparam int RANGE_ENTRIES = 16;
   localparam int RANGE_IDX_W = $clog2(RANGE_ENTRIES);
   localparam int TRIM_TABLE_ENTRIES = 32;
+  localparam int SEED_DEPTH = 512;
+  localparam int SEED_ADDR_W = $clog2(SEED_DEPTH);
+  localparam int SEED_COUNT_W = SEED_ADDR_W + 1;
+  localparam int SEED_PERIOD_LOG_W = 4;
+  localparam int MAX_SEED_PERIOD_LOG = 8;
+  localparam int SEEDS_PER_BLOCK = 3;
+  localparam int SEED_BLOCKS = (SEED_DEPTH + SEEDS_PER_BLOCK - 1) / SEEDS_PER_BLOCK;
+  localparam int SEED_BLOCK_W = $clog2(SEED_BLOCKS);
+  localparam int MIN_SEED_SHIFTS = 8;
 
   // field widths
   localparam int WEIGHT_W = 8;
@@ -260,7 +269,10 @@ package mbst_pkg;
   } kind_fields_t;
 
   typedef struct packed {
-    logic [23:0] reserved_high;
+    logic reserved_seed;
+    logic [SEED_PERIOD_LOG_W-1:0] seed_period_log;
+    logic [SEED_COUNT_W-1:0] seed_count;
+    logic [SEED_ADDR_W-1:0] seed_base;
     logic [WDOG_W-1:0] watchdog;
     logic [WEIGHT_W-1:0] weight;
     logic [6:0] reserved_low;
@@ -277,6 +289,13 @@ package mbst_pkg;
   } test_desc_t;
 
   localparam int DESC_W = $bits(test_desc_t);
+
+  // patterns of an LBIST run, the seeded top-up patterns included
+  function automatic logic [PATTERN_W-1:0] lbist_total_patterns(input test_desc_t desc);
+    logic [PATTERN_W-1:0] seeded;
+    seeded = PATTERN_W'(desc.common.seed_count) << desc.common.seed_period_log;
+    return desc.fields.lbist.patterns + seeded;
+  endfunction
 
   // slot start and completion
   typedef struct packed {
@@ -308,6 +327,7 @@ package mbst_pkg;
     RECORD_XMASK      = 8'h04,
     RECORD_RANGE_MASK = 8'h05,
     RECORD_TRIM_TABLE = 8'h06,
+    RECORD_SEED_BLOCK = 8'h07,
     RECORD_CAPTURE_TABLE = 8'h08
   } record_type_e;
 
@@ -322,7 +342,8 @@ package mbst_pkg;
 
   typedef struct packed {
     logic [CRC_W-1:0] crc;
-    logic [63:0] reserved_high;
+    logic [47:0] reserved_high;
+    logic [15:0] seed_count;
     logic [15:0] quiesce_timeout;
     logic [15:0] quiesce_debounce;
     logic [15:0] clksel_timeout;
@@ -457,12 +478,15 @@ package mbst_pkg;
     BOOT_CAUSE_RECORD_TYPE   = 4'd5,
     BOOT_CAUSE_RANGE         = 4'd6,
     BOOT_CAUSE_OFFLINE_COUNT = 4'd7,
-    BOOT_CAUSE_WATCHDOG      = 4'd8
+    BOOT_CAUSE_WATCHDOG      = 4'd8,
+    BOOT_CAUSE_SEED_CRC      = 4'd9,
+    BOOT_CAUSE_SEED_ORDER    = 4'd10,
+    BOOT_CAUSE_SEED_FIELD    = 4'd11
   } boot_cause_e;
 
   typedef struct packed {
     logic [ENTRY_W:0] entries;
-    logic [ENTRY_W-1:0] failed_record;
+    logic [7:0] failed_index;
     boot_cause_e cause;
     logic bypass;
     logic fallback;

@@ -61,7 +61,9 @@ module mbst_fault
   logic                          unused_config;
 
   assign unused_start = ^{i_start.entry, i_start.run, i_start.online, i_start.desc.fields,
-                          i_start.desc.common.reserved_high, i_start.desc.common.weight,
+                          i_start.desc.common.reserved_seed, i_start.desc.common.seed_period_log,
+                          i_start.desc.common.seed_count, i_start.desc.common.seed_base,
+                          i_start.desc.common.weight,
                           i_start.desc.common.reserved_low, i_start.desc.common.retry,
                           i_start.desc.common.online, i_start.desc.common.offline,
                           i_start.desc.common.target, i_start.desc.common.kind};

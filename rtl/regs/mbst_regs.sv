@@ -267,7 +267,7 @@ module mbst_regs
       read_data[2] = i_boot_status.fallback;
       read_data[3] = i_boot_status.bypass;
       read_data[7:4] = i_boot_status.cause;
-      read_data[14:8] = i_boot_status.failed_record;
+      read_data[15:8] = i_boot_status.failed_index;
       read_data[23:16] = i_boot_status.entries;
     end
     if (hit_session_status) begin
