@@ -31,6 +31,9 @@ module mbst_boot
     output logic                                           o_sig_write,
     output logic           [               SIG_ADDR_W-1:0] o_sig_write_addr,
     output logic           [                   MISR_W-1:0] o_sig_write_data,
+    output logic                                           o_seed_write,
+    output logic           [              SEED_ADDR_W-1:0] o_seed_write_addr,
+    output logic           [                   PRPG_W-1:0] o_seed_write_data,
     output logic                                           o_ucode_write,
     output logic           [             UCODE_ADDR_W-1:0] o_ucode_write_addr,
     output march_instr_t                                   o_ucode_write_data,
@@ -222,6 +225,11 @@ module mbst_boot
 
   assign header = flash_header_t'(unit_r);
   assign last_record = records_left_r == 8'd1;
+
+  // seed blocks are not read yet
+  assign o_seed_write = 1'b0;
+  assign o_seed_write_addr = '0;
+  assign o_seed_write_data = '0;
 
   // checked in mbst_boot_check
   logic unused_header_fields;

@@ -37,12 +37,20 @@ module mbst_prpg #(
     input logic [NUM_PARTITIONS-1:0] i_capture_busy,
     input logic [NUM_PARTITIONS-1:0] i_capture_stuck,
     output logic [NUM_PARTITIONS-1:0] o_at_speed,
-    input logic i_clock_ready
+    input logic i_clock_ready,
+
+    // seed RAM load from boot
+    input logic i_seed_write,
+    input logic [mbst_pkg::SEED_ADDR_W-1:0] i_seed_write_addr,
+    input logic [mbst_pkg::PRPG_W-1:0] i_seed_write_data
 );
 
   logic unused_start;
 
   assign unused_start = ^{i_start.entry, i_start.run, i_start.online, i_start.desc.common};
+  logic unused_seed;
+
+  assign unused_seed = ^{i_seed_write, i_seed_write_addr, i_seed_write_data};
 
   if (NUM_CHAINS > mbst_phase_pkg::PHASE_OUTPUTS) begin : g_chain_check
     $error("mbst_prpg: NUM_CHAINS exceeds the phase shifter outputs");

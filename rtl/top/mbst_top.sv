@@ -145,6 +145,9 @@ module mbst_top
   logic sig_write;
   logic [SIG_ADDR_W-1:0] sig_write_addr;
   logic [MISR_W-1:0] sig_write_data;
+  logic seed_write;
+  logic [SEED_ADDR_W-1:0] seed_write_addr;
+  logic [PRPG_W-1:0] seed_write_data;
   logic ucode_write;
   logic [UCODE_ADDR_W-1:0] ucode_write_addr;
   march_instr_t ucode_write_data;
@@ -289,6 +292,9 @@ module mbst_top
     .o_sig_write(sig_write),
     .o_sig_write_addr(sig_write_addr),
     .o_sig_write_data(sig_write_data),
+    .o_seed_write(seed_write),
+    .o_seed_write_addr(seed_write_addr),
+    .o_seed_write_data(seed_write_data),
     .o_ucode_write(ucode_write),
     .o_ucode_write_addr(ucode_write_addr),
     .o_ucode_write_data(ucode_write_data),
@@ -475,7 +481,10 @@ module mbst_top
     .i_capture_busy(capture_busy),
     .i_capture_stuck(capture_stuck),
     .o_at_speed(at_speed),
-    .i_clock_ready(clock_ready)
+    .i_clock_ready(clock_ready),
+    .i_seed_write(seed_write),
+    .i_seed_write_addr(seed_write_addr),
+    .i_seed_write_data(seed_write_data)
   );
 
   mbst_resp #(
