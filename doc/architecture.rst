@@ -149,6 +149,16 @@ pulse mask and launch mode to the ports and marks the cycle whose edge
 raises the request, and the response channel samples the launch bit on
 that edge as the last word of the previous response.
 
+A test can add top-up patterns from stored seeds after its N pseudo-random
+patterns. ``mbst_boot`` writes the seed blocks that follow the records into
+a seed RAM in ``mbst_prpg``, which the sequencers read through a
+round-robin port of their own. A sequencer reads the test's first seed when
+the run starts, ahead of the other requesters, and keeps a two-entry seed
+buffer filled while earlier patterns shift, so the PRPG is loaded at the
+first shift of pattern N + iP without a lost cycle. The response channel
+counts intervals over all N + SP patterns, and the MISR runs on across the
+reloads.
+
 MBIST and repair
 ----------------
 
@@ -207,6 +217,9 @@ RAMs
      - ``mbst_ram_1p``
    * - signatures
      - 256 by 64 bits
+     - ``mbst_ram_1p``
+   * - seeds
+     - 512 by 64 bits
      - ``mbst_ram_1p``
    * - repair words
      - 256 by 128 bits
