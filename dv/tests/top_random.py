@@ -13,8 +13,9 @@ from env import offline
 from env.bench import PLL_OBS_PERIOD_PS, Bench
 from env.clocks import Pll
 from env.flash import Flash
-from env.scenario import LbistEntry, MbistEntry, Scenario, TraceEntry, TrimEntry, osc_detail_check, record_status
+from env.scenario import MbistEntry, TraceEntry, TrimEntry, osc_detail_check, record_status
 from env.scoreboard import FIELDS, compare
+from env.seeds import MIN_SEED_SHIFTS, SeededLbistEntry, SeedScenario, draw_seed_fields, random_seeds
 from model import bira, image, march, sched
 from model import records as rec
 
@@ -286,9 +287,15 @@ class Plan:
         self.debounce = rng.randint(8, 40)
         self.quiesce_units = rng.randint(2, 3)
         policy = sum(rng.choice((0, 0, 1, 2)) << (2 * partition) for partition in range(rec.NUM_PARTITIONS))
-        self.scenario = Scenario(self.build, budget=self.budget, reset_policy=policy,
-                                 quiesce_debounce=self.debounce, quiesce_timeout=self.quiesce_units,
-                                 lock_timeout=self.lock_units, clksel_timeout=self.clksel_timeout)
+        # seed tables and top-up patterns come from a generator of their own, and a reseeded test keeps
+        # the pattern count drawn for it as T, so the schedule and its run time stay as they were
+        self.seed_rng = random.Random(seed * 4_099 + 7)
+        seeds = []
+        if profile != "reduced" and self.seed_rng.random() < 0.85:
+            seeds = random_seeds(self.seed_rng, self.seed_rng.randint(2, 48))
+        self.scenario = SeedScenario(self.build, seeds=seeds, budget=self.budget, reset_policy=policy,
+                                     quiesce_debounce=self.debounce, quiesce_timeout=self.quiesce_units,
+                                     lock_timeout=self.lock_units, clksel_timeout=self.clksel_timeout)
         self.scenario.fuse_codes = (rng.randrange(32), rng.randrange(128), rng.randrange(16))
         self.scenario.trim_table = [rng.randint(5, 11) for _ in range(rec.TRIM_TABLE_ENTRIES)]
         if not self.build.osc_en:
@@ -409,10 +416,23 @@ class Plan:
             watchdog = 2 * cycles // rec.WDOG_UNIT_CYCLES + 2
         seed = rng.getrandbits(64) | 1
         first, count = self.capture_range(profile, rng.random())
-        return LbistEntry(partition, seed=seed, patterns=patterns, length=length, interval_log=interval_log,
-                          sig_base=base, capture_first=first, capture_count=count, at_speed=profile["at_speed"],
-                          retry=retry, weight=weight, watchdog=watchdog, offline=not online, online=online,
-                          faults=profile["faults"], transitions=profile["transitions"])
+        base_seed, seed_count, period_log = self.seed_fields(patterns, length)
+        return SeededLbistEntry(partition, seed=seed, patterns=patterns - (seed_count << period_log), length=length,
+                                interval_log=interval_log, sig_base=base, capture_first=first, capture_count=count,
+                                at_speed=profile["at_speed"], retry=retry, weight=weight, watchdog=watchdog,
+                                offline=not online, online=online, faults=profile["faults"],
+                                transitions=profile["transitions"], seed_base=base_seed, seed_count=seed_count,
+                                seed_period_log=period_log)
+
+    def seed_fields(self, total, length):
+        """Seed base, count and patterns-per-seed log of an LBIST with T patterns, all 0 for one
+        without top-up patterns. N keeps N L at least 8."""
+        rng = self.seed_rng
+        table = len(self.scenario.seed_table)
+        spare = total - -(-MIN_SEED_SHIFTS // length)
+        if not table or spare < 1 or rng.random() < 0.4:
+            return 0, 0, 0
+        return draw_seed_fields(rng, length, table, spare) or (0, 0, 0)
 
     def mbist(self, group, weight, retry=False, repair=None, watchdog=None, online=False, clean=False, long=False):
         rng = self.rng
@@ -584,7 +604,7 @@ class Plan:
             session.drop = rng.choice(runnable)
             entry = self.items[session.drop].entry
             if entry.kind == rec.KIND_LBIST:
-                session.threshold = rng.randint(2, (entry.patterns + 1) * entry.length // 2)
+                session.threshold = rng.randint(2, (entry.total_patterns + 1) * entry.length // 2)
             else:
                 session.threshold = rng.randint(1, 1 << entry.address_bits)
         self.online.append(session)
@@ -1063,9 +1083,13 @@ def cover_points(plan, bench, records, modes):
                          for procs in bench.scan.capture_procs for mask, los in procs)
     transitions = Counter(rec.STATUS_NAMES[r.status] for r in records
                           if r.kind == rec.KIND_LBIST and plan.items[r.entry].entry.transitions)
+    reseeded = Counter(rec.STATUS_NAMES[r.status] for r in records
+                       if r.kind == rec.KIND_LBIST and plan.items[r.entry].entry.seed_count)
     return {
         "capture requests": dict(sorted(procedures.items())),
         "records of LBISTs with a transition fault": dict(sorted(transitions.items())),
+        "records of reseeded LBISTs": dict(sorted(reseeded.items())),
+        "seed table": len(plan.scenario.seed_table),
         "statuses": dict(sorted(statuses.items())),
         "skip causes": dict(sorted(skips.items())),
         "retries": retries,
@@ -1189,6 +1213,9 @@ async def random_sessions(dut):
         log.info("entry %d: %s %s target %d weight %d retry %d, %s", plan.items.index(item),
                  rec.KIND_NAMES[item.entry.kind], "on-line" if item.entry.online else "off-line", item.entry.target,
                  item.entry.weight, item.entry.retry, item.role)
+        if item.entry.kind == rec.KIND_LBIST and item.entry.seed_count:
+            log.info("entry %d: N %d, seeds %d to %d, P %d", plan.items.index(item), item.entry.patterns,
+                     item.entry.seed_base, item.entry.seed_base + item.entry.seed_count - 1, item.entry.period)
     log.info("%s build, budget %d, quiesce debounce %d, timeout %d, on-line sessions %s, lock timeout %d, "
              "clock-select timeout %d", profile, plan.budget, plan.debounce, plan.quiesce_units,
              [(session.target, session.mode) for session in plan.online], plan.lock_units, plan.clksel_timeout)
