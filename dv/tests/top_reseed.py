@@ -393,14 +393,15 @@ async def aborted_reseeded(dut, cause):
     bench = corner_bench(dut, seed=75)
     bench.unmeasured_counter_clocks()
     at_speed = cause == "lock_loss"
-    scenario, entry = abort_scenario(f"aborted {cause}", retry=at_speed, watchdog=1, at_speed=at_speed)
+    scenario, entry = abort_scenario(f"aborted {cause}", retry=at_speed, watchdog=8 if at_speed else 1,
+                                     at_speed=at_speed)
     bench.scan.record_words(partition)
     model_checks(scenario)
     want = rec.CAUSE_LOCK_LOSS if at_speed else rec.CAUSE_WATCHDOG
     expected = {0: aborted_record(0, entry, want)}
     extra = 1 << rec.FAULT_LOCK_LOSS if at_speed else 0
-    # the second pattern of seed b + 1
-    event_shift = (HELD_CAPTURE + 1) * entry.length + 1
+    # the second shift of the first pattern of seed b + 1, or its capture
+    event_shift = (HELD_CAPTURE * entry.length + 2) if at_speed else (HELD_CAPTURE + 1) * entry.length
     if not at_speed:
         bench.scan.hold(partition, HELD_CAPTURE)
 
@@ -419,7 +420,7 @@ async def aborted_reseeded(dut, cause):
 
     words = bench.scan.words[partition]
     if len(words) < event_shift:
-        problems.append(f"{len(words)} shifts before the abort, the top-up patterns start at {event_shift - 1}")
+        problems.append(f"{len(words)} shifts before the abort, {event_shift} expected at least")
     problems += port_problems(entry, scenario, words, entry.signatures(scenario), False)
     late = [cycle for cycle in bench.scan.shift_cycles[partition] if cycle > event + 40]
     if at_speed and late:
