@@ -20,9 +20,12 @@ def prpg_step(state):
     return ((state << 1) & MASK64) ^ (PRPG_FEEDBACK if state >> 63 else 0)
 
 
-def prpg_states(seed, count):
+def prpg_states(seed, count, reloads=None):
+    """S_0 to S_count-1; reloads maps a shift index k to the seed that S_k takes instead of a step."""
+    reloads = reloads or {}
     state = seed
-    for _ in range(count):
+    for k in range(count):
+        state = reloads.get(k, state)
         yield state
         state = prpg_step(state)
 
@@ -35,14 +38,14 @@ def phase_shift(state, chains=rec.NUM_CHAINS):
     return word
 
 
-def scan_in_stream(seed, strobes, chains=rec.NUM_CHAINS):
-    """Scan-in words of strobes 0 to strobes-1 of a test."""
-    return [phase_shift(state, chains) for state in prpg_states(seed, strobes)]
+def scan_in_stream(seed, strobes, chains=rec.NUM_CHAINS, reloads=None):
+    """Scan-in words of shifts 0 to strobes-1 of a test, launch shifts included."""
+    return [phase_shift(state, chains) for state in prpg_states(seed, strobes, reloads)]
 
 
-def prpg_patterns(seed, patterns, length, chains=rec.NUM_CHAINS):
+def prpg_patterns(seed, patterns, length, chains=rec.NUM_CHAINS, reloads=None):
     """Loaded scan state of each pattern as an array [pattern, chain, flop], flop 0 nearest scan-in."""
-    stream = scan_in_stream(seed, patterns * length, chains)
+    stream = scan_in_stream(seed, patterns * length, chains, reloads)
     bits = np.zeros((patterns, chains, length), dtype=np.uint8)
     for p in range(patterns):
         for k in range(length):
@@ -203,7 +206,8 @@ def _pack(bits):
 
 @dataclass
 class LbistTest:
-    """capture_count is the descriptor field, entries used minus one."""
+    """capture_count is the descriptor field, entries used minus one. seeds holds the S seed
+    values in reload order, seed base b to b + S - 1 of the seed RAM."""
 
     seed: int
     patterns: int
@@ -217,10 +221,17 @@ class LbistTest:
     capture_first: int = 0
     capture_count: int = 0
     capture_table: tuple = rec.CAPTURE_TABLE_RESET
+    seed_base: int = 0
+    seed_period_log: int = 0
+    seeds: tuple = ()
 
     @classmethod
-    def from_desc(cls, desc, xmask=0, range_masks=(), capture_table=rec.CAPTURE_TABLE_RESET):
+    def from_desc(cls, desc, xmask=0, range_masks=(), capture_table=rec.CAPTURE_TABLE_RESET, seed_table=()):
+        """seed_table is the seed RAM contents, indexed by seed address."""
         f = rec.unpack_desc(desc)
+        base, count = f["seed_base"], f["seed_count"]
+        if base + count > len(seed_table) and count:
+            raise ValueError(f"seeds {base} to {base + count - 1} lie outside a seed table of {len(seed_table)}")
         return cls(
             seed=f["seed"],
             patterns=f["patterns"],
@@ -234,7 +245,28 @@ class LbistTest:
             capture_first=f["capture_first"],
             capture_count=f["capture_count"],
             capture_table=tuple(capture_table),
+            seed_base=base if count else 0,
+            seed_period_log=f["seed_period_log"] if count else 0,
+            seeds=tuple(seed_table[base : base + count]),
         )
+
+    @property
+    def seed_count(self):
+        return len(self.seeds)
+
+    @property
+    def seed_period(self):
+        """Patterns per seed, P."""
+        return 1 << self.seed_period_log
+
+    @property
+    def total_patterns(self):
+        """T = N + S * P, the patterns that pattern numbers, intervals and range masks count."""
+        return self.patterns + self.seed_count * self.seed_period
+
+    def reload_shifts(self):
+        """Shift k = (N + iP) * L at which seed i replaces the PRPG step, as a dict k: seed."""
+        return {(self.patterns + i * self.seed_period) * self.length: seed for i, seed in enumerate(self.seeds)}
 
     @property
     def capture_entries(self):
@@ -247,12 +279,12 @@ class LbistTest:
 
     @property
     def intervals(self):
-        return -(-self.patterns >> self.interval_log)
+        return -(-self.total_patterns >> self.interval_log)
 
     def interval_ends(self):
         """Response index (0-based pattern) after which each interval is compared."""
         size = 1 << self.interval_log
-        return [min((i + 1) * size, self.patterns) - 1 for i in range(self.intervals)]
+        return [min((i + 1) * size, self.total_patterns) - 1 for i in range(self.intervals)]
 
     def response_mask(self, pattern):
         """Chains forced to 0 in the response of one pattern."""
@@ -312,11 +344,12 @@ def lbist_steps(test):
     absorbed). A "capture" step has the pattern index and its procedure. Pattern j gives L
     strobes for launch-on-capture, or L - 1 strobes and its launch shift for launch-on-shift,
     and the final unload gives L strobes. Every response is L words, and a launch shift ends
-    the response of the pattern before it."""
+    the response of the pattern before it. Pattern j starts at shift j * L in both modes."""
     shift = 0
-    for pattern in range(test.patterns + 1):
+    total = test.total_patterns
+    for pattern in range(total + 1):
         response = pattern - 1 if pattern else None
-        procedure = test.procedure(pattern) if pattern < test.patterns else None
+        procedure = test.procedure(pattern) if pattern < total else None
         launch = procedure is not None and procedure.los
         for _ in range(test.length - 1 if launch else test.length):
             yield Step("strobe", shift, response, None)
@@ -334,7 +367,7 @@ def run_lbist(partition, test, expected=None, keep_vectors=False):
     Without expected signatures every interval signature is returned. With them the run stops at
     the first mismatch, as the response channel does. strobes counts shift strobes and launches
     the launch shifts."""
-    stream = prpg_states(test.seed, (test.patterns + 1) * test.length)
+    stream = prpg_states(test.seed, (test.total_patterns + 1) * test.length, test.reload_shifts())
     ends = set(test.interval_ends())
     full = (1 << partition.chains) - 1
     misr = 0

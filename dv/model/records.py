@@ -31,6 +31,11 @@ LOCK_STABLE_CYCLES = 1024
 MAX_INTERVAL_LOG = 20
 MIN_INTERVAL_SHIFTS = 8
 BOOT_WATCHDOG_CYCLES = 1 << 20
+SEED_DEPTH = 512
+SEEDS_PER_BLOCK = 3
+SEED_BLOCKS = -(-SEED_DEPTH // SEEDS_PER_BLOCK)
+MAX_SEED_PERIOD_LOG = 8
+MIN_SEED_SHIFTS = 8
 GLOBAL_RESET_CYCLES = 64
 
 # field widths
@@ -154,6 +159,9 @@ BOOT_CAUSE_RECORD_TYPE = 5
 BOOT_CAUSE_RANGE = 6
 BOOT_CAUSE_OFFLINE_COUNT = 7
 BOOT_CAUSE_WATCHDOG = 8
+BOOT_CAUSE_SEED_CRC = 9
+BOOT_CAUSE_SEED_ORDER = 10
+BOOT_CAUSE_SEED_FIELD = 11
 
 # flash record types
 RECORD_TEST = 0x01
@@ -162,6 +170,7 @@ RECORD_MICROCODE = 0x03
 RECORD_XMASK = 0x04
 RECORD_RANGE_MASK = 0x05
 RECORD_TRIM_TABLE = 0x06
+RECORD_SEED_BLOCK = 0x07
 RECORD_CAPTURE_TABLE = 0x08
 RECORD_TYPES = (
     RECORD_TEST,
@@ -172,6 +181,7 @@ RECORD_TYPES = (
     RECORD_TRIM_TABLE,
     RECORD_CAPTURE_TABLE,
 )
+# a seed block is legal only after the records, so it is not among RECORD_TYPES
 
 # session states
 SESSION_RESET = 0
@@ -318,7 +328,12 @@ DESC_COMMON = [
     ("retry", 8, 1),
     ("weight", 16, 8),
     ("watchdog", 24, 16),
+    ("seed_base", 40, 9),
+    ("seed_count", 49, 10),
+    ("seed_period_log", 59, 4),
+    ("reserved_seed", 63, 1),
 ]
+SEED_FIELDS_MASK = ((1 << 24) - 1) << 40
 LBIST_FIELDS = [
     ("seed", 64, 64),
     ("patterns", 128, 24),
@@ -375,6 +390,11 @@ def unpack_desc(word):
     return KIND_LAYOUTS[kind].unpack(word)
 
 
+def total_patterns(fields):
+    """Patterns of an LBIST descriptor's test, T = N + S * P."""
+    return fields["patterns"] + (fields["seed_count"] << fields["seed_period_log"])
+
+
 def desc_partition(fields):
     """Partition of a descriptor's test, None for the oscillator kinds."""
     return fields["target"] if fields["kind"] in (KIND_LBIST, KIND_MBIST) else None
@@ -394,6 +414,7 @@ HEADER_LAYOUT = Layout(
         ("clksel_timeout", 112, 16),
         ("quiesce_debounce", 128, 16),
         ("quiesce_timeout", 144, 16),
+        ("seed_count", 160, 16),
         ("crc", 224, 32),
     ],
 )
@@ -698,15 +719,16 @@ def repair_crc_ok(word):
 
 # boot_status_t and boot_config_t on the boot unit ports
 BOOT_STATUS_PORT_LAYOUT = Layout(
-    23,
+    24,
     [
         ("done", 0, 1),
         ("valid", 1, 1),
         ("fallback", 2, 1),
         ("bypass", 3, 1),
         ("cause", 4, 4),
-        ("failed_record", 8, 7),
-        ("entries", 15, 8),
+        # the record index, or the seed block index for causes 9 to 11
+        ("failed_record", 8, 8),
+        ("entries", 16, 8),
     ],
 )
 BOOT_CONFIG_LAYOUT = Layout(
@@ -752,7 +774,8 @@ BOOT_STATUS_LAYOUT = Layout(
         ("fallback", 2, 1),
         ("bypass", 3, 1),
         ("cause", 4, 4),
-        ("failed_record", 8, 7),
+        # the record index, or the seed block index for causes 9 to 11
+        ("failed_record", 8, 8),
         ("entries", 16, 8),
     ],
 )
