@@ -26,7 +26,7 @@ def record_fields(unit):
 
 
 def header(record_count, bypass=0, budget=0xFFF, reset_policy=0, lock_timeout=0x0010, clksel_timeout=0x0100,
-           quiesce_debounce=0x0010, quiesce_timeout=0x0010, magic=rec.FLASH_MAGIC, crc=None):
+           quiesce_debounce=0x0010, quiesce_timeout=0x0010, magic=rec.FLASH_MAGIC, crc=None, seed_count=0):
     word = HEADER_LAYOUT.pack(
         magic=magic,
         record_count=record_count,
@@ -37,6 +37,7 @@ def header(record_count, bypass=0, budget=0xFFF, reset_policy=0, lock_timeout=0x
         clksel_timeout=clksel_timeout,
         quiesce_debounce=quiesce_debounce,
         quiesce_timeout=quiesce_timeout,
+        seed_count=seed_count,
     )
     return seal(word, crc)
 
@@ -79,6 +80,12 @@ def capture_table_record(table, index=0, count=1, reserved=0):
     return record(rec.RECORD_CAPTURE_TABLE, index, count, payload | (reserved & spare))
 
 
+def seed_block_record(index, seeds, count=None, crc=None):
+    """Seed block index with up to three seeds; count defaults to the number of seeds given."""
+    payload = sum((value & ((1 << 64) - 1)) << (64 * i) for i, value in enumerate(seeds))
+    return record(rec.RECORD_SEED_BLOCK, index, len(seeds) if count is None else count, payload, crc)
+
+
 def chunks(values, size):
     return [values[i : i + size] for i in range(0, len(values), size)]
 
@@ -91,16 +98,24 @@ def microcode_records(start, instructions):
     return [microcode_record(start + 8 * i, part) for i, part in enumerate(chunks(list(instructions), 8))]
 
 
-def build_image(head, records):
-    """Header fields (a dict, record_count taken from the list unless given) and records as 32-byte units."""
+def seed_blocks(seeds):
+    """The seed table as seed blocks, three seeds a block."""
+    return [seed_block_record(i, part) for i, part in enumerate(chunks(list(seeds), rec.SEEDS_PER_BLOCK))]
+
+
+def build_image(head, records, seed_blocks=()):
+    """Header fields (a dict) and records and seed blocks as 32-byte units. The header's record
+    count is the number of records and its seed count the sum of the block counts, unless given."""
     head = dict(head)
     head.setdefault("record_count", len(records))
-    return header(**head) + b"".join(bytes(unit) for unit in records)
+    head.setdefault("seed_count", sum(record_fields(unit)["count"] for unit in seed_blocks))
+    return header(**head) + b"".join(bytes(unit) for unit in list(records) + list(seed_blocks))
 
 
 # corruption helpers
 def unit_offset(index):
-    """Byte offset of record index in an image; -1 is the header."""
+    """Byte offset of record index in an image; -1 is the header, and seed block j is unit
+    record_count + j."""
     return UNIT_BYTES * (index + 1)
 
 
@@ -160,9 +175,24 @@ def capture_in_range(fields, table=rec.CAPTURE_TABLE_RESET):
     return fields["at_speed"] or not any(table[e].los for e in rec.capture_entries(fields))
 
 
-def desc_in_range(desc, build=DEFAULT_BUILD, capture_table=rec.CAPTURE_TABLE_RESET):
+def seeds_in_range(f, seed_count):
+    """Seed rules of an LBIST descriptor against the header's seed count."""
+    seeds, length = f["seed_count"], f["chain_length"]
+    if f["reserved_seed"] or seeds > rec.SEED_DEPTH:
+        return False
+    if not seeds:
+        return True
+    if f["seed_base"] + seeds > seed_count or f["seed_period_log"] > rec.MAX_SEED_PERIOD_LOG:
+        return False
+    return (length << f["seed_period_log"]) >= rec.MIN_SEED_SHIFTS and f["patterns"] * length >= rec.MIN_SEED_SHIFTS
+
+
+def desc_in_range(desc, build=DEFAULT_BUILD, capture_table=rec.CAPTURE_TABLE_RESET, seed_count=0):
+    """Range rules of a test descriptor; seed_count is the header's."""
     f = rec.unpack_desc(desc)
     kind = f["kind"]
+    if kind != rec.KIND_LBIST and desc & rec.SEED_FIELDS_MASK:
+        return False
     if f["target"] >= build.partitions and kind in (rec.KIND_LBIST, rec.KIND_MBIST):
         return False
     if not (f["offline"] or f["online"]):
@@ -177,9 +207,10 @@ def desc_in_range(desc, build=DEFAULT_BUILD, capture_table=rec.CAPTURE_TABLE_RES
             return False
         if k > rec.MAX_INTERVAL_LOG or (length << k) < rec.MIN_INTERVAL_SHIFTS:
             return False
-        if not capture_in_range(f, capture_table):
+        if not capture_in_range(f, capture_table) or not seeds_in_range(f, seed_count):
             return False
-        return f["sig_base"] + -(-patterns >> k) <= rec.SIG_DEPTH
+        total = rec.total_patterns(f)
+        return total <= rec.MAX_PATTERNS and f["sig_base"] + -(-total >> k) <= rec.SIG_DEPTH
     if kind == rec.KIND_MBIST:
         if f["first_macro"] > f["last_macro"] or f["last_macro"] >= rec.GROUP_MACROS:
             return False
@@ -201,12 +232,12 @@ def desc_in_range(desc, build=DEFAULT_BUILD, capture_table=rec.CAPTURE_TABLE_RES
 
 
 def record_in_range(kind, index, count, payload, build=DEFAULT_BUILD, capture_table=rec.CAPTURE_TABLE_RESET,
-                    after_test=False, after_capture_table=False):
-    """Range rules of one record. The last three arguments carry what the records before it
-    left: the capture table in force, and whether a test record or a capture table record
-    came earlier."""
+                    after_test=False, after_capture_table=False, seed_count=0):
+    """Range rules of one record. capture_table, after_test and after_capture_table carry what
+    the records before it left: the capture table in force, and whether a test record or a
+    capture table record came earlier. seed_count is the header's."""
     if kind == rec.RECORD_TEST:
-        return desc_in_range(payload, build, capture_table)
+        return desc_in_range(payload, build, capture_table, seed_count)
     if kind == rec.RECORD_CAPTURE_TABLE:
         if after_test or after_capture_table:
             return False
@@ -302,6 +333,7 @@ class BootResult:
     range_masks: dict = field(default_factory=dict)
     trim_table: list = None
     capture_table: tuple = rec.CAPTURE_TABLE_RESET
+    seeds: list = field(default_factory=list)
     config: dict = None
     writes: list = field(default_factory=list)
     record_writes: list = field(default_factory=list)
@@ -314,6 +346,11 @@ class BootResult:
     def fallback(self):
         return not self.valid
 
+    @property
+    def failed_index(self):
+        """Failing record, or failing seed block for causes 9 to 11."""
+        return self.failed_record
+
     def boot_status(self):
         return rec.BOOT_STATUS_LAYOUT.pack(
             done=1,
@@ -321,7 +358,7 @@ class BootResult:
             fallback=int(self.fallback),
             bypass=int(self.bypass),
             cause=self.cause,
-            failed_record=self.failed_record & 0x7F,
+            failed_record=self.failed_record,
             entries=len(self.schedule),
         )
 
@@ -337,7 +374,7 @@ class BootResult:
             "fallback": int(self.fallback),
             "bypass": int(self.bypass),
             "cause": self.cause,
-            "failed_record": self.failed_record & 0x7F,
+            "failed_record": self.failed_record,
             "entries": len(self.schedule),
         }
 
@@ -381,9 +418,10 @@ RESET_CONFIG = {
 def boot(image, build=DEFAULT_BUILD, axi_error_unit=None, watchdog_unit=None):
     """Checks an image as the boot unit does, and lists the table writes in order.
 
-    axi_error_unit and watchdog_unit give the unit (-1 header, i record i) at which an AXI error
-    or the boot watchdog strikes, before that unit's checks. A watchdog at the unit after the last
-    record strikes once every record is checked."""
+    axi_error_unit and watchdog_unit give the unit (-1 header, i record i, record_count + j seed
+    block j) at which an AXI error or the boot watchdog strikes, before that unit's checks. A
+    watchdog at the unit after the last seed block strikes once every unit is checked. The seed
+    RAM writes are listed as ("seed", address, seed)."""
     result = BootResult(config=dict(RESET_CONFIG))
     schedule = []
     offline = 0
@@ -420,7 +458,7 @@ def boot(image, build=DEFAULT_BUILD, axi_error_unit=None, watchdog_unit=None):
     if crc32(image[0:28]) != HEADER_LAYOUT.get(word, "crc"):
         return fail(rec.BOOT_CAUSE_HEADER_CRC, 0)
     head = HEADER_LAYOUT.unpack(word)
-    if head["magic"] != rec.FLASH_MAGIC or head["record_count"] > rec.MAX_ENTRIES:
+    if head["magic"] != rec.FLASH_MAGIC or head["record_count"] > rec.MAX_ENTRIES or head["seed_count"] > rec.SEED_DEPTH:
         return fail(rec.BOOT_CAUSE_HEADER_FIELD, 0)
     result.bypass = bool(head["bypass"])
 
@@ -428,11 +466,7 @@ def boot(image, build=DEFAULT_BUILD, axi_error_unit=None, watchdog_unit=None):
         cause = strike(index)
         if cause:
             return fail(cause, 0)
-        offset = unit_offset(index)
-        unit = image[offset : offset + UNIT_BYTES]
-        if len(unit) < UNIT_BYTES:
-            # the flash answers past the image with whatever it holds; the model reads erased bytes
-            unit = bytes(unit) + b"\xff" * (UNIT_BYTES - len(unit))
+        unit = read_unit(image, index)
         word = unit_word(unit)
         fields = RECORD_LAYOUT.unpack(word)
         if crc32(unit[0:28]) != fields["crc"]:
@@ -441,7 +475,7 @@ def boot(image, build=DEFAULT_BUILD, axi_error_unit=None, watchdog_unit=None):
         if kind not in rec.RECORD_TYPES:
             return fail(rec.BOOT_CAUSE_RECORD_TYPE, index)
         if not record_in_range(kind, first, count, payload, build, result.capture_table, bool(schedule),
-                               capture_loaded):
+                               capture_loaded, head["seed_count"]):
             return fail(rec.BOOT_CAUSE_RANGE, index)
         if kind == rec.RECORD_TEST and rec.COMMON_LAYOUT.get(payload, "offline"):
             offline += 1
@@ -469,9 +503,36 @@ def boot(image, build=DEFAULT_BUILD, axi_error_unit=None, watchdog_unit=None):
         else:
             result.trim_table = [(payload >> (4 * c)) & 0xF for c in range(rec.TRIM_TABLE_ENTRIES)]
 
-    if watchdog_unit == head["record_count"]:
+    blocks = -(-head["seed_count"] // rec.SEEDS_PER_BLOCK)
+    for block in range(blocks):
+        cause = strike(head["record_count"] + block)
+        if cause:
+            return fail(cause, 0)
+        unit = read_unit(image, head["record_count"] + block)
+        fields = RECORD_LAYOUT.unpack(unit_word(unit))
+        if crc32(unit[0:28]) != fields["crc"]:
+            return fail(rec.BOOT_CAUSE_SEED_CRC, block)
+        if fields["type"] != rec.RECORD_SEED_BLOCK or fields["index"] != block:
+            return fail(rec.BOOT_CAUSE_SEED_ORDER, block)
+        count = min(rec.SEEDS_PER_BLOCK, head["seed_count"] - rec.SEEDS_PER_BLOCK * block)
+        seeds = [(fields["payload"] >> (64 * s)) & ((1 << 64) - 1) for s in range(count)]
+        if fields["count"] != count or 0 in seeds:
+            return fail(rec.BOOT_CAUSE_SEED_FIELD, block)
+        writes = [("seed", len(result.seeds) + s, seed) for s, seed in enumerate(seeds)]
+        result.writes += writes
+        result.record_writes.append(writes)
+        result.seeds += seeds
+
+    if watchdog_unit == head["record_count"] + blocks:
         return fail(rec.BOOT_CAUSE_WATCHDOG, 0)
     return finish()
+
+
+def read_unit(image, index):
+    offset = unit_offset(index)
+    unit = bytes(image[offset : offset + UNIT_BYTES])
+    # the flash answers past the image with whatever it holds; the model reads erased bytes
+    return unit + b"\xff" * (UNIT_BYTES - len(unit))
 
 
 # random images
@@ -494,7 +555,9 @@ def random_capture_table(rng, los=0.3):
     return tuple(rec.CaptureProc(rng.randrange(1, 16), rng.random() < los) for _ in range(rec.CAPTURE_ENTRIES))
 
 
-def random_lbist(rng, capture_table=rec.CAPTURE_TABLE_RESET):
+def random_lbist(rng, capture_table=rec.CAPTURE_TABLE_RESET, seed_count=0):
+    """Legal LBIST fields. With a header seed count, half of the tests take some of their
+    patterns from seeds; without one the random draws are those of a plain test."""
     count = rng.randrange(rec.MAX_CAPTURE_USED)
     first = rng.randrange(rec.CAPTURE_ENTRIES - count)
     los = any(capture_table[e].los for e in range(first, first + count + 1))
@@ -503,7 +566,7 @@ def random_lbist(rng, capture_table=rec.CAPTURE_TABLE_RESET):
     intervals = rng.randrange(1, 33)
     low = (intervals - 1) * (1 << k) + 1
     high = min(intervals * (1 << k), rec.MAX_PATTERNS)
-    return {
+    fields = {
         "seed": rng.randrange(1, 1 << rec.PRPG_W),
         "patterns": rng.randrange(low, high + 1),
         "chain_length": chain,
@@ -512,6 +575,26 @@ def random_lbist(rng, capture_table=rec.CAPTURE_TABLE_RESET):
         "at_speed": 1 if los else rng.randrange(2),
         "capture_first": first,
         "capture_count": count,
+    }
+    if seed_count and rng.random() < 0.5:
+        fields.update(random_seed_fields(rng, fields["patterns"], chain, seed_count))
+    return fields
+
+
+def random_seed_fields(rng, total, chain, seed_count):
+    """Seed fields that keep T = total patterns for a chain length, or none when N would
+    fall below its minimum."""
+    least = -(-rec.MIN_SEED_SHIFTS // chain)
+    period_log = rng.randrange((least - 1).bit_length(), rec.MAX_SEED_PERIOD_LOG + 1)
+    most = min(seed_count, (total - least) >> period_log)
+    if most < 1:
+        return {}
+    seeds = rng.randrange(1, most + 1)
+    return {
+        "patterns": total - (seeds << period_log),
+        "seed_base": rng.randrange(seed_count - seeds + 1),
+        "seed_count": seeds,
+        "seed_period_log": period_log,
     }
 
 
@@ -555,8 +638,8 @@ def random_trace(rng):
     }
 
 
-def random_test(rng, build, offline=None, capture_table=rec.CAPTURE_TABLE_RESET):
-    """A legal test record; offline=False gives an on-line only test."""
+def random_test(rng, build, offline=None, capture_table=rec.CAPTURE_TABLE_RESET, seed_count=0):
+    """A legal test record; offline=False gives an on-line only test. seed_count is the header's."""
     kinds = [rec.KIND_LBIST, rec.KIND_MBIST] + ([rec.KIND_TRIM, rec.KIND_TRACE] if build.osc_en else [])
     kind = rng.choice(kinds)
     fields = random_common(rng, build, kind)
@@ -565,7 +648,7 @@ def random_test(rng, build, offline=None, capture_table=rec.CAPTURE_TABLE_RESET)
         if not offline:
             fields["online"] = 1
     if kind == rec.KIND_LBIST:
-        fields.update(random_lbist(rng, capture_table))
+        fields.update(random_lbist(rng, capture_table, seed_count))
     elif kind == rec.KIND_MBIST:
         fields.update(random_mbist(rng, build))
     elif kind == rec.KIND_TRIM:
@@ -603,12 +686,17 @@ def random_data(rng, build):
     return record(kind, rng.randrange(256), rng.randrange(256), payload)
 
 
-def random_records(rng, build, count, offline_limit=rec.MAX_OFFLINE_TESTS, capture_table=None):
+def random_seeds(rng, count):
+    """A seed table of nonzero seeds."""
+    return [rng.randrange(1, 1 << rec.PRPG_W) for _ in range(count)]
+
+
+def random_records(rng, build, count, offline_limit=rec.MAX_OFFLINE_TESTS, capture_table=None, seed_count=0):
     """count legal records, about half of them tests, at most offline_limit off-line.
 
     capture_table True or False asks for one capture table record or none; by default a third
     of the images hold one. It is placed before the first test record, and the LBIST tests
-    follow its rules."""
+    follow its rules. seed_count is the header's, for the LBIST seed fields."""
     if capture_table is None:
         capture_table = count > 0 and rng.random() < 0.3
     table = random_capture_table(rng) if capture_table else rec.CAPTURE_TABLE_RESET
@@ -617,7 +705,7 @@ def random_records(rng, build, count, offline_limit=rec.MAX_OFFLINE_TESTS, captu
     for _ in range(count - 1 if capture_table else count):
         full = offline_tests >= offline_limit
         if rng.random() < 0.5 and (build.online_en or not full):
-            unit = random_test(rng, build, offline=False if full else None, capture_table=table)
+            unit = random_test(rng, build, offline=False if full else None, capture_table=table, seed_count=seed_count)
             if rec.COMMON_LAYOUT.get(record_fields(unit)["payload"], "offline"):
                 offline_tests += 1
         else:
@@ -700,6 +788,24 @@ def descriptor_faults(build):
     if not build.online_en:
         faults[rec.KIND_LBIST].append({"online": 1})
     return faults
+
+
+def seed_faults(kind, seed_count=0):
+    """Descriptor changes that break a seed rule of a legal test of a kind, against the
+    header's seed count. For LBIST they suit a test with N and L of at least 8."""
+    if kind != rec.KIND_LBIST:
+        return [{"seed_base": 1}, {"seed_count": 1}, {"seed_period_log": 1}, {"reserved_seed": 1},
+                {"seed_base": 1 << 8}, {"seed_count": 1 << 9}, {"seed_period_log": 8}]
+    return [
+        {"reserved_seed": 1},
+        {"seed_count": rec.SEED_DEPTH + 1, "seed_base": 0},
+        {"seed_count": 1, "seed_base": seed_count},
+        {"seed_count": seed_count, "seed_base": 1} if seed_count else {"seed_count": 1, "seed_base": 0},
+        {"seed_count": 1, "seed_base": 0, "seed_period_log": rec.MAX_SEED_PERIOD_LOG + 1},
+        {"seed_count": 1, "seed_base": 0, "seed_period_log": 0, "chain_length": rec.MIN_SEED_SHIFTS - 1},
+        {"seed_count": 1, "seed_base": 0, "seed_period_log": 3, "chain_length": 1, "patterns": rec.MIN_SEED_SHIFTS - 1,
+         "interval_log": 3},
+    ]
 
 
 def table_faults(build):
