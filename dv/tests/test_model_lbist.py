@@ -165,11 +165,16 @@ TABLE = (loc(0b0001), loc(0b0011), los(0b0001), loc(0b0101), loc(0b1111), los(0b
 def reference_run(partition, test):
     """Signatures, absorbed words, strobes and launch shifts of a run, computed again without the
     model's sequencing: the PRPG with galois, chains as lists and the transition rule of
-    lbist.Partition written out per flop."""
+    lbist.Partition written out per flop. Seed i replaces the PRPG state at the first shift of
+    pattern N + iP."""
     modulus = galois.Poly.Degrees(list(lbist.PRPG_DEGREES))
     step = galois.Poly.Degrees([1])
     prpg = galois.Poly.Int(test.seed)
     chains, length = partition.chains, partition.depth
+    period = 1 << test.seed_period_log
+    total = test.patterns + len(test.seeds) * period
+    reloads = {(test.patterns + i * period) * length: seed for i, seed in enumerate(test.seeds)}
+    shifts = 0
     state = [[int(partition.state[c, i]) for i in range(length)] for c in range(chains)]
     sources = {
         divmod(int(flop), length): [divmod(int(source), length) for source in row]
@@ -187,7 +192,10 @@ def reference_run(partition, test):
         return result
 
     def shift():
-        nonlocal prpg
+        nonlocal prpg, shifts
+        if shifts in reloads:
+            prpg = galois.Poly.Int(reloads[shifts])
+        shifts += 1
         word = int(prpg)
         prpg = (prpg * step) % modulus
         out = [state[c][length - 1] for c in range(chains)]
@@ -197,9 +205,9 @@ def reference_run(partition, test):
         force()
         return out
 
-    responses = [[] for _ in range(test.patterns)]
+    responses = [[] for _ in range(total)]
     strobes = launches = 0
-    for pattern in range(test.patterns):
+    for pattern in range(total):
         procedure = test.capture_table[test.capture_first + pattern % (test.capture_count + 1)]
         for _ in range(length - 1 if procedure.los else length):
             out = shift()
@@ -233,7 +241,7 @@ def reference_run(partition, test):
     words = [out for response in responses for out in response]
     vectors = [sum((out[2 * i] ^ out[2 * i + 1]) << i for i in range(chains // 2)) for out in words]
     size = 1 << test.interval_log
-    ends = [min(end, test.patterns) for end in range(size, test.patterns + size, size)]
+    ends = [min(end, total) for end in range(size, total + size, size)]
     signatures = [lbist.misr_remainder(vectors[: end * length]) for end in ends]
     return signatures, vectors, strobes, launches
 
@@ -446,3 +454,191 @@ def test_copy_keeps_faults_apart():
     assert partition.before_launch is not None and other.before_launch is None
     partition.clear_faults()
     assert partition.transitions == {} and other.transitions == {(3, 1): 1, (4, 2): 0}
+
+
+def random_seeds(count, salt):
+    rng = random.Random(f"seeds {salt}")
+    return tuple(rng.getrandbits(64) | 1 << rng.randrange(64) for _ in range(count))
+
+
+RESEED_CASES = {
+    "loc": dict(patterns=3, length=4, seeds=3, period_log=1, capture_first=1, at_speed=True),
+    "los": dict(patterns=2, length=4, seeds=2, period_log=2, capture_first=2, at_speed=True),
+    "mixed": dict(patterns=5, length=3, seeds=4, period_log=2, capture_first=5, capture_count=2, at_speed=True),
+    "length_one": dict(patterns=8, length=1, seeds=3, period_log=3, capture_first=5, capture_count=1, at_speed=True,
+                       interval_log=3),
+    "one_pattern_per_seed": dict(patterns=1, length=8, seeds=6, period_log=0, interval_log=2, capture_first=0),
+}
+
+
+@pytest.mark.parametrize("case", RESEED_CASES)
+def test_reseeded_signatures_match_an_independent_run(case):
+    fields = dict(interval_log=1, capture_table=TABLE)
+    fields.update(RESEED_CASES[case])
+    fields["seeds"] = random_seeds(fields["seeds"], case)
+    fields["seed_period_log"] = fields.pop("period_log")
+    test = make_test(**fields)
+    total = test.patterns + len(test.seeds) * (1 << test.seed_period_log)
+    assert test.total_patterns == total
+    partition = faulty_partition(test.length, 9, random.Random(case))
+    signatures, vectors, strobes, launches = reference_run(partition.copy(), test)
+    run = lbist.run_lbist(partition.copy(), test, keep_vectors=True)
+    assert run.vectors == vectors and len(vectors) == total * test.length
+    assert run.signatures == signatures and len(signatures) == test.intervals == -(-total >> test.interval_log)
+    assert (run.strobes, run.launches) == (strobes, launches)
+    assert strobes + launches == (total + 1) * test.length
+
+    # the same number of patterns from the PRPG alone differs from the first reload on
+    plain = make_test(**dict(fields, seeds=(), patterns=total))
+    unseeded = lbist.signatures_for(partition, plain)
+    for end, seeded, alone in zip(test.interval_ends(), signatures, unseeded):
+        assert (seeded == alone) == (end < test.patterns), f"interval ending at pattern {end}"
+
+
+def test_reloaded_prpg_state_is_the_seed_times_x():
+    seeds = random_seeds(4, "galois")
+    test = make_test(patterns=5, length=3, seeds=seeds, seed_period_log=1, capture_table=TABLE, capture_first=5,
+                     capture_count=1, at_speed=True)
+    shifts = (test.total_patterns + 1) * test.length
+    starts = [(5 + 2 * i) * 3 for i in range(4)]
+    assert test.reload_shifts() == dict(zip(starts, seeds))
+    states = list(lbist.prpg_states(test.seed, shifts, test.reload_shifts()))
+    bounds = [0] + starts + [shifts]
+
+    # between reloads, the final unload included, S_k is the last loaded seed times x^(k - start) modulo P
+    for origin, first, end in zip((test.seed,) + seeds, bounds, bounds[1:]):
+        for k in range(first, end):
+            assert states[k] == lbist.prpg_state_galois(origin, k - first), f"shift {k}"
+    stream = lbist.scan_in_stream(test.seed, shifts, reloads=test.reload_shifts())
+    assert stream == [lbist.phase_shift(state) for state in states]
+    assert [stream[k] for k in starts] == [lbist.phase_shift(seed) for seed in seeds]
+
+    # the shifts the run presents, launch shifts counted, follow the same states
+    indices = [step.index for step in lbist.lbist_steps(test) if step.kind != "capture"]
+    assert indices == list(range(shifts))
+    assert [step.kind for step in lbist.lbist_steps(test) if step.index in starts and step.kind != "capture"] == [
+        "strobe"] * 4
+
+
+def no_seed_desc(**fields):
+    values = dict(kind=rec.KIND_LBIST, target=4, offline=1, watchdog=1, seed=0xACE1_0000_0000_1234, patterns=21,
+                  chain_length=6, interval_log=2, capture_first=1)
+    values.update(fields)
+    return rec.pack_desc(**values)
+
+
+def test_no_seeds_is_release_one():
+    partition = faulty_partition(6, 9, random.Random("release"), transitions=8)
+    release = lbist.LbistTest.from_desc(no_seed_desc())
+    assert (release.seeds, release.total_patterns, release.reload_shifts()) == ((), 21, {})
+
+    # with S = 0 the seed base and the patterns per seed are ignored
+    ignored = lbist.LbistTest.from_desc(no_seed_desc(seed_base=300, seed_period_log=15), seed_table=range(1, 513))
+    assert (ignored.seeds, ignored.total_patterns, ignored.intervals) == ((), 21, 6)
+    assert list(lbist.lbist_steps(ignored)) == list(lbist.lbist_steps(release))
+    signatures, vectors, _, _ = reference_run(partition.copy(), release)
+    for test in (release, ignored):
+        run = lbist.run_lbist(partition.copy(), test, keep_vectors=True)
+        assert (run.signatures, run.vectors) == (signatures, vectors)
+    assert lbist.scan_in_stream(5, 40) == lbist.scan_in_stream(5, 40, reloads={}) == [
+        lbist.phase_shift(lbist.prpg_state_galois(5, k)) for k in range(40)]
+
+
+def test_seed_table_lookup():
+    table = random_seeds(12, "table")
+    desc = no_seed_desc(seed_base=7, seed_count=5, seed_period_log=2)
+    test = lbist.LbistTest.from_desc(desc, seed_table=table)
+    assert test.seeds == table[7:12] and test.seed_count == 5 and test.seed_period == 4
+    assert test.total_patterns == 21 + 5 * 4 == rec.total_patterns(rec.unpack_desc(desc))
+    with pytest.raises(ValueError):
+        lbist.LbistTest.from_desc(desc, seed_table=table[:11])
+    with pytest.raises(ValueError):
+        lbist.LbistTest.from_desc(desc)
+
+
+def test_every_seed_with_one_pattern():
+    table = random_seeds(rec.SEED_DEPTH, "full")
+    desc = no_seed_desc(patterns=1, chain_length=8, interval_log=9, capture_first=0, seed_base=0,
+                        seed_count=rec.SEED_DEPTH, seed_period_log=0)
+    test = lbist.LbistTest.from_desc(desc, seed_table=table)
+    assert (test.total_patterns, test.intervals, test.interval_ends()) == (513, 2, [511, 512])
+    partition = lbist.Partition(8, seed=17)
+    signatures, vectors, strobes, _ = reference_run(partition.copy(), test)
+    run = lbist.run_lbist(partition.copy(), test, keep_vectors=True)
+    assert run.signatures == signatures and run.vectors == vectors and strobes == 514 * 8
+    stream = lbist.scan_in_stream(test.seed, 514 * 8, reloads=test.reload_shifts())
+    assert [stream[8 * j] for j in range(1, 513)] == [lbist.phase_shift(seed) for seed in table]
+
+
+def test_two_seeds_of_256_patterns():
+    seeds = random_seeds(2, "long")
+    test = make_test(patterns=8, length=1, interval_log=7, seeds=seeds, seed_period_log=rec.MAX_SEED_PERIOD_LOG)
+    assert (test.total_patterns, test.intervals) == (520, 5)
+    assert test.reload_shifts() == {8: seeds[0], 264: seeds[1]}
+    partition = faulty_partition(1, 3, random.Random("long"), transitions=0)
+    signatures, vectors, _, _ = reference_run(partition.copy(), test)
+    run = lbist.run_lbist(partition.copy(), test, keep_vectors=True)
+    assert run.signatures == signatures and run.vectors == vectors
+    states = list(lbist.prpg_states(test.seed, 521, test.reload_shifts()))
+    assert states[263] == lbist.prpg_state_galois(seeds[0], 255)
+    assert states[520] == lbist.prpg_state_galois(seeds[1], 256)
+
+
+def test_a_seed_finds_a_fault_the_random_patterns_miss():
+    length = 8
+    good = lbist.Partition(length, seed=5)
+    plain = make_test(patterns=1, length=length, interval_log=0, capture_first=0)
+    reference = lbist.signatures_for(good, plain)
+    rng = random.Random(12)
+
+    # a stuck-at flop that the one pseudo-random pattern does not detect
+    faults = [(chain, flop, value) for chain in range(128) for flop in range(length) for value in (0, 1)]
+    rng.shuffle(faults)
+    for chain, flop, value in faults:
+        faulty = good.copy()
+        faulty.inject(chain, flop, value)
+        if lbist.signatures_for(faulty, plain) == reference:
+            break
+    else:
+        pytest.fail("the pseudo-random pattern detects every stuck-at flop")
+
+    # a seed whose pattern detects it
+    for _ in range(64):
+        seeded = make_test(patterns=1, length=length, interval_log=0, capture_first=0,
+                           seeds=(rng.getrandbits(64) | 1,))
+        expected = lbist.signatures_for(good, seeded)
+        status, cause, detail = lbist.lbist_outcome(faulty, seeded, expected)
+        if status == rec.DONE_FAIL:
+            break
+    else:
+        pytest.fail(f"no seed detects stuck-at {value} on chain {chain} flop {flop}")
+    assert expected[0] == reference[0] and cause == rec.CAUSE_MISMATCH
+    assert rec.LBIST_DETAIL.unpack(detail)["interval"] == 1
+    assert reference_run(good.copy(), seeded)[0] == expected
+    assert reference_run(faulty.copy(), seeded)[0][1] != expected[1]
+
+
+def test_retry_starts_again_from_the_record_seed():
+    seeds = random_seeds(3, "retry")
+    test = make_test(patterns=4, length=4, interval_log=1, seeds=seeds, seed_period_log=1)
+    partition = faulty_partition(4, 2, random.Random("retry"), transitions=0)
+    first = lbist.run_lbist(partition.copy(), test, keep_vectors=True)
+    again = lbist.run_lbist(partition.copy(), test, keep_vectors=True)
+    assert (first.signatures, first.vectors) == (again.signatures, again.vectors)
+
+
+def test_range_masks_count_seeded_patterns():
+    seeds = random_seeds(2, "ranges")
+    partition = lbist.Partition(4, seed=9)
+    faulty = partition.copy()
+    faulty.inject(10, 3, 1)
+    faulty.capture_window = lambda mask, los=False, at_speed=False: []
+    partition.capture_window = lambda mask, los=False, at_speed=False: []
+    fields = dict(patterns=2, length=4, interval_log=3, seeds=seeds, seed_period_log=2)
+    assert make_test(**fields).total_patterns == 10
+
+    # a range over every pattern of the seeded test hides the fault, one that stops at N does not
+    whole = make_test(range_masks=(rec.pack_range(0, 9, 10, 4),), **fields)
+    first = make_test(range_masks=(rec.pack_range(0, 1, 10, 4),), **fields)
+    assert lbist.signatures_for(partition, whole) == lbist.signatures_for(faulty, whole)
+    assert lbist.signatures_for(partition, first) != lbist.signatures_for(faulty, first)
