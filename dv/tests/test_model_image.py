@@ -396,3 +396,209 @@ def test_random_images_with_capture_tables():
         assert result.fallback and result.failed_record == index
     assert seen > 5
     assert image.launch_faults(MIXED_TABLE) == [{"at_speed": 0, "capture_first": e, "capture_count": 0} for e in (2, 5)]
+
+
+SEEDS = [0x1111_0000_0000_0001 * (i + 1) for i in range(7)]
+
+
+def seeded_image(seeds=SEEDS, head=None, **fields):
+    """Two records, an LBIST test on the seed table and a signature record, then the seed blocks."""
+    values = dict(seed_base=0, seed_count=len(seeds), seed_period_log=0)
+    values.update(fields)
+    records = [image.test_record(0, lbist_desc(**values)), image.signature_record(0, [1, 2, 3])]
+    return image.build_image(head or {}, records, image.seed_blocks(seeds))
+
+
+def test_seed_blocks_follow_the_records():
+    data = seeded_image()
+    assert len(data) == 32 * (1 + 2 + 3)
+    assert data[20:22] == (7).to_bytes(2, "little")
+    for offset in range(0, len(data), 32):
+        assert int.from_bytes(data[offset + 28 : offset + 32], "little") == bitwise_crc32(data[offset : offset + 28])
+    blocks = [image.record_fields(data[offset : offset + 32]) for offset in (96, 128, 160)]
+    assert [(block["type"], block["index"], block["count"]) for block in blocks] == [(7, 0, 3), (7, 1, 3), (7, 2, 1)]
+    assert blocks[2]["payload"] == SEEDS[6]
+    assert blocks[1]["payload"] == SEEDS[3] | SEEDS[4] << 64 | SEEDS[5] << 128
+
+    result = image.boot(data)
+    assert result.valid and result.seeds == SEEDS
+    assert result.writes[-7:] == [("seed", address, seed) for address, seed in enumerate(SEEDS)]
+    assert [table for table, _, _ in result.writes[:-7]] == ["sched", "sig", "sig", "sig"]
+    assert sum(result.record_writes, []) == result.writes and len(result.record_writes) == 5
+
+
+def test_seed_count_of_the_header():
+    for count in (0, 1, 3, 4, rec.SEED_DEPTH):
+        seeds = [0x5EED + i for i in range(count)]
+        data = image.build_image({}, [], image.seed_blocks(seeds))
+        result = image.boot(data)
+        assert result.valid and result.seeds == seeds
+        assert len(data) == 32 * (1 + -(-count // 3))
+    assert len(image.seed_blocks(range(1, 513))) == rec.SEED_BLOCKS == 171
+    for count in (rec.SEED_DEPTH + 1, 0xFFFF):
+        expect(image.set_field(seeded_image(), -1, "header", "seed_count", count), rec.BOOT_CAUSE_HEADER_FIELD, 0)
+
+
+def replace_block(data, block, unit, records=2):
+    offset = image.unit_offset(records + block)
+    return data[:offset] + bytes(unit) + data[offset + 32 :]
+
+
+SEED_BLOCK_CASES = {
+    "crc": (lambda data: image.corrupt_crc(data, 3), rec.BOOT_CAUSE_SEED_CRC, 1),
+    "crc before type": (lambda data: image.corrupt_crc(image.set_field(data, 3, "record", "type", 1), 3),
+                        rec.BOOT_CAUSE_SEED_CRC, 1),
+    "record type": (lambda data: image.set_field(data, 2, "record", "type", rec.RECORD_TEST),
+                    rec.BOOT_CAUSE_SEED_ORDER, 0),
+    "unknown type": (lambda data: image.set_field(data, 4, "record", "type", 0xFF), rec.BOOT_CAUSE_SEED_ORDER, 2),
+    "index": (lambda data: image.set_field(data, 4, "record", "index", 3), rec.BOOT_CAUSE_SEED_ORDER, 2),
+    "swapped": (lambda data: replace_block(replace_block(data, 0, image.seed_block_record(1, SEEDS[3:6])), 1,
+                                           image.seed_block_record(0, SEEDS[:3])), rec.BOOT_CAUSE_SEED_ORDER, 0),
+    "type before count": (lambda data: image.set_field(image.set_field(data, 3, "record", "count", 2), 3, "record",
+                                                       "index", 0), rec.BOOT_CAUSE_SEED_ORDER, 1),
+    "short block": (lambda data: image.set_field(data, 2, "record", "count", 2), rec.BOOT_CAUSE_SEED_FIELD, 0),
+    "long last block": (lambda data: image.set_field(data, 4, "record", "count", 2), rec.BOOT_CAUSE_SEED_FIELD, 2),
+    "empty last block": (lambda data: image.set_field(data, 4, "record", "count", 0), rec.BOOT_CAUSE_SEED_FIELD, 2),
+    "count past three": (lambda data: image.set_field(data, 3, "record", "count", 4), rec.BOOT_CAUSE_SEED_FIELD, 1),
+    "zero seed": (lambda data: replace_block(data, 1, image.seed_block_record(1, [SEEDS[3], 0, SEEDS[5]])),
+                  rec.BOOT_CAUSE_SEED_FIELD, 1),
+    "zero last seed": (lambda data: replace_block(data, 2, image.seed_block_record(2, [0])),
+                       rec.BOOT_CAUSE_SEED_FIELD, 2),
+    "missing block": (lambda data: data[:-32], rec.BOOT_CAUSE_SEED_CRC, 2),
+}
+
+
+@pytest.mark.parametrize("case", SEED_BLOCK_CASES)
+def test_seed_block_checks(case):
+    change, cause, block = SEED_BLOCK_CASES[case]
+    good = image.boot(seeded_image())
+    result = expect(change(seeded_image()), cause, block)
+    assert result.failed_index == block
+    assert rec.BOOT_STATUS_LAYOUT.unpack(result.boot_status())["failed_record"] == block
+    assert result.seeds == SEEDS[: 3 * block]
+    builtin = [("sched", entry, desc) for entry, desc in enumerate(image.builtin_schedule())]
+    assert result.writes == sum(good.record_writes[: 2 + block], []) + builtin
+
+
+def test_seed_block_checks_in_image_order():
+    data = image.set_field(image.corrupt_crc(seeded_image(), 4), 3, "record", "count", 1)
+    expect(data, rec.BOOT_CAUSE_SEED_FIELD, 1)
+    data = image.set_field(seeded_image(), 1, "record", "count", 0)
+    expect(image.corrupt_crc(data, 2), rec.BOOT_CAUSE_RANGE, 1)
+
+
+def test_unchecked_parts_of_a_seed_block():
+    # the reserved byte and the payload slots past the count
+    last = image.seed_block_record(2, [SEEDS[6], 0, 0xDEAD], count=1)
+    data = image.set_field(replace_block(seeded_image(), 2, last), 2, "record", "reserved", 0xA5)
+    result = image.boot(data)
+    assert result.valid and result.seeds == SEEDS
+
+
+def test_last_seed_block_index_reads_back_whole():
+    seeds = [i + 1 for i in range(rec.SEED_DEPTH)]
+    data = image.build_image({}, [image.test_record(0, lbist_desc(seed_count=512, chain_length=8))],
+                             image.seed_blocks(seeds))
+    assert image.boot(data).valid
+    result = expect(image.corrupt_crc(data, 1 + 170), rec.BOOT_CAUSE_SEED_CRC, 170)
+    assert (result.boot_status() >> 8) & 0xFF == 170 and len(result.seeds) == 510
+
+
+def test_seed_block_failure_drops_bypass():
+    assert image.boot(seeded_image(head={"bypass": 1})).bypass
+    result = expect(image.corrupt_crc(seeded_image(head={"bypass": 1}), 4), rec.BOOT_CAUSE_SEED_CRC, 2)
+    assert not result.bypass
+
+
+def test_strikes_during_the_seed_blocks():
+    data = seeded_image()
+    good = image.boot(data)
+    builtin = [("sched", entry, desc) for entry, desc in enumerate(image.builtin_schedule())]
+    for unit in range(2, 6):
+        result = expect(data, rec.BOOT_CAUSE_WATCHDOG, 0, watchdog_unit=unit)
+        assert result.writes == sum(good.record_writes[:unit], []) + builtin
+    for unit in range(2, 5):
+        expect(data, rec.BOOT_CAUSE_AXI_ERROR, 0, axi_error_unit=unit)
+    assert image.boot(data, axi_error_unit=5).valid and image.boot(data, watchdog_unit=6).valid
+
+
+SEED_RULES = [
+    # (descriptor fields, header seed count, legal)
+    (dict(seed_count=0, seed_base=511, seed_period_log=15), 0, True),
+    (dict(seed_count=0, reserved_seed=1), 0, False),
+    (dict(seed_count=7, reserved_seed=1), 7, False),
+    (dict(seed_count=1, seed_base=0), 0, False),
+    (dict(seed_count=1, seed_base=0), 1, True),
+    (dict(seed_count=3, seed_base=4), 7, True),
+    (dict(seed_count=3, seed_base=5), 7, False),
+    (dict(seed_count=512, seed_base=0), 512, True),
+    (dict(seed_count=512, seed_base=1), 512, False),
+    (dict(seed_count=511, seed_base=1), 512, True),
+    (dict(seed_count=513, seed_base=0), 512, False),
+    (dict(seed_count=1, seed_base=511), 512, True),
+    (dict(seed_count=1, seed_period_log=8), 1, True),
+    (dict(seed_count=1, seed_period_log=9), 1, False),
+    (dict(seed_count=1, seed_period_log=15), 1, False),
+    (dict(seed_count=1, seed_period_log=3, chain_length=1, interval_log=3), 1, True),
+    (dict(seed_count=1, seed_period_log=2, chain_length=1, interval_log=3), 1, False),
+    (dict(seed_count=1, seed_period_log=0, chain_length=8), 1, True),
+    (dict(seed_count=1, seed_period_log=0, chain_length=7, interval_log=1), 1, False),
+    (dict(seed_count=1, seed_period_log=3, chain_length=1, interval_log=3, patterns=8), 1, True),
+    (dict(seed_count=1, seed_period_log=3, chain_length=1, interval_log=3, patterns=7), 1, False),
+    (dict(seed_count=0, chain_length=1, interval_log=3, patterns=7), 0, True),
+    (dict(seed_count=1, seed_period_log=0, chain_length=8, patterns=1), 1, True),
+    (dict(seed_count=1, seed_period_log=8, patterns=(1 << 20) - 256, interval_log=20), 1, True),
+    (dict(seed_count=1, seed_period_log=8, patterns=(1 << 20) - 255, interval_log=20), 1, False),
+    (dict(seed_count=2, seed_period_log=0, patterns=1 << 20, interval_log=20), 2, False),
+    (dict(seed_count=1, seed_period_log=4, patterns=16, interval_log=4, sig_base=254), 1, True),
+    (dict(seed_count=1, seed_period_log=4, patterns=16, interval_log=4, sig_base=255), 1, False),
+    (dict(seed_count=1, seed_period_log=4, patterns=17, interval_log=4, sig_base=253), 1, True),
+    (dict(seed_count=1, seed_period_log=4, patterns=17, interval_log=4, sig_base=254), 1, False),
+]
+
+
+@pytest.mark.parametrize("fields,seeds,legal", SEED_RULES)
+def test_lbist_seed_rules(fields, seeds, legal):
+    desc = lbist_desc(**fields)
+    assert image.desc_in_range(desc, seed_count=seeds) == legal
+    records = [image.signature_record(0, [1]), image.test_record(0, desc)]
+    data = image.build_image({}, records, image.seed_blocks(range(1, seeds + 1)))
+    if legal:
+        assert image.boot(data).valid
+    else:
+        expect(data, rec.BOOT_CAUSE_RANGE, 1)
+
+
+@pytest.mark.parametrize("kind", [rec.KIND_MBIST, rec.KIND_TRIM, rec.KIND_TRACE])
+def test_seed_fields_only_in_lbist(kind):
+    desc = {rec.KIND_MBIST: mbist_desc, rec.KIND_TRIM: trim_desc, rec.KIND_TRACE: trace_desc}[kind]
+    assert image.desc_in_range(desc(), seed_count=512)
+    for bit in range(40, 64):
+        assert not image.desc_in_range(desc() | 1 << bit, seed_count=512), f"bit {bit}"
+    for change in image.seed_faults(kind):
+        data = image.build_image({}, [image.test_record(0, desc(**change))], image.seed_blocks(range(1, 8)))
+        expect(data, rec.BOOT_CAUSE_RANGE, 0)
+
+
+def test_lbist_seed_faults():
+    for seeds in (0, 7):
+        for change in image.seed_faults(rec.KIND_LBIST, seeds):
+            desc = lbist_desc(**dict(dict(seed_count=seeds, seed_base=0), **change))
+            data = image.build_image({}, [image.test_record(0, desc)], image.seed_blocks(range(1, seeds + 1)))
+            expect(data, rec.BOOT_CAUSE_RANGE, 0)
+
+
+def test_random_images_with_seeds():
+    rng = random.Random(8)
+    seeded = 0
+    for _ in range(30):
+        seeds = image.random_seeds(rng, rng.randrange(0, 40))
+        records = image.random_records(rng, rec.DEFAULT_BUILD, rng.randrange(1, 40), seed_count=len(seeds))
+        result = image.boot(image.build_image({}, records, image.seed_blocks(seeds)))
+        assert result.valid and result.seeds == seeds
+        for desc in result.schedule:
+            f = rec.unpack_desc(desc)
+            if f["kind"] == rec.KIND_LBIST and f["seed_count"]:
+                seeded += 1
+                assert f["seed_base"] + f["seed_count"] <= len(seeds)
+    assert seeded >= 10

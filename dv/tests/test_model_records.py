@@ -180,3 +180,37 @@ def test_capture_fields_of_the_lbist_descriptor():
     assert rec.capture_entries(fields) == [5, 6, 7]
     assert "two_pulses" not in fields
     assert rec.RECORD_CAPTURE_TABLE == 0x08 and rec.RECORD_CAPTURE_TABLE in rec.RECORD_TYPES
+
+
+def test_seed_fields_of_the_descriptor():
+    # seed base [48:40], seed count [58:49], patterns per seed [62:59], reserved [63], in every kind
+    for kind in rec.KIND_LAYOUTS:
+        assert rec.pack_desc(kind, seed_base=0x1FF) == 0x1FF << 40 | kind
+        assert rec.pack_desc(kind, seed_count=0x3FF) == 0x3FF << 49 | kind
+        assert rec.pack_desc(kind, seed_period_log=0xF) == 0xF << 59 | kind
+        assert rec.pack_desc(kind, reserved_seed=1) == 1 << 63 | kind
+        assert rec.KIND_LAYOUTS[kind].unused_bits(rec.SEED_FIELDS_MASK) == 0
+    assert rec.SEED_FIELDS_MASK == (1 << 64) - (1 << 40)
+    assert rec.COMMON_LAYOUT.unpack(rec.pack_desc(rec.KIND_LBIST, seed_base=3, seed_count=512, seed_period_log=8))[
+        "seed_count"] == 512
+    fields = rec.unpack_desc(rec.pack_desc(rec.KIND_LBIST, patterns=100, seed_count=3, seed_period_log=2))
+    assert rec.total_patterns(fields) == 112
+    fields = rec.unpack_desc(rec.pack_desc(rec.KIND_LBIST, patterns=1 << 20, seed_count=512, seed_period_log=8))
+    assert rec.total_patterns(fields) == (1 << 20) + (1 << 17)
+
+
+def test_seed_constants_and_boot_causes():
+    assert (rec.SEED_DEPTH, rec.SEEDS_PER_BLOCK, rec.SEED_BLOCKS) == (512, 3, 171)
+    assert (rec.MAX_SEED_PERIOD_LOG, rec.MIN_SEED_SHIFTS) == (8, 8)
+    assert rec.RECORD_SEED_BLOCK == 0x07 and rec.RECORD_SEED_BLOCK not in rec.RECORD_TYPES
+    assert (rec.BOOT_CAUSE_SEED_CRC, rec.BOOT_CAUSE_SEED_ORDER, rec.BOOT_CAUSE_SEED_FIELD) == (9, 10, 11)
+
+
+def test_header_seed_count_and_boot_status_index():
+    # header bytes 20 and 21, and BOOT_STATUS [15:8] wide enough for block 170
+    word = rec.HEADER_LAYOUT.pack(seed_count=0x1234)
+    assert word.to_bytes(32, "little")[20:22] == b"\x34\x12"
+    assert rec.BOOT_STATUS_LAYOUT.pack(failed_record=0xAA) == 0xAA00
+    assert rec.BOOT_STATUS_LAYOUT.pack(cause=11, failed_record=170, entries=17) == 17 << 16 | 170 << 8 | 11 << 4
+    assert rec.BOOT_STATUS_PORT_LAYOUT.fields == rec.BOOT_STATUS_LAYOUT.fields
+    assert rec.BOOT_STATUS_PORT_LAYOUT.width == 24
