@@ -458,7 +458,9 @@ def boot(image, build=DEFAULT_BUILD, axi_error_unit=None, watchdog_unit=None):
     if crc32(image[0:28]) != HEADER_LAYOUT.get(word, "crc"):
         return fail(rec.BOOT_CAUSE_HEADER_CRC, 0)
     head = HEADER_LAYOUT.unpack(word)
-    if head["magic"] != rec.FLASH_MAGIC or head["record_count"] > rec.MAX_ENTRIES or head["seed_count"] > rec.SEED_DEPTH:
+    if head["magic"] != rec.FLASH_MAGIC or head["record_count"] > rec.MAX_ENTRIES:
+        return fail(rec.BOOT_CAUSE_HEADER_FIELD, 0)
+    if head["seed_count"] > rec.SEED_DEPTH:
         return fail(rec.BOOT_CAUSE_HEADER_FIELD, 0)
     result.bypass = bool(head["bypass"])
 
