@@ -1324,7 +1324,9 @@ at payload [64s+63:64s] for s below the count, and every seed in the block
 must be nonzero. Payload slots past the count are not checked. A block is
 checked like a record, CRC first, then type and index, then count and
 seeds, and its seeds are written into the seed RAM only after its own
-checks pass.
+checks pass. The seed RAM is not cleared by a reset. After a failed boot it
+keeps the seeds of the blocks that passed, which the built-in schedule
+never reads because it holds no LBIST.
 
 Range-mask entry, 64 bits: [23:0] first pattern, [47:24] last pattern,
 [54:48] chain, [58:55] partition, [63] valid. A valid entry needs a
