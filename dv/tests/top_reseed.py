@@ -145,6 +145,14 @@ def overhead_summary(bench, entries, what):
                      max(values), sum(values) / len(values), len(values))
 
 
+async def booted(bench, scenario):
+    """Wait for the boot and stop at once when it did not load the flash schedule."""
+    await offline.wait_boot(bench, BOOT_LIMIT)
+    status = await bench.apb.read(rec.REG_BOOT_STATUS)
+    want = scenario.boot().boot_status()
+    assert status == want, f"BOOT_STATUS {status:#x}, the model gives {want:#x}"
+
+
 def pass_record(index, entry, scenario, status=rec.STATUS_PASS, runs=1):
     done, cause, detail = entry.outcome(scenario)
     assert done == rec.DONE_PASS, f"the model fails entry {index}"
@@ -229,7 +237,7 @@ async def seeded_detection(dut):
     for entry in entries:
         bench.scan.record_words(entry.partition)
     await start(bench, scenario)
-    await offline.wait_boot(bench, BOOT_LIMIT)
+    await booted(bench, scenario)
     _, problems = await finish_offline(bench, scenario, expected, limit=100_000)
     seen = faulty.faulty_run(scenario).signatures
     problems += port_problems(faulty, scenario, bench.scan.words[faulty.partition], seen, False)
@@ -277,7 +285,7 @@ async def field_limits(dut):
     for entry in entries:
         bench.scan.record_words(entry.partition)
     await start(bench, scenario)
-    await offline.wait_boot(bench, BOOT_LIMIT)
+    await booted(bench, scenario)
     _, problems = await finish_offline(bench, scenario, expected, limit=300_000)
     for entry in entries:
         if not isinstance(entry, SeededLbistEntry):
@@ -322,7 +330,7 @@ async def sixteen_partitions_tight(dut):
 
     await start(bench, scenario)
     signals = SignalLog(bench, ("i_clk_sel_ack",)).start()
-    await offline.wait_boot(bench, BOOT_LIMIT)
+    await booted(bench, scenario)
     _, problems = await finish_offline(bench, scenario, expected)
     rises = signals.edges("i_clk_sel_ack", 0, 1)
     if len(rises) != 1:
@@ -370,6 +378,7 @@ async def retried_reseeded(dut):
     expected = {0: pass_record(0, entry, scenario, rec.STATUS_RETRIED, 2)}
 
     await start(bench, scenario)
+    await booted(bench, scenario)
     await bench.until(lambda: partition in bench.scan.held, 30_000, "held capture")
     release = bench.scan.shift_cycles[partition][0] + entry.watchdog * rec.WDOG_UNIT_CYCLES + 200
     bench.scan.release(partition, release)
@@ -407,7 +416,7 @@ async def aborted_reseeded(dut, cause):
 
     await start(bench, scenario)
     signals = SignalLog(bench, WINDOW_PORTS + ("o_clk_sel_req", "o_pll_req")).start()
-    await offline.wait_boot(bench, BOOT_LIMIT)
+    await booted(bench, scenario)
     if at_speed:
         await bench.until(lambda: len(bench.scan.shift_cycles[partition]) >= event_shift, 30_000, "top-up pattern")
         bench.pll._set_lock(0)
