@@ -10,7 +10,7 @@ from env import offline
 from env.corner_models import SignalLog
 from env.corner_session import WINDOW_PORTS, aborted_record, corner_bench, finish_offline, start
 from env.scenario import LbistEntry
-from env.seeds import SEED_DEPTH, SeededLbistEntry, SeedScenario, random_seeds, seeded_copy
+from env.seeds import MAX_SEED_PERIOD_LOG, SEED_DEPTH, SeededLbistEntry, SeedScenario, random_seeds, seeded_copy
 from model import lbist
 from model import records as rec
 from model.phase_taps import PHASE_TAPS
@@ -248,55 +248,75 @@ async def seeded_detection(dut):
 
 # fields at their limits
 
+S_ZERO_SHAPE = {"patterns": 9, "length": 3, "interval_log": 2}
 
-@cocotb.test(timeout_time=400_000 * CYCLE_NS, timeout_unit="ns")
-async def field_limits(dut):
-    """Seed fields at their limits in one image of 512 seeds: S = 0 with the seed base and
-    patterns-per-seed fields at all ones, which must behave as the same test of release 1.0
-    beside it; S = 512 with P = 1; and S = 1 with P = 256 at seed base 511. A range mask
-    entry covers top-up patterns of the S = 512 test."""
-    bench = corner_bench(dut, seed=72)
-    bench.unmeasured_counter_clocks()
-    scenario = SeedScenario(seeds=random_seeds(random.Random("field limits"), SEED_DEPTH))
-    shape = {"patterns": 9, "length": 3, "interval_log": 2}
-    unused = SeededLbistEntry(0, seed=SEED, sig_base=0, seed_base=SEED_DEPTH - 1, seed_count=0, seed_period_log=15,
-                              capture_seed=1, **shape)
-    release = LbistEntry(1, seed=SEED, sig_base=3, capture_seed=1, **shape)
-    widest = SeededLbistEntry(2, seed=SEED ^ 2, patterns=1, length=8, interval_log=4, sig_base=6, seed_base=0,
-                              seed_count=SEED_DEPTH, seed_period_log=0)
-    longest = SeededLbistEntry(3, seed=SEED ^ 3, patterns=8, length=1, interval_log=5, sig_base=39,
-                               seed_base=SEED_DEPTH - 1, seed_count=1, seed_period_log=8)
-    entries = [unused, release, widest, longest]
-    for entry in entries:
-        scenario.add(entry)
-    scenario.ranges[0] = rec.pack_range(first=300, last=302, chain=9, partition=widest.partition)
-    scenario.ranges[1] = rec.pack_range(first=200, last=263, chain=40, partition=longest.partition)
-    assert widest.total_patterns == 513 and longest.total_patterns == 264
-    assert longest.sig_base + longest.intervals <= rec.SIG_DEPTH
+
+def release_pair(period_log):
+    """A test with S = 0, seed base 511 and the given patterns-per-seed field on partition 0,
+    and the same test of release 1.0 on partition 1, on equal partition models."""
+    unused = SeededLbistEntry(0, seed=SEED, sig_base=0, seed_base=SEED_DEPTH - 1, seed_count=0,
+                              seed_period_log=period_log, capture_seed=1, **S_ZERO_SHAPE)
+    release = LbistEntry(1, seed=SEED, sig_base=3, capture_seed=1, **S_ZERO_SHAPE)
+    return unused, release
+
+
+async def limits_session(bench, scenario):
+    """Run the scenario, whose first two entries are a release_pair, and check every record,
+    the port words and the overheads. The pair must present the same scan-in words."""
+    unused, release = scenario.entries[:2]
     model_checks(scenario)
-
-    # seed fields are ignored with S = 0
     assert unused.desc() ^ replace(release, partition=0, sig_base=0).desc() == \
-        (SEED_DEPTH - 1) << 40 | 15 << 59, "the two descriptors differ outside the seed fields"
+        unused.seed_base << 40 | unused.seed_period_log << 59, "the pair differs outside the seed fields"
     assert unused.signatures(scenario) == release.signatures(scenario), "the model reseeds a test with S = 0"
-    expected = {index: pass_record(index, entry, scenario) for index, entry in enumerate(entries)}
-    assert expected[0].detail == expected[1].detail
+    expected = {index: pass_record(index, entry, scenario) for index, entry in enumerate(scenario.entries)}
 
-    for entry in entries:
+    for entry in scenario.entries:
         bench.scan.record_words(entry.partition)
     await start(bench, scenario)
     await booted(bench, scenario)
     _, problems = await finish_offline(bench, scenario, expected, limit=300_000)
+    entries = [entry if isinstance(entry, SeededLbistEntry) else seeded_copy(entry) for entry in scenario.entries]
     for entry in entries:
-        if not isinstance(entry, SeededLbistEntry):
-            entry = seeded_copy(entry)
         problems += port_problems(entry, scenario, bench.scan.words[entry.partition], entry.signatures(scenario), True)
         problems += overhead_problems(bench, entry, scenario)
     words = bench.scan.words
     if [scan_in for _, scan_in, _ in words[0]] != [scan_in for _, scan_in, _ in words[1]]:
         problems.append("the test with S = 0 presents other scan-in words than its release 1.0 twin")
-    overhead_summary(bench, [widest, longest], "field limits")
+    overhead_summary(bench, entries[2:], "field limits")
     offline.conclude(bench, problems)
+
+
+@cocotb.test(timeout_time=400_000 * CYCLE_NS, timeout_unit="ns")
+async def field_limits(dut):
+    """Seed fields at their limits in one image of 512 seeds: S = 0 with seed base 511 and
+    P = 256, which must behave as the same test of release 1.0 beside it; S = 512 with P = 1;
+    and S = 1 with P = 256 at seed base 511. Range mask entries cover top-up patterns."""
+    bench = corner_bench(dut, seed=72)
+    bench.unmeasured_counter_clocks()
+    scenario = SeedScenario(seeds=random_seeds(random.Random("field limits"), SEED_DEPTH))
+    widest = SeededLbistEntry(2, seed=SEED ^ 2, patterns=1, length=8, interval_log=4, sig_base=6, seed_base=0,
+                              seed_count=SEED_DEPTH, seed_period_log=0)
+    longest = SeededLbistEntry(3, seed=SEED ^ 3, patterns=8, length=1, interval_log=5, sig_base=39,
+                               seed_base=SEED_DEPTH - 1, seed_count=1, seed_period_log=MAX_SEED_PERIOD_LOG)
+    for entry in release_pair(MAX_SEED_PERIOD_LOG) + (widest, longest):
+        scenario.add(entry)
+    scenario.ranges[0] = rec.pack_range(first=300, last=302, chain=9, partition=widest.partition)
+    scenario.ranges[1] = rec.pack_range(first=200, last=263, chain=40, partition=longest.partition)
+    assert widest.total_patterns == 513 and longest.total_patterns == 264
+    assert longest.sig_base + longest.intervals <= rec.SIG_DEPTH
+    await limits_session(bench, scenario)
+
+
+@cocotb.test(timeout_time=100_000 * CYCLE_NS, timeout_unit="ns")
+async def ignored_seed_fields(dut):
+    """With S = 0 the seed base and patterns-per-seed fields are neither used nor checked, so a
+    test with both fields at all ones passes the boot and runs as its release 1.0 twin."""
+    bench = corner_bench(dut, seed=76)
+    bench.unmeasured_counter_clocks()
+    scenario = SeedScenario()
+    for entry in release_pair((1 << 4) - 1):
+        scenario.add(entry)
+    await limits_session(bench, scenario)
 
 
 # sixteen partitions at the shortest legal reload spacing
