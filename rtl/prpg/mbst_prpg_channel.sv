@@ -8,6 +8,8 @@ module mbst_prpg_channel #(
     // slot
     input logic i_start_valid,
     input mbst_pkg::lbist_fields_t i_test,
+    input mbst_pkg::test_common_t i_common,
+    input logic [mbst_pkg::PATTERN_W-1:0] i_total_patterns,
     input mbst_pkg::capture_table_t i_capture_table,
     input logic i_abort,
     output logic o_done_valid,
@@ -36,7 +38,16 @@ module mbst_prpg_channel #(
     input logic i_capture_busy,
     input logic i_capture_stuck,
     output logic o_at_speed,
-    input logic i_clock_ready
+    input logic i_clock_ready,
+
+    // seed read port
+    output logic o_seed_request,
+    output logic o_seed_first,
+    output logic [mbst_pkg::SEED_ADDR_W-1:0] o_seed_addr,
+    input logic i_seed_grant,
+    input logic i_seed_return,
+    input logic [mbst_pkg::PRPG_W-1:0] i_seed_data,
+    input logic i_seed_port_held
 );
 
   import mbst_pkg::*;
@@ -45,6 +56,8 @@ module mbst_prpg_channel #(
   localparam logic [PRPG_W-1:0] PRPG_FEEDBACK = 64'hB000_0000_0000_0001;
   localparam int STROBE_PERIOD = 4;
   localparam int PHASE_W = $clog2(STROBE_PERIOD);
+  localparam int SEED_SLOTS = 2;
+  localparam int MIN_SHIFTS_LOG = $clog2(MIN_SEED_SHIFTS);
 
   typedef enum logic [2:0] {
     SEQ_IDLE    = 3'd0,
@@ -105,6 +118,34 @@ module mbst_prpg_channel #(
   logic done_valid_nxt;
   slot_done_t done_r;
   slot_done_t done_nxt;
+
+  // reseeding
+  logic [PATTERN_W-1:0] reload_gap_r;
+  logic [PATTERN_W-1:0] reload_gap_nxt;
+  logic [SEED_COUNT_W-1:0] reloads_left_r;
+  logic [SEED_COUNT_W-1:0] reloads_left_nxt;
+  logic [SEED_PERIOD_LOG_W-1:0] period_log_r;
+  logic [SEED_PERIOD_LOG_W-1:0] period_log_nxt;
+  logic seed_wait_r;
+  logic seed_wait_nxt;
+  logic reload_due;
+  logic reload;
+  logic seed_pop;
+  logic legal_r;
+  logic legal_nxt;
+
+  // seed buffer and fetch
+  logic seed_active_r;
+  logic seed_inflight_r;
+  logic seed_first_r;
+  logic seed_discard_r;
+  logic [SEED_ADDR_W-1:0] seed_addr_r;
+  logic [SEED_COUNT_W-1:0] seeds_unfetched_r;
+  logic [1:0] seed_count_r;
+  logic [SEED_SLOTS-1:0][PRPG_W-1:0] seed_r;
+  logic seed_accept;
+  logic seed_slot;
+  logic seed_ready;
   logic finish;
   logic strobe;
   logic launch;
@@ -117,8 +158,43 @@ module mbst_prpg_channel #(
 
   // the response channel reads the signature fields
   assign unused_test = ^{
-    i_test.reserved, i_test.reserved_capture, i_test.sig_base, i_test.interval_log
+    i_test.reserved,
+    i_test.reserved_capture,
+    i_test.sig_base,
+    i_test.interval_log,
+    i_common.reserved_seed,
+    i_common.watchdog,
+    i_common.weight,
+    i_common.reserved_low,
+    i_common.retry,
+    i_common.online,
+    i_common.offline,
+    i_common.target,
+    i_common.kind
   };
+
+  // seed rules of the boot range check that the prefetch timing relies on
+  function automatic logic seeding_legal(
+      input logic [PATTERN_W-1:0] patterns, input logic [CHAIN_LEN_W-1:0] chain_length,
+      input logic [SEED_ADDR_W-1:0] seed_base, input logic [SEED_COUNT_W-1:0] seed_count,
+      input logic [SEED_PERIOD_LOG_W-1:0] period_log);
+    logic [2*MIN_SHIFTS_LOG-1:0] short_product;
+    logic [CHAIN_LEN_W+MIN_SHIFTS_LOG-1:0] period_shifts;
+    logic first_long;
+    logic period_long;
+    logic fields_ok;
+
+    short_product = patterns[MIN_SHIFTS_LOG-1:0] * chain_length[MIN_SHIFTS_LOG-1:0];
+    first_long = (32'(patterns) >= MIN_SEED_SHIFTS) || (32'(chain_length) >= MIN_SEED_SHIFTS) ||
+                 (32'(short_product) >= MIN_SEED_SHIFTS);
+
+    period_shifts = (CHAIN_LEN_W + MIN_SHIFTS_LOG)'(chain_length) << period_log[MIN_SHIFTS_LOG-1:0];
+    period_long = (32'(period_log) >= MIN_SHIFTS_LOG) || (32'(period_shifts) >= MIN_SEED_SHIFTS);
+
+    fields_ok = (32'(period_log) <= MAX_SEED_PERIOD_LOG) &&
+                (32'(seed_base) + 32'(seed_count) <= SEED_DEPTH);
+    return (seed_count == '0) || (first_long && period_long && fields_ok);
+  endfunction
 
   // prpg and phase shifter
   assign prpg_step = {prpg_r[PRPG_W-2:0], 1'b0} ^ (prpg_r[PRPG_W-1] ? PRPG_FEEDBACK : '0);
@@ -171,6 +247,13 @@ module mbst_prpg_channel #(
     stop_pending_nxt = stop_pending_r;
     done_valid_nxt = done_valid_r;
     done_nxt = done_r;
+    reload_gap_nxt = reload_gap_r;
+    reloads_left_nxt = reloads_left_r;
+    period_log_nxt = period_log_r;
+    seed_wait_nxt = seed_wait_r;
+    legal_nxt = legal_r && !i_seed_port_held;
+    reload = 1'b0;
+    seed_pop = 1'b0;
     finish = 1'b0;
     strobe = 1'b0;
     launch = 1'b0;
@@ -182,7 +265,18 @@ module mbst_prpg_channel #(
           prpg_nxt = i_test.seed;
           chain_length_nxt = i_test.chain_length;
           bits_left_nxt = i_test.chain_length;
-          patterns_left_nxt = i_test.patterns;
+          patterns_left_nxt = i_total_patterns;
+          reload_gap_nxt = i_test.patterns - 1'b1;
+          reloads_left_nxt = i_common.seed_count;
+          period_log_nxt = i_common.seed_period_log;
+          seed_wait_nxt = 1'b0;
+          legal_nxt = seeding_legal(
+            i_test.patterns,
+            i_test.chain_length,
+            i_common.seed_base,
+            i_common.seed_count,
+            i_common.seed_period_log
+          );
           single_nxt = i_test.chain_length == CHAIN_LEN_W'(1);
           for (int i = 0; i < MAX_CAPTURE_USED; i++) begin
             procs_nxt[i] = i_capture_table[CAPTURE_IDX_W'(i_test.capture_first+CAPTURE_IDX_W'(i))];
@@ -207,7 +301,9 @@ module mbst_prpg_channel #(
         end else if (i_abort) begin
           done_nxt = verdict_aborted;
           finish   = 1'b1;
-        end else if (phase_r == '0) begin
+        end else if (phase_r != '0) begin
+          phase_nxt = phase_r - 1'b1;
+        end else if (!seed_wait_r) begin
           strobe = 1'b1;
           phase_nxt = PHASE_W'(STROBE_PERIOD - 1);
           bits_left_nxt = bits_left_r - 1'b1;
@@ -216,8 +312,6 @@ module mbst_prpg_channel #(
           if (bits_left_r == CHAIN_LEN_W'(1)) begin
             state_nxt = unload_r ? SEQ_VERDICT : SEQ_CAPTURE;
           end
-        end else begin
-          phase_nxt = phase_r - 1'b1;
         end
       end
 
@@ -237,7 +331,7 @@ module mbst_prpg_channel #(
           end else if (i_capture_stuck) begin
             done_nxt = verdict_stuck;
             finish   = 1'b1;
-          end else if (!i_capture_busy && (!at_speed_r || i_clock_ready)) begin
+          end else if (!i_capture_busy && (!at_speed_r || i_clock_ready) && !seed_wait_r) begin
             capture_req_nxt = 1'b1;
             launch = proc_r.los;
           end
@@ -263,6 +357,13 @@ module mbst_prpg_channel #(
               proc_index_nxt = (proc_index_r == proc_last_r) ? '0 : proc_index_r + 1'b1;
               proc_nxt = procs_r[proc_index_nxt];
               pattern_begin = 1'b1;
+              if (reload_due) begin
+                reload = 1'b1;
+                reload_gap_nxt = (PATTERN_W'(1) << period_log_r) - 1'b1;
+                reloads_left_nxt = reloads_left_r - 1'b1;
+              end else if (reload_gap_r != '0) begin
+                reload_gap_nxt = reload_gap_r - 1'b1;
+              end
             end
           end else if (i_capture_stuck) begin
             capture_req_nxt = 1'b0;
@@ -313,12 +414,23 @@ module mbst_prpg_channel #(
       end
     end
 
+    // The seed replaces the state of the pattern's first shift. A seed that is not in the
+    // buffer yet holds that shift, which only an illegal configuration can cause.
+    if ((reload || seed_wait_r) && seed_ready) begin
+      prpg_nxt = seed_r[0];
+      seed_pop = 1'b1;
+      seed_wait_nxt = 1'b0;
+    end else if (reload) begin
+      seed_wait_nxt = 1'b1;
+    end
+
     if (strobe || launch) begin
       scan_in_nxt = phase_out;
       prpg_nxt = prpg_step;
     end
 
     if (finish) begin
+      seed_wait_nxt = 1'b0;
       scan_en_nxt = 1'b0;
       at_speed_nxt = 1'b0;
       done_valid_nxt = 1'b1;
@@ -329,6 +441,8 @@ module mbst_prpg_channel #(
     absorb_nxt = strobe && absorb_pass_r;
     channel_stop_nxt = finish;
   end
+
+  assign reload_due = (reload_gap_r == '0) && (reloads_left_r != '0);
 
   // control state
   always_ff @(posedge i_clk) begin
@@ -356,6 +470,11 @@ module mbst_prpg_channel #(
       stop_pending_r <= 1'b0;
       done_valid_r <= 1'b0;
       done_r <= '0;
+      reload_gap_r <= '0;
+      reloads_left_r <= '0;
+      period_log_r <= '0;
+      seed_wait_r <= 1'b0;
+      legal_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       shift_r <= shift_nxt;
@@ -380,6 +499,65 @@ module mbst_prpg_channel #(
       stop_pending_r <= stop_pending_nxt;
       done_valid_r <= done_valid_nxt;
       done_r <= done_nxt;
+      reload_gap_r <= reload_gap_nxt;
+      reloads_left_r <= reloads_left_nxt;
+      period_log_r <= period_log_nxt;
+      seed_wait_r <= seed_wait_nxt;
+      legal_r <= legal_nxt;
+    end
+  end
+
+  // seed fetch, one read in flight and up to two seeds held
+  assign seed_ready  = seed_count_r != '0;
+  assign seed_accept = i_seed_return && seed_active_r && !seed_discard_r;
+  assign seed_slot   = seed_count_r[0] && !seed_pop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seed_active_r <= 1'b0;
+      seed_inflight_r <= 1'b0;
+      seed_first_r <= 1'b0;
+      seed_discard_r <= 1'b0;
+      seed_addr_r <= '0;
+      seeds_unfetched_r <= '0;
+      seed_count_r <= '0;
+    end else begin
+      if (i_seed_grant) begin
+        seed_inflight_r <= 1'b1;
+        seed_first_r <= 1'b0;
+        seed_addr_r <= seed_addr_r + 1'b1;
+        seeds_unfetched_r <= seeds_unfetched_r - 1'b1;
+      end
+      if (i_seed_return) begin
+        seed_inflight_r <= 1'b0;
+        seed_discard_r  <= 1'b0;
+      end
+      seed_count_r <= seed_count_r - 2'(seed_pop) + 2'(seed_accept);
+
+      if (finish) begin
+        seed_active_r <= 1'b0;
+        seed_first_r  <= 1'b0;
+        seed_count_r  <= '0;
+      end
+
+      // a read still in flight belongs to the previous run and is dropped
+      if (i_start_valid) begin
+        seed_active_r <= 1'b1;
+        seed_first_r <= i_common.seed_count != '0;
+        seed_discard_r <= seed_inflight_r && !i_seed_return;
+        seed_addr_r <= i_common.seed_base;
+        seeds_unfetched_r <= i_common.seed_count;
+        seed_count_r <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seed_pop) begin
+      seed_r[0] <= seed_r[1];
+    end
+    if (seed_accept) begin
+      seed_r[seed_slot] <= i_seed_data;
     end
   end
 
@@ -402,6 +580,10 @@ module mbst_prpg_channel #(
   assign o_at_speed = at_speed_r;
   assign o_done_valid = done_valid_r;
   assign o_done = done_r;
+  assign o_seed_request = seed_active_r && !seed_inflight_r && (seeds_unfetched_r != '0) &&
+                          (seed_count_r != 2'(SEED_SLOTS));
+  assign o_seed_first = seed_first_r;
+  assign o_seed_addr = seed_addr_r;
 
 `ifndef SYNTHESIS
   default clocking assert_clock @(posedge i_clk);
@@ -420,6 +602,26 @@ module mbst_prpg_channel #(
   assert property (o_capture_req && proc_r.los |-> at_speed_r);
   assert property (o_done_valid && !i_done_ready |=> o_done_valid && $stable(o_done));
   assert property (o_done_valid |-> o_done.status != DONE_SKIPPED);
+
+  // seed fields within the boot range check
+  assert property (i_start_valid |-> 32'(i_common.seed_count) <= SEED_DEPTH);
+  assert property (i_start_valid |-> 32'(i_common.seed_period_log) <= MAX_SEED_PERIOD_LOG);
+  assert property (i_start_valid |-> 32'(i_total_patterns) <= MAX_PATTERNS);
+
+  // seed buffer and read port
+  assert property (i_seed_grant |-> o_seed_request);
+  assert property (i_seed_return |-> seed_inflight_r);
+  assert property (32'(seed_count_r) + 32'(seed_inflight_r) <= SEED_SLOTS);
+  assert property (seed_pop |-> seed_ready && !strobe && !launch);
+  assert property (reload |-> !unload_nxt && state_r == SEQ_CAPTURE);
+  assert property (seed_wait_r |-> state_r inside {SEQ_SHIFT, SEQ_CAPTURE});
+
+  // in a legal configuration the seed is always in the buffer by its shift
+  assert property (reload && legal_r |-> seed_ready);
+  assert property (legal_r |-> !seed_wait_r);
+
+  // every seed has been used when the final unload ends
+  assert property (state_r == SEQ_VERDICT |-> reloads_left_r == '0 && !seed_wait_r);
 
   // scan strobes
   assert property (o_shift |=> !o_shift ##1 !o_shift ##1 !o_shift);

@@ -54,6 +54,7 @@ module mbst_resp #(
   logic [SIG_ADDR_W-1:0] ram_addr_r;
   logic [MISR_W-1:0] ram_wdata_r;
   logic [MISR_W-1:0] ram_rdata;
+  logic [PATTERN_W-1:0] total_patterns;
   logic unused_start;
 
   assign unused_start = ^{i_start.entry, i_start.run, i_start.online, i_start.desc.common};
@@ -64,6 +65,8 @@ module mbst_resp #(
   if (NUM_CHAINS % 2 != 0 || NUM_CHAINS > 2 * COMPACT_W || COMPACT_W > MISR_W) begin : g_chain_check
     $error("mbst_resp: NUM_CHAINS must be even and fit the compactor");
   end
+
+  assign total_patterns = lbist_total_patterns(i_start.desc);
 
   // x-mask per partition
   always_ff @(posedge i_clk) begin
@@ -159,6 +162,7 @@ module mbst_resp #(
         .i_rst_n(i_rst_n),
         .i_start_valid(i_start_valid[p]),
         .i_test(i_start.desc.fields.lbist),
+        .i_total_patterns(total_patterns),
         .i_scan_out(i_scan_out[p]),
         .i_absorb(i_absorb[p]),
         .i_response_end(i_response_end[p]),

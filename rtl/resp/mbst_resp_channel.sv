@@ -8,6 +8,7 @@ module mbst_resp_channel #(
     // test start and sequencer events
     input logic i_start_valid,
     input mbst_pkg::lbist_fields_t i_test,
+    input logic [mbst_pkg::PATTERN_W-1:0] i_total_patterns,
     input logic [NUM_CHAINS-1:0] i_scan_out,
     input logic i_absorb,
     input logic i_response_end,
@@ -258,12 +259,12 @@ module mbst_resp_channel #(
         sig_discard_r <= sig_inflight_r && !i_sig_return;
         legal_r <= (32'(i_test.interval_log) >= LEGAL_LOG) ||
                    (32'(interval_shifts) >= MIN_INTERVAL_SHIFTS);
-        responses_left_r <= i_test.patterns;
+        responses_left_r <= i_total_patterns;
         interval_size_r <= INTERVAL_W'(1) << i_test.interval_log;
         interval_left_r <= INTERVAL_W'(1) << i_test.interval_log;
         interval_index_r <= '0;
         sig_addr_r <= i_test.sig_base;
-        unfetched_r <= INTERVAL_W'(i_test.patterns);
+        unfetched_r <= INTERVAL_W'(i_total_patterns);
         range_index_r <= '0;
         prime_r <= PRIME_STAGES'(1);
       end
@@ -317,6 +318,8 @@ module mbst_resp_channel #(
   // start fields within the boot range check
   assert property (i_start_valid |-> !active_r);
   assert property (i_start_valid |-> i_test.patterns != '0);
+  assert property (i_start_valid |-> i_total_patterns >= i_test.patterns);
+  assert property (i_start_valid |-> 32'(i_total_patterns) <= MAX_PATTERNS);
   assert property (i_start_valid |-> 32'(i_test.interval_log) <= MAX_INTERVAL_LOG);
 
   // signature port

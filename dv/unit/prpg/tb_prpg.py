@@ -14,7 +14,10 @@ MAX_OVERHEAD = 4
 ABORT_BOUND = 3
 INPUTS = ("i_start_valid", "i_start", "i_abort", "i_done_ready", "i_resp_fail", "i_resp_pass",
           "i_resp_result", "i_capture_ack", "i_capture_busy", "i_capture_stuck", "i_clock_ready",
-          "i_capture_table")
+          "i_capture_table", "i_seed_write", "i_seed_write_addr", "i_seed_write_data")
+SEED_DEPTH = 512
+# common descriptor bits below the seed fields
+COMMON_LOW_W = 40
 
 
 def value(signal):
@@ -23,6 +26,13 @@ def value(signal):
 
 def field(word, index, width):
     return (word >> (index * width)) & ((1 << width) - 1)
+
+
+def lbist_descriptor(fields, seeding=None):
+    """An LBIST descriptor with the given fields, the seed fields zero unless given, and random
+    bits in the other common fields."""
+    word = random.getrandbits(COMMON_LOW_W)
+    return rec.KIND_LAYOUTS[rec.KIND_LBIST].pack(word, kind=rec.KIND_LBIST, **fields, **(seeding or {}))
 
 
 MASK_W = rec.PULSE_MASK_W
@@ -39,7 +49,7 @@ class Lane:
     """One partition: capture channel, response stub and completion port, with an output trace."""
 
     def __init__(self, partition, seed, patterns, chain_length, at_speed=0, first=0, count=1,
-                 ack_delay=(1, 6), ready_chance=0.5):
+                 ack_delay=(1, 6), ready_chance=0.5, seeding=None):
         self.partition = partition
         self.seed = seed
         self.patterns = patterns
@@ -48,6 +58,10 @@ class Lane:
         self.first = first
         self.count = count
         self.table = None
+        self.seeding = dict(seeding or {})
+        self.total = patterns
+        self.reloads = {}
+        self.desc = None
         self.ack_delay = ack_delay
         self.ready_chance = ready_chance
         self.result = random.getrandbits(rec.DETAIL_W)
@@ -79,17 +93,10 @@ class Lane:
         self.verdict_cycle = None
         self.verdict = None
 
-    @property
-    def test(self):
-        return lbist.LbistTest(seed=self.seed, patterns=self.patterns, length=self.chain_length,
-                               interval_log=0, at_speed=bool(self.at_speed), capture_first=self.first,
-                               capture_count=self.count - 1, capture_table=tuple(self.table))
-
-    def procedure(self, pattern):
-        return self.test.procedure(pattern)
-
-    def start_word(self):
-        return unit_bench.lbist_start_word({
+    def prepare(self, table, seed_table):
+        """Descriptor, total pattern count and reloads of the test, the last two from the model."""
+        self.table = table
+        self.desc = lbist_descriptor({
             "seed": self.seed,
             "patterns": self.patterns,
             "chain_length": self.chain_length,
@@ -98,7 +105,29 @@ class Lane:
             "at_speed": self.at_speed,
             "capture_first": self.first,
             "capture_count": self.count - 1,
-        })
+        }, self.seeding)
+        if self.seeding.get("seed_count"):
+            model = lbist.LbistTest.from_desc(self.desc, capture_table=tuple(table),
+                                              seed_table=list(seed_table))
+            self.total = model.total_patterns
+            period = 1 << self.seeding["seed_period_log"]
+            # seed i is S_k of the first shift of pattern N + iP
+            self.reloads = {(self.patterns + i * period) * self.chain_length: seed
+                            for i, seed in enumerate(model.seeds)}
+
+    @property
+    def test(self):
+        """Shifts and captures of all T patterns; the reloads change only the PRPG states."""
+        return lbist.LbistTest(seed=self.seed, patterns=self.total, length=self.chain_length,
+                               interval_log=0, at_speed=bool(self.at_speed), capture_first=self.first,
+                               capture_count=self.count - 1, capture_table=tuple(self.table))
+
+    def procedure(self, pattern):
+        return self.test.procedure(pattern)
+
+    def start_word(self):
+        return rec.START_LAYOUT.pack(desc=self.desc, entry=random.getrandbits(7),
+                                     run=random.getrandbits(1), online=random.getrandbits(1))
 
     def step(self, cycle, out):
         """Observe this cycle's outputs and return this cycle's inputs."""
@@ -134,7 +163,7 @@ class Lane:
             self.response_ends.append(cycle)
         if (out["response_end"] >> p) & 1 or launch_end:
             self.responses += 1
-            if self.responses == self.patterns and self.verdict is None:
+            if self.responses == self.total and self.verdict is None:
                 self.verdict = ("pass", cycle + random.randint(1, 6))
         if (out["channel_stop"] >> p) & 1:
             self.stops.append(cycle)
@@ -215,7 +244,10 @@ class Lane:
         """Strobes, launches and captures against the model's steps, with the scan-in words of its
         PRPG stream, the absorb flags and the response ends."""
         steps = list(lbist.lbist_steps(self.test))
-        stream = lbist.scan_in_stream(self.seed, shifts)
+        if self.reloads:
+            stream = lbist.scan_in_stream(self.seed, shifts, reloads=self.reloads)
+        else:
+            stream = lbist.scan_in_stream(self.seed, shifts)
         events = self.events()
         assert len(self.shifts()) == shifts, f"{len(self.shifts())} shifts, expected {shifts}"
         assert [e[0] for e in events] == [s.kind for s in steps[:len(events)]], "order of steps"
@@ -284,7 +316,7 @@ class Lane:
             if cycle not in requests:
                 assert sample["mask"] == 0 and sample["los"] == 0 and sample["launch_absorb"] == 0
         windows = []
-        for index, group in enumerate(groups[:self.patterns]):
+        for index, group in enumerate(groups[:self.total]):
             if not self.procedure(index).los and len(group) == self.chain_length:
                 following = groups[index + 1] if index + 1 < len(groups) else []
                 windows.append((group[-1][0], following[0][0] if following else end))
@@ -301,11 +333,11 @@ class Lane:
     def check_run(self, clock_wait=False):
         """A run that ended with its pass: all checks; returns the per-pattern overheads. The first
         pattern's overhead also holds the wait for the clock switch when there is one."""
-        self.check_stream((self.patterns + 1) * self.chain_length)
+        self.check_stream((self.total + 1) * self.chain_length)
         self.check_spacing()
         self.check_responses()
         overheads = self.check_captures()
-        assert len(self.captures) == len(overheads) == self.patterns
+        assert len(self.captures) == len(overheads) == self.total
         bounded = overheads[1:] if clock_wait else overheads
         assert max(bounded) <= MAX_OVERHEAD, f"per-pattern overhead {overheads}"
         self.check_done(DONE_PASS, CAUSE_NONE, self.result)
@@ -332,12 +364,25 @@ class Bench:
         self.clock_ready = 1
         self.pending_starts = []
         self.table = rec.CAPTURE_TABLE_RESET
+        self.seed_table = [random_seed() for _ in range(SEED_DEPTH)]
+        # cycles in which a boot write rewrites a seed and so holds the seed port
+        self.seed_hold = set()
 
     async def reset(self):
         await unit_bench.reset(self.dut, INPUTS)
 
+    async def load_seeds(self):
+        """Boot writes of the whole seed table, one a cycle."""
+        dut = self.dut
+        for address, seed in enumerate(self.seed_table):
+            dut.i_seed_write.value = 1
+            dut.i_seed_write_addr.value = address
+            dut.i_seed_write_data.value = seed
+            await FallingEdge(dut.i_clk)
+        dut.i_seed_write.value = 0
+
     def start(self, lane):
-        lane.table = self.table
+        lane.prepare(self.table, self.seed_table)
         self.lanes.append(lane)
         self.pending_starts.append(lane)
 
@@ -387,6 +432,11 @@ class Bench:
         dut.i_capture_stuck.value = vectors["stuck"]
         dut.i_clock_ready.value = self.clock_ready
         dut.i_capture_table.value = rec.capture_table_port(self.table)
+        hold = self.cycle in self.seed_hold
+        address = random.randrange(SEED_DEPTH)
+        dut.i_seed_write.value = int(hold)
+        dut.i_seed_write_addr.value = address
+        dut.i_seed_write_data.value = self.seed_table[address]
         return out
 
     async def run_until_done(self, limit=20000):

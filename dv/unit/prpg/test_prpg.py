@@ -10,7 +10,8 @@ from model import records as rec
 from model.lbist import PRPG_DEGREES, PRPG_FEEDBACK, prpg_step
 from model.phase_taps import PHASE_TAPS
 
-SOURCES = ["rtl/common/mbst_pkg.sv", "rtl/prpg/prpg.f"]
+SOURCES = ["rtl/common/mbst_pkg.sv", "rtl/common/mbst_ram_1p.sv", "rtl/prpg/prpg.f",
+           "dv/cover/mbst_prpg_cover.sv", "dv/cover/mbst_prpg_bind.sv"]
 MIN_SEPARATION = 1 << 20
 ORDER = (1 << 64) - 1
 
