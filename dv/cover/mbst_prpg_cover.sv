@@ -9,17 +9,14 @@ module mbst_prpg_cover
   input logic o_done_valid,
   input logic i_done_ready,
   input slot_done_t o_done,
-  input logic [2:0] state_r,
+  input logic seed_active_r,
+  input logic unload_r,
   input logic reload,
   input logic single_r,
   input capture_proc_t proc_nxt,
   input logic [1:0] seed_count_r,
-  input logic seed_wait_r,
-  input logic seed_discard_r
+  input logic seed_wait_r
 );
-
-  localparam logic [2:0] STATE_SHIFT = 3'd1;
-  localparam logic [2:0] STATE_CAPTURE = 3'd2;
 
   logic seeded_r;
   logic reloaded_r;
@@ -57,16 +54,13 @@ module mbst_prpg_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     seed_count_r == 2'd2);
 
-  // retry, abort and a stale read of a seeded run
+  // retry and abort of a seeded run
   cp_seed_retry :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start_valid && i_common.seed_count != '0 && seeded_failed_r);
   cp_seed_abort :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_abort && reloaded_r && (state_r == STATE_SHIFT || state_r == STATE_CAPTURE));
-  cp_seed_discard :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    seed_discard_r);
+    i_abort && reloaded_r && seed_active_r && !unload_r);
 
   // a late seed, possible only outside a legal configuration
   cp_seed_stall :

@@ -138,7 +138,6 @@ module mbst_prpg_channel #(
   logic seed_active_r;
   logic seed_inflight_r;
   logic seed_first_r;
-  logic seed_discard_r;
   logic [SEED_ADDR_W-1:0] seed_addr_r;
   logic [SEED_COUNT_W-1:0] seeds_unfetched_r;
   logic [1:0] seed_count_r;
@@ -509,7 +508,7 @@ module mbst_prpg_channel #(
 
   // seed fetch, one read in flight and up to two seeds held
   assign seed_ready  = seed_count_r != '0;
-  assign seed_accept = i_seed_return && seed_active_r && !seed_discard_r;
+  assign seed_accept = i_seed_return && seed_active_r;
   assign seed_slot   = seed_count_r[0] && !seed_pop;
 
   always_ff @(posedge i_clk) begin
@@ -517,7 +516,6 @@ module mbst_prpg_channel #(
       seed_active_r <= 1'b0;
       seed_inflight_r <= 1'b0;
       seed_first_r <= 1'b0;
-      seed_discard_r <= 1'b0;
       seed_addr_r <= '0;
       seeds_unfetched_r <= '0;
       seed_count_r <= '0;
@@ -530,7 +528,6 @@ module mbst_prpg_channel #(
       end
       if (i_seed_return) begin
         seed_inflight_r <= 1'b0;
-        seed_discard_r  <= 1'b0;
       end
       seed_count_r <= seed_count_r - 2'(seed_pop) + 2'(seed_accept);
 
@@ -540,11 +537,9 @@ module mbst_prpg_channel #(
         seed_count_r  <= '0;
       end
 
-      // a read still in flight belongs to the previous run and is dropped
       if (i_start_valid) begin
         seed_active_r <= 1'b1;
         seed_first_r <= i_common.seed_count != '0;
-        seed_discard_r <= seed_inflight_r && !i_seed_return;
         seed_addr_r <= i_common.seed_base;
         seeds_unfetched_r <= i_common.seed_count;
         seed_count_r <= '0;
@@ -611,6 +606,10 @@ module mbst_prpg_channel #(
   // seed buffer and read port
   assert property (i_seed_grant |-> o_seed_request);
   assert property (i_seed_return |-> seed_inflight_r);
+
+  // A stopped run reaches idle two cycles after its last grant, so its read has returned, or
+  // returns unaccepted, by the next start. No read has to be dropped later.
+  assert property (i_start_valid |-> !seed_inflight_r || i_seed_return);
   assert property (32'(seed_count_r) + 32'(seed_inflight_r) <= SEED_SLOTS);
   assert property (seed_pop |-> seed_ready && !strobe && !launch);
   assert property (reload |-> !unload_nxt && state_r == SEQ_CAPTURE);

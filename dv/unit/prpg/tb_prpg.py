@@ -62,6 +62,7 @@ class Lane:
         self.total = patterns
         self.reloads = {}
         self.desc = None
+        self.model = None
         self.ack_delay = ack_delay
         self.ready_chance = ready_chance
         self.result = random.getrandbits(rec.DETAIL_W)
@@ -94,7 +95,7 @@ class Lane:
         self.verdict = None
 
     def prepare(self, table, seed_table):
-        """Descriptor, total pattern count and reloads of the test, the last two from the model."""
+        """Descriptor and model of the test, with its total pattern count and reloads."""
         self.table = table
         self.desc = lbist_descriptor({
             "seed": self.seed,
@@ -106,21 +107,14 @@ class Lane:
             "capture_first": self.first,
             "capture_count": self.count - 1,
         }, self.seeding)
-        if self.seeding.get("seed_count"):
-            model = lbist.LbistTest.from_desc(self.desc, capture_table=tuple(table),
-                                              seed_table=list(seed_table))
-            self.total = model.total_patterns
-            period = 1 << self.seeding["seed_period_log"]
-            # seed i is S_k of the first shift of pattern N + iP
-            self.reloads = {(self.patterns + i * period) * self.chain_length: seed
-                            for i, seed in enumerate(model.seeds)}
+        self.model = lbist.LbistTest.from_desc(self.desc, capture_table=tuple(table),
+                                               seed_table=list(seed_table))
+        self.total = self.model.total_patterns
+        self.reloads = self.model.reload_shifts()
 
     @property
     def test(self):
-        """Shifts and captures of all T patterns; the reloads change only the PRPG states."""
-        return lbist.LbistTest(seed=self.seed, patterns=self.total, length=self.chain_length,
-                               interval_log=0, at_speed=bool(self.at_speed), capture_first=self.first,
-                               capture_count=self.count - 1, capture_table=tuple(self.table))
+        return self.model
 
     def procedure(self, pattern):
         return self.test.procedure(pattern)
@@ -244,10 +238,7 @@ class Lane:
         """Strobes, launches and captures against the model's steps, with the scan-in words of its
         PRPG stream, the absorb flags and the response ends."""
         steps = list(lbist.lbist_steps(self.test))
-        if self.reloads:
-            stream = lbist.scan_in_stream(self.seed, shifts, reloads=self.reloads)
-        else:
-            stream = lbist.scan_in_stream(self.seed, shifts)
+        stream = lbist.scan_in_stream(self.seed, shifts, reloads=self.reloads)
         events = self.events()
         assert len(self.shifts()) == shifts, f"{len(self.shifts())} shifts, expected {shifts}"
         assert [e[0] for e in events] == [s.kind for s in steps[:len(events)]], "order of steps"
@@ -367,6 +358,8 @@ class Bench:
         self.seed_table = [random_seed() for _ in range(SEED_DEPTH)]
         # cycles in which a boot write rewrites a seed and so holds the seed port
         self.seed_hold = set()
+        # called with the cycle number after every step
+        self.watchers = []
 
     async def reset(self):
         await unit_bench.reset(self.dut, INPUTS)
@@ -437,6 +430,8 @@ class Bench:
         dut.i_seed_write.value = int(hold)
         dut.i_seed_write_addr.value = address
         dut.i_seed_write_data.value = self.seed_table[address]
+        for watcher in self.watchers:
+            watcher(self.cycle)
         return out
 
     async def run_until_done(self, limit=20000):
@@ -706,3 +701,234 @@ async def capture_stuck(dut):
         assert lane.done_cycles[0] == lane.stuck_cycle + 1
         assert lane.captures[-1][1] is None
         assert all(not t["capture_req"] for c, t in lane.trace.items() if c > lane.stuck_cycle)
+
+
+def seeded_lane(partition, patterns, chain_length, base, seeds, period_log, at_speed=1, first=0, count=1,
+                **options):
+    return Lane(partition, random_seed(), patterns, chain_length, at_speed=at_speed, first=first,
+                count=count, seeding={"seed_base": base, "seed_count": seeds, "seed_period_log": period_log},
+                **options)
+
+
+class SeedProbe:
+    """Per-cycle record of each lane's channel: stall cycles, legal flag and buffered seeds."""
+
+    def __init__(self, dut, lanes):
+        self.channels = {lane.partition: dut.g_channel[lane.partition].u_channel for lane in lanes}
+        self.stalls = dict.fromkeys(self.channels, 0)
+        self.legal = {p: set() for p in self.channels}
+        self.most_buffered = dict.fromkeys(self.channels, 0)
+
+    def __call__(self, cycle):
+        for p, channel in self.channels.items():
+            self.stalls[p] += value(channel.seed_wait_r)
+            if value(channel.seed_active_r):
+                self.legal[p].add(value(channel.legal_r))
+            self.most_buffered[p] = max(self.most_buffered[p], value(channel.seed_count_r))
+
+
+def check_reload_cost(lane, overheads):
+    """A reloaded pattern has no more overhead than the other patterns of its procedure."""
+    period = 1 << lane.seeding["seed_period_log"]
+    reloaded = {lane.patterns + i * period for i in range(lane.seeding["seed_count"])}
+    for pattern in sorted(reloaded):
+        procedure = lane.procedure(pattern)
+        plain = [overheads[j] for j in range(1, lane.total) if j not in reloaded and lane.procedure(j) == procedure]
+        if plain:
+            assert overheads[pattern] <= max(plain), \
+                f"partition {lane.partition}: reload of pattern {pattern} costs {overheads[pattern]} cycles"
+
+
+async def seeded_bench(dut, table=TABLE_MIXED):
+    bench = Bench(dut)
+    await bench.reset()
+    bench.table = table
+    await bench.load_seeds()
+    return bench
+
+
+def check_reloads_matter(lane):
+    """The expected stream with the reloads differs from the plain PRPG stream."""
+    shifts = (lane.total + 1) * lane.chain_length
+    assert lane.reloads and min(lane.reloads) == lane.patterns * lane.chain_length
+    assert lbist.scan_in_stream(lane.seed, shifts, reloads=lane.reloads) != lbist.scan_in_stream(lane.seed, shifts)
+
+
+async def run_seeded(dut, lanes, limit=20000, clock_wait=False):
+    """Runs seeded lanes together, checks each run and that no legal one stalled."""
+    bench = await seeded_bench(dut)
+    probe = SeedProbe(dut, lanes)
+    bench.watchers.append(probe)
+    for lane in lanes:
+        bench.start(lane)
+        check_reloads_matter(lane)
+    await bench.run_until_done(limit)
+    overheads = [lane.check_run(clock_wait) for lane in lanes]
+    for lane, lane_overheads in zip(lanes, overheads):
+        check_reload_cost(lane, lane_overheads)
+    for lane in lanes:
+        assert probe.legal[lane.partition] == {1}, f"partition {lane.partition}: run not marked legal"
+        assert probe.stalls[lane.partition] == 0, f"partition {lane.partition}: stalled for a seed"
+    return overheads, probe
+
+
+@cocotb.test()
+async def reseed_one_seed(dut):
+    """One seed after N patterns, launch-on-capture off speed and mixed procedures at L = 1."""
+    await run_seeded(dut, [
+        seeded_lane(2, 3, 5, base=17, seeds=1, period_log=1, at_speed=0),
+        seeded_lane(6, 8, 1, base=300, seeds=1, period_log=3, first=0, count=4),
+    ])
+
+
+@cocotb.test()
+async def reseed_several_seeds(dut):
+    """Several seeds with the capture procedures changing across the reloads, a reload on the
+    launch shift of one-flop chains, and one seed per pattern."""
+    overheads, probe = await run_seeded(dut, [
+        seeded_lane(0, 4, 3, base=0, seeds=5, period_log=2, first=0, count=4),
+        seeded_lane(3, 8, 1, base=100, seeds=6, period_log=3, first=2, count=1),
+        seeded_lane(5, 2, 6, base=200, seeds=3, period_log=1, first=3, count=3),
+        seeded_lane(9, 9, 1, base=250, seeds=4, period_log=4, first=0, count=3),
+        seeded_lane(12, 1, 8, base=504, seeds=7, period_log=0, at_speed=0),
+        seeded_lane(14, 3, 4, base=102, seeds=4, period_log=1, first=5, count=3),
+    ])
+    assert any(count == 2 for count in probe.most_buffered.values()), "never two seeds buffered"
+    dut._log.info("largest per-pattern overhead of the reseeded runs: %d", max(max(o) for o in overheads))
+
+
+@cocotb.test()
+async def reseed_field_limits(dut):
+    """P = 256 at L = 1, all 512 seeds at P = 1 and N * L = 8, and the top seed address alone."""
+    await run_seeded(dut, [
+        seeded_lane(1, 8, 1, base=510, seeds=2, period_log=8, first=0, count=2),
+        seeded_lane(4, 1, 8, base=0, seeds=512, period_log=0, at_speed=0, ack_delay=(1, 2)),
+        seeded_lane(7, 4, 2, base=511, seeds=1, period_log=2, first=2, count=2),
+    ], limit=40000)
+
+
+@cocotb.test()
+async def sixteen_reseeded_partitions(dut):
+    """All 16 partitions at N * L = 8, L = 1 and P * L = 8, released together by the clock, with
+    the fastest capture handshakes: no stall and at most four cycles of overhead a pattern."""
+    bench = await seeded_bench(dut)
+    bench.clock_ready = 0
+    lanes = []
+    for p in range(rec.NUM_PARTITIONS):
+        first, count = random.choice([(0, 1), (2, 1), (0, 4), (1, 3), (4, 4)])
+        lanes.append(seeded_lane(p, 8, 1, base=random.randrange(SEED_DEPTH - 8), seeds=random.randint(4, 8),
+                                 period_log=3, first=first, count=count, ack_delay=(1, 1)))
+    probe = SeedProbe(dut, lanes)
+    bench.watchers.append(probe)
+    for lane in lanes:
+        bench.start(lane)
+    while bench.pending_starts or bench.cycle < lanes[-1].start_cycle + 4:
+        await bench.step()
+    bench.clock_ready = 1
+    await bench.run_until_done()
+
+    overheads = [lane.check_run(clock_wait=True) for lane in lanes]
+    for lane, lane_overheads in zip(lanes, overheads):
+        check_reload_cost(lane, lane_overheads)
+    for lane in lanes:
+        assert probe.legal[lane.partition] == {1}, f"partition {lane.partition}: run not marked legal"
+        assert probe.stalls[lane.partition] == 0, f"partition {lane.partition}: stalled for a seed"
+    worst = max(max(o[1:]) for o in overheads)
+    dut._log.info("16 reseeded partitions: worst per-pattern overhead %d cycles", worst)
+    assert worst <= MAX_OVERHEAD
+
+
+@cocotb.test()
+async def reseed_retry(dut):
+    """A seeded run that fails after its first reload, and runs aborted while their first seed
+    reads are in flight and restarted at once, start again from the record seed and seed base."""
+    bench = await seeded_bench(dut)
+
+    # failure after the first reload, then the retry
+    failing = seeded_lane(10, 4, 2, base=40, seeds=3, period_log=2, first=0, count=4)
+    failing.fail_on_strobe = 4 * 2 + 3
+    failing.ready_chance = 1.0
+    bench.start(failing)
+    await bench.run_until_done()
+    failing.check_done(DONE_FAIL, CAUSE_MISMATCH, failing.result)
+
+    # early aborts at several offsets, each followed at once by its retry
+    for offset in (1, 2, 3, 4):
+        aborted = Lane(10, failing.seed, 4, 2, at_speed=1, first=0, count=4, ready_chance=1.0,
+                       seeding=failing.seeding)
+        bench.lanes = []
+        bench.start(aborted)
+        while aborted.start_cycle is None:
+            await bench.step()
+        aborted.abort_cycles.add(aborted.start_cycle + offset)
+        while aborted.done is None:
+            await bench.step()
+        aborted.check_done(DONE_ABORTED, CAUSE_NONE, 0)
+
+    retry = Lane(10, failing.seed, 4, 2, at_speed=1, first=0, count=4, seeding=failing.seeding)
+    bench.lanes = []
+    bench.start(retry)
+    await bench.run_until_done()
+    retry.check_run()
+
+
+@cocotb.test()
+async def reseed_abort(dut):
+    """Aborts in the shift and in a capture of seeded patterns stop cleanly, and the next seeded
+    run of each partition starts with an empty buffer."""
+    bench = await seeded_bench(dut)
+    shift = seeded_lane(8, 2, 4, base=60, seeds=4, period_log=1, first=0, count=2)
+    shift.abort_on_strobe = 2 * 4 + 2 * 4 + 3
+    capture = seeded_lane(11, 8, 1, base=70, seeds=3, period_log=3, first=0, count=2, ack_delay=(6, 10))
+    capture.abort_on_capture = 8 + 8 + 2
+    for lane in (shift, capture):
+        lane.ready_chance = 1.0
+        bench.start(lane)
+    await bench.run_until_done()
+    for lane in (shift, capture):
+        lane.check_done(DONE_ABORTED, CAUSE_NONE, 0)
+        lane.check_captures()
+        assert all(s[0] <= min(lane.abort_cycles) for s in lane.strobes), "strobe after the abort"
+    assert shift.done_cycles[0] - min(shift.abort_cycles) <= ABORT_BOUND, "abort took too long"
+    request, ack = capture.captures[-1]
+    assert ack is not None and capture.done_cycles[0] == ack + 1
+
+    # the shifts before the abort followed the reloads
+    for lane in (shift, capture):
+        shifts = len(lane.shifts())
+        assert shifts > min(lane.reloads)
+        lane.check_stream(shifts)
+
+    bench.lanes = []
+    following = [seeded_lane(8, 3, 4, base=80, seeds=2, period_log=1),
+                 seeded_lane(11, 8, 1, base=90, seeds=2, period_log=3, first=2, count=1)]
+    for lane in following:
+        bench.start(lane)
+    await bench.run_until_done()
+    for lane in following:
+        lane.check_run()
+
+
+@cocotb.test()
+async def late_seed_stalls(dut):
+    """A seed held back by boot writes on the port stalls the first shift of its pattern, and the
+    run then goes on with the right words."""
+    bench = await seeded_bench(dut)
+    lane = seeded_lane(13, 2, 4, base=5, seeds=2, period_log=1, at_speed=0)
+    probe = SeedProbe(dut, [lane])
+    bench.watchers.append(probe)
+    bench.start(lane)
+    while lane.start_cycle is None:
+        await bench.step()
+    bench.seed_hold = set(range(lane.start_cycle, lane.start_cycle + 120))
+    await bench.run_until_done()
+
+    assert probe.stalls[13] > 20, f"stalled {probe.stalls[13]} cycles"
+    assert 0 in probe.legal[13], "a run with the port held still counted as legal"
+    lane.check_stream((lane.total + 1) * lane.chain_length)
+    lane.check_spacing()
+    lane.check_responses()
+    lane.check_captures()
+    lane.check_done(DONE_PASS, CAUSE_NONE, lane.result)
+    reload_strobe = [cycle for cycle, _, _ in lane.strobes][lane.patterns * lane.chain_length]
+    assert reload_strobe > lane.start_cycle + 120, "the reloaded pattern shifted before its seed"

@@ -22,6 +22,9 @@ TABLE_MIXED = (rec.CaptureProc(0b0001, True), rec.CaptureProc(0b0011), rec.Captu
 HANDSHAKE = (4, 9)
 # the shortest of the sequencer with the capture channel and its synchronizer
 FASTEST_HANDSHAKE = (8, 12)
+SEED_DEPTH = 512
+# common descriptor bits below the seed fields
+COMMON_LOW_W = 40
 
 
 def value(signal):
@@ -33,7 +36,7 @@ class RespLane:
 
     def __init__(self, partition, patterns, chain_length, interval_log, sig_base, xmask=0,
                  entries=(), gap=(1, 1), lead=2, first=0, count=1, table=rec.CAPTURE_TABLE_RESET,
-                 handshake=HANDSHAKE):
+                 handshake=HANDSHAKE, seeding=None):
         self.partition = partition
         self.patterns = patterns
         self.chain_length = chain_length
@@ -43,12 +46,14 @@ class RespLane:
         self.handshake = handshake
         self.lead = lead
         self.xmask = xmask
-        self.test = response_test(partition, patterns, chain_length, interval_log, xmask, entries)
+        self.seeding = dict(seeding or {})
+        self.test = response_test(partition, patterns, chain_length, interval_log, xmask, entries,
+                                  self.seeding)
         self.test.capture_first = first
         self.test.capture_count = count - 1
         self.test.capture_table = tuple(table)
         self.responses = [[random.getrandbits(rec.NUM_CHAINS) for _ in range(chain_length)]
-                          for _ in range(patterns)]
+                          for _ in range(self.test.total_patterns)]
         self.expected = lbist.response_signatures(self.test, self.responses)
         self.stored = list(self.expected)
         self.driven = [list(words) for words in self.responses]
@@ -65,7 +70,9 @@ class RespLane:
             assert lbist.misr_remainder(values[:(end + 1) * self.chain_length]) == signature
 
     def start_word(self):
-        return unit_bench.lbist_start_word({
+        """Start word with the test's fields, the seed fields zero unless given, and random bits in
+        the other common fields."""
+        fields = {
             "seed": random.getrandbits(64) or 1,
             "patterns": self.patterns,
             "chain_length": self.chain_length,
@@ -74,7 +81,11 @@ class RespLane:
             "at_speed": random.getrandbits(1),
             "capture_first": self.test.capture_first,
             "capture_count": self.test.capture_count,
-        })
+        }
+        desc = rec.KIND_LAYOUTS[rec.KIND_LBIST].pack(random.getrandbits(COMMON_LOW_W), kind=rec.KIND_LBIST,
+                                                     **fields, **self.seeding)
+        return rec.START_LAYOUT.pack(desc=desc, entry=random.getrandbits(7), run=random.getrandbits(1),
+                                     online=random.getrandbits(1))
 
     def schedule(self, start):
         """The model's steps of the test in time: strobes every four cycles with a response end
@@ -245,10 +256,15 @@ def legal_interval_log(chain_length):
     return log
 
 
-def response_test(partition, patterns, chain_length, interval_log, xmask=0, entries=()):
-    # the seed plays no part in the response channel
-    return lbist.LbistTest(seed=1, patterns=patterns, length=chain_length, interval_log=interval_log,
-                           partition_index=partition, xmask=xmask, range_masks=tuple(entries))
+def response_test(partition, patterns, chain_length, interval_log, xmask=0, entries=(), seeding=None):
+    # the seeds play no part in the response channel, only their count and period
+    if not seeding:
+        return lbist.LbistTest(seed=1, patterns=patterns, length=chain_length, interval_log=interval_log,
+                               partition_index=partition, xmask=xmask, range_masks=tuple(entries))
+    desc = rec.pack_desc(rec.KIND_LBIST, target=partition, seed=1, patterns=patterns,
+                         chain_length=chain_length, interval_log=interval_log, **seeding)
+    seed_table = [random.getrandbits(64) or 1 for _ in range(SEED_DEPTH)]
+    return lbist.LbistTest.from_desc(desc, xmask=xmask, range_masks=entries, seed_table=seed_table)
 
 
 def random_masks(count, exclude=()):
@@ -517,3 +533,36 @@ async def first_signature_in_time(dut):
                   [ends[p] for p in short])
     assert all(12 <= ends[p] <= 20 for p in short), "single interval not at its shortest"
     assert not any(waited.values()), f"compares waited for their signature: {waited}"
+
+
+@cocotb.test()
+async def seeded_pattern_counts(dut):
+    """Intervals and the final compare count all N + S * P patterns: a partial last interval
+    after the top-up patterns, P = 256 after one pattern, and faults seen only in the last
+    top-up response or only in the last pseudo-random one."""
+    bench = Bench(dut)
+    await bench.reset()
+    mixed = RespLane(0, 3, 2, 2, 0, first=0, count=4, table=TABLE_MIXED,
+                     seeding={"seed_base": 7, "seed_count": 5, "seed_period_log": 2})
+    longest = RespLane(3, 1, 1, 3, 10, gap=(0, 1),
+                       seeding={"seed_base": 510, "seed_count": 2, "seed_period_log": 8})
+    per_pattern = RespLane(6, 8, 1, 3, 80, seeding={"seed_base": 0, "seed_count": 9, "seed_period_log": 0})
+    late = RespLane(9, 4, 3, 2, 90, seeding={"seed_base": 30, "seed_count": 3, "seed_period_log": 1})
+    early = RespLane(12, 4, 3, 2, 110, seeding={"seed_base": 30, "seed_count": 3, "seed_period_log": 1})
+    late.driven[-1][0] ^= 1 << random.randrange(rec.NUM_CHAINS)
+    early.driven[3][1] ^= 1 << random.randrange(rec.NUM_CHAINS)
+    lanes = [mixed, longest, per_pattern, late, early]
+
+    assert [lane.test.total_patterns for lane in lanes] == [23, 513, 17, 10, 10]
+    assert len(mixed.expected) == 6 and len(longest.expected) == 65
+    for lane in lanes:
+        lane.check_against_galois()
+    await bench.load(lanes)
+    for lane in lanes:
+        bench.start(lane)
+    await bench.run(limit=40000)
+
+    for lane in (mixed, longest, per_pattern):
+        check_pass(lane)
+    check_fail(late, 2, lbist.response_signatures(late.test, late.driven)[2])
+    check_fail(early, 0, lbist.response_signatures(early.test, early.driven)[0])
