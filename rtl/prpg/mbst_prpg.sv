@@ -178,8 +178,9 @@ module mbst_prpg #(
   end
 
 `ifndef SYNTHESIS
-  // Every other channel is granted at most once ahead of a waiting one, and first reads come
-  // at most one every second cycle, so a read waits fewer than 2 * NUM_PARTITIONS free cycles.
+  // Each other channel takes at most one round-robin grant ahead of a waiting read, and first
+  // reads come at most one every second cycle, so a read waits fewer than 2 * NUM_PARTITIONS
+  // cycles of a free port.
   localparam int SEED_GRANT_BOUND = 2 * NUM_PARTITIONS;
 
   int unsigned seed_wait_r[NUM_PARTITIONS];

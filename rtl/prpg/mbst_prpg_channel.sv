@@ -414,7 +414,7 @@ module mbst_prpg_channel #(
     end
 
     // The seed replaces the state of the pattern's first shift. A seed that is not in the
-    // buffer yet holds that shift, which only an illegal configuration can cause.
+    // buffer yet holds that shift, which never happens in a legal configuration.
     if ((reload || seed_wait_r) && seed_ready) begin
       prpg_nxt = seed_r[0];
       seed_pop = 1'b1;
