@@ -1,4 +1,3 @@
-import random
 
 import cocotb
 from cocotb.clock import Clock
@@ -22,14 +21,6 @@ async def reset(dut, inputs, cycles=4):
     for _ in range(cycles):
         await FallingEdge(dut.i_clk)
     dut.i_rst_n.value = 1
-
-
-def lbist_start_word(fields):
-    """Start word of an LBIST run with the given descriptor fields, and random bits in every
-    other field of the word."""
-    entry, run, online = random.getrandbits(7), random.getrandbits(1), random.getrandbits(1)
-    desc = rec.KIND_LAYOUTS[rec.KIND_LBIST].pack(random.getrandbits(64), **fields)
-    return rec.START_LAYOUT.pack(desc=desc, entry=entry, run=run, online=online)
 
 
 def fault_class_reset():
