@@ -1,4 +1,3 @@
-
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
