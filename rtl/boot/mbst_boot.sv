@@ -56,6 +56,7 @@ module mbst_boot
   localparam int RECORD_SLOTS = 8;
   localparam int FALLBACK_ENTRIES = NUM_GROUPS + (OSC_EN ? 1 : 0);
   localparam int BEAT_INDEX_W = $clog2(RECORD_BEATS);
+  localparam int UNIT_COUNT_W = $clog2(MAX_ENTRIES + SEED_BLOCKS + 1);
 
   // boot states
   localparam logic [2:0] STATE_HEADER = 3'd0;
@@ -64,23 +65,26 @@ module mbst_boot
   localparam logic [2:0] STATE_CONFIG = 3'd3;
   localparam logic [2:0] STATE_FALLBACK = 3'd4;
   localparam logic [2:0] STATE_DONE = 3'd5;
+  localparam logic [2:0] STATE_SEEDS = 3'd6;
 
   logic [2:0] state_r;
   logic       fetching;
 
-  assign fetching = (state_r == STATE_HEADER) || (state_r == STATE_RECORDS);
+  assign fetching = (state_r == STATE_HEADER) || (state_r == STATE_RECORDS)
+      || (state_r == STATE_SEEDS);
 
   // read manager
-  logic                  records_start_r;
-  logic [           7:0] record_count_r;
-  logic                  record_pop;
-  logic                  beat_valid;
-  logic [AXI_DATA_W-1:0] beat_data;
-  logic                  beat_error;
+  logic                    records_start_r;
+  logic [UNIT_COUNT_W-1:0] unit_count_r;
+  logic                    record_pop;
+  logic                    beat_valid;
+  logic [  AXI_DATA_W-1:0] beat_data;
+  logic                    beat_error;
 
   mbst_boot_axi #(
       .FLASH_BASE  (FLASH_BASE),
-      .RECORD_SLOTS(RECORD_SLOTS)
+      .RECORD_SLOTS(RECORD_SLOTS),
+      .UNIT_COUNT_W(UNIT_COUNT_W)
   ) u_axi (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -102,7 +106,7 @@ module mbst_boot
       .i_rlast        (i_rlast),
       .i_enable       (fetching),
       .i_records_start(records_start_r),
-      .i_record_count (record_count_r),
+      .i_unit_count   (unit_count_r),
       .i_record_pop   (record_pop),
       .o_beat_valid   (beat_valid),
       .o_beat_data    (beat_data),
@@ -153,8 +157,14 @@ module mbst_boot
   logic crc_ok;
   logic check_valid;
   logic header_ok;
+  logic [SEED_BLOCK_W-1:0] seed_blocks;
   logic type_ok;
   logic range_ok;
+  logic seed_order_ok;
+  logic seed_field_ok;
+  logic [SEED_COUNT_W-1:0] seed_count_r;
+  logic [SEED_BLOCK_W-1:0] seed_block_r;
+  logic [SEED_COUNT_W-1:0] seeds_left_r;
   logic unit_test;
   logic unit_capture;
   logic unit_offline;
@@ -185,10 +195,16 @@ module mbst_boot
       .i_capture_table (capture_table_r),
       .i_capture_loaded(capture_loaded_r),
       .i_test_seen     (test_seen_r),
+      .i_seed_count    (seed_count_r),
+      .i_seed_block    (seed_block_r),
+      .i_seeds_left    (seeds_left_r),
       .o_valid         (check_valid),
       .o_header_ok     (header_ok),
+      .o_seed_blocks   (seed_blocks),
       .o_type_ok       (type_ok),
       .o_range_ok      (range_ok),
+      .o_seed_order_ok (seed_order_ok),
+      .o_seed_field_ok (seed_field_ok),
       .o_test          (unit_test),
       .o_capture       (unit_capture),
       .o_offline       (unit_offline)
@@ -207,36 +223,35 @@ module mbst_boot
   end
 
   // unit decision
-  logic          [        7:0] records_left_r;
-  logic          [        7:0] record_index_r;
-  logic          [ENTRY_W-1:0] offline_tests_r;
-  logic                        failed_r;
-  boot_cause_e                 cause_r;
-  logic          [ENTRY_W-1:0] failed_record_r;
-  logic                        bypass_r;
-  boot_config_t                config_r;
-  flash_header_t               header;
+  logic          [             7:0] records_left_r;
+  logic          [             7:0] record_index_r;
+  logic          [     ENTRY_W-1:0] offline_tests_r;
+  logic          [SEED_BLOCK_W-1:0] seed_blocks_r;
+  logic                             failed_r;
+  boot_cause_e                      cause_r;
+  logic          [             7:0] failed_index_r;
+  logic                             bypass_r;
+  boot_config_t                     config_r;
+  flash_header_t                    header;
 
-  logic                        fail;
-  boot_cause_e                 fail_cause;
-  logic                        header_pass;
-  logic                        record_pass;
-  logic                        last_record;
+  logic                             fail;
+  boot_cause_e                      fail_cause;
+  logic                             header_pass;
+  logic                             record_pass;
+  logic                             block_pass;
+  logic                             last_record;
+  logic                             last_block;
 
   assign header = flash_header_t'(unit_r);
   assign last_record = records_left_r == 8'd1;
-
-  // seed blocks are not read yet
-  assign o_seed_write = 1'b0;
-  assign o_seed_write_addr = '0;
-  assign o_seed_write_data = '0;
+  assign last_block = seed_block_r == seed_blocks_r - SEED_BLOCK_W'(1);
 
   // checked in mbst_boot_check
   logic unused_header_fields;
 
   assign unused_header_fields = ^{
-    header.crc, header.reserved_high, header.seed_count, header.reserved_budget, header.reserved_flags,
-    header.magic
+    header.crc, header.reserved_high, header.seed_count[15:SEED_COUNT_W], header.reserved_budget,
+    header.reserved_flags, header.magic
   };
 
   always_comb begin
@@ -244,6 +259,7 @@ module mbst_boot
     fail_cause = BOOT_CAUSE_NONE;
     header_pass = 1'b0;
     record_pass = 1'b0;
+    block_pass = 1'b0;
 
     if (fetching) begin
       if (beat_error_r[2]) begin
@@ -258,6 +274,19 @@ module mbst_boot
           fail_cause = BOOT_CAUSE_HEADER_FIELD;
         end else begin
           header_pass = 1'b1;
+        end
+      end else if (check_valid && (state_r == STATE_SEEDS)) begin
+        if (!crc_ok) begin
+          fail = 1'b1;
+          fail_cause = BOOT_CAUSE_SEED_CRC;
+        end else if (!seed_order_ok) begin
+          fail = 1'b1;
+          fail_cause = BOOT_CAUSE_SEED_ORDER;
+        end else if (!seed_field_ok) begin
+          fail = 1'b1;
+          fail_cause = BOOT_CAUSE_SEED_FIELD;
+        end else begin
+          block_pass = 1'b1;
         end
       end else if (check_valid) begin
         if (!crc_ok) begin
@@ -284,21 +313,28 @@ module mbst_boot
     end
   end
 
-  // record counters
+  // record and seed block counters
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       records_left_r  <= '0;
       record_index_r  <= '0;
       offline_tests_r <= '0;
-      record_count_r  <= '0;
+      unit_count_r    <= '0;
       bypass_r        <= 1'b0;
       records_start_r <= 1'b0;
+      seed_count_r    <= '0;
+      seed_blocks_r   <= '0;
+      seed_block_r    <= '0;
+      seeds_left_r    <= '0;
     end else begin
-      records_start_r <= header_pass && (header.record_count != '0);
+      records_start_r <= header_pass && ((header.record_count != '0) || (seed_blocks != '0));
       if (header_pass) begin
         records_left_r <= header.record_count;
-        record_count_r <= header.record_count;
+        unit_count_r   <= UNIT_COUNT_W'(header.record_count) + UNIT_COUNT_W'(seed_blocks);
         bypass_r       <= header.bypass;
+        seed_count_r   <= header.seed_count[SEED_COUNT_W-1:0];
+        seed_blocks_r  <= seed_blocks;
+        seeds_left_r   <= header.seed_count[SEED_COUNT_W-1:0];
       end
       if (record_pass) begin
         records_left_r <= records_left_r - 8'd1;
@@ -306,6 +342,12 @@ module mbst_boot
         if (unit_test && unit_offline) begin
           offline_tests_r <= offline_tests_r + ENTRY_W'(1);
         end
+      end
+
+      // only the last block holds fewer than three seeds
+      if (block_pass) begin
+        seed_block_r <= seed_block_r + SEED_BLOCK_W'(1);
+        seeds_left_r <= seeds_left_r - SEED_COUNT_W'(SEEDS_PER_BLOCK);
       end
     end
   end
@@ -325,15 +367,18 @@ module mbst_boot
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      failed_r        <= 1'b0;
-      cause_r         <= BOOT_CAUSE_NONE;
-      failed_record_r <= '0;
+      failed_r       <= 1'b0;
+      cause_r        <= BOOT_CAUSE_NONE;
+      failed_index_r <= '0;
     end else if (fail && !failed_r) begin
       failed_r <= 1'b1;
       cause_r  <= fail_cause;
-      if ((fail_cause != BOOT_CAUSE_AXI_ERROR) && (fail_cause != BOOT_CAUSE_WATCHDOG)
-          && (state_r == STATE_RECORDS)) begin
-        failed_record_r <= record_index_r[ENTRY_W-1:0];
+      if ((fail_cause != BOOT_CAUSE_AXI_ERROR) && (fail_cause != BOOT_CAUSE_WATCHDOG)) begin
+        if (state_r == STATE_RECORDS) begin
+          failed_index_r <= record_index_r;
+        end else if (state_r == STATE_SEEDS) begin
+          failed_index_r <= 8'(seed_block_r);
+        end
       end
     end
   end
@@ -378,7 +423,7 @@ module mbst_boot
   logic [ENTRY_W:0] tests_written;
 
   assign fallback_start = (state_r == STATE_DRAIN) && writer_idle && failed_r;
-  assign writer_push = record_pass && !unit_capture;
+  assign writer_push = (record_pass && !unit_capture) || block_pass;
 
   mbst_boot_writer #(
       .OSC_EN      (OSC_EN),
@@ -409,7 +454,10 @@ module mbst_boot
       .o_range_write_index    (o_range_write_index),
       .o_range_write_data     (o_range_write_data),
       .o_trim_table_write     (o_trim_table_write),
-      .o_trim_table_data      (o_trim_table_data)
+      .o_trim_table_data      (o_trim_table_data),
+      .o_seed_write           (o_seed_write),
+      .o_seed_write_addr      (o_seed_write_addr),
+      .o_seed_write_data      (o_seed_write_data)
   );
 
   // boot sequence
@@ -424,12 +472,21 @@ module mbst_boot
       STATE_HEADER: begin
         if (fail) begin
           state_nxt = STATE_DRAIN;
+        end else if (header_pass && (header.record_count != '0)) begin
+          state_nxt = STATE_RECORDS;
         end else if (header_pass) begin
-          state_nxt = (header.record_count == '0) ? STATE_DRAIN : STATE_RECORDS;
+          state_nxt = (seed_blocks == '0) ? STATE_DRAIN : STATE_SEEDS;
         end
       end
       STATE_RECORDS: begin
-        if (fail || (record_pass && last_record)) begin
+        if (fail) begin
+          state_nxt = STATE_DRAIN;
+        end else if (record_pass && last_record) begin
+          state_nxt = (seed_blocks_r == '0) ? STATE_DRAIN : STATE_SEEDS;
+        end
+      end
+      STATE_SEEDS: begin
+        if (fail || (block_pass && last_block)) begin
           state_nxt = STATE_DRAIN;
         end
       end
@@ -471,7 +528,7 @@ module mbst_boot
         status_r.done                       <= 1'b1;
         status_r.fallback                   <= 1'b1;
         status_r.cause                      <= cause_r;
-        status_r.failed_index               <= 8'(failed_record_r);
+        status_r.failed_index               <= failed_index_r;
         status_r.entries                    <= (ENTRY_W + 1)'(FALLBACK_ENTRIES);
         fault_events_r[FAULT_BOOT_FALLBACK] <= 1'b1;
       end
@@ -492,7 +549,7 @@ module mbst_boot
   logic any_write;
 
   assign any_write = o_sched_write || o_sig_write || o_ucode_write || o_xmask_write
-      || o_range_write || o_trim_table_write;
+      || o_range_write || o_trim_table_write || o_seed_write;
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) crc_valid == check_valid)
   else $error("boot: crc and range checks out of step");
@@ -503,6 +560,18 @@ module mbst_boot
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) record_pass |-> !failed_r)
   else $error("boot: record stored after a failure");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      block_pass |-> !failed_r && (state_r == STATE_SEEDS) && (seeds_left_r != '0))
+  else $error("boot: seed block passed outside the seed table");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      block_pass && last_block |-> 32'(seeds_left_r) <= SEEDS_PER_BLOCK)
+  else $error("boot: seeds left over after the last seed block");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_seed_write |-> 32'(o_seed_write_addr) < 32'(seed_count_r))
+  else $error("boot: seed written past the header seed count");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_boot_status.done |=> o_boot_status.done && $stable(

@@ -2,33 +2,34 @@ module mbst_boot_axi
   import mbst_pkg::*;
 #(
     parameter logic [AXI_ADDR_W-1:0] FLASH_BASE = '0,
-    parameter int RECORD_SLOTS = 8
+    parameter int RECORD_SLOTS = 8,
+    parameter int UNIT_COUNT_W = 9
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    output logic                  o_arvalid,
-    input  logic                  i_arready,
-    output logic [  AXI_ID_W-1:0] o_arid,
-    output logic [AXI_ADDR_W-1:0] o_araddr,
-    output logic [           7:0] o_arlen,
-    output logic [           2:0] o_arsize,
-    output logic [           1:0] o_arburst,
-    output logic                  o_arlock,
-    output logic [           3:0] o_arcache,
-    output logic [           2:0] o_arprot,
-    input  logic                  i_rvalid,
-    output logic                  o_rready,
-    input  logic [  AXI_ID_W-1:0] i_rid,
-    input  logic [AXI_DATA_W-1:0] i_rdata,
-    input  logic [           1:0] i_rresp,
-    input  logic                  i_rlast,
-    input  logic                  i_enable,
-    input  logic                  i_records_start,
-    input  logic [           7:0] i_record_count,
-    input  logic                  i_record_pop,
-    output logic                  o_beat_valid,
-    output logic [AXI_DATA_W-1:0] o_beat_data,
-    output logic                  o_beat_error
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    output logic                    o_arvalid,
+    input  logic                    i_arready,
+    output logic [    AXI_ID_W-1:0] o_arid,
+    output logic [  AXI_ADDR_W-1:0] o_araddr,
+    output logic [             7:0] o_arlen,
+    output logic [             2:0] o_arsize,
+    output logic [             1:0] o_arburst,
+    output logic                    o_arlock,
+    output logic [             3:0] o_arcache,
+    output logic [             2:0] o_arprot,
+    input  logic                    i_rvalid,
+    output logic                    o_rready,
+    input  logic [    AXI_ID_W-1:0] i_rid,
+    input  logic [  AXI_DATA_W-1:0] i_rdata,
+    input  logic [             1:0] i_rresp,
+    input  logic                    i_rlast,
+    input  logic                    i_enable,
+    input  logic                    i_records_start,
+    input  logic [UNIT_COUNT_W-1:0] i_unit_count,
+    input  logic                    i_record_pop,
+    output logic                    o_beat_valid,
+    output logic [  AXI_DATA_W-1:0] o_beat_data,
+    output logic                    o_beat_error
 );
 
   localparam int BEAT_BYTES = AXI_DATA_W / 8;
@@ -38,10 +39,10 @@ module mbst_boot_axi
   localparam int PAGE_BEATS = PAGE_BYTES / BEAT_BYTES;
   localparam int MAX_BURST_BEATS = 16;
   localparam int BURST_W = $clog2(MAX_BURST_BEATS + 1);
-  localparam int LEFT_W = $clog2((MAX_ENTRIES + 1) * RECORD_BEATS + 1);
+  localparam int RECORD_SHIFT = $clog2(RECORD_BEATS);
+  localparam int LEFT_W = UNIT_COUNT_W + RECORD_SHIFT;
   localparam int PAGE_LEFT_W = $clog2(PAGE_BEATS + 1);
   localparam int CREDIT_W = $clog2(RECORD_SLOTS + 1);
-  localparam int RECORD_SHIFT = $clog2(RECORD_BEATS);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] BURST_INCR = 2'b01;
 
@@ -77,8 +78,8 @@ module mbst_boot_axi
     end
   end
 
-  // Header bursts reserve no record slot. Record bursts are whole records,
-  // because the image and every page boundary are record aligned.
+  // Header bursts reserve no record slot. Record and seed block bursts are
+  // whole units, because the image and every page boundary are unit aligned.
   assign burst_records = records_phase_r ? CREDIT_W'(plan_len_r >> RECORD_SHIFT) : '0;
 
   assign issue = plan_ready_r && !arvalid_r && (beats_left_r == '0) && i_enable
@@ -103,7 +104,7 @@ module mbst_boot_axi
       end
 
       if (i_records_start) begin
-        plan_left_r     <= LEFT_W'(i_record_count) << RECORD_SHIFT;
+        plan_left_r     <= LEFT_W'(i_unit_count) << RECORD_SHIFT;
         records_phase_r <= 1'b1;
       end
     end

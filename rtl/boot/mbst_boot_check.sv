@@ -12,10 +12,16 @@ module mbst_boot_check
     input  capture_table_t                      i_capture_table,
     input  logic                                i_capture_loaded,
     input  logic                                i_test_seen,
+    input  logic           [  SEED_COUNT_W-1:0] i_seed_count,
+    input  logic           [  SEED_BLOCK_W-1:0] i_seed_block,
+    input  logic           [  SEED_COUNT_W-1:0] i_seeds_left,
     output logic                                o_valid,
     output logic                                o_header_ok,
+    output logic           [  SEED_BLOCK_W-1:0] o_seed_blocks,
     output logic                                o_type_ok,
     output logic                                o_range_ok,
+    output logic                                o_seed_order_ok,
+    output logic                                o_seed_field_ok,
     output logic                                o_test,
     output logic                                o_capture,
     output logic                                o_offline
@@ -25,6 +31,20 @@ module mbst_boot_check
   localparam int SIG_SLOTS = 3;
   localparam int UCODE_SLOTS = 8;
   localparam int SIG_ROOM_W = SIG_ADDR_W + 1;
+  localparam int SEEDED_W = SEED_COUNT_W + (1 << SEED_PERIOD_LOG_W) - 1;
+  localparam int TOTAL_W = ((PATTERN_W > SEEDED_W) ? PATTERN_W : SEEDED_W) + 1;
+  localparam int SPAN_W = SIG_ROOM_W + MAX_INTERVAL_LOG;
+  localparam int SEED_END_W = SEED_COUNT_W + 1;
+
+  // ceil(n / 3) is taken as ((n + 2) * 683) >> 11, which is exact for every
+  // n below 1024 and needs no divider.
+  localparam int THIRD_MULTIPLIER = 683;
+  localparam int THIRD_SHIFT = 11;
+  localparam int THIRD_W = SEED_COUNT_W + THIRD_SHIFT;
+
+  if (MIN_SEED_SHIFTS > 8) begin : g_seed_shifts_check
+    $error("mbst_boot_check: the pattern shift rule covers a minimum of at most 8");
+  end
 
   flash_header_t header;
   flash_record_t record;
@@ -63,7 +83,6 @@ module mbst_boot_check
   assign unused_fields = ^{
     header.crc,
     header.reserved_high,
-    header.seed_count,
     header.quiesce_timeout,
     header.quiesce_debounce,
     header.clksel_timeout,
@@ -87,60 +106,86 @@ module mbst_boot_check
     trace.reserved_window
   };
 
-  // (chain_length << interval_log) >= MIN_INTERVAL_SHIFTS
-  function automatic logic interval_long_enough(input logic [CHAIN_LEN_W-1:0] chain_length,
-                                                input logic [INTERVAL_LOG_W-1:0] interval_log);
+  // (chain_length << exponent) >= minimum
+  function automatic logic shifts_reach(input logic [CHAIN_LEN_W-1:0] chain_length,
+                                        input logic [INTERVAL_LOG_W-1:0] exponent,
+                                        input int minimum);
     logic [CHAIN_LEN_W+3:0] shifted;
-    if (interval_log >= INTERVAL_LOG_W'($clog2(MIN_INTERVAL_SHIFTS))) begin
+    if (exponent >= INTERVAL_LOG_W'($clog2(minimum))) begin
       return chain_length != '0;
     end
-    shifted = (CHAIN_LEN_W + 4)'(chain_length) << interval_log;
-    return shifted >= (CHAIN_LEN_W + 4)'(MIN_INTERVAL_SHIFTS);
+    shifted = (CHAIN_LEN_W + 4)'(chain_length) << exponent;
+    return shifted >= (CHAIN_LEN_W + 4)'(minimum);
+  endfunction
+
+  // (patterns * chain_length) >= MIN_SEED_SHIFTS, with a small multiplier
+  // because a factor of 8 or more settles it
+  function automatic logic pattern_shifts_reach(input logic [PATTERN_W-1:0] patterns,
+                                                input logic [CHAIN_LEN_W-1:0] chain_length);
+    logic [5:0] product;
+    if ((patterns >= PATTERN_W'(MIN_SEED_SHIFTS))
+        || (chain_length >= CHAIN_LEN_W'(MIN_SEED_SHIFTS))) begin
+      return (patterns != '0) && (chain_length != '0);
+    end
+    product = 6'(patterns[2:0]) * 6'(chain_length[2:0]);
+    return product >= 6'(MIN_SEED_SHIFTS);
   endfunction
 
   // first stage: field compares
-  logic                         s1_valid_r;
-  logic                         s1_magic_ok_r;
-  logic                         s1_count_ok_r;
-  logic                         s1_is_test_r;
-  logic                         s1_is_sig_r;
-  logic                         s1_is_ucode_r;
-  logic                         s1_is_xmask_r;
-  logic                         s1_is_range_r;
-  logic                         s1_is_trim_table_r;
-  logic                         s1_is_capture_table_r;
-  logic                         s1_common_ok_r;
-  test_kind_e                   s1_kind_r;
-  logic                         s1_offline_r;
-  logic                         s1_lbist_ok_r;
-  logic                         s1_capture_ok_r;
-  logic       [  PATTERN_W-1:0] s1_intervals_floor_r;
-  logic                         s1_intervals_partial_r;
-  logic       [ SIG_ROOM_W-1:0] s1_sig_room_r;
-  logic                         s1_mbist_ok_r;
-  logic                         s1_trim_ok_r;
-  logic                         s1_trace_ok_r;
-  logic                         s1_sig_ok_r;
-  logic                         s1_ucode_ok_r;
-  logic                         s1_xmask_ok_r;
-  logic                         s1_range_ok_r;
-  logic                         s1_trim_table_ok_r;
-  logic                         s1_capture_table_ok_r;
+  logic                          s1_valid_r;
+  logic                          s1_magic_ok_r;
+  logic                          s1_count_ok_r;
+  logic                          s1_seed_count_ok_r;
+  logic       [SEED_BLOCK_W-1:0] s1_seed_blocks_r;
+  logic                          s1_is_test_r;
+  logic                          s1_is_sig_r;
+  logic                          s1_is_ucode_r;
+  logic                          s1_is_xmask_r;
+  logic                          s1_is_range_r;
+  logic                          s1_is_trim_table_r;
+  logic                          s1_is_capture_table_r;
+  logic                          s1_common_ok_r;
+  test_kind_e                    s1_kind_r;
+  logic                          s1_offline_r;
+  logic                          s1_lbist_ok_r;
+  logic                          s1_capture_ok_r;
+  logic                          s1_seeded_ok_r;
+  logic       [     TOTAL_W-1:0] s1_total_r;
+  logic       [      SPAN_W-1:0] s1_sig_span_r;
+  logic                          s1_mbist_ok_r;
+  logic                          s1_trim_ok_r;
+  logic                          s1_trace_ok_r;
+  logic                          s1_sig_ok_r;
+  logic                          s1_ucode_ok_r;
+  logic                          s1_xmask_ok_r;
+  logic                          s1_range_ok_r;
+  logic                          s1_trim_table_ok_r;
+  logic                          s1_capture_table_ok_r;
+  logic                          s1_is_seed_block_r;
+  logic                          s1_block_index_ok_r;
+  logic                          s1_block_count_ok_r;
+  logic                          s1_block_seeds_ok_r;
 
-  logic                         kind_built;
-  logic                         target_ok;
-  logic                         mode_ok;
-  logic                         lbist_ok;
-  logic       [  PATTERN_W-1:0] pattern_mask;
-  logic                         mbist_ok;
-  logic                         trim_ok;
-  logic                         trace_ok;
-  logic                         range_entries_ok;
-  logic       [CAPTURE_IDX_W:0] capture_used;
-  logic       [CAPTURE_IDX_W:0] capture_end;
-  logic                         capture_los;
-  logic                         capture_ok;
-  logic                         capture_masks_ok;
+  logic                          kind_built;
+  logic                          target_ok;
+  logic                          mode_ok;
+  logic                          seed_fields_ok;
+  logic                          lbist_ok;
+  logic       [  SEED_END_W-1:0] seed_end;
+  logic                          seeded_ok;
+  logic       [    SEEDED_W-1:0] seeded_patterns;
+  logic       [     THIRD_W-1:0] seed_thirds;
+  logic                          mbist_ok;
+  logic                          trim_ok;
+  logic                          trace_ok;
+  logic                          range_entries_ok;
+  logic       [ CAPTURE_IDX_W:0] capture_used;
+  logic       [ CAPTURE_IDX_W:0] capture_end;
+  logic                          capture_los;
+  logic                          capture_ok;
+  logic                          capture_masks_ok;
+  logic       [             7:0] block_count;
+  logic                          block_seeds_ok;
 
   always_comb begin
     kind_built = (desc.common.kind == KIND_LBIST) || (desc.common.kind == KIND_MBIST) || OSC_EN;
@@ -152,14 +197,32 @@ module mbst_boot_check
 
     mode_ok = (desc.common.offline || desc.common.online) && (!desc.common.online || ONLINE_EN);
 
+    // bits [63:40] belong to LBIST, and bit 63 is reserved in every kind
+    seed_fields_ok = !desc.common.reserved_seed
+        && ((desc.common.kind == KIND_LBIST)
+            || ((desc.common.seed_base == '0) && (desc.common.seed_count == '0)
+                && (desc.common.seed_period_log == '0)));
+
     lbist_ok = (lbist.seed != '0)
         && (lbist.patterns != '0)
         && (32'(lbist.patterns) <= MAX_PATTERNS)
         && (lbist.chain_length != '0)
         && (32'(lbist.chain_length) <= MAX_CHAIN_LENGTH)
         && (32'(lbist.interval_log) <= MAX_INTERVAL_LOG)
-        && interval_long_enough(lbist.chain_length, lbist.interval_log);
-    pattern_mask = ~({PATTERN_W{1'b1}} << lbist.interval_log);
+        && shifts_reach(lbist.chain_length, lbist.interval_log, MIN_INTERVAL_SHIFTS);
+
+    // seed base and period are checked only when seeds are used
+    seed_end = SEED_END_W'(desc.common.seed_base) + SEED_END_W'(desc.common.seed_count);
+    seeded_ok = (desc.common.seed_count == '0)
+        || ((seed_end <= SEED_END_W'(i_seed_count))
+            && (32'(desc.common.seed_period_log) <= MAX_SEED_PERIOD_LOG)
+            && shifts_reach(lbist.chain_length, INTERVAL_LOG_W'(desc.common.seed_period_log),
+                            MIN_SEED_SHIFTS) &&
+        pattern_shifts_reach(lbist.patterns, lbist.chain_length));
+    seeded_patterns = SEEDED_W'(desc.common.seed_count) << desc.common.seed_period_log;
+
+    seed_thirds = (THIRD_W'(header.seed_count[SEED_COUNT_W-1:0]) + THIRD_W'(SEEDS_PER_BLOCK - 1))
+        * THIRD_W'(THIRD_MULTIPLIER);
 
     // capture entries first to first + n - 1 of the table loaded so far
     capture_used = (CAPTURE_IDX_W + 1)'(lbist.capture_count) + (CAPTURE_IDX_W + 1)'(1);
@@ -200,6 +263,15 @@ module mbst_boot_check
       end
     end
 
+    block_count = (i_seeds_left >= SEED_COUNT_W'(SEEDS_PER_BLOCK)) ? 8'(SEEDS_PER_BLOCK)
+        : 8'(i_seeds_left);
+    block_seeds_ok = 1'b1;
+    for (int slot = 0; slot < SEEDS_PER_BLOCK; slot++) begin
+      if ((slot < 32'(record.count)) && (record.payload[slot*PRPG_W+:PRPG_W] == '0)) begin
+        block_seeds_ok = 1'b0;
+      end
+    end
+
     range_entries_ok = 1'b1;
     for (int slot = 0; slot < RANGE_SLOTS; slot++) begin
       if (slot < 32'(record.count)) begin
@@ -225,6 +297,8 @@ module mbst_boot_check
     if (i_valid) begin
       s1_magic_ok_r <= header.magic == FLASH_MAGIC;
       s1_count_ok_r <= 32'(header.record_count) <= MAX_ENTRIES;
+      s1_seed_count_ok_r <= 32'(header.seed_count) <= SEED_DEPTH;
+      s1_seed_blocks_r <= SEED_BLOCK_W'(seed_thirds >> THIRD_SHIFT);
 
       s1_is_test_r <= record.kind == RECORD_TEST;
       s1_is_sig_r <= record.kind == RECORD_SIGNATURES;
@@ -234,15 +308,17 @@ module mbst_boot_check
       s1_is_trim_table_r <= record.kind == RECORD_TRIM_TABLE;
       s1_is_capture_table_r <= record.kind == RECORD_CAPTURE_TABLE;
 
-      s1_common_ok_r <= kind_built && target_ok && mode_ok && (desc.common.watchdog != '0);
+      s1_common_ok_r <= kind_built && target_ok && mode_ok && seed_fields_ok
+          && (desc.common.watchdog != '0);
       s1_kind_r <= desc.common.kind;
       s1_offline_r <= desc.common.offline;
 
       s1_lbist_ok_r <= lbist_ok;
       s1_capture_ok_r <= capture_ok;
-      s1_intervals_floor_r <= lbist.patterns >> lbist.interval_log;
-      s1_intervals_partial_r <= (lbist.patterns & pattern_mask) != '0;
-      s1_sig_room_r <= SIG_ROOM_W'(SIG_DEPTH) - SIG_ROOM_W'(lbist.sig_base);
+      s1_seeded_ok_r <= seeded_ok;
+      s1_total_r <= TOTAL_W'(lbist.patterns) + TOTAL_W'(seeded_patterns);
+      s1_sig_span_r <= SPAN_W'(SIG_ROOM_W'(SIG_DEPTH) - SIG_ROOM_W'(lbist.sig_base))
+          << lbist.interval_log;
 
       s1_mbist_ok_r <= mbist_ok;
       s1_trim_ok_r <= trim_ok;
@@ -261,23 +337,29 @@ module mbst_boot_check
           && range_entries_ok;
       s1_trim_table_ok_r <= OSC_EN;
       s1_capture_table_ok_r <= capture_masks_ok && !i_capture_loaded && !i_test_seen;
+
+      s1_is_seed_block_r <= record.kind == RECORD_SEED_BLOCK;
+      s1_block_index_ok_r <= record.index == 8'(i_seed_block);
+      s1_block_count_ok_r <= record.count == block_count;
+      s1_block_seeds_ok_r <= block_seeds_ok;
     end
   end
 
-  // second stage: signature fit and per-type select
-  // base + ceil(patterns / 2^k) <= SIG_DEPTH is tested as
-  // floor(patterns / 2^k) <= (SIG_DEPTH - base) - partial, which needs no adder
-  // on the wide quotient.
-  logic                  sig_fit;
-  logic                  test_ok;
-  logic [SIG_ROOM_W-1:0] sig_room_left;
+  // second stage: pattern total, signature fit and per-type select
+  // base + ceil(T / 2^k) <= SIG_DEPTH is tested as T <= (SIG_DEPTH - base) << k,
+  // so the total needs no shift after its adder. A span cut short by k above
+  // MAX_INTERVAL_LOG only matters for a record that fails on k anyway.
+  logic total_ok;
+  logic sig_fit;
+  logic test_ok;
 
   always_comb begin
-    sig_room_left = s1_sig_room_r - SIG_ROOM_W'(s1_intervals_partial_r);
-    sig_fit = s1_intervals_floor_r <= PATTERN_W'(sig_room_left);
+    total_ok = s1_total_r <= TOTAL_W'(MAX_PATTERNS);
+    sig_fit  = SPAN_W'(s1_total_r) <= s1_sig_span_r;
 
     case (s1_kind_r)
-      KIND_LBIST: test_ok = s1_lbist_ok_r && s1_capture_ok_r && sig_fit;
+      KIND_LBIST:
+      test_ok = s1_lbist_ok_r && s1_capture_ok_r && s1_seeded_ok_r && total_ok && sig_fit;
       KIND_MBIST: test_ok = s1_mbist_ok_r;
       KIND_TRIM: test_ok = s1_trim_ok_r;
       default: test_ok = s1_trace_ok_r;
@@ -285,13 +367,16 @@ module mbst_boot_check
     test_ok = test_ok && s1_common_ok_r;
   end
 
-  logic valid_r;
-  logic header_ok_r;
-  logic type_ok_r;
-  logic range_ok_r;
-  logic test_r;
-  logic capture_r;
-  logic offline_r;
+  logic                    valid_r;
+  logic                    header_ok_r;
+  logic [SEED_BLOCK_W-1:0] seed_blocks_r;
+  logic                    type_ok_r;
+  logic                    range_ok_r;
+  logic                    seed_order_ok_r;
+  logic                    seed_field_ok_r;
+  logic                    test_r;
+  logic                    capture_r;
+  logic                    offline_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -303,7 +388,8 @@ module mbst_boot_check
 
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
-      header_ok_r <= s1_magic_ok_r && s1_count_ok_r;
+      header_ok_r <= s1_magic_ok_r && s1_count_ok_r && s1_seed_count_ok_r;
+      seed_blocks_r <= s1_seed_blocks_r;
       type_ok_r <= s1_is_test_r || s1_is_sig_r || s1_is_ucode_r || s1_is_xmask_r
           || s1_is_range_r || s1_is_trim_table_r || s1_is_capture_table_r;
       range_ok_r <= (s1_is_test_r && test_ok)
@@ -313,6 +399,8 @@ module mbst_boot_check
           || (s1_is_range_r && s1_range_ok_r)
           || (s1_is_trim_table_r && s1_trim_table_ok_r)
           || (s1_is_capture_table_r && s1_capture_table_ok_r);
+      seed_order_ok_r <= s1_is_seed_block_r && s1_block_index_ok_r;
+      seed_field_ok_r <= s1_block_count_ok_r && s1_block_seeds_ok_r;
       test_r <= s1_is_test_r;
       capture_r <= s1_is_capture_table_r;
       offline_r <= s1_offline_r;
@@ -321,8 +409,11 @@ module mbst_boot_check
 
   assign o_valid = valid_r;
   assign o_header_ok = header_ok_r;
+  assign o_seed_blocks = seed_blocks_r;
   assign o_type_ok = type_ok_r;
   assign o_range_ok = range_ok_r;
+  assign o_seed_order_ok = seed_order_ok_r;
+  assign o_seed_field_ok = seed_field_ok_r;
   assign o_test = test_r;
   assign o_capture = capture_r;
   assign o_offline = offline_r;

@@ -29,7 +29,10 @@ module mbst_boot_writer
     output logic         [              RANGE_IDX_W-1:0] o_range_write_index,
     output range_entry_t                                 o_range_write_data,
     output logic                                         o_trim_table_write,
-    output logic         [TRIM_TABLE_ENTRIES*TEMP_W-1:0] o_trim_table_data
+    output logic         [TRIM_TABLE_ENTRIES*TEMP_W-1:0] o_trim_table_data,
+    output logic                                         o_seed_write,
+    output logic         [              SEED_ADDR_W-1:0] o_seed_write_addr,
+    output logic         [                   PRPG_W-1:0] o_seed_write_data
 );
 
   localparam int STORED_W = 8 * RECORD_BYTES - CRC_W;
@@ -39,6 +42,7 @@ module mbst_boot_writer
   localparam int WORD_W = 64;
   localparam int FALLBACK_W = $clog2(NUM_GROUPS + 1);
   localparam int FALLBACK_ENTRIES = NUM_GROUPS + (OSC_EN ? 1 : 0);
+  localparam int ADDR_W = (SEED_ADDR_W > 8) ? SEED_ADDR_W : 8;
 
   // record slots
   // Records that passed their checks wait here because a record of several
@@ -69,7 +73,7 @@ module mbst_boot_writer
   logic                          current_valid_r;
   logic          [   LEFT_W-1:0] current_left_r;
   record_type_e                  current_kind_r;
-  logic          [          7:0] current_addr_r;
+  logic          [   ADDR_W-1:0] current_addr_r;
   logic          [PAYLOAD_W-1:0] current_payload_r;
   flash_record_t                 loaded;
 
@@ -109,7 +113,7 @@ module mbst_boot_writer
     end else if (read_pending_r) begin
       current_valid_r <= 1'b1;
       case (loaded.kind)
-        RECORD_SIGNATURES, RECORD_MICROCODE, RECORD_RANGE_MASK:
+        RECORD_SIGNATURES, RECORD_MICROCODE, RECORD_RANGE_MASK, RECORD_SEED_BLOCK:
         current_left_r <= LEFT_W'(loaded.count);
         default: current_left_r <= LEFT_W'(1);
       endcase
@@ -122,10 +126,16 @@ module mbst_boot_writer
   always_ff @(posedge i_clk) begin
     if (read_pending_r) begin
       current_kind_r    <= loaded.kind;
-      current_addr_r    <= loaded.index;
       current_payload_r <= loaded.payload;
+
+      // seed block i starts at seed 3i
+      if (loaded.kind == RECORD_SEED_BLOCK) begin
+        current_addr_r <= (ADDR_W'(loaded.index) << 1) + ADDR_W'(loaded.index);
+      end else begin
+        current_addr_r <= ADDR_W'(loaded.index);
+      end
     end else if (current_valid_r) begin
-      current_addr_r <= current_addr_r + 8'd1;
+      current_addr_r <= current_addr_r + ADDR_W'(1);
       if (current_kind_r == RECORD_MICROCODE) begin
         current_payload_r <= current_payload_r >> INSTR_W;
       end else begin
@@ -174,7 +184,8 @@ module mbst_boot_writer
   logic                 xmask_write_r;
   logic                 range_write_r;
   logic                 trim_table_write_r;
-  logic [          7:0] write_addr_r;
+  logic                 seed_write_r;
+  logic [   ADDR_W-1:0] write_addr_r;
   logic [PAYLOAD_W-1:0] write_data_r;
   logic [    ENTRY_W:0] tests_written_r;
   logic                 record_write;
@@ -189,6 +200,7 @@ module mbst_boot_writer
       xmask_write_r      <= 1'b0;
       range_write_r      <= 1'b0;
       trim_table_write_r <= 1'b0;
+      seed_write_r       <= 1'b0;
       tests_written_r    <= '0;
     end else begin
       sched_write_r      <= fallback_active_r || (record_write && (current_kind_r == RECORD_TEST));
@@ -197,6 +209,7 @@ module mbst_boot_writer
       xmask_write_r      <= record_write && (current_kind_r == RECORD_XMASK);
       range_write_r      <= record_write && (current_kind_r == RECORD_RANGE_MASK);
       trim_table_write_r <= record_write && (current_kind_r == RECORD_TRIM_TABLE);
+      seed_write_r       <= record_write && (current_kind_r == RECORD_SEED_BLOCK);
       if (record_write && (current_kind_r == RECORD_TEST)) begin
         tests_written_r <= tests_written_r + (ENTRY_W + 1)'(1);
       end
@@ -205,10 +218,10 @@ module mbst_boot_writer
 
   always_ff @(posedge i_clk) begin
     if (fallback_active_r) begin
-      write_addr_r <= 8'(fallback_index_r);
+      write_addr_r <= ADDR_W'(fallback_index_r);
       write_data_r <= fallback_desc;
     end else if (current_valid_r) begin
-      write_addr_r <= (current_kind_r == RECORD_TEST) ? tests_written_r : current_addr_r;
+      write_addr_r <= (current_kind_r == RECORD_TEST) ? ADDR_W'(tests_written_r) : current_addr_r;
       write_data_r <= current_payload_r;
     end
   end
@@ -235,6 +248,9 @@ module mbst_boot_writer
   assign o_range_write_data = range_entry_t'(write_data_r[$bits(range_entry_t)-1:0]);
   assign o_trim_table_write = trim_table_write_r;
   assign o_trim_table_data = write_data_r[TRIM_TABLE_ENTRIES*TEMP_W-1:0];
+  assign o_seed_write = seed_write_r;
+  assign o_seed_write_addr = write_addr_r[SEED_ADDR_W-1:0];
+  assign o_seed_write_data = write_data_r[PRPG_W-1:0];
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -254,7 +270,15 @@ module mbst_boot_writer
   else $error("writer: fallback started with records still queued");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {sched_write_r, sig_write_r, ucode_write_r, xmask_write_r, range_write_r, trim_table_write_r}
+      {
+        sched_write_r,
+        sig_write_r,
+        ucode_write_r,
+        xmask_write_r,
+        range_write_r,
+        trim_table_write_r,
+        seed_write_r
+      }
   ))
   else $error("writer: two table writes in one cycle");
 
