@@ -17,9 +17,10 @@ from model import image
 from model import records as rec
 from model.records import (
     BOOT_CAUSE_AXI_ERROR, BOOT_CAUSE_HEADER_CRC, BOOT_CAUSE_HEADER_FIELD, BOOT_CAUSE_OFFLINE_COUNT,
-    BOOT_CAUSE_RANGE, BOOT_CAUSE_RECORD_CRC, BOOT_CAUSE_RECORD_TYPE, BOOT_CAUSE_WATCHDOG, KIND_LBIST,
-    KIND_MBIST, KIND_TRACE, KIND_TRIM, RECORD_CAPTURE_TABLE, RECORD_MICROCODE, RECORD_RANGE_MASK,
-    RECORD_SIGNATURES, RECORD_TEST, RECORD_TRIM_TABLE, RECORD_XMASK, UNIT_BYTES)
+    BOOT_CAUSE_RANGE, BOOT_CAUSE_RECORD_CRC, BOOT_CAUSE_RECORD_TYPE, BOOT_CAUSE_SEED_CRC, BOOT_CAUSE_SEED_FIELD,
+    BOOT_CAUSE_SEED_ORDER, BOOT_CAUSE_WATCHDOG, KIND_LBIST, KIND_MBIST, KIND_TRACE, KIND_TRIM,
+    RECORD_CAPTURE_TABLE, RECORD_MICROCODE, RECORD_RANGE_MASK, RECORD_SEED_BLOCK, RECORD_SIGNATURES,
+    RECORD_TEST, RECORD_TRIM_TABLE, RECORD_XMASK, UNIT_BYTES)
 
 CLOCK_PS = 2500
 FLASH_SIZE = 1 << 18
@@ -34,6 +35,7 @@ WRITE_PORTS = {
     "xmask": ("o_xmask_write", "o_xmask_write_partition", "o_xmask_write_data"),
     "range": ("o_range_write", "o_range_write_index", "o_range_write_data"),
     "trim": ("o_trim_table_write", None, "o_trim_table_data"),
+    "seed": ("o_seed_write", "o_seed_write_addr", "o_seed_write_data"),
 }
 
 
@@ -271,11 +273,12 @@ def check_outcome(obs, expected):
     check_capture_table(obs, expected)
 
 
-def check_fetch_plan(obs, base, record_count):
-    """Header burst first, then contiguous record bursts as long as the page and image allow."""
+def check_fetch_plan(obs, base, record_count, block_count=0):
+    """Header burst first, then contiguous bursts of records and seed blocks as long as the page
+    and image allow."""
     assert obs.bursts[0] == (base, 4), f"header burst {obs.bursts[0]}"
     address = base + UNIT_BYTES
-    end = address + UNIT_BYTES * record_count
+    end = address + UNIT_BYTES * (record_count + block_count)
     for burst_address, length in obs.bursts[1:]:
         assert burst_address == address, f"burst at {burst_address:#x}, expected {address:#x}"
         wanted = min(16, (end - address) // 8, (PAGE_BYTES - address % PAGE_BYTES) // 8)
@@ -837,3 +840,327 @@ async def test_random_images(dut):
         obs, expected = await boot_and_check(env, units, axi_error_unit=axi_unit, errors=errors)
         causes.add(expected.cause)
     assert len(causes) >= 4, f"random images reached only causes {sorted(causes)}"
+
+
+# seed blocks
+
+
+def seed_units(records, seeds, rng=None, blocks=None, **fields):
+    """Header, records and the seed blocks of a seed table; blocks replaces the blocks built from
+    the seeds, and the header seed count is len(seeds) unless given."""
+    fields.setdefault("seed_count", len(seeds))
+    if blocks is None:
+        blocks = image.seed_blocks(seeds)
+    return [header_for(records, rng, **fields)] + list(records) + list(blocks)
+
+
+def seeded_lbist(seed_base=0, seed_count=0, seed_period_log=0, **fields):
+    values = dict(target=2, offline=1, weight=1, watchdog=1, seed=1, patterns=64, chain_length=8,
+                  interval_log=4, sig_base=0)
+    values.update(fields)
+    return descriptor_record(KIND_LBIST, seed_base=seed_base, seed_count=seed_count,
+                             seed_period_log=seed_period_log, **values)
+
+
+def seed_writes(obs):
+    return [(address, data) for kind, address, data in obs.writes if kind == "seed"]
+
+
+def check_seed_ram(obs, seeds):
+    """Seed s of the table at address s, each written once, and all after the record writes."""
+    written = seed_writes(obs)
+    assert written == list(enumerate(seeds)), \
+        f"{len(written)} seed writes, first difference at " \
+        f"{next((i for i, (a, b) in enumerate(zip(written, enumerate(seeds))) if a != b), len(written))}"
+    kinds = [kind for kind, _, _ in obs.writes]
+    if written and "seed" in kinds:
+        first = kinds.index("seed")
+        assert all(kind == "seed" for kind in kinds[first:first + len(seeds)]), "seed writes interleaved"
+
+
+def block_with(seeds, position, **fields):
+    """Seed block at a position of a table with some record fields replaced, resealed."""
+    return image.with_record_fields(image.seed_blocks(seeds)[position], **fields)
+
+
+@cocotb.test()
+async def test_seed_images(dut):
+    """Images with 1, 3, 4 and 512 seeds: each seed written once at its address after the records."""
+    env = Env(dut)
+    for total in (1, 3, 4, 512):
+        seeds = image.random_seeds(env.rng, total)
+        records = image.random_records(env.rng, env.build, 12, capture_table=False, seed_count=total)
+        records += [seeded_lbist(0, total, 0, patterns=8, interval_log=5),
+                    seeded_lbist(total - 1, 1, 8, target=9)]
+        units = seed_units(records, seeds, env.rng)
+        obs, expected = await boot_and_check(env, units)
+        assert expected.valid and expected.seeds == seeds
+        check_seed_ram(obs, seeds)
+        check_fetch_plan(obs, env.base, len(records), len(image.seed_blocks(seeds)))
+
+    # a seed table without records
+    seeds = image.random_seeds(env.rng, 5)
+    obs, expected = await boot_and_check(env, seed_units([], seeds, env.rng, bypass=1))
+    assert expected.valid and obs.status["bypass"] == 1 and obs.status["entries"] == 0
+    check_seed_ram(obs, seeds)
+    check_fetch_plan(obs, env.base, 0, 2)
+
+    # the longest image: 128 records and 171 seed blocks, across a 4 KB boundary in the default build
+    seeds = image.random_seeds(env.rng, rec.SEED_DEPTH)
+    records = image.random_records(env.rng, env.build, rec.MAX_ENTRIES, seed_count=rec.SEED_DEPTH)
+    units = seed_units(records, seeds, env.rng)
+    assert len(units) == 300
+    obs, expected = await boot_and_check(env, units)
+    assert expected.valid
+    check_seed_ram(obs, seeds)
+    check_fetch_plan(obs, env.base, rec.MAX_ENTRIES, rec.SEED_BLOCKS)
+
+    # slots past the count of the last block are not checked
+    seeds = image.random_seeds(env.rng, 4)
+    last = image.seed_block_record(1, [seeds[3], 0, 0xFFFF], count=1)
+    obs, expected = await boot_and_check(env, seed_units([], seeds, blocks=image.seed_blocks(seeds)[:1] + [last]))
+    assert expected.valid
+    check_seed_ram(obs, seeds)
+
+    # blocks past the header seed count are not read
+    seeds = image.random_seeds(env.rng, 9)
+    obs, expected = await boot_and_check(env, seed_units([], seeds, seed_count=6))
+    assert expected.valid and len(obs.bursts) == 2
+    check_seed_ram(obs, seeds[:6])
+
+
+async def seed_case(env, units, cause, index, written):
+    obs, _ = await boot_and_check(env, units, expect_cause=cause)
+    assert obs.status["failed_record"] == index, f"failed index {obs.status['failed_record']}, expected {index}"
+    assert seed_writes(obs) == list(enumerate(written)), "seeds of failed or unread blocks written"
+    return obs
+
+
+@cocotb.test()
+async def test_seed_block_errors(dut):
+    """Every seed block error with its cause and block index, and nothing of the block written."""
+    env = Env(dut)
+    seeds = image.random_seeds(env.rng, rec.SEED_DEPTH)
+    records = image.random_records(env.rng, env.build, 5, seed_count=rec.SEED_DEPTH)
+    good = image.seed_blocks(seeds)
+    last = len(good) - 1
+
+    def units_with(index, block):
+        blocks = list(good)
+        blocks[index] = block
+        return seed_units(records, seeds, blocks=blocks)
+
+    for index in (0, 1, 100, 150, last):
+        before = seeds[:3 * index]
+        count = min(3, len(seeds) - 3 * index)
+
+        # crc
+        for bit in (0, 8 * index % 224 + 11, 229):
+            await seed_case(env, units_with(index, image.flip_bit(good[index], bit)), BOOT_CAUSE_SEED_CRC,
+                            index, before)
+
+        # type and index
+        for change in ({"type": RECORD_SIGNATURES}, {"type": 0x17}, {"index": (index + 1) % 256},
+                       {"index": index ^ 0x80}):
+            await seed_case(env, units_with(index, block_with(seeds, index, **change)), BOOT_CAUSE_SEED_ORDER,
+                            index, before)
+
+        # count and zero seeds
+        for wrong in {0, 1, 2, 3, 4, 255} - {count}:
+            await seed_case(env, units_with(index, block_with(seeds, index, count=wrong)), BOOT_CAUSE_SEED_FIELD,
+                            index, before)
+        for slot in range(count):
+            zeroed = list(seeds[3 * index:3 * index + count])
+            zeroed[slot] = 0
+            await seed_case(env, units_with(index, image.seed_block_record(index, zeroed)), BOOT_CAUSE_SEED_FIELD,
+                            index, before)
+
+    # checks in order: crc before type, type before count
+    bad = image.seed_block_record(7, [0] * 3, count=9)
+    await seed_case(env, units_with(4, image.flip_bit(image.with_record_fields(bad, type=0x02), 40)),
+                    BOOT_CAUSE_SEED_CRC, 4, seeds[:12])
+    await seed_case(env, units_with(4, bad), BOOT_CAUSE_SEED_ORDER, 4, seeds[:12])
+
+    # two blocks swapped, and a block missing
+    swapped = list(good)
+    swapped[20], swapped[21] = swapped[21], swapped[20]
+    await seed_case(env, seed_units(records, seeds, blocks=swapped), BOOT_CAUSE_SEED_ORDER, 20, seeds[:60])
+    await seed_case(env, seed_units(records, seeds, blocks=good[:33] + good[34:]), BOOT_CAUSE_SEED_ORDER, 33,
+                    seeds[:99])
+
+    # a short image runs into erased flash past its end
+    short = image.random_seeds(env.rng, 6)
+    await seed_case(env, seed_units(records, short, seed_count=7), BOOT_CAUSE_SEED_CRC, 2, short)
+
+    # a header count that makes a full block the last
+    await seed_case(env, seed_units(records, seeds[:6], seed_count=5), BOOT_CAUSE_SEED_FIELD, 1, seeds[:3])
+
+    # header seed count and seed blocks among the records
+    await boot_and_check(env, seed_units(records, seeds, seed_count=rec.SEED_DEPTH + 1),
+                         expect_cause=BOOT_CAUSE_HEADER_FIELD)
+    await boot_and_check(env, seed_units(records, seeds, seed_count=0xFFFF), expect_cause=BOOT_CAUSE_HEADER_FIELD)
+    await boot_and_check(env, seed_units(records, seeds, seed_count=1 << 10), expect_cause=BOOT_CAUSE_HEADER_FIELD)
+    inside = records[:3] + [good[0]] + records[3:]
+    obs, _ = await boot_and_check(env, seed_units(inside, seeds), expect_cause=BOOT_CAUSE_RECORD_TYPE)
+    assert obs.status["failed_record"] == 3
+
+    # an axi error on a seed block beat
+    short = image.random_seeds(env.rng, 30)
+    units = seed_units(records, short)
+    for beat in (4 * (1 + len(records)), 4 * (1 + len(records) + 6) + 3):
+        obs, _ = await boot_and_check(env, units, axi_error_unit=beat // 4, errors=[env.base + 8 * beat],
+                                      expect_cause=BOOT_CAUSE_AXI_ERROR)
+        assert obs.status["failed_record"] == 0
+
+    # the watchdog while seed blocks are fetched
+    env.load(units)
+    await env.reset()
+    pauser = cocotb.start_soon(count_beats_then_pause(env, 4 * (1 + len(records) + 3) + 2))
+    await ClockCycles(dut.i_clk, 400)
+    assert env.obs.done_cycle is None, "boot finished on a stalled flash"
+    dut.i_watchdog_expired.value = 1
+    obs = await env.wait_done()
+    expected = expected_boot(units, env.build, watchdog_unit=env.obs.beats // 4)
+    assert expected.cause == BOOT_CAUSE_WATCHDOG and expected.seeds == short[:9]
+    check_outcome(obs, expected)
+    assert obs.status["failed_record"] == 0
+    env.flash.r_channel.pause = False
+    dut.i_watchdog_expired.value = 0
+    pauser.cancel()
+
+
+async def seeded_range_case(env, bad, seed_count=30, passes=False):
+    """A record among random ones, under a header and seed table of seed_count seeds."""
+    records = image.random_records(env.rng, env.build, 7, capture_table=False, seed_count=seed_count)
+    records[3] = bad
+    units = seed_units(records, image.random_seeds(env.rng, seed_count))
+    obs, expected = await boot_and_check(env, units, expect_cause=None if passes else BOOT_CAUSE_RANGE)
+    if passes:
+        assert expected.valid
+    else:
+        assert obs.status["failed_record"] == 3
+        assert not seed_writes(obs), "seeds written after a failing record"
+
+
+@cocotb.test()
+async def test_seed_fields(dut):
+    """The descriptor seed rules, every field at its limits (LR-2)."""
+    env = Env(dut)
+
+    # unused fields of a test without seeds
+    await seeded_range_case(env, seeded_lbist(511, 0, 15), passes=True)
+    await seeded_range_case(env, seeded_lbist(0, 0, 0, patterns=1, chain_length=1, interval_log=3), passes=True)
+
+    # seed base plus count against the header
+    await seeded_range_case(env, seeded_lbist(29, 1), passes=True)
+    await seeded_range_case(env, seeded_lbist(30, 1))
+    await seeded_range_case(env, seeded_lbist(0, 30), passes=True)
+    await seeded_range_case(env, seeded_lbist(0, 31))
+    await seeded_range_case(env, seeded_lbist(1, 30))
+    await seeded_range_case(env, seeded_lbist(0, 1023))
+    await seeded_range_case(env, seeded_lbist(0, 1), seed_count=0)
+    await seeded_range_case(env, seeded_lbist(0, 512), seed_count=512, passes=True)
+    await seeded_range_case(env, seeded_lbist(511, 1), seed_count=512, passes=True)
+    await seeded_range_case(env, seeded_lbist(511, 2), seed_count=512)
+    await seeded_range_case(env, seeded_lbist(0, 513), seed_count=512)
+
+    # patterns per seed
+    await seeded_range_case(env, seeded_lbist(0, 1, 8), passes=True)
+    for log in (9, 15):
+        await seeded_range_case(env, seeded_lbist(0, 1, log))
+
+    # P * L at least 8
+    for length, log, passes in ((1, 3, True), (1, 2, False), (2, 2, True), (2, 1, False), (4, 1, True),
+                                (8, 0, True), (7, 0, False), (512, 0, True)):
+        await seeded_range_case(env, seeded_lbist(0, 4, log, chain_length=length), passes=passes)
+
+    # N * L at least 8, with seeds only
+    for patterns, length, interval_log, passes in ((8, 1, 3, True), (7, 1, 3, False), (1, 8, 0, True),
+                                                   (4, 2, 2, True), (3, 2, 2, False), (2, 4, 1, True),
+                                                   (2, 3, 2, False), (3, 3, 2, True)):
+        await seeded_range_case(env, seeded_lbist(0, 2, 3, patterns=patterns, chain_length=length,
+                                                  interval_log=interval_log), passes=passes)
+    await seeded_range_case(env, seeded_lbist(0, 0, 0, patterns=2, chain_length=3, interval_log=2), passes=True)
+
+    # T = N + S * P at most 2^20
+    top = rec.MAX_PATTERNS - rec.SEED_DEPTH * 256
+    await seeded_range_case(env, seeded_lbist(0, 512, 8, patterns=top, interval_log=20, sig_base=255),
+                            seed_count=512, passes=True)
+    await seeded_range_case(env, seeded_lbist(0, 512, 8, patterns=top + 1, interval_log=20, sig_base=0),
+                            seed_count=512)
+    await seeded_range_case(env, seeded_lbist(0, 1, 0, patterns=rec.MAX_PATTERNS, interval_log=20))
+    await seeded_range_case(env, seeded_lbist(0, 1, 0, patterns=rec.MAX_PATTERNS - 1, interval_log=20),
+                            passes=True)
+
+    # signatures for every interval of T
+    for patterns, base, passes in ((8, 245, True), (8, 246, False), (9, 244, True), (9, 245, False)):
+        await seeded_range_case(env, seeded_lbist(0, 10, 3, patterns=patterns, interval_log=3, sig_base=base),
+                                passes=passes)
+
+    # reserved bit 63, and bits 63 to 40 of every other kind
+    await seeded_range_case(env, seeded_lbist(0, 0, 0, reserved_seed=1))
+    await seeded_range_case(env, seeded_lbist(0, 1, 0, reserved_seed=1))
+    others = [descriptor_record(KIND_MBIST, target=1, offline=1, weight=1, watchdog=1, builtin=1,
+                                address_bits=4, data_width=8, read_latency=1)]
+    if env.build.osc_en:
+        others += [
+            descriptor_record(KIND_TRIM, offline=1, weight=1, watchdog=1, target_count=5, window=1024),
+            descriptor_record(KIND_TRACE, offline=1, weight=1, watchdog=1, window=1024, samples=3,
+                              osc_high=1, pll_high=1),
+        ]
+    for unit in others:
+        await seeded_range_case(env, unit, passes=True)
+        payload = image.record_fields(unit)["payload"]
+        for bit in range(40, 64):
+            await seeded_range_case(env, image.with_record_fields(unit, payload=payload | (1 << bit)))
+
+    # the model's own list of seed faults
+    for kind, good in [(KIND_LBIST, seeded_lbist(2, 3, 2))] + [
+            (rec.COMMON_LAYOUT.get(image.record_fields(unit)["payload"], "kind"), unit) for unit in others]:
+        for change in image.seed_faults(kind, 30):
+            await seeded_range_case(env, image.with_test_fields(good, **change))
+
+
+def break_seed_block(rng, seeds, index):
+    """One random fault in seed block index of a table."""
+    count = min(3, len(seeds) - 3 * index)
+    choice = rng.randrange(5)
+    if choice == 0:
+        return image.flip_bit(image.seed_blocks(seeds)[index], rng.randrange(256))
+    if choice == 1:
+        return block_with(seeds, index, type=rng.choice([0x00, 0x01, 0x06, 0x08, 0xFF]))
+    if choice == 2:
+        return block_with(seeds, index, index=(index + rng.randrange(1, 256)) % 256)
+    if choice == 3:
+        return block_with(seeds, index, count=rng.choice(sorted({0, 1, 2, 3, 4} - {count})))
+    zeroed = list(seeds[3 * index:3 * index + count])
+    zeroed[rng.randrange(count)] = 0
+    return image.seed_block_record(index, zeroed)
+
+
+@cocotb.test()
+async def test_random_seed_images(dut):
+    """Random images with seed tables and seeded tests, half of them with one fault."""
+    env = Env(dut)
+    causes = set()
+    for _ in range(24):
+        seed_count = env.rng.choice([1, 2, 3, 4, 5, 6, 7, 60, 511, 512, env.rng.randrange(1, 513)])
+        count = env.rng.choice([0, 1, 9, 40, 128])
+        seeds = image.random_seeds(env.rng, seed_count)
+        records = image.random_records(env.rng, env.build, count, seed_count=seed_count)
+        blocks = image.seed_blocks(seeds)
+        fault = env.rng.random()
+        if fault < 0.3:
+            index = env.rng.randrange(len(blocks))
+            blocks[index] = break_seed_block(env.rng, seeds, index)
+        elif fault < 0.5 and count:
+            position = env.rng.randrange(count)
+            table = image.image_capture_table(records[:position])
+            records[position] = image.break_record(env.rng, env.build, records[position], table)
+        units = seed_units(records, seeds, env.rng, blocks=blocks, bypass=env.rng.randrange(2))
+        obs, expected = await boot_and_check(env, units)
+        if expected.valid:
+            check_seed_ram(obs, seeds)
+        causes.add(expected.cause)
+    assert rec.BOOT_CAUSE_NONE in causes and causes & {BOOT_CAUSE_SEED_CRC, BOOT_CAUSE_SEED_ORDER, BOOT_CAUSE_SEED_FIELD}, \
+        f"random images reached only causes {sorted(causes)}"
