@@ -45,8 +45,17 @@
 #define MBST_BOOT_FALLBACK   (1u << 2)
 #define MBST_BOOT_BYPASS     (1u << 3)
 #define MBST_BOOT_CAUSE(v)   (((v) >> 4) & 0xFu)
-#define MBST_BOOT_RECORD(v)  (((v) >> 8) & 0x7Fu)
 #define MBST_BOOT_ENTRIES(v) (((v) >> 16) & 0xFFu)
+#define MBST_BOOT_CAUSE_SHIFT   4u
+#define MBST_BOOT_CAUSE_MASK    (0xFu << MBST_BOOT_CAUSE_SHIFT)
+#define MBST_BOOT_INDEX_SHIFT   8u
+#define MBST_BOOT_INDEX_MASK    (0xFFu << MBST_BOOT_INDEX_SHIFT)
+#define MBST_BOOT_ENTRIES_SHIFT 16u
+#define MBST_BOOT_ENTRIES_MASK  (0xFFu << MBST_BOOT_ENTRIES_SHIFT)
+
+/* failing record, or failing seed block for the seed block causes */
+#define MBST_BOOT_INDEX(v)   (((v) & MBST_BOOT_INDEX_MASK) >> MBST_BOOT_INDEX_SHIFT)
+#define MBST_BOOT_RECORD(v)  MBST_BOOT_INDEX(v)
 
 enum mbst_boot_cause {
   MBST_BOOT_CAUSE_NONE = 0,
@@ -57,7 +66,10 @@ enum mbst_boot_cause {
   MBST_BOOT_CAUSE_RECORD_TYPE = 5,
   MBST_BOOT_CAUSE_RANGE = 6,
   MBST_BOOT_CAUSE_OFFLINE_COUNT = 7,
-  MBST_BOOT_CAUSE_WATCHDOG = 8
+  MBST_BOOT_CAUSE_WATCHDOG = 8,
+  MBST_BOOT_CAUSE_SEED_CRC = 9,
+  MBST_BOOT_CAUSE_SEED_ORDER = 10,
+  MBST_BOOT_CAUSE_SEED_FIELD = 11
 };
 
 /* SESSION_STATUS and SESSION_CTRL */
@@ -154,8 +166,41 @@ enum mbst_record_type {
   MBST_RECORD_XMASK = 0x04,
   MBST_RECORD_RANGE_MASK = 0x05,
   MBST_RECORD_TRIM_TABLE = 0x06,
+  MBST_RECORD_SEED_BLOCK = 0x07,
   MBST_RECORD_CAPTURE_TABLE = 0x08
 };
+
+/* flash header and seed blocks, byte offsets */
+#define MBST_HEADER_SEED_COUNT_OFFSET  20u
+#define MBST_SEED_DEPTH                512u
+#define MBST_SEEDS_PER_BLOCK           3u
+#define MBST_SEED_BLOCK_COUNT_OFFSET   2u
+#define MBST_SEED_BLOCK_SEED_OFFSET(s) (4u + 8u * (s))
+#define MBST_SEED_BLOCKS(seeds) \
+  (((uint32_t)(seeds) + MBST_SEEDS_PER_BLOCK - 1u) / MBST_SEEDS_PER_BLOCK)
+
+/* descriptor seed fields, in the 32-bit payload word that holds bits 63:32 */
+#define MBST_DESC_SEED_WORD             1u
+#define MBST_DESC_SEED_BASE_SHIFT       8u
+#define MBST_DESC_SEED_BASE_MASK        (0x1FFu << MBST_DESC_SEED_BASE_SHIFT)
+#define MBST_DESC_SEED_COUNT_SHIFT      17u
+#define MBST_DESC_SEED_COUNT_MASK       (0x3FFu << MBST_DESC_SEED_COUNT_SHIFT)
+#define MBST_DESC_SEED_PERIOD_LOG_SHIFT 27u
+#define MBST_DESC_SEED_PERIOD_LOG_MASK  (0xFu << MBST_DESC_SEED_PERIOD_LOG_SHIFT)
+#define MBST_DESC_SEED_RESERVED         (1u << 31)
+#define MBST_DESC_SEED_FIELDS           0xFFFFFF00u
+#define MBST_MAX_SEED_PERIOD_LOG        8u
+
+#define MBST_DESC_SEED_BASE(w) \
+  (((w) & MBST_DESC_SEED_BASE_MASK) >> MBST_DESC_SEED_BASE_SHIFT)
+#define MBST_DESC_SEED_COUNT(w) \
+  (((w) & MBST_DESC_SEED_COUNT_MASK) >> MBST_DESC_SEED_COUNT_SHIFT)
+#define MBST_DESC_SEED_PERIOD_LOG(w) \
+  (((w) & MBST_DESC_SEED_PERIOD_LOG_MASK) >> MBST_DESC_SEED_PERIOD_LOG_SHIFT)
+#define MBST_DESC_SEED_VALUE(base, count, period_log) \
+  ((((uint32_t)(base) << MBST_DESC_SEED_BASE_SHIFT) & MBST_DESC_SEED_BASE_MASK) | \
+   (((uint32_t)(count) << MBST_DESC_SEED_COUNT_SHIFT) & MBST_DESC_SEED_COUNT_MASK) | \
+   (((uint32_t)(period_log) << MBST_DESC_SEED_PERIOD_LOG_SHIFT) & MBST_DESC_SEED_PERIOD_LOG_MASK))
 
 /* LBIST descriptor, the 32-bit payload word that holds bits 191:160 */
 #define MBST_LBIST_CAPTURE_WORD        5u
