@@ -1,4 +1,6 @@
 dv/cover/mbst_top_cover.sv
 dv/cover/mbst_bira_fuse_cover.sv
+dv/cover/mbst_boot_cover.sv
 dv/cover/mbst_top_bind.sv
 dv/cover/mbst_bira_fuse_bind.sv
+dv/cover/mbst_boot_bind.sv

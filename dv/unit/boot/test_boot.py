@@ -4,7 +4,8 @@ import pytest
 
 import runner
 
-SOURCES = ("rtl/common/mbst_pkg.sv", "rtl/common/mbst_ram_1r1w.sv", "rtl/boot/boot.f")
+SOURCES = ("rtl/common/mbst_pkg.sv", "rtl/common/mbst_ram_1r1w.sv", "rtl/boot/boot.f", "dv/cover/mbst_boot_cover.sv",
+           "dv/cover/mbst_boot_bind.sv")
 
 # the full build reads its image from just below a 4 KB boundary
 BUILDS = {

@@ -1,0 +1,1 @@
+bind mbst_boot mbst_boot_cover u_cover (.*);
