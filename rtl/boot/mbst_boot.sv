@@ -344,7 +344,7 @@ module mbst_boot
         end
       end
 
-      // only the last block holds fewer than three seeds
+      // a short last block wraps seeds_left_r, which nothing reads after it
       if (block_pass) begin
         seed_block_r <= seed_block_r + SEED_BLOCK_W'(1);
         seeds_left_r <= seeds_left_r - SEED_COUNT_W'(SEEDS_PER_BLOCK);
