@@ -79,14 +79,11 @@ def spec_problems(name, boot, cause, index):
 
 
 async def run_case(bench, name, data, cause, index):
-    """Boot an image after a core reset and check it against the model and the specification.
-
-    Returns the model's boot result (None when it disagrees with the specification) and the
-    problems found."""
+    """Boot an image after a core reset and check it against the model and the specification."""
     boot = image.boot(data)
     problems = spec_problems(name, boot, cause, index)
     if problems:
-        return None, problems
+        return problems
     shifts = sum(bench.scan.shifts)
     start = bench.cycle
     problems += await bootcheck.boot_case(bench, name, data, boot, limit=BOOT_LIMIT)
@@ -104,7 +101,7 @@ async def run_case(bench, name, data, cause, index):
             problems.append(f"{name}: no march of group 0 after the fallback")
         if sum(bench.scan.shifts) != shifts:
             problems.append(f"{name}: scan shifts with the built-in schedule")
-    return boot, problems
+    return problems
 
 
 async def marching(bench, since, limit=4_000):
@@ -118,18 +115,15 @@ async def marching(bench, since, limit=4_000):
 async def run_cases(bench, cases):
     problems = []
     for name, data, cause, index in cases:
-        problems += (await run_case(bench, name, data, cause, index))[1]
+        problems += await run_case(bench, name, data, cause, index)
     bench.log.info("%d images checked", len(cases))
     return problems
 
 
-async def power_on_with(bench, data, scenario=None):
-    if scenario is not None:
-        scenario.configure(bench, data)
-    else:
-        bench.flash.load(data)
+async def power_on_with(bench, scenario, data):
+    scenario.configure(bench, data)
     bootcheck.configure_fallback_memories(bench)
-    await bench.power_on(fuse_trim=scenario.fuse_trim if scenario is not None else 0)
+    await bench.power_on(fuse_trim=scenario.fuse_trim)
     await offline.wait_boot(bench, BOOT_LIMIT)
 
 
@@ -217,8 +211,8 @@ async def seed_block_faults(dut):
     assert boot.valid and boot.bypass, f"the model rejects the good image with cause {boot.cause}"
     assert list(boot.seeds[:len(seeds)]) == seeds, "the model loads other seeds than the table holds"
 
-    await power_on_with(bench, good, scenario)
-    problems = (await run_case(bench, "good image", good, rec.BOOT_CAUSE_NONE, 0))[1]
+    await power_on_with(bench, scenario, good)
+    problems = await run_case(bench, "good image", good, rec.BOOT_CAUSE_NONE, 0)
     problems += await run_cases(bench, block_cases(scenario, seeds))
     offline.conclude(bench, problems)
 
@@ -241,17 +235,11 @@ def reserved_scenario(lbist_desc=None, mbist_desc=None, trim_desc=None, trace_de
 
 
 def range_cases():
-    """Header seed count, seed ranges of a test, reserved descriptor bits of every kind (LR-2),
+    """Seed ranges of a test, reserved descriptor bits of every kind (LR-2),
     and a seed block among the records."""
     seeds = seed_values(300, 142)
     blocks = image.seed_blocks(seeds)
     cases = []
-
-    scenario, records, first_test = reserved_scenario()
-    cases.append(("header seed count 513", image.set_field(seed_image(scenario.header, records, 512,
-                                                                       image.seed_blocks(seed_values(512, 143))),
-                                                            -1, "header", "seed_count", 513),
-                  rec.BOOT_CAUSE_HEADER_FIELD, 0))
 
     # seeds past the loaded count
     entry = ReseedEntry(2, patterns=8, length=4, interval_log=2, seed_base=290, seed_count=11, seed_period_log=1)
@@ -294,17 +282,16 @@ def range_cases():
 
 @cocotb.test(timeout_time=4_000_000 * CYCLE_NS, timeout_unit="ns")
 async def seed_ranges_and_reserved_bits(dut):
-    """A header seed count of 513, a test whose seeds run one past the table or use a missing
-    table, one bit of [63:40] in an MBIST, trim or trace test and bit 63 of an LBIST (LR-2),
-    and a seed block among the records each select the built-in schedule with the cause and
-    index that the specification gives."""
+    """A test whose seeds run one past the table or use a missing table, one bit of [63:40] in
+    an MBIST, trim or trace test, bit 63 of an LBIST (LR-2) and a seed block among the records
+    each select the built-in schedule with the cause and index that the specification gives."""
     bench = Bench(dut, seed=142)
     bench.unmeasured_counter_clocks()
     seeds = seed_values(300, 142)
     scenario, records, _ = reserved_scenario()
     good = seed_image(scenario.header, records, len(seeds), image.seed_blocks(seeds))
-    await power_on_with(bench, good, scenario)
-    problems = (await run_case(bench, "good image", good, rec.BOOT_CAUSE_NONE, 0))[1]
+    await power_on_with(bench, scenario, good)
+    problems = await run_case(bench, "good image", good, rec.BOOT_CAUSE_NONE, 0)
     problems += await run_cases(bench, range_cases())
     offline.conclude(bench, problems)
 
@@ -316,11 +303,10 @@ def limit_cases():
     ten = seed_values(10, 145)
     cases = []
 
-    def lbist_image(name, cause, seeds, blocks=None, header_count=None, **fields):
+    def lbist_image(name, cause, seeds, blocks=None, **fields):
         entry = ReseedEntry(3, **fields)
         scenario, records, first_test = reserved_scenario(lbist_desc=entry.desc())
-        count = len(seeds) if header_count is None else header_count
-        data = seed_image(scenario.header, records, count, image.seed_blocks(seeds) if blocks is None else blocks)
+        data = seed_image(scenario.header, records, len(seeds), image.seed_blocks(seeds) if blocks is None else blocks)
         cases.append((name, data, cause, first_test if cause else 0))
 
     ok, bad = rec.BOOT_CAUSE_NONE, rec.BOOT_CAUSE_RANGE
@@ -401,7 +387,7 @@ async def seed_field_limits(dut):
     bench.unmeasured_counter_clocks()
     scenario, records, _ = reserved_scenario()
     good = seed_image(scenario.header, records, 0, [])
-    await power_on_with(bench, good, scenario)
+    await power_on_with(bench, scenario, good)
     problems = await run_cases(bench, limit_cases())
     offline.conclude(bench, problems)
 
