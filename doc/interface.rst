@@ -1113,7 +1113,7 @@ Header
      -
 
 Bypass takes effect only from a header whose CRC and fields are good and
-an image whose records all pass their checks. The records are still fetched
+an image whose records and seed blocks all pass their checks. The records are still fetched
 and checked, so that on-line sessions can use them, and only the off-line
 session is skipped. An image that fails any check selects the built-in
 schedule and never bypass.
@@ -1321,7 +1321,9 @@ Byte 0 is the type 0x07, byte 1 the block index i, byte 2 the number of
 seeds in the block, which is 3 for every block but the last and the
 remaining 1 to 3 seeds for the last, and byte 3 is reserved. Seed 3i + s is
 at payload [64s+63:64s] for s below the count, and every seed in the block
-must be nonzero. Payload slots past the count are not checked. A block is
+must be nonzero. Byte 3 and the payload slots past the count are not
+checked, and nothing after the last block of the header's seed count is
+read. A block is
 checked like a record, CRC first, then type and index, then count and
 seeds, and its seeds are written into the seed RAM only after its own
 checks pass. The seed RAM is not cleared by a reset. After a failed boot it
