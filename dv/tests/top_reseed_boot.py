@@ -374,7 +374,11 @@ def limit_cases():
     spare = image.seed_block_record(170, full[510:512] + [0xA5A5_A5A5_A5A5_A5A5], count=2)
     cases.append(("unused slot of the last block set", seed_image(scenario.header, records, 512,
                                                                    full_blocks[:170] + [spare]), ok, 0))
-    cases.append(("blocks past the header seed count", seed_image(scenario.header, records, 3, full_blocks[:2]), ok, 0))
+    reserved = image.record(rec.RECORD_SEED_BLOCK, 0, 3, image.record_fields(full_blocks[0])["payload"], reserved=0xC3)
+    cases.append(("reserved byte of a block set", seed_image(scenario.header, records, 512,
+                                                              [reserved] + full_blocks[1:]), ok, 0))
+    beyond = full_blocks[:1] + [image.flip_bit(full_blocks[1], 224)]
+    cases.append(("bad unit past the header seed count", seed_image(scenario.header, records, 3, beyond), ok, 0))
     return cases
 
 
@@ -392,29 +396,12 @@ async def seed_field_limits(dut):
     offline.conclude(bench, problems)
 
 
-def run_scenario(seeds):
-    """Short passing LBISTs at the limits: every seed of a full table, P of 256, P times L and N
-    times L of 8 at L = 1 and L = 8, base plus S at the count, signatures ending at address 255,
-    and S of 0 with the other seed fields set."""
-    table = tuple(seeds)
+def run_scenario(seeds, shapes):
     scenario = Scenario(rec.DEFAULT_BUILD)
-    shapes = [
-        dict(partition=0, patterns=8, length=8, interval_log=2, sig_base=0, seed_base=0, seed_count=512,
-             seed_period_log=0),
-        dict(partition=1, patterns=8, length=1, interval_log=3, sig_base=130, seed_base=100, seed_count=2,
-             seed_period_log=8),
-        dict(partition=2, patterns=8, length=1, interval_log=3, sig_base=195, seed_base=507, seed_count=5,
-             seed_period_log=3),
-        dict(partition=3, patterns=1, length=8, interval_log=0, sig_base=201, seed_base=20, seed_count=3,
-             seed_period_log=0),
-        dict(partition=4, patterns=8, length=2, interval_log=2, sig_base=251, seed_base=40, seed_count=3,
-             seed_period_log=2),
-        dict(partition=5, patterns=1, length=1, interval_log=3, sig_base=205, seed_base=511, seed_count=0,
-             seed_period_log=15),
-    ]
     for shape in shapes:
+        shape = dict(shape)
         scenario.add(ReseedEntry(shape.pop("partition"), seed=0x0F0F_1234_5678_9ABC + len(scenario.entries),
-                                 seed_table=table, **shape))
+                                 seed_table=tuple(seeds), **shape))
     return scenario
 
 
@@ -422,14 +409,12 @@ def reseed_image(scenario, seeds):
     return seed_image(scenario.header, scenario.records(), len(seeds), image.seed_blocks(seeds))
 
 
-@cocotb.test(timeout_time=400_000 * CYCLE_NS, timeout_unit="ns")
-async def reseeded_tests_at_limits(dut):
-    """The short LBISTs of the limits pass with the records, MISR values and boot status that the
-    model gives, so every one of the 512 seeds reached the seed RAM."""
-    bench = Bench(dut, seed=144)
+async def run_passing(dut, seed, shapes):
+    """Boot an image of short reseeded LBISTs and check the session against the model."""
+    bench = Bench(dut, seed=seed)
     bench.unmeasured_counter_clocks()
-    seeds = seed_values(MAX_SEEDS, 146)
-    scenario = run_scenario(seeds)
+    seeds = seed_values(MAX_SEEDS, seed)
+    scenario = run_scenario(seeds, shapes)
     data = reseed_image(scenario, seeds)
     boot = scenario.boot(data)
     assert boot.valid, f"the model rejects the image with cause {boot.cause} at {boot.failed_record}"
@@ -441,6 +426,36 @@ async def reseeded_tests_at_limits(dut):
     await offline.wait_idle(bench, 200_000)
     _, problems = await offline.finish_session(bench, scenario, expected, boot=boot)
     offline.conclude(bench, problems)
+
+
+@cocotb.test(timeout_time=400_000 * CYCLE_NS, timeout_unit="ns")
+async def reseeded_tests_at_limits(dut):
+    """Short LBISTs at the limits pass with the records, MISR values and boot status that the
+    model gives: every seed of a full table, P of 256, P times L and N times L of 8 at L = 1
+    and L = 8, base plus S at the count and signatures ending at address 255. Every one of the
+    512 seeds must reach the seed RAM."""
+    await run_passing(dut, 144, [
+        dict(partition=0, patterns=8, length=8, interval_log=2, sig_base=0, seed_base=0, seed_count=512,
+             seed_period_log=0),
+        dict(partition=1, patterns=8, length=1, interval_log=3, sig_base=130, seed_base=100, seed_count=2,
+             seed_period_log=8),
+        dict(partition=2, patterns=8, length=1, interval_log=3, sig_base=195, seed_base=507, seed_count=5,
+             seed_period_log=3),
+        dict(partition=3, patterns=1, length=8, interval_log=0, sig_base=201, seed_base=20, seed_count=3,
+             seed_period_log=0),
+        dict(partition=4, patterns=8, length=2, interval_log=2, sig_base=251, seed_base=40, seed_count=3,
+             seed_period_log=2),
+    ])
+
+
+@cocotb.test(timeout_time=100_000 * CYCLE_NS, timeout_unit="ns")
+async def unused_seed_fields(dut):
+    """With S = 0 a seed base of 511, a patterns-per-seed field of 15 and N times L of 1 are
+    not checked, and the test runs its N patterns alone."""
+    await run_passing(dut, 146, [
+        dict(partition=5, patterns=1, length=1, interval_log=3, sig_base=0, seed_base=511, seed_count=0,
+             seed_period_log=15),
+    ])
 
 
 async def next_burst(bench, predicate, limit, what):
@@ -461,16 +476,6 @@ async def next_burst(bench, predicate, limit, what):
     return found[0]
 
 
-def split_scenario(seeds):
-    """Three LBISTs that together use every seed of a full table."""
-    table = tuple(seeds)
-    scenario = Scenario(rec.DEFAULT_BUILD)
-    for position, (base, count) in enumerate(((0, 171), (171, 171), (342, 170))):
-        scenario.add(ReseedEntry(6 + position, patterns=8, length=8, interval_log=3, sig_base=23 * position,
-                                 seed_base=base, seed_count=count, seed_period_log=0, seed_table=table))
-    return scenario
-
-
 @cocotb.test(timeout_time=400_000 * CYCLE_NS, timeout_unit="ns")
 async def core_reset_in_seed_fetch(dut):
     """A core reset while the seed blocks are fetched and written, then a good boot that starts
@@ -481,8 +486,11 @@ async def core_reset_in_seed_fetch(dut):
     bench.unmeasured_counter_clocks()
     first = seed_values(MAX_SEEDS, 147)
     second = seed_values(MAX_SEEDS, 148)
-    scenario = split_scenario(first)
-    again = split_scenario(second)
+    shapes = [dict(partition=6 + position, patterns=8, length=8, interval_log=3, sig_base=23 * position,
+                   seed_base=base, seed_count=count, seed_period_log=0)
+              for position, (base, count) in enumerate(((0, 171), (171, 171), (342, 170)))]
+    scenario = run_scenario(first, shapes)
+    again = run_scenario(second, shapes)
     data = reseed_image(again, second)
     boot = again.boot(data)
     assert boot.valid, f"the model rejects the image with cause {boot.cause} at {boot.failed_record}"
