@@ -476,16 +476,13 @@ async def next_burst(bench, predicate, limit, what):
     return found[0]
 
 
-@cocotb.test(timeout_time=400_000 * CYCLE_NS, timeout_unit="ns")
-async def core_reset_in_seed_fetch(dut):
-    """A core reset while the seed blocks are fetched and written, then a good boot that starts
-    from the header in the first cycles after the reset ends. The flash holds other seeds for
-    the second boot, so three LBISTs that together use every seed pass only if each seed RAM
-    word was written again."""
-    bench = Bench(dut, seed=145)
+async def reset_in_seed_fetch(dut, seed, block):
+    """Core reset once a burst at or past seed block `block` is accepted, with other seeds in
+    the flash for the second boot."""
+    bench = Bench(dut, seed=seed)
     bench.unmeasured_counter_clocks()
-    first = seed_values(MAX_SEEDS, 147)
-    second = seed_values(MAX_SEEDS, 148)
+    first = seed_values(MAX_SEEDS, seed)
+    second = seed_values(MAX_SEEDS, seed + 1)
     shapes = [dict(partition=6 + position, patterns=8, length=8, interval_log=3, sig_base=23 * position,
                    seed_base=base, seed_count=count, seed_period_log=0)
               for position, (base, count) in enumerate(((0, 171), (171, 171), (342, 170)))]
@@ -496,11 +493,11 @@ async def core_reset_in_seed_fetch(dut):
     assert boot.valid, f"the model rejects the image with cause {boot.cause} at {boot.failed_record}"
     expected = again.expected(bench)
     table_start = image.unit_offset(len(scenario.records()))
-    middle = table_start + 80 * image.UNIT_BYTES
+    target = table_start + block * image.UNIT_BYTES
 
     await offline.start(bench, scenario, data=reseed_image(scenario, first))
     problems = []
-    _, address = await next_burst(bench, lambda value: value >= middle, 40_000, "seed block fetch")
+    _, address = await next_burst(bench, lambda value: value >= target, 40_000, "seed block fetch")
     status = rec.BOOT_STATUS_LAYOUT.unpack(await boot_status_word(bench))
     if status["done"]:
         problems.append(f"boot done before the reset at seed block address {address:#x}: {status}")
@@ -520,3 +517,19 @@ async def core_reset_in_seed_fetch(dut):
     await offline.wait_idle(bench, 200_000)
     _, found = await offline.finish_session(bench, again, expected, boot=boot)
     offline.conclude(bench, problems + found)
+
+
+@cocotb.test(timeout_time=400_000 * CYCLE_NS, timeout_unit="ns")
+async def core_reset_in_seed_fetch(dut):
+    """A core reset while the seed blocks are fetched and written, then a good boot that starts
+    from the header in the first cycles after the reset ends. The flash holds other seeds for
+    the second boot, so three LBISTs that together use every seed pass only if each seed RAM
+    word was written again."""
+    await reset_in_seed_fetch(dut, 147, 80)
+
+
+@cocotb.test(timeout_time=400_000 * CYCLE_NS, timeout_unit="ns")
+async def core_reset_at_last_seed_block(dut):
+    """The same with the reset in the burst that holds the last seed block, when the boot is
+    about to end."""
+    await reset_in_seed_fetch(dut, 149, rec.SEED_BLOCKS - 4)
