@@ -10,6 +10,8 @@ TEST_JOBS ?= $(shell nproc)
 
 # reduced build, with the on-line mode, repair logic and oscillator unit left out
 REDUCED := ONLINE_EN=0 REPAIR_EN=0 OSC_EN=0
+# narrower build, with 10-bit memory addresses
+NARROW := MEM_ADDR_WIDTH=10
 
 VERILATOR_LINT := verilator --lint-only -Wall --quiet --top-module $(TOP) rtl/lint/verilator.vlt -f $(FILELIST)
 SLANG_LINT := slang -q -Werror --top $(TOP) -f rtl/lint/slang.f -f $(FILELIST)
@@ -35,8 +37,10 @@ lint:
 	$(call need,slang)
 	$(VERILATOR_LINT)
 	$(VERILATOR_LINT) $(addprefix -G,$(REDUCED))
+	$(VERILATOR_LINT) $(addprefix -G,$(NARROW))
 	$(SLANG_LINT)
 	$(SLANG_LINT) $(addprefix -G ,$(REDUCED))
+	$(SLANG_LINT) $(addprefix -G ,$(NARROW))
 	gcc -std=c99 -Wall -Wextra -Werror -pedantic -fsyntax-only -x c sw/mbst_regs.h
 
 elab:

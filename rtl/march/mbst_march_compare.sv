@@ -144,7 +144,7 @@ module mbst_march_compare #(
     o_push_entry = '0;
     o_push_entry.kind = FAIL_WORD;
     o_push_entry.macro = compare_macro_r;
-    o_push_entry.address = compare_address_r;
+    o_push_entry.address = $bits(o_push_entry.address)'(compare_address_r);
     o_push_entry.bits = compare_bits_r;
   end
 

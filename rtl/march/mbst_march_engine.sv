@@ -560,7 +560,7 @@ module mbst_march_engine #(
   always_comb begin
     detail = '0;
     detail.macro = detail_macro_r;
-    detail.address = detail_address_r;
+    detail.address = $bits(detail.address)'(detail_address_r);
     detail.low_bit = detail_low_bit_r;
     detail.fail_bits = detail_count_r;
     detail.repair = i_repair.outcome;
