@@ -604,4 +604,10 @@ package mbst_pkg;
 
   localparam logic [31:0] ID_VALUE = 32'h4D42_0100;
 
+  // field widths
+  localparam int QUIESCE_DEBOUNCE_W = 16;
+  localparam int QUIESCE_TIMEOUT_W = 16;
+  localparam int TRIM_TOLERANCE_W = 12;
+  localparam int FUSE_PAYLOAD_W = FUSE_W - CRC_W;
+
 endpackage

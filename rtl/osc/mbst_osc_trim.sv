@@ -74,7 +74,7 @@ module mbst_osc_trim
   // run parameters
   logic [COUNT_W-1:0] target_r;
   logic [RECIPROCAL_W-1:0] reciprocal_r;
-  logic [11:0] tolerance_r;
+  logic [TRIM_TOLERANCE_W-1:0] tolerance_r;
   logic [WINDOW_W-1:0] length_r;
   logic [TEMP_W-1:0] fuse_temp_r;
 

@@ -5,8 +5,8 @@ module mbst_part_channel #(
     input logic i_rst_n,
 
     // quiesce settings
-    input logic [15:0] i_quiesce_debounce,
-    input logic [15:0] i_quiesce_timeout,
+    input logic [mbst_pkg::QUIESCE_DEBOUNCE_W-1:0] i_quiesce_debounce,
+    input logic [ mbst_pkg::QUIESCE_TIMEOUT_W-1:0] i_quiesce_timeout,
 
     // session control
     input  logic i_session_online,
@@ -30,7 +30,8 @@ module mbst_part_channel #(
 );
 
   localparam int UNIT_W = $clog2(mbst_pkg::WDOG_UNIT_CYCLES);
-  localparam int QUIESCE_TIMER_W = 16 + UNIT_W;
+  localparam int DEBOUNCE_W = mbst_pkg::QUIESCE_DEBOUNCE_W;
+  localparam int QUIESCE_TIMER_W = mbst_pkg::QUIESCE_TIMEOUT_W + UNIT_W;
 
   typedef enum logic [3:0] {
     PART_HELD        = 4'd0,
@@ -205,13 +206,13 @@ module mbst_part_channel #(
   if (ONLINE_EN) begin : g_quiesce
     logic quiesce_req_r;
     logic quiesce_req_nxt;
-    logic [15:0] debounce_r;
-    logic [15:0] debounce_nxt;
+    logic [DEBOUNCE_W-1:0] debounce_r;
+    logic [DEBOUNCE_W-1:0] debounce_nxt;
     logic [QUIESCE_TIMER_W-1:0] timer_r;
     logic [QUIESCE_TIMER_W-1:0] timer_nxt;
 
     // the count restarts on every low acknowledge, a bound of 0 or 1 takes the first high cycle
-    assign quiesce_done = i_quiesce_ack && (debounce_r[15:1] == '0);
+    assign quiesce_done = i_quiesce_ack && (debounce_r[DEBOUNCE_W-1:1] == '0);
     assign quiesce_expired = timer_r == '0;
 
     always_comb begin
@@ -220,7 +221,7 @@ module mbst_part_channel #(
       if (state_r == PART_ON_QUIESCE) begin
         timer_nxt = quiesce_expired ? timer_r : timer_r - QUIESCE_TIMER_W'(1'b1);
         if (i_quiesce_ack && !quiesce_done) begin
-          debounce_nxt = debounce_r - 16'd1;
+          debounce_nxt = debounce_r - DEBOUNCE_W'(1);
         end
       end
     end

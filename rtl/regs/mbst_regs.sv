@@ -472,8 +472,8 @@ module mbst_regs
       config_nxt.queue_threshold = write_data_r[RQ_LEVEL_W-1:0];
     end
     if (write_quiesce_cfg_r) begin
-      config_nxt.quiesce_debounce = write_data_r[15:0];
-      config_nxt.quiesce_timeout  = write_data_r[31:16];
+      config_nxt.quiesce_debounce = write_data_r[QUIESCE_DEBOUNCE_W-1:0];
+      config_nxt.quiesce_timeout  = write_data_r[QUIESCE_DEBOUNCE_W+:QUIESCE_TIMEOUT_W];
     end
     if (write_clock_cfg_r) begin
       config_nxt.lock_timeout   = write_data_r[15:0];
