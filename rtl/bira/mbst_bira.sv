@@ -60,6 +60,14 @@ module mbst_bira #(
     localparam int REQUESTERS = PROGRAM_INDEX + 1;
     localparam int TAG_W = $clog2(REQUESTERS);
 
+    // The RAM holds the repair and its CRC only. The macro field of a word is
+    // its address and the reserved fields are zero, so both are rebuilt at the
+    // port and still enter the CRC.
+    typedef struct packed {
+      logic [CRC_W-1:0] crc;
+      repair_t repair;
+    } stored_word_t;
+
     typedef enum logic [1:0] {
       BOOT_LOAD,
       BOOT_SHIFT,
@@ -72,7 +80,7 @@ module mbst_bira #(
     logic [REQUESTERS-1:0] grant;
     logic [REQUESTERS-1:0] write;
     logic [WORD_INDEX_W-1:0] address[REQUESTERS];
-    logic [95:0] payload[REQUESTERS];
+    repair_t write_repair[REQUESTERS];
     logic [TAG_W-1:0] last_r;
     logic [TAG_W-1:0] winner;
     logic any_request;
@@ -81,15 +89,19 @@ module mbst_bira #(
     logic command_valid_r;
     logic command_write_r;
     logic [WORD_INDEX_W-1:0] command_address_r;
-    logic [95:0] command_payload_r;
+    repair_t command_repair_r;
     logic [TAG_W-1:0] command_tag_r;
-    logic [31:0] write_crc;
-    logic [127:0] ram_rdata;
+    logic [CRC_W-1:0] write_crc;
+    fuse_word_t write_word;
+    stored_word_t ram_wdata;
+    stored_word_t ram_rdata;
+    logic [WORD_INDEX_W-1:0] read_address_r;
+    fuse_word_t read_word;
     logic [WORDS-1:0] word_valid_r;
     logic read_valid_r;
     logic read_stored_r;
     logic [TAG_W-1:0] read_tag_r;
-    logic [31:0] read_crc;
+    logic [CRC_W-1:0] read_crc;
     logic read_ok;
     logic result_valid_r;
     logic result_ok_r;
@@ -102,7 +114,7 @@ module mbst_bira #(
     logic fuse_load_req;
     logic fuse_load_write;
     logic [WORD_INDEX_W-1:0] fuse_load_addr;
-    logic [95:0] fuse_load_data;
+    repair_t fuse_load_repair;
     logic fuse_load_done;
     logic fuse_crc_fault;
     boot_state_e boot_state_r;
@@ -139,12 +151,12 @@ module mbst_bira #(
       write   = '0;
       for (int index = 0; index < REQUESTERS; index++) begin
         address[index] = '0;
-        payload[index] = '0;
+        write_repair[index] = '0;
       end
       request[0] = fuse_load_req;
-      write[0]   = fuse_load_write;
+      write[0] = fuse_load_write;
       address[0] = fuse_load_addr;
-      payload[0] = fuse_load_data;
+      write_repair[0] = fuse_load_repair;
       for (int group = 0; group < NUM_GROUPS; group++) begin
         request[CHAIN_BASE+group] = chain_req[group];
         address[CHAIN_BASE+group] = WORD_INDEX_W'(group * GROUP_MACROS)
@@ -155,9 +167,7 @@ module mbst_bira #(
         write[ENGINE_BASE+engine] = engine_write[engine];
         address[ENGINE_BASE+engine] = WORD_INDEX_W'(int'(engine_group[engine]) * GROUP_MACROS)
             + WORD_INDEX_W'(engine_macro[engine]);
-        payload[ENGINE_BASE+engine] = {
-          24'd0, 8'(address[ENGINE_BASE+engine]), (64 - REPAIR_W)'(0), engine_wdata[engine]
-        };
+        write_repair[ENGINE_BASE+engine] = engine_wdata[engine];
       end
       request[PROGRAM_INDEX] = program_req;
       address[PROGRAM_INDEX] = program_addr;
@@ -210,26 +220,34 @@ module mbst_bira #(
 
     always_ff @(posedge i_clk) begin
       command_address_r <= address[winner];
-      command_payload_r <= payload[winner];
+      command_repair_r  <= write_repair[winner];
     end
 
     // repair RAM, CRC added on every write and checked on every read
+    always_comb begin
+      write_word = '0;
+      write_word.macro = MACRO_ID_W'(command_address_r);
+      write_word.repair = command_repair_r;
+    end
+
     mbst_bira_crc #(
-        .BYTES(12)
+        .BYTES(FUSE_PAYLOAD_W / 8)
     ) u_write_crc (
-        .i_data(command_payload_r),
+        .i_data(write_word[FUSE_PAYLOAD_W-1:0]),
         .o_crc (write_crc)
     );
 
+    assign ram_wdata = '{crc: write_crc, repair: command_repair_r};
+
     mbst_ram_1p #(
-        .WIDTH(128),
+        .WIDTH($bits(stored_word_t)),
         .DEPTH(WORDS)
     ) u_repair_ram (
         .i_clk(i_clk),
         .i_en(command_valid_r),
         .i_we(command_write_r),
         .i_addr(command_address_r),
-        .i_wdata({write_crc, command_payload_r}),
+        .i_wdata(ram_wdata),
         .o_rdata(ram_rdata)
     );
 
@@ -249,15 +267,26 @@ module mbst_bira #(
       end
     end
 
+    always_ff @(posedge i_clk) begin
+      read_address_r <= command_address_r;
+    end
+
+    always_comb begin
+      read_word = '0;
+      read_word.crc = ram_rdata.crc;
+      read_word.macro = MACRO_ID_W'(read_address_r);
+      read_word.repair = ram_rdata.repair;
+    end
+
     mbst_bira_crc #(
-        .BYTES(12)
+        .BYTES(FUSE_PAYLOAD_W / 8)
     ) u_read_crc (
-        .i_data(ram_rdata[95:0]),
+        .i_data(read_word[FUSE_PAYLOAD_W-1:0]),
         .o_crc (read_crc)
     );
 
     // A macro without a stored word reads as no repair.
-    assign read_ok = read_stored_r && read_crc == ram_rdata[127:96];
+    assign read_ok = read_stored_r && read_crc == read_word.crc;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -274,7 +303,7 @@ module mbst_bira #(
     end
 
     always_ff @(posedge i_clk) begin
-      result_data_r <= read_ok ? fuse_word_t'(ram_rdata) : '0;
+      result_data_r <= read_ok ? read_word : '0;
     end
 
     assign result_repair = result_data_r.repair;
@@ -299,7 +328,7 @@ module mbst_bira #(
         .o_load_req(fuse_load_req),
         .o_load_write(fuse_load_write),
         .o_load_addr(fuse_load_addr),
-        .o_load_data(fuse_load_data),
+        .o_load_repair(fuse_load_repair),
         .i_load_grant(grant[0]),
         .i_load_valid(result_valid_r && result_tag_r == '0),
         .i_program_set(program_set),
@@ -407,20 +436,21 @@ module mbst_bira #(
       );
     end
 
-    // program bookkeeping
+    // program bookkeeping by group
     always_comb begin
       program_set   = '0;
       program_clear = '0;
-      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-        if (engine_release[engine]) begin
-          program_set = program_set
-            | (WORDS'(engine_release_macros[engine])
-               << (int'(engine_group[engine]) * GROUP_MACROS));
-        end
-        if (engine_commit[engine]) begin
-          program_clear = program_clear
-            | (WORDS'(1)
-               << (int'(engine_group[engine]) * GROUP_MACROS + int'(engine_commit_macro[engine])));
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+          if (int'(engine_group[engine]) == group) begin
+            if (engine_release[engine]) begin
+              program_set[group*GROUP_MACROS+:GROUP_MACROS] |= engine_release_macros[engine];
+            end
+            if (engine_commit[engine]) begin
+              program_clear[group*GROUP_MACROS+:GROUP_MACROS] |=
+                  GROUP_MACROS'(1) << engine_commit_macro[engine];
+            end
+          end
         end
       end
     end
@@ -436,6 +466,7 @@ module mbst_bira #(
     logic unused_fields;
     assign unused_fields = ^{
       i_config,
+      write_word.crc,
       result_data_r.crc,
       result_data_r.reserved_high,
       result_data_r.macro,

@@ -3,7 +3,7 @@ module mbst_bira_crc #(
     localparam int DATA_W = 8 * BYTES
 ) (
     input logic [DATA_W-1:0] i_data,
-    output logic [31:0] o_crc
+    output logic [mbst_pkg::CRC_W-1:0] o_crc
 );
 
   // reflected CRC-32, bytes in ascending order, each byte from bit 0

@@ -23,7 +23,7 @@ module mbst_bira_fuse #(
     output logic o_load_req,
     output logic o_load_write,
     output logic [WORD_INDEX_W-1:0] o_load_addr,
-    output logic [95:0] o_load_data,
+    output mbst_pkg::repair_t o_load_repair,
     input logic i_load_grant,
     input logic i_load_valid,
 
@@ -112,14 +112,14 @@ module mbst_bira_fuse #(
   logic ready_r;
   logic accept;
   fuse_word_t word_r;
-  logic [31:0] word_crc;
+  logic [CRC_W-1:0] word_crc;
   logic crc_ok_r;
   logic reserved_bad_r;
   logic column_bad_r;
   logic row_bad_r;
   logic macro_bad_r;
   logic word_good;
-  logic [MACRO_ID_W-1:0] check_macro_r;
+  logic [WORD_INDEX_W-1:0] check_macro_r;
   repair_t check_repair_r;
   repair_t load_repair;
   logic keep_r;
@@ -213,9 +213,9 @@ module mbst_bira_fuse #(
   // The CRC tree ends in its own flop. The field checks are registered
   // beside it, so they add nothing to the CRC path.
   mbst_bira_crc #(
-      .BYTES(12)
+      .BYTES(FUSE_PAYLOAD_W / 8)
   ) u_crc (
-      .i_data(word_r[95:0]),
+      .i_data(word_r[FUSE_PAYLOAD_W-1:0]),
       .o_crc (word_crc)
   );
 
@@ -226,7 +226,7 @@ module mbst_bira_fuse #(
       column_bad_r <= columns_too_high(word_r.repair.columns);
       row_bad_r <= rows_too_high(word_r.repair.rows);
       macro_bad_r <= int'(word_r.macro) >= WORDS;
-      check_macro_r <= word_r.macro;
+      check_macro_r <= WORD_INDEX_W'(word_r.macro);
       check_repair_r <= word_r.repair;
     end
     if (load_state_r == LOAD_WAIT && i_load_valid) begin
@@ -236,15 +236,15 @@ module mbst_bira_fuse #(
 
   // A conflicting word clears the stored one, which keeps its macro field
   // and no spare. Reserved fields of a stored word are zero.
-  assign load_repair  = keep_r ? check_repair_r : '0;
-  assign o_load_req   = (load_state_r == LOAD_READ && word_good) || load_state_r == LOAD_WRITE;
+  assign load_repair = keep_r ? check_repair_r : '0;
+  assign o_load_req = (load_state_r == LOAD_READ && word_good) || load_state_r == LOAD_WRITE;
   assign o_load_write = load_state_r == LOAD_WRITE;
-  assign o_load_addr  = WORD_INDEX_W'(check_macro_r);
-  assign o_load_data  = {24'd0, check_macro_r, (64 - REPAIR_W)'(0), load_repair};
+  assign o_load_addr = check_macro_r;
+  assign o_load_repair = load_repair;
   assign o_fuse_ready = ready_r;
-  assign o_load_done  = load_done_r;
-  assign o_bad_count  = bad_count_r;
-  assign o_crc_fault  = crc_fault_r;
+  assign o_load_done = load_done_r;
+  assign o_bad_count = bad_count_r;
+  assign o_crc_fault = crc_fault_r;
 
   // program requests
   program_state_e program_state_r;
