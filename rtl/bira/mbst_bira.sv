@@ -141,7 +141,7 @@ module mbst_bira #(
 
     // program reader
     logic [WORDS-1:0] program_set;
-    logic [WORDS-1:0] program_clear;
+    logic [NUM_ENGINES-1:0][WORD_INDEX_W-1:0] commit_word;
     logic program_req;
     logic [WORD_INDEX_W-1:0] program_addr;
 
@@ -312,6 +312,7 @@ module mbst_bira #(
     mbst_bira_fuse #(
         .NUM_GROUPS(NUM_GROUPS),
         .GROUP_MACROS(GROUP_MACROS),
+        .NUM_ENGINES(NUM_ENGINES),
         .MEM_ADDR_WIDTH(MEM_ADDR_WIDTH),
         .MEM_DATA_WIDTH(MEM_DATA_WIDTH)
     ) u_fuse (
@@ -332,7 +333,8 @@ module mbst_bira #(
         .i_load_grant(grant[0]),
         .i_load_valid(result_valid_r && result_tag_r == '0),
         .i_program_set(program_set),
-        .i_program_clear(program_clear),
+        .i_commit(engine_commit),
+        .i_commit_word(commit_word),
         .o_read_req(program_req),
         .o_read_addr(program_addr),
         .i_read_grant(grant[PROGRAM_INDEX]),
@@ -438,20 +440,17 @@ module mbst_bira #(
 
     // program bookkeeping by group
     always_comb begin
-      program_set   = '0;
-      program_clear = '0;
+      program_set = '0;
       for (int group = 0; group < NUM_GROUPS; group++) begin
         for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-          if (int'(engine_group[engine]) == group) begin
-            if (engine_release[engine]) begin
-              program_set[group*GROUP_MACROS+:GROUP_MACROS] |= engine_release_macros[engine];
-            end
-            if (engine_commit[engine]) begin
-              program_clear[group*GROUP_MACROS+:GROUP_MACROS] |=
-                  GROUP_MACROS'(1) << engine_commit_macro[engine];
-            end
+          if (engine_release[engine] && int'(engine_group[engine]) == group) begin
+            program_set[group*GROUP_MACROS+:GROUP_MACROS] |= engine_release_macros[engine];
           end
         end
+      end
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        commit_word[engine] = WORD_INDEX_W'(int'(engine_group[engine]) * GROUP_MACROS)
+            + WORD_INDEX_W'(engine_commit_macro[engine]);
       end
     end
 

@@ -1,6 +1,7 @@
 module mbst_bira_fuse #(
     parameter int NUM_GROUPS = mbst_pkg::NUM_GROUPS,
     parameter int GROUP_MACROS = mbst_pkg::GROUP_MACROS,
+    parameter int NUM_ENGINES = mbst_pkg::NUM_ENGINES,
     parameter int MEM_ADDR_WIDTH = mbst_pkg::MEM_ADDR_WIDTH,
     parameter int MEM_DATA_WIDTH = mbst_pkg::MEM_DATA_WIDTH,
     localparam int WORDS = NUM_GROUPS * GROUP_MACROS,
@@ -29,7 +30,8 @@ module mbst_bira_fuse #(
 
     // program requests
     input logic [WORDS-1:0] i_program_set,
-    input logic [WORDS-1:0] i_program_clear,
+    input logic [NUM_ENGINES-1:0] i_commit,
+    input logic [NUM_ENGINES-1:0][WORD_INDEX_W-1:0] i_commit_word,
     output logic o_read_req,
     output logic [WORD_INDEX_W-1:0] o_read_addr,
     input logic i_read_grant,
@@ -255,7 +257,9 @@ module mbst_bira_fuse #(
   logic [MACRO_INDEX_W-1:0] pick_macro;
   logic [GROUP_MACROS-1:0] group_bits;
   logic [WORD_INDEX_W-1:0] pick;
-  logic [WORDS-1:0] clear_r;
+  logic [WORDS-1:0] program_clear;
+  logic [NUM_ENGINES-1:0] commit_r;
+  logic [NUM_ENGINES-1:0][WORD_INDEX_W-1:0] commit_word_r;
   logic pick_cancel;
   logic cancelled_r;
   logic read_ok_r;
@@ -283,33 +287,47 @@ module mbst_bira_fuse #(
     pick = WORD_INDEX_W'(pick_group) * WORD_INDEX_W'(GROUP_MACROS) + WORD_INDEX_W'(pick_macro);
   end
 
+  // clears from the engines' commits
+  always_comb begin
+    program_clear = '0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (i_commit[engine]) begin
+        program_clear[i_commit_word[engine]] = 1'b1;
+      end
+    end
+  end
+
   // A newer repair of the picked macro replaces a verified one that was not
   // yet sent, and is only sent after its own verifying run. A read already
   // granted still returns its data, which is then dropped.
-  // The clears come from the engines' commits, which follow the repair RAM
-  // grant of the same cycle, so they are registered before the picked macro
-  // is selected. The read result waits in PROGRAM_CHECK for the clear of its
-  // own cycle.
-  assign pick_cancel = clear_r[pick_r];
+  // The commits follow the repair RAM grant of the same cycle, so they are
+  // registered before they are compared with the picked macro. The read
+  // result waits in PROGRAM_CHECK for the commits of its own cycle.
+  always_comb begin
+    pick_cancel = 1'b0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      pick_cancel = pick_cancel | (commit_r[engine] && commit_word_r[engine] == pick_r);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       program_state_r <= PROGRAM_IDLE;
       pending_r <= '0;
-      clear_r <= '0;
+      commit_r <= '0;
       pick_r <= '0;
       cancelled_r <= 1'b0;
       read_ok_r <= 1'b0;
       prog_valid_r <= 1'b0;
     end else begin
-      pending_r <= (pending_r & ~i_program_clear) | i_program_set;
-      clear_r   <= i_program_clear;
+      pending_r <= (pending_r & ~program_clear) | i_program_set;
+      commit_r  <= i_commit;
       case (program_state_r)
         PROGRAM_IDLE: begin
           if (|group_any) begin
             pick_r <= pick;
             cancelled_r <= 1'b0;
-            pending_r <= ((pending_r & ~i_program_clear) & ~(WORDS'(1) << pick)) | i_program_set;
+            pending_r <= ((pending_r & ~program_clear) & ~(WORDS'(1) << pick)) | i_program_set;
             program_state_r <= PROGRAM_READ;
           end
         end
@@ -350,6 +368,7 @@ module mbst_bira_fuse #(
   end
 
   always_ff @(posedge i_clk) begin
+    commit_word_r <= i_commit_word;
     if (program_state_r == PROGRAM_WAIT && i_read_valid) begin
       prog_data_r <= i_read_data;
     end
