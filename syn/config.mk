@@ -13,7 +13,7 @@ export SDC_FILE = $(MBST_SRC)/syn/constraint.sdc
 # Units past 40,000 cells are laid out at reduced sizes.
 PARAMS_resp = NUM_PARTITIONS 2
 PARAMS_march = NUM_GROUPS 2 NUM_ENGINES 2 MEM_DATA_WIDTH 72
-PARAMS_bira = NUM_GROUPS 2 NUM_ENGINES 2
+PARAMS_bira = NUM_GROUPS 1 NUM_ENGINES 1 MEM_DATA_WIDTH 72
 export VERILOG_TOP_PARAMS = $(PARAMS_$(UNIT))
 
 # synthesis
