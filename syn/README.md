@@ -111,8 +111,8 @@ Units past 40,000 cells are laid out at reduced sizes, set in `config.mk`.
 | Unit | Cells, full size | Layout size | Cells, layout size |
 |---|---|---|---|
 | `mbst_resp` | 137,392 | 2 partitions | 22,832 |
-| `mbst_march` | 207,206 | 4 groups, 2 engines, 72-bit data | 33,563 |
-| `mbst_bira` | 139,160 | 4 groups, 2 engines | 38,137 |
+| `mbst_march` | 208,221 | 2 groups, 2 engines, 72-bit data | 32,369 |
+| `mbst_bira` | 183,559 | 1 group, 1 engine, 72-bit data | 32,722 |
 | other units | 2,390 to 30,666 | full size | |
 
 The full-width compare and crossbar of `mbst_march` are timed by `make synth`
@@ -301,3 +301,61 @@ encoders of the compare pipelines (`fail_low_bit`, 8,571 not propagated and
 3,232 never driven to 0). A priority encoder over 144 bits tells its upper
 positions apart only when every lower bit of the compare vector is zero,
 and a random vector almost always has a low bit set.
+
+### Size of the repair unit
+
+The size of `mbst_bira` was taken from Yosys runs of the `make synth` script
+with the unit as the top and its hierarchy kept. Each submodule is then
+mapped and counted on its own. The engine, CAM and allocator counts vary by
+up to 5% between runs of the same RTL, because abc maps each module
+separately. At full size these and the chains were counted before the
+repair RAM change, which did not touch them. The unit was also mapped
+flattened at the layout size, as the layout flow does.
+
+| Submodule | Instances, full size | Cells, full size | Flops, full size | Cells, layout size | Flops, layout size |
+|---|---|---|---|---|---|
+| `mbst_bira_cam` | 8 | 92,730 | 5,456 | 12,195 | 682 |
+| `mbst_bira_engine` | 8 | 48,077 | 5,992 | 5,886 | 746 |
+| `mbst_bira_alloc` | 8 | 28,520 | 4,184 | 3,589 | 523 |
+| `mbst_bira_chain` | 16 | 10,320 | 2,352 | 671 | 147 |
+| `mbst_bira_fuse` | 1 | 5,389 | 693 | 1,644 | 379 |
+| `mbst_bira_crc` | 3 | 2,730 | 0 | 2,685 | 0 |
+| `mbst_ram_1p` (repair RAM) | 1 | 309 | 95 | 6,853 | 1,598 |
+| `mbst_bira` (own logic) | 1 | 4,456 | 487 | 597 | 204 |
+| total | | 192,531 | 19,259 | 34,120 | 4,279 |
+
+The full size is 16 groups, 8 engines and 144-bit data, and the layout size
+is 1 group, 1 engine and 72-bit data. At full size the repair RAM is three
+`fakeram7_256x32` macros, which the cell counts leave out. At the layout
+size it holds 1,504 bits and is built from flops.
+
+The eight engines with their CAMs and allocators hold 88% of the cells at
+full size. The unit grows almost in proportion to the engines, and the
+chains grow with the groups. The fuse unit and the three CRC trees (8,119
+cells) do not scale with either, and at the layout size they are 13% of the
+unit. The CAM is the largest block, and its size hardly changes between
+144-bit and 72-bit data, which shows that most of it does not depend on
+the column masks.
+
+The repair RAM now keeps only the repair and its CRC, 94 bits a word
+instead of 128. The macro field of a stored word is its address and the
+reserved fields are zero, so both are rebuilt at the RAM port and still
+enter the CRC. At full size this replaces one `fakeram_256x128` macro
+(1,376 µm²) by three `fakeram7_256x32` macros (1,032 µm²). At the layout
+size the flops of the RAM fall from 2,176 to 1,598 and its cells from 9,367
+to 6,853 in the hierarchical count. Flattened synthesis had already removed
+most of the constant bits, and the flattened unit falls only from 33,501 to
+32,722 cells. The program bookkeeping no longer shifts a vector of every
+macro for each engine, and the fuse unit keeps the last commit of each
+engine instead of a registered copy of the clear vector of every macro.
+With the narrower RAM port this takes the logic outside the engines and
+chains at full size from 16,160 to 12,884 cells and from 1,545 to 1,275
+flops. Flattened, `make synth-bira` on the present RTL gives 183,559 cells,
+19,233 flops and 24,708.2 µm², against 184,498 cells, 19,504 flops and
+25,180.6 µm² in the last `make synth`. Timed alone, the unit has 470.4 ps
+of setup slack, on the program clears into `pending_r` of the fuse unit.
+
+`mbst_bira` is now laid out at 1 group, 1 engine and 72-bit data on a 25%
+core, where it has 32,722 cells flattened, close to the 32,369 cells of the
+`mbst_march` layout that completed. The flattened count at 2 groups and
+2 engines with 144-bit data is 59,780 cells.
