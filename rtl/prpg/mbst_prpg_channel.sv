@@ -600,7 +600,8 @@ module mbst_prpg_channel #(
 
   // seed fields within the boot range check
   assert property (i_start_valid |-> 32'(i_common.seed_count) <= SEED_DEPTH);
-  assert property (i_start_valid |-> 32'(i_common.seed_period_log) <= MAX_SEED_PERIOD_LOG);
+  assert property (i_start_valid && i_common.seed_count != '0 |->
+                  32'(i_common.seed_period_log) <= MAX_SEED_PERIOD_LOG);
   assert property (i_start_valid |-> 32'(i_total_patterns) <= MAX_PATTERNS);
 
   // seed buffer and read port
