@@ -1598,7 +1598,10 @@ aborted, and a repair first allocated in the second run is never programmed.
 Repair word
 ~~~~~~~~~~~
 
-A fuse word and a repair RAM word have the same 128-bit layout.
+A fuse word and the data of a fuse program request have the 128-bit layout
+below. The repair RAM keeps only the repair and the CRC of each macro at the
+macro's own address, so a word read back from it has the macro field of
+that address and zero reserved bits, and its CRC still covers them.
 
 .. list-table::
    :header-rows: 1
