@@ -167,10 +167,10 @@ Second review
 Review of the transition-pattern plan
 -------------------------------------
 
-The plan for launch-on-shift patterns and programmable capture was reviewed
-before its design work in the same way. The rows below are the findings
-that bear on that feature. The findings on reseeding belong to a feature
-not yet built and are not listed here.
+The plan for launch-on-shift patterns and programmable capture, and for
+LFSR reseeding from stored seeds, was reviewed before its design work in the
+same way. LR-1 and LR-3 bear on launch-on-shift, and LR-2, LR-4 and LR-5 on
+reseeding.
 
 .. list-table::
    :header-rows: 1
@@ -209,6 +209,46 @@ not yet built and are not listed here.
      - ``top_los_boot.capture_table_records`` (a record after a test
        record, two records, a test not at speed selecting a launch-on-shift
        entry), ``tb_boot.test_capture_table``
+   * - LR-2
+     - The LBIST kind fields had 16 free bits, and the capture table index
+       and count plus the seed base, seed count (0 to 512) and
+       patterns-per-seed exponent need 28.
+     - medium
+     - The seed fields take the common reserved bits [63:40] of the test
+       descriptor, which must be zero in every other kind, and the capture
+       fields keep the LBIST kind fields.
+     - ``top_reseed_boot.seed_ranges_and_reserved_bits`` (one bit of
+       [63:40] in MBIST, trim and trace records, bit 63 of an LBIST),
+       ``top_reseed_boot.seed_field_limits`` and
+       ``top_reseed.field_limits`` (every seed field at its limit and one
+       past it), ``tb_boot.test_seed_fields``
+   * - LR-4
+     - The reload rule P·L ≥ 8 spaced the later seeds only. With N = 1,
+       L = 1, k = 3 and P = 8 the first seed was needed about 12 cycles
+       after the start, and 16 sequencers released together by the
+       clock-select acknowledge could wait about 17 cycles for the
+       round-robin port, so a sequencer stalled past the overhead limit.
+       The first signature of release 1.0 had the same gap when N is below
+       2^k.
+     - low
+     - The first seed is read at run start ahead of the round-robin order,
+       and N·L ≥ 8 is required when S is not zero. The first signature is
+       read the same way.
+     - ``top_reseed.sixteen_partitions_tight`` (16 partitions at N·L = 8,
+       L = 1, P·L = 8 released by the acknowledge, overhead measured, the
+       sequencer's seed-ready assertion on),
+       ``tb_prpg.sixteen_reseeded_partitions``,
+       ``top_first_signature`` for the first signature
+   * - LR-5
+     - The failing-record field of the boot status had 7 bits, so seed
+       block 0 (image index 128 and up) read as 0 and later blocks could not
+       be named.
+     - low
+     - Seed blocks report through cause codes of their own (9 to 11), and
+       the index field is 8 bits and holds the block index for them.
+     - ``top_reseed_boot.seed_block_faults`` (every cause, blocks up to
+       170, read over APB), ``tb_boot.test_seed_block_errors``,
+       ``test_model_image`` seed block cases
 
 Code review
 -----------
