@@ -1,0 +1,34 @@
+from pathlib import Path
+
+from env import builds
+from model import bira
+from model import records as rec
+from top_fuse import macro_id
+from top_narrow import GROUP, load, model, row_check_scenario
+
+MODULE = Path(__file__).resolve().parent / "top_narrow.py"
+
+
+def test_row_check_model():
+    scenario = row_check_scenario()
+    fuses = load(scenario.fuse_words)
+    assert fuses.corrupt == 2 and fuses.reasons == {0: bira.FUSE_ROW, 2: bira.FUSE_ROW}
+    assert sorted(fuses.stored) == [macro_id(GROUP, 2), macro_id(GROUP, 3)]
+    assert fuses.chain_word(macro_id(GROUP, 3)) & 0xFFF == 0xC00
+
+    # the default build takes every word
+    assert bira.load_fuses(scenario.fuse_words).corrupt == 0
+
+    outcome = model(scenario.entries[0], scenario)
+    assert (outcome["status"], outcome["runs"]) == (rec.STATUS_RETRIED, 2)
+    programmed = {rec.Repair.unpack(word).macro - macro_id(GROUP, 0): rec.Repair.unpack(word)
+                  for word in outcome["fuse_programs"]}
+    assert sorted(programmed) == [0, 1, 2, 4]
+    assert (programmed[0].rows, programmed[0].columns) == ([None, None], [20, None, None, None])
+    assert (programmed[1].rows, programmed[1].columns) == ([5, None], [None] * 4)
+    assert (programmed[2].rows, programmed[2].columns) == ([1023, 3], [None, 40, None, None])
+    assert 3 not in programmed
+
+
+def test_top_narrow():
+    builds.run(MODULE, build="narrow", seed=31)
