@@ -4,7 +4,7 @@ from env import builds
 from model import bira
 from model import records as rec
 from top_fuse import macro_id
-from top_narrow import GROUP, load, model, row_check_scenario
+from top_narrow import GROUP, WIDE_GROUP, load, model, row_check_scenario
 
 MODULE = Path(__file__).resolve().parent / "top_narrow.py"
 
@@ -13,7 +13,7 @@ def test_row_check_model():
     scenario = row_check_scenario()
     fuses = load(scenario.fuse_words)
     assert fuses.corrupt == 2 and fuses.reasons == {0: bira.FUSE_ROW, 2: bira.FUSE_ROW}
-    assert sorted(fuses.stored) == [macro_id(GROUP, 2), macro_id(GROUP, 3)]
+    assert sorted(fuses.stored) == [macro_id(GROUP, 2), macro_id(GROUP, 3), macro_id(WIDE_GROUP, 0)]
     assert fuses.chain_word(macro_id(GROUP, 3)) & 0xFFF == 0xC00
 
     # the default build takes every word
@@ -28,6 +28,14 @@ def test_row_check_model():
     assert (programmed[1].rows, programmed[1].columns) == ([5, None], [None] * 4)
     assert (programmed[2].rows, programmed[2].columns) == ([1023, 3], [None, 40, None, None])
     assert 3 not in programmed
+
+    # the top row is covered by its fuse spare, and without the word the row takes a new repair
+    outcome = model(scenario.entries[1], scenario)
+    assert (outcome["status"], outcome["runs"], outcome["fuse_programs"]) == (rec.STATUS_PASS, 1, [])
+    scenario.fuse_words = scenario.fuse_words[:-1]
+    outcome = model(scenario.entries[1], scenario)
+    assert outcome["status"] == rec.STATUS_RETRIED
+    assert rec.Repair.unpack(outcome["fuse_programs"][0]).rows == [0x3FF, None]
 
 
 def test_top_narrow():

@@ -14,6 +14,7 @@ from top_fuse import boot_chain_problems, collar_problems, macro_id, program_pro
 
 CYCLE_NS = 2.5
 GROUP = 6
+WIDE_GROUP = 7
 log = logging.getLogger("cocotb.top")
 
 
@@ -45,10 +46,10 @@ def model(entry, scenario):
     return outcome
 
 
-def word(number, rows=(), columns=(), **raw):
-    """A sealed fuse word of a macro of the group, spares as (slot, value) pairs; raw sets fields
-    of empty slots."""
-    repair = rec.Repair.empty(macro_id(GROUP, number))
+def word(number, rows=(), columns=(), group=GROUP, **raw):
+    """A sealed fuse word of a macro, spares as (slot, value) pairs; raw sets fields of empty
+    slots."""
+    repair = rec.Repair.empty(macro_id(group, number))
     for slot, row in rows:
         repair.rows[slot] = row
     for slot, column in columns:
@@ -67,7 +68,8 @@ def column_cells(rows, bit, value=0, column_bits=1):
 def row_check_scenario():
     """Valid spare rows with bit 10 or 11 set drop their words, beside good words with row 1023
     and with bit 11 set in the row of an empty slot. The macros of the dropped words take new
-    repairs for the faults those words would have covered."""
+    repairs for the faults those words would have covered, and row 1023 of a 1,024-word macro
+    is repaired by its fuse word."""
     scenario = Scenario()
     scenario.fuse_program = True
     scenario.fuse_words = [
@@ -76,6 +78,7 @@ def row_check_scenario():
         # the low ten bits name row 5, which a truncating compare would repair
         word(1, rows=[(1, 0x805)]),
         word(3, columns=[(2, 60)], row0=0xC00),
+        word(0, rows=[(1, 0x3FF)], group=WIDE_GROUP),
     ]
     scenario.add(NarrowEntry(
         GROUP, first_macro=0, last_macro=4, address_bits=5, column_bits=1, latency=2, repair=True,
@@ -87,6 +90,12 @@ def row_check_scenario():
             3: column_cells((4, 12), 60),
             4: [march.stuck_at(13, 101, 1)],
         },
+    ))
+
+    # the top row of a macro as large as the build allows, covered by its fuse spare row
+    scenario.add(NarrowEntry(
+        WIDE_GROUP, first_macro=0, last_macro=0, address_bits=NARROW_ADDRESS_WIDTH, column_bits=0, latency=1,
+        repair=True, faults={0: row_cells(0x3FF, (0, 50, 100, 142, 143))},
     ))
     return scenario
 
