@@ -1,6 +1,7 @@
 module mbst_bira_fuse #(
     parameter int NUM_GROUPS = mbst_pkg::NUM_GROUPS,
     parameter int GROUP_MACROS = mbst_pkg::GROUP_MACROS,
+    parameter int NUM_ENGINES = mbst_pkg::NUM_ENGINES,
     parameter int MEM_ADDR_WIDTH = mbst_pkg::MEM_ADDR_WIDTH,
     parameter int MEM_DATA_WIDTH = mbst_pkg::MEM_DATA_WIDTH,
     localparam int WORDS = NUM_GROUPS * GROUP_MACROS,
@@ -23,13 +24,14 @@ module mbst_bira_fuse #(
     output logic o_load_req,
     output logic o_load_write,
     output logic [WORD_INDEX_W-1:0] o_load_addr,
-    output logic [95:0] o_load_data,
+    output mbst_pkg::repair_t o_load_repair,
     input logic i_load_grant,
     input logic i_load_valid,
 
     // program requests
     input logic [WORDS-1:0] i_program_set,
-    input logic [WORDS-1:0] i_program_clear,
+    input logic [NUM_ENGINES-1:0] i_commit,
+    input logic [NUM_ENGINES-1:0][WORD_INDEX_W-1:0] i_commit_word,
     output logic o_read_req,
     output logic [WORD_INDEX_W-1:0] o_read_addr,
     input logic i_read_grant,
@@ -112,14 +114,14 @@ module mbst_bira_fuse #(
   logic ready_r;
   logic accept;
   fuse_word_t word_r;
-  logic [31:0] word_crc;
+  logic [CRC_W-1:0] word_crc;
   logic crc_ok_r;
   logic reserved_bad_r;
   logic column_bad_r;
   logic row_bad_r;
   logic macro_bad_r;
   logic word_good;
-  logic [MACRO_ID_W-1:0] check_macro_r;
+  logic [WORD_INDEX_W-1:0] check_macro_r;
   repair_t check_repair_r;
   repair_t load_repair;
   logic keep_r;
@@ -213,9 +215,9 @@ module mbst_bira_fuse #(
   // The CRC tree ends in its own flop. The field checks are registered
   // beside it, so they add nothing to the CRC path.
   mbst_bira_crc #(
-      .BYTES(12)
+      .BYTES(FUSE_PAYLOAD_W / 8)
   ) u_crc (
-      .i_data(word_r[95:0]),
+      .i_data(word_r[FUSE_PAYLOAD_W-1:0]),
       .o_crc (word_crc)
   );
 
@@ -226,7 +228,7 @@ module mbst_bira_fuse #(
       column_bad_r <= columns_too_high(word_r.repair.columns);
       row_bad_r <= rows_too_high(word_r.repair.rows);
       macro_bad_r <= int'(word_r.macro) >= WORDS;
-      check_macro_r <= word_r.macro;
+      check_macro_r <= WORD_INDEX_W'(word_r.macro);
       check_repair_r <= word_r.repair;
     end
     if (load_state_r == LOAD_WAIT && i_load_valid) begin
@@ -236,15 +238,15 @@ module mbst_bira_fuse #(
 
   // A conflicting word clears the stored one, which keeps its macro field
   // and no spare. Reserved fields of a stored word are zero.
-  assign load_repair  = keep_r ? check_repair_r : '0;
-  assign o_load_req   = (load_state_r == LOAD_READ && word_good) || load_state_r == LOAD_WRITE;
+  assign load_repair = keep_r ? check_repair_r : '0;
+  assign o_load_req = (load_state_r == LOAD_READ && word_good) || load_state_r == LOAD_WRITE;
   assign o_load_write = load_state_r == LOAD_WRITE;
-  assign o_load_addr  = WORD_INDEX_W'(check_macro_r);
-  assign o_load_data  = {24'd0, check_macro_r, (64 - REPAIR_W)'(0), load_repair};
+  assign o_load_addr = check_macro_r;
+  assign o_load_repair = load_repair;
   assign o_fuse_ready = ready_r;
-  assign o_load_done  = load_done_r;
-  assign o_bad_count  = bad_count_r;
-  assign o_crc_fault  = crc_fault_r;
+  assign o_load_done = load_done_r;
+  assign o_bad_count = bad_count_r;
+  assign o_crc_fault = crc_fault_r;
 
   // program requests
   program_state_e program_state_r;
@@ -255,7 +257,9 @@ module mbst_bira_fuse #(
   logic [MACRO_INDEX_W-1:0] pick_macro;
   logic [GROUP_MACROS-1:0] group_bits;
   logic [WORD_INDEX_W-1:0] pick;
-  logic [WORDS-1:0] clear_r;
+  logic [WORDS-1:0] program_clear;
+  logic [NUM_ENGINES-1:0] commit_r;
+  logic [NUM_ENGINES-1:0][WORD_INDEX_W-1:0] commit_word_r;
   logic pick_cancel;
   logic cancelled_r;
   logic read_ok_r;
@@ -283,33 +287,47 @@ module mbst_bira_fuse #(
     pick = WORD_INDEX_W'(pick_group) * WORD_INDEX_W'(GROUP_MACROS) + WORD_INDEX_W'(pick_macro);
   end
 
+  // clears from the engines' commits
+  always_comb begin
+    program_clear = '0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (i_commit[engine]) begin
+        program_clear[i_commit_word[engine]] = 1'b1;
+      end
+    end
+  end
+
   // A newer repair of the picked macro replaces a verified one that was not
   // yet sent, and is only sent after its own verifying run. A read already
   // granted still returns its data, which is then dropped.
-  // The clears come from the engines' commits, which follow the repair RAM
-  // grant of the same cycle, so they are registered before the picked macro
-  // is selected. The read result waits in PROGRAM_CHECK for the clear of its
-  // own cycle.
-  assign pick_cancel = clear_r[pick_r];
+  // The commits follow the repair RAM grant of the same cycle, so they are
+  // registered before they are compared with the picked macro. The read
+  // result waits in PROGRAM_CHECK for the commits of its own cycle.
+  always_comb begin
+    pick_cancel = 1'b0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      pick_cancel = pick_cancel | (commit_r[engine] && commit_word_r[engine] == pick_r);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       program_state_r <= PROGRAM_IDLE;
       pending_r <= '0;
-      clear_r <= '0;
+      commit_r <= '0;
       pick_r <= '0;
       cancelled_r <= 1'b0;
       read_ok_r <= 1'b0;
       prog_valid_r <= 1'b0;
     end else begin
-      pending_r <= (pending_r & ~i_program_clear) | i_program_set;
-      clear_r   <= i_program_clear;
+      pending_r <= (pending_r & ~program_clear) | i_program_set;
+      commit_r  <= i_commit;
       case (program_state_r)
         PROGRAM_IDLE: begin
           if (|group_any) begin
             pick_r <= pick;
             cancelled_r <= 1'b0;
-            pending_r <= ((pending_r & ~i_program_clear) & ~(WORDS'(1) << pick)) | i_program_set;
+            pending_r <= ((pending_r & ~program_clear) & ~(WORDS'(1) << pick)) | i_program_set;
             program_state_r <= PROGRAM_READ;
           end
         end
@@ -350,6 +368,7 @@ module mbst_bira_fuse #(
   end
 
   always_ff @(posedge i_clk) begin
+    commit_word_r <= i_commit_word;
     if (program_state_r == PROGRAM_WAIT && i_read_valid) begin
       prog_data_r <= i_read_data;
     end
