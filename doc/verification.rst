@@ -54,7 +54,9 @@ The cover points are concurrent ``cover property`` statements in
 ``dv/cover/mbst_top_cover.sv``, which is bound into ``mbst_top`` in every
 top-level build. They observe the record push of the scheduler, the session
 state, the boot status and the ports, so they count what the top level
-reached, not what a unit test drove.
+reached, not what a unit test drove. The fuse word, seed reload and seed
+boot points are bound into ``mbst_bira_fuse``, ``mbst_prpg_channel`` and
+``mbst_boot``, so a unit test of those units also counts toward them.
 
 .. list-table::
    :header-rows: 1
@@ -90,7 +92,16 @@ reached, not what a unit test drove.
      - a word dropped for its CRC, reserved bits, a spare column or a spare
        row past the build, a second word that does not keep the first
        word's spares, and a core reset while a program request waits (the
-       row case cannot be reached in the default build and is excluded)
+       row case is reached only by the build with ``MEM_ADDR_WIDTH`` 10)
+   * - Reseeding
+     - a reload, a reload at L = 1 under launch-on-shift, two seeds
+       buffered, a retry and an abort of a seeded test, a sequencer stall
+       on a held seed port
+   * - Seed table at boot
+     - each seed block cause (CRC, type or index, count or zero seed), a
+       block index of 128 or more, a header seed count, a watchdog among the
+       seed blocks, a passing image with seeds, a short last block, a full
+       table of 512 seeds
    * - Trim and trace outcomes
      - trim out of tolerance or with an invalid window, trace out of limits
        or with an invalid window
@@ -126,3 +137,14 @@ generator of their own, so the schedule of a seed is the same as without
 them. A partition with transition faults never starts a test with a
 launch-on-shift pattern, because that launch depends on chain content left
 by earlier activity, which the model does not carry from run to run.
+
+The seeds of the default build also draw seed tables into the image and
+reseeded LBISTs, each keeping its drawn pattern count as N + S·P, from a
+generator of their own.
+
+Builds
+------
+
+``make test`` runs the default and reduced builds of ``mbst_top``, and a
+third build with ``MEM_ADDR_WIDTH`` 10 for ``top_narrow``, the fuse row check
+that the default build cannot reach. ``make lint`` checks all three.
