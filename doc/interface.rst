@@ -1213,7 +1213,7 @@ Test descriptor, payload bits:
      - at most 512
    * - 62:59
      - patterns per seed, log2 (LBIST only), so P = 1 to 256
-     - at most 8
+     - at most 8 when S is not 0
    * - 63
      - reserved
      - 0
