@@ -109,7 +109,7 @@ SYN_ENV = SYN_OUT=$(SYN_BUILD) SYN_LIBS="$(call corner_libs,SS)" SYN_MACRO_LIBS=
 	SYN_DONT_USE='*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*' SYN_DRIVER_CELL=BUFx2_ASAP7_75t_R SYN_LOAD=3.898 \
 	SYN_PERIOD=2500 SYN_TIEHI='TIEHIx1_ASAP7_75t_R H' SYN_TIELO='TIELOx1_ASAP7_75t_R L'
 
-.PHONY: synth pnr fault-coverage gate
+.PHONY: synth pnr fault-coverage seeds gate
 
 # The units are mapped in parallel, one Yosys run each, then joined into one
 # netlist of mbst_top for timing.
@@ -176,7 +176,18 @@ gate:
 	@test -f $(SYN_BUILD)/mbst_top.v || { echo "error: $(SYN_BUILD)/mbst_top.v is missing, run make synth" >&2; exit 1; }
 	nice $(VENV)/bin/python dv/gate/run.py --netlist $(SYN_BUILD)/mbst_top.v
 
+FAULT_UNITS ?=
+FAULT_JOBS ?= $(shell nproc)
+SEED_UNITS ?=
+SEED_MINUTES ?= 30
+
 fault-coverage:
 	$(call need,yosys)
 	@test -x $(VENV)/bin/python || { echo "error: $(VENV) is not set up, run make setup" >&2; exit 1; }
-	$(VENV)/bin/python scripts/fault_coverage.py
+	$(VENV)/bin/python scripts/fault_coverage.py --jobs $(FAULT_JOBS) $(FAULT_UNITS)
+
+# rewrites the stored seed files of fault-coverage
+seeds:
+	$(call need,yosys)
+	@test -x $(VENV)/bin/python || { echo "error: $(VENV) is not set up, run make setup" >&2; exit 1; }
+	$(VENV)/bin/python scripts/gen_seeds.py --jobs $(FAULT_JOBS) --minutes $(SEED_MINUTES) $(SEED_UNITS)
