@@ -21,6 +21,7 @@ ATTEMPTS_PER_SEED = 24
 FREE_BITS = 4
 TRIES_PER_FAULT = 5
 BRANCHES = 4
+TARGET_SECONDS = 0.5
 GENERATOR_SEED = 0x5EED
 
 # gate function, output inversion and data inputs of each primitive
@@ -176,6 +177,7 @@ class Search:
             return False
         self.pattern = pattern
         self.budget = EFFORT
+        self.stop = time.time() + TARGET_SECONDS
         self.line_trail = []
         equations = len(self.system.trail)
         if not self.justify(line, 1 - value):
@@ -223,6 +225,8 @@ class Search:
         if line in assigned:
             return assigned[line] == value
         self.budget -= 1
+        if self.budget & 255 == 0 and time.time() > self.stop:
+            self.budget = -1
         if self.budget < 0 or self.cost[value][line] >= INFINITE:
             return False
         assigned[line] = value
@@ -327,16 +331,26 @@ def place(work):
                 break
             fault = faults[position]
             position += 1
-            if search.target(fault, carried % period, excite_only=not carried):
-                carried += 1
-            elif not carried:
-                failed.append(fault)
-        placed += carried
-        if carried:
-            seed = 0
-            while seed == 0:
-                seed = system.solve(rng)
-            seeds.append(seed)
+            equations = len(system.trail)
+            if not search.target(fault, carried % period, excite_only=not carried):
+                if not carried:
+                    failed.append(fault)
+                continue
+
+            # a later fault must leave free bits, so the seed cannot be forced to zero
+            if carried and len(system.rows) > 64 - FREE_BITS:
+                system.undo(equations)
+                search.retract(0)
+                continue
+            carried += 1
+        if not carried:
+            continue
+        for _ in range(8):
+            seed = system.solve(rng)
+            if seed:
+                placed += carried
+                seeds.append(seed)
+                break
     return seeds, placed, faults[:position], failed, search.failures
 
 
