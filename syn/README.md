@@ -181,13 +181,75 @@ its first two loads against the model's scan loads.
 Faults are stuck-at-0 and stuck-at-1 on every gate output and every gate input
 (the stem and each branch of a net), collapsed by equivalence. The lines that
 reach no output (the clock net and unused input bits) are left out. kyupy
-injects each fault into its fanout cone, first with 256 patterns and then with
-all 16,384 for the faults still undetected. The target is 90%, and the run
+injects each fault into its fanout cone, first with 256 patterns, then with
+all 16,384 for the faults still undetected, and last with the stored seeds
+for the faults that the random patterns leave. Two figures are printed for
+each unit, the coverage of the 16,384 random patterns and the coverage with
+the stored seeds added. The target of 90% applies to the first, and the run
 fails below it. Undetected faults are listed in
 `build/fault_coverage/mbst_<unit>_undetected.txt`, each marked as never
-excited (the line never takes the opposite value) or not propagated, with the
-output or flop nearest to it in its fanout cone. The ten largest of these
-classes are printed.
+excited (the line never takes the opposite value in any pattern) or not
+propagated, with the output or flop nearest to it in its fanout cone. The ten
+largest of these classes are printed.
+
+### Stored seeds
+
+The stored seeds are run as LBIST reseeding runs them. After the N = 16,384
+random patterns, seed i is loaded into the PRPG at the first strobe of
+pattern N + iP, and the PRPG steps as usual through the P patterns that
+follow. Each unit has its own seed file, `dv/tests/cases/seeds_march.txt` and
+`dv/tests/cases/seeds_sched.txt`, with a `patterns_per_seed` line followed by
+one hexadecimal seed a line. The script compares the loads of the first
+three seeds with the scan-in stream of the model's reseeded test, and it
+stops with an error when a seed file is missing or breaks the seed rules of
+the LBIST record (at most 512 seeds, none of them zero, P a power of two up
+to 256).
+
+`make seeds` writes the seed files with `scripts/gen_seeds.py`, which maps
+and loads the unit as above and fault-simulates the random patterns first.
+Every scan-in bit after a reload is a linear function of the seed over
+GF(2), so a set of care bits becomes a seed by solving at most 64 equations.
+For each fault left, the generator justifies the value opposite to the stuck
+value back to the pseudo-inputs and sensitizes a path to the nearest output
+or flop, choosing among alternatives by SCOAP-style costs. The care bits
+become equations of the current seed, and further faults are placed in the
+same seed while the equations stay consistent and at least 4 seed bits are
+left free. The first fault of a seed keeps its excitation even when no path
+can be sensitized, because the random bits can still carry it to an output.
+The free bits are drawn from a fixed-seed generator. Reconvergent paths are
+not checked during the search, so 1,024 candidate seeds at a time are
+fault-simulated, and seeds are kept greedily by the number of new faults
+they detect. Each fault is tried at most five times. The generator stops at
+512 seeds or after the run time in `SEED_MINUTES` (30 minutes per unit by
+default). `SEED_UNITS` and `FAULT_UNITS` select units for `make seeds` and
+`make fault-coverage`, and `FAULT_JOBS` sets the number of processes of
+both. The faults left by the random patterns are kept in
+`build/fault_coverage/mbst_<unit>_random_left.txt` under a hash of the
+netlist, so a rerun on an unchanged netlist skips that simulation. The seeds
+depend on the netlist and must be regenerated when the RTL of a unit
+changes, otherwise the second figure drifts back towards the first.
+
+The stored seeds were written by `scripts/gen_seeds.py march --jobs 2
+--minutes 9 --round-seconds 30` and `scripts/gen_seeds.py sched --jobs 2
+--minutes 3`. In `mbst_march` the 512 seeds were all kept from the first
+1,024 candidates, and in `mbst_sched` five rounds gave 355 seeds before
+every fault had used its tries. The figures below come from `make
+fault-coverage FAULT_UNITS=march FAULT_JOBS=2` followed by the same with
+`FAULT_UNITS=sched`, on the present RTL and a machine shared with a layout.
+The march run took 110 s of synthesis, 65 s of netlist load and 288 s of
+simulation, and the sched run 27 s, 14 s and 163 s.
+
+| Unit | Collapsed faults | Random patterns | Coverage | Seeds (P) | Patterns with seeds | Coverage with seeds |
+|---|---|---|---|---|---|---|
+| `mbst_march` | 414,936 | 16,384 | 95.46% | 512 (1) | 16,896 | 97.35% |
+| `mbst_sched` | 75,590 | 16,384 | 95.83% | 355 (1) | 16,739 | 98.83% |
+
+The seeds detect 7,842 more faults in `mbst_march` and 2,264 more in
+`mbst_sched`. The lowest-failing-bit encoders of `mbst_march` still hold the
+largest class (`fail_low_bit`, 5,754 not propagated and 2,117 never driven
+to 0), followed by the queue head pointer (`head_r`, 1,787). In
+`mbst_sched` the record push (`o_push_record`, 199) and the per-slot
+registers (`weight_r` 154, `slot_entry` 129) lead the 888 faults left.
 
 ## Results
 
