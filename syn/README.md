@@ -13,7 +13,7 @@ them runs in the per-landing CI.
 | `make synth-<unit>` | maps one unit as `make synth` does and times it alone |
 | `make pnr` | takes units through the stock ORFS flow, one at a time |
 | `make gate` | simulates the netlist of `make synth` in Icarus Verilog |
-| `make fault-coverage` | measures random-pattern stuck-at coverage of `mbst_march` and `mbst_sched` with kyupy |
+| `make fault-coverage` | measures stuck-at coverage of `mbst_march` and `mbst_sched` with kyupy, with the random patterns and with the stored seeds added |
 
 ## Constraints
 
@@ -341,28 +341,14 @@ A run with flops that start at random values, as the RTL tests do, was tried
 with a behavioural flop model on an earlier netlist, but Icarus did not finish
 compiling it within 20 minutes.
 
-`make fault-coverage` ran on the present RTL, one unit at a time with
-`--jobs 2` on a machine shared with a layout and tests: about 9 minutes for
-`mbst_march` and 2.5 minutes for `mbst_sched`. It is not part of `make
-test`. The gate counts are kyupy's, after it splits each `ANDNOT` and
-`ORNOT` cell into an inverter and a gate.
-
-| Unit | Simulated gates | Flops | Collapsed faults | Detected | Coverage |
-|---|---|---|---|---|---|
-| `mbst_march` | 135,649 | 11,337 | 414,936 | 396,118 | 95.46% |
-| `mbst_sched` | 27,670 | 2,777 | 75,740 | 72,840 | 96.17% |
-
-Both units meet the 90% target. The largest class left in `mbst_sched` lies
-behind the candidate verdicts of `u_eval` (`ready_r`, 825 faults), followed
-by the record push and the per-slot registers written at a start
-(`weight_r`, `slot_entry`), because a start reaches one given slot in few
-patterns.
-
-The largest class in `mbst_march` lies in the cone of the lowest-failing-bit
-encoders of the compare pipelines (`fail_low_bit`, 8,571 not propagated and
-3,232 never driven to 0). A priority encoder over 144 bits tells its upper
-positions apart only when every lower bit of the compare vector is zero,
-and a random vector almost always has a low bit set.
+`make fault-coverage` ran on the present RTL with the stored seeds, and its
+figures are given under Stored seeds above. The gate counts there are
+kyupy's, after it splits each `ANDNOT` and `ORNOT` cell into an inverter and
+a gate. Both units meet the 90% target with the random patterns alone. A
+priority encoder over 144 bits, as in the lowest-failing-bit encoders of
+`mbst_march`, tells its upper positions apart only when every lower bit of
+the compare vector is zero, and a random vector almost always has a low bit
+set, which is why that class leads before and after the seeds.
 
 ### Size of the repair unit
 
