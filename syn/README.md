@@ -342,9 +342,7 @@ with a behavioural flop model on an earlier netlist, but Icarus did not finish
 compiling it within 20 minutes.
 
 `make fault-coverage` ran on the present RTL with the stored seeds, and its
-figures are given under Stored seeds above. The gate counts there are
-kyupy's, after it splits each `ANDNOT` and `ORNOT` cell into an inverter and
-a gate. Both units meet the 90% target with the random patterns alone. A
+figures are given under Stored seeds above. Both units meet the 90% target with the random patterns alone. A
 priority encoder over 144 bits, as in the lowest-failing-bit encoders of
 `mbst_march`, tells its upper positions apart only when every lower bit of
 the compare vector is zero, and a random vector almost always has a low bit
