@@ -42,6 +42,10 @@ ASAP7 and verified with cocotb on Verilator against a Python reference model.
 - Transition patterns: launch-on-capture and launch-on-shift capture
   procedures with a four-bit pulse mask, from an eight-entry capture table
   loaded from flash, mixed pattern by pattern within one test.
+- LFSR reseeding: up to 512 stored seeds loaded from seed blocks after the
+  flash records, S seeds of P = 1 to 256 top-up patterns after the N
+  pseudo-random patterns of a test, and a two-entry seed prefetch per
+  sequencer, so a reload adds no cycle.
 - March memory BIST over 16 groups of 16 macros (up to 4,096 x 144): eight
   engines, 32-instruction microcode store plus a built-in March C-, fast-row
   and fast-column orders, four backgrounds, read latency 1 to 3.
@@ -65,11 +69,11 @@ ASAP7 and verified with cocotb on Verilator against a Python reference model.
 | Path | Contents |
 |---|---|
 | `rtl/` | one folder per unit, `rtl/common` (package, RAM and synchronizer wrappers), `rtl/mbst.f` |
-| `dv/` | cocotb tests (`dv/unit`, `dv/tests`), environment and port monitors (`dv/env`), reference model (`dv/model`), cover points (`dv/cover`) |
+| `dv/` | cocotb tests (`dv/unit`, `dv/tests`), environment and port monitors (`dv/env`), reference model (`dv/model`), cover points (`dv/cover`), stored scan seeds (`dv/tests/cases`) |
 | `doc/` | interface specification, architecture, verification, formal proofs, design review |
 | `sw/mbst_regs.h` | register header for firmware |
 | `syn/` | elaboration script, synthesis and layout configuration |
-| `scripts/` | phase-shifter table generator and tool scripts |
+| `scripts/` | phase-shifter table and scan seed generators, and tool scripts |
 
 ## Running
 
@@ -78,15 +82,17 @@ make setup            # Python venv with the pinned test packages
 make lint elab test   # lint, elaboration and tests of the default and reduced builds
 make coverage         # merged line, branch and cover-point coverage of the last make test
 make formal           # SymbiYosys proofs and the Verilator runs of the same properties
-make mutants          # the 30 deliberate test bugs of dv/mutants/mutants.csv
+make mutants          # the deliberate test bugs of dv/mutants/mutants.csv
 ```
 
 `.ci/run` installs the system packages and runs `make setup` followed by
 the targets above. `make test TESTS=expr` runs a subset (for example
 `TESTS=top_random` for the seeded random regression), and `make test-slow`
 runs the long forms of two top-level tests whose short forms run in `make
-test`. `make synth`, `make synth-<unit>`, `make pnr` and `make
-fault-coverage` run outside CI.
+test`. `make lint` also checks a narrow build with `MEM_ADDR_WIDTH` 10, on
+which `make test` runs the fuse row test `top_narrow`. `make synth`, `make
+synth-<unit>`, `make pnr`, `make fault-coverage` and `make seeds` (which
+rewrites the stored scan seeds) run outside CI.
 
 ## Release status
 
