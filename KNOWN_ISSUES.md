@@ -7,12 +7,12 @@ yet built, or a weakness found by review, with its reason.
 - Simulation speed: the Verilator model runs at about 900 cycles per CPU second with all four clocks, most of it in logic driven by the inputs, which Verilator evaluates again at every clock edge. The environment adds under 10%. Tests that measure neither counter clock run the oscillator at 25 MHz and the PLL observation clock at 50 MHz (`Bench.unmeasured_counter_clocks`), which raised the idle simulation speed by about half; `top_fuse`, `top_fuse_words` and `top_random` do not use it yet.
 - Undriven nets: Yosys `read_slang` ties undriven nets to x, so `make elab` cannot see them. They are caught by `make lint` (Verilator UNDRIVEN and the slang checks in `rtl/lint/slang.f`).
 - Formal depth: the scheduler proof is bounded, at 15 cycles from reset at full size (14 for the record properties), and at 22 cycles on a reduced package (4 partitions, 2 engines, 16 entries) with one entry per session, no clock or quiesce events and an unpopped queue, which includes one complete retry. Deferred and cancelled retries, and retries beside other entries, are covered by simulation only. The capture channel is proved at a small timeout and the partition unit at 2 partitions.
-- Repair throughput: a failing read that writes the fault CAM holds the fail queue for up to 9 cycles, plus 5 for the first read of a macro, and the repair RAM port can add up to 24 cycles under contention, which no test covers. Reads that change nothing in the CAM are taken one per cycle.
+- Repair throughput: a failing read that writes the fault CAM holds the fail queue for up to 9 cycles, plus 5 for the first read of a macro, and the repair RAM port can add up to 24 cycles under contention. `top_repair_contention` runs eight groups with failing reads beside chain shifts and program requests, but March C- alternates reads and writes, so the eight engines read in the same cycle in only a few cycles of the run (24 in its present seed), and at most seven engines can take failing reads while a chain loads, because an engine waits for its own group's chain.
 - First-run detail of the scheduler: the detail kept between the runs of a retried test is a 25 by 96 RAM that the wrapper builds from about 2,400 flops.
 - Port monitors: the oscillator unit's weight counts only in cycles where the trim codes change, and a trace is not seen at the ports. An MBIST counts at the lowest weight its session gives the group.
 - Random regression: `top_random` runs six base seeds and four seeds with PLL events on the default build, and three seeds on the reduced build. No lock loss is drawn while a trace measures its PLL windows (`top_trace` covers it directed), and no quiesce loss and clock event meet in one on-line session. An at-speed LBIST that starts or ends within 32 cycles of a clock event may end either way, and the check accepts both records. The fault of a late loss next to the release of the clock select may or may not be set. Transition faults and capture procedures are drawn on the default build only.
 - Memory fault classes at the top: the 252 cases of `top_memory_faults` run on the default build with fuse programming off. The 51 cases of one boot, which cover every class, also run on the reduced build with repair cleared. With fuse programming on, `top_fuse` runs all 36 variants of the SRAM model's fault classes, three to a group on 32- and 64-word macros, not every placement.
-- Fuse row check: the fuse unit knows only the build's largest macro, so a valid spare row past a smaller macro's words is loaded, takes a spare row and never matches a used address (specified under Repair word). The check of row bits at or above `MEM_ADDR_WIDTH` cannot fire in the default build; it is tested only by the unit test `tb_bira_narrow` on 1,024-word macros, and its cover point `cp_fuse_reject_row` is excluded. A top-level build with fewer address bits was not made (Verilator reports width warnings in the march unit at that width, which were not looked into).
+- Fuse row check: the fuse unit knows only the build's largest macro, so a valid spare row past a smaller macro's words is loaded, takes a spare row and never matches a used address (specified under Repair word). The check of row bits at or above `MEM_ADDR_WIDTH` cannot fire in the default build. It runs at the top only on the narrow build (`MEM_ADDR_WIDTH` 10, `top_narrow`), which reaches `cp_fuse_reject_row`. The reference model's range check of a march record assumes 12 address bits, so records asking for 11 or 12 address bits on the narrow build are not modelled, and `top_narrow` uses none.
 - Fuse load during a RAM upset: a stored word that reads back with bad parity during the fuse load raises the parity fault and counts as no word, so the next word for that macro loads as if it were the first. Found by reading, no test.
 - Layout (`make pnr`): on the present RTL only `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) has a completed layout, which meets every check. `mbst_bira` did not complete in two attempts: at 4 groups and 2 engines on a 40% core it stopped with 4,417 detailed routing violations, and at 2 groups and 2 engines on a 25% core (63,074 cells, 569.6 ps of setup slack after global routing) it reached 15,559 violations at 80% of the first detailed routing pass at 20.6 GB and was stopped for lack of memory. A smaller size (one engine, or a narrower data path) has not been tried. `mbst_sched` was being laid out at the end of the session. `mbst_prpg`, `mbst_resp` and `mbst_boot` have no layout of the present RTL, and `mbst_clk` and `mbst_regs` were laid out before the launch-on-shift changes (both met every check then). `mbst_fault` and `mbst_part` were laid out on their present RTL but with the earlier minimum input delay of 50 ps, and `mbst_osc` before the trace's lock-loss handling.
 - Gate-level check: `make gate` runs two tests from an all-X start (reset to known control outputs, and a bypass boot with ID and BUILD reads), on the netlist of the present RTL. It covers no test session and no run with random flop start values. `o_fuse_prog_data` and `o_scan_in` stay X until first written, because their registers have no reset and are written before their valid or enable output is raised.
@@ -24,4 +24,7 @@ yet built, or a weakness found by review, with its reason.
 - Test time: `make test` took 12 min 42 s for 347 items with 8 workers in the last `.ci/run` (2,001 s in all), on a machine shared with a layout and a gate-level simulation, against the aim of about 10 minutes; the whole run is past the half-hour aim by about three minutes. The longest items are unit-test builds (about 20 separate Verilator builds), the march and trim unit runs, and the seeds of `top_random`.
 - Launch-on-shift first pattern: the launch of a test's first pattern in launch-on-shift mode starts from what the chains held before the test, so the transition it launches depends on earlier activity (specified under LBIST). The model predicts every run from the partition state it is given and does not carry the chain content of one run into the next, so the top-level tests start partitions with transition faults from the model's own state, and `top_random` never starts a test with a launch-on-shift pattern on a partition with transition faults.
 - Partition model: the testbench keeps one chain length per partition model, so a partition whose tests use different chain lengths is not exercised with transition faults at the top.
-- Later work of the requirements not yet built: LFSR reseeding from stored seeds, JTAG access, MBIST for two-port register files and TCAMs, and failing-pattern scan dumps over AXI writes.
+- Later work of the requirements not yet built: JTAG access, MBIST for two-port register files and TCAMs, and failing-pattern scan dumps over AXI writes.
+- Fuse status after boot: with many fuse words, `FUSE_STATUS` can still read "load not done" after `BOOT_STATUS` reads done, which the interface specification allows. `top_fuse` and `top_fuse_words` read it right after boot and so depend on the fuse load ending first. `top_repair_contention` waits for the chains. Found by a verifier, no failure seen.
+- Reseeding at the top: a seed that is late at its shift stalls the sequencer, and the assertion that this never happens in a legal configuration is exercised negatively only by the unit test `tb_prpg.late_seed_stalls` (a seed port held by boot writes), because the boot unit cannot load an illegal configuration. The reduced build draws no reseeded tests in `top_random`, the reseeded watchdog abort of `top_reseed` lands while a capture handshake is held rather than in a shift, and the seed RAM contents after a failed boot cannot be seen at the ports and are not tested.
+- Stored scan seeds: `dv/tests/cases/seeds_march.txt` and `seeds_sched.txt` were solved against the netlists of the present RTL and lose their effect when a unit's RTL changes, until `make seeds` is run again. The generator has no full test generation, so most faults it targets find no propagation path, and `mbst_march` used all 512 seeds from its first round of candidates. The generator and `make fault-coverage` count 886 and 888 faults left in `mbst_sched`; the cause of the difference was not found.
