@@ -740,6 +740,52 @@ if REPAIR_EN:
         assert_clean(bench)
 
     @cocotb.test()
+    async def newer_repair_of_waiting_request(dut):
+        """A released request that has not reached the port yet never carries a newer repair of its
+        macro that failed its own verifying run."""
+        bench = await new_bench(dut, seed=22)
+        await bench.load_fuses([])
+        group, engine, column_bits = 5, 2, 2
+        first, second = group * rec.GROUP_MACROS + 3, group * rec.GROUP_MACROS + 12
+
+        # the port stays busy, so only the lower macro's request is picked
+        bench.program_ready_probability = 0.0
+        expected = await repaired_run(bench, engine, group, program_enable=1)
+        for _ in range(50):
+            await RisingEdge(dut.i_clk)
+        assert int(dut.o_fuse_prog_valid.value) == 1
+        assert rec.REPAIR_LAYOUT.get(int(dut.o_fuse_prog_data.value), "macro") == first
+
+        # a new test repairs the waiting macro again and fails its verifying run
+        newer_faults = [((11 << column_bits) | 1, 1 << 90)]
+        newer = bira.analyse(expected[second], newer_faults, column_bits)
+        assert newer.outcome == rec.REPAIR_REPAIRED and newer.repair.encode() != expected[second].encode()
+        answers, run_end = await bench.run_test(engine, group, {12: newer_faults}, run=0, column_bits=column_bits)
+        assert answers[12]["outcome"] == rec.REPAIR_REPAIRED and run_end["new_repair"] == 1
+        assert bench.collar_words(group)[12] == newer.repair.encode()
+        _, run_end = await bench.run_test(engine, group, {0: [((2 << column_bits), 1 << 4)]}, run=1,
+                                          column_bits=column_bits)
+        assert run_end["outcome"] == rec.REPAIR_REPAIRED
+
+        # every request sent holds a repair that passed its verifying run
+        bench.program_ready_probability = 1.0
+        await bench.wait_for(lambda: bench.programs, what="first program request")
+        for _ in range(200):
+            await RisingEdge(dut.i_clk)
+        sent = {}
+        for _, word in bench.programs:
+            macro_id = rec.REPAIR_LAYOUT.get(word, "macro")
+            assert macro_id not in sent, f"macro {macro_id} requested twice"
+            assert rec.repair_crc_ok(word), "program word CRC"
+            sent[macro_id] = word & ((1 << rec.REPAIR_W) - 1)
+        assert sent.get(first) == expected[first].encode()
+        assert sent.keys() <= {first, second}
+        if second in sent:
+            assert sent[second] == expected[second].encode(), (
+                f"macro {second}: unverified repair {Repair.unpack(sent[second])} requested")
+        assert_clean(bench)
+
+    @cocotb.test()
     async def repair_not_enabled(dut):
         """A test without repair gets none or disabled answers and no chain shift."""
         bench = await new_bench(dut, seed=15)
