@@ -577,6 +577,20 @@ async def online_debounce_chatter(dut):
 
 
 @cocotb.test()
+async def online_debounce_limit(dut):
+    """The largest debounce count holds the window shut until the acknowledge has been high that long."""
+    debounce = (1 << 16) - 1
+    bench = await released(dut, debounce=debounce, timeout=65)
+    bench.agents = [QuiescePort(15, delay=5)]
+    await offline_session(bench, Scheduler(online=True, requests={15: 2}), limit=debounce + 3000)
+    bench.check()
+    request = [c for c, v in edges(bench.out_trace, "quiesce_req", 15) if v][0]
+    clamp = [c for c, v in edges(bench.out_trace, "clamp", 15) if v][0]
+    assert clamp - request >= 5 + debounce
+    assert bench.count("window_open", 15) == 1 and bench.count("quiesce_timeout") == 0
+
+
+@cocotb.test()
 async def quiesce_timeout(dut):
     """No acknowledge: timeout pulse and fault, request dropped, no retry in the session."""
     bench = await released(dut, timeout=1)

@@ -14,6 +14,7 @@ OFFLINE_TESTS = [
 ONLINE_TESTS = [
     "online_window",
     "online_debounce_chatter",
+    "online_debounce_limit",
     "quiesce_timeout",
     "quiesce_loss",
     "quiesce_loss_with_stuck_capture",
