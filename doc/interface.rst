@@ -517,7 +517,12 @@ verifying run and before the test's record is pushed, so a write made before
 the verifying run ends, in the first run included, decides the test, and a
 write made after the record is in the result queue issues no request for it.
 Clearing the enable does not withdraw requests already released, and those
-are all sent.
+are all sent, with one exception. A released request that has not reached
+the port is withdrawn when a later test allocates a new repair for the same
+macro, because the repair RAM keeps one word per macro and the new word
+holds the earlier spares too. The new word is requested when its own
+verifying run passes, so when that run fails the macro gets no request until
+a later test finds the fault again.
 
 A core reset withdraws every request. ``o_fuse_prog_valid`` falls at the
 first rising edge of ``i_clk`` with ``i_rst_n`` low, whether or not
