@@ -581,7 +581,7 @@ async def start_bench(dut, entries, budget, seed):
         dut.i_sched_write_desc.value = entry.desc(index)
     await FallingEdge(dut.i_clk)
     dut.i_sched_write.value = 0
-    dut.i_boot_status.value = 1 | (1 << 1) | (len(entries) << 15)
+    dut.i_boot_status.value = rec.BOOT_STATUS_PORT_LAYOUT.pack(done=1, valid=1, entries=len(entries))
     for _ in range(5):
         await FallingEdge(dut.i_clk)
         assert int(dut.o_session_state.value) != SESSION_OFFLINE, "session before repair ready"
