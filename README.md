@@ -97,21 +97,24 @@ rewrites the stored scan seeds) run outside CI.
 ## Release status
 
 Release 1.0 contained every feature of the requirements' first part. Since
-then launch-on-shift transition patterns with programmable capture have
-been added, a stuck capture channel ends every later LBIST of its partition
-as skipped, and corrupt fuse words are dropped with a fault. The later
-features of the requirements other than launch-on-shift are not built.
-`KNOWN_ISSUES.md` lists no known data corruption or hang. Not every
-sign-off item of a release is met, and `KNOWN_ISSUES.md` says why:
+then launch-on-shift transition patterns with programmable capture and LFSR
+reseeding from stored seeds have been added, a stuck capture channel ends
+every later LBIST of its partition as skipped, and corrupt fuse words are
+dropped with a fault. JTAG access, MBIST of two-port register files and
+TCAMs, and scan dumps over AXI are not built. `KNOWN_ISSUES.md` lists no
+known data corruption or hang. Not every sign-off item of a release is met,
+and `KNOWN_ISSUES.md` says why:
 
-- `make pnr` has completed on `mbst_march` (2 groups, 2 engines, 72-bit
-  data, 25% core) on the present RTL, and earlier on `mbst_fault`,
-  `mbst_osc`, `mbst_part`, `mbst_regs` and `mbst_clk` at full size, the
-  last two before the launch-on-shift changes. `mbst_bira` did not finish
-  detailed routing in two attempts. `mbst_sched`, `mbst_prpg`, `mbst_resp`
-  and `mbst_boot` have no completed layout of the present RTL.
-- `make synth`, `make fault-coverage` and `make gate` ran on the present
-  RTL.
+- `make pnr` has completed on `mbst_fault` and `mbst_part` at full size and
+  on `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) on the
+  present RTL and constraints, and earlier on `mbst_osc`, `mbst_regs` and
+  `mbst_clk`. `mbst_sched`, `mbst_prpg`, `mbst_resp` and `mbst_boot` have
+  no completed layout of the present RTL. The state of `mbst_bira` is given
+  in the synthesis notes.
+- `make fault-coverage` ran on the present RTL. The units changed by
+  reseeding and by the repair unit's reduction were timed alone with `make
+  synth-<unit>`. The full `make synth` and `make gate` ran on the RTL before
+  reseeding.
 
 ## Measured results
 
@@ -127,17 +130,20 @@ by a run that is not listed.
 | Trim within ±0.5% in at most 32 windows, 40 seeded runs, 1,024 counts, ±3 noise, 2% outliers | at least 95% | 39 of 40, 30 windows each | `make test` (dv/unit/osc) |
 | The same through `mbst_top`, oscillator model following the trim ports | at least 95% | 40 of 40, 30 windows each, largest error 0.198% | `make test-slow` (top_trim) |
 | LBIST per-pattern overhead at the top level, 16 partitions at the shortest legal interval | at most 4 cycles | 1 cycle | `make test` (top_review) |
+| LBIST per-pattern overhead with seed reloads, unit level | at most 4 cycles | worst 4 (launch-on-shift at L = 1, as without seeds), and a reloaded pattern never costs more than a pattern of the same procedure without a reload | `make test` (dv/unit/prpg) |
+| The same at the top level, 16 partitions at N·L = 8, L = 1, P·L = 8 started together by the clock-select acknowledge | at most 4 cycles | 1 cycle on every pattern, the 64 reloaded patterns included, no seed stall | `make test` (top_reseed) |
 | March C- at the top level, N = 4,096, read latency 1 / 2 / 3, first access to last read data | at most 10N + 32 | 10N + 1 / 2 / 3 | `make test` (top_figures) |
 | March C- with repair, N = 4,096, one stuck-at column (3 CAM writes), start to last read data | at most 10N + 32 + 16 per CAM write | 10N + 6 | `make test` (dv/unit/bira, bira_rate) |
 | The same at the top level, first access to last read data, first / verifying run | at most 10N + 80 / 10N + 32 | 10N + 1 / 10N + 1 | `make test` (top_repair_rate) |
-| Stuck-at coverage with 16,384 PRPG patterns, full scan, `mbst_march` / `mbst_sched` | at least 90% | 95.46% / 96.17% on the present RTL | `make fault-coverage` |
-| Line / branch coverage of the RTL, every test of both builds merged | at least 90% / 90% | 97.45% / 97.54%, 80 of 80 cover points hit or excluded (one exclusion, with its reason) | `make coverage` |
+| March C- with repair under repair RAM contention, eight groups failing beside chain shifts and program requests, macros of 8 to 64 words | at most 10N + 32 per macro, 16 per CAM write and 24 per repair RAM read | every run within its bound, for example 10,713 cycles against 12,720 in a first run and 10,406 against 10,752 in its verifying run | `make test` (top_repair_contention) |
+| Stuck-at coverage with 16,384 PRPG patterns, full scan, `mbst_march` / `mbst_sched` | at least 90% | 95.46% / 95.83% on the present RTL, and 97.35% / 98.83% with 512 / 355 stored seeds of one pattern each added | `make fault-coverage` |
+| Line / branch coverage of the RTL, every test of every build merged | at least 90% / 90% | 97.52% / 97.60%, 96 of 96 cover points hit, no exclusion (a `make test` with 6 workers on the present RTL but for one test fix, see below) | `make coverage` |
 | Formal proofs | pass, bounded depths stated | every task passes in 309 s: result queue, its pop path through `mbst_regs`, slot watchdog, capture channel with its launch-on-shift request, partition channel and partition unit unbounded; scheduler bounded at 15 cycles at full size (14 for the record properties) and 22 cycles on a reduced package, which includes one complete retry | `make formal` |
 | Mutants, one-line RTL faults | 30, at most 2 waived, and rows added on the lines of each later feature | 40 rows (30 of release 1.0 and 10 on the launch-on-shift lines): 34 killed, 6 proved equivalent with eqy, none waived | `make mutants` |
 | `make test` wall time, 8 workers | about 10 minutes | 12 min 42 s for 347 items (344 passed, 3 slow forms skipped) in a `.ci/run` on a machine shared with a layout and a gate-level simulation | `make test` |
 | `.ci/run` wall time | about 30 minutes | 33 min 21 s (2,001 s) on the same shared machine, of which `make test` 12 min 42 s, `make formal` 309 s of proofs and `make mutants` 40 rows | `.ci/run` |
-| Worst setup slack before placement, slow corner, 2.5 ns, per unit | at least 0 | 398.5 ps (`mbst_bira`) to 1,995.2 ps (`mbst_fault`), every unit positive, on the present RTL | `make synth` |
-| Gate-level netlist from X: control outputs known after reset, bypass boot and ID read | pass | both pass on the netlist of the present RTL, control outputs known from the second core cycle of reset, boot done by cycle 31 | `make gate` |
+| Worst setup slack before placement, slow corner, 2.5 ns, per unit | at least 0 | the units changed since the last full run, timed alone with top-level port delays: `mbst_bira` 470.4 ps, `mbst_resp` 508.5 ps, `mbst_prpg` 571.8 ps (seed RAM as two 256 x 64 macros), `mbst_boot` 906.2 ps; every other unit 810.5 ps (`mbst_march`) to 1,995.2 ps (`mbst_fault`) in the last full run, on the RTL before reseeding | `make synth-<unit>`, `make synth` |
+| Gate-level netlist from X: control outputs known after reset, bypass boot and ID read | pass | both pass on the netlist of the RTL before reseeding, control outputs known from the second core cycle of reset, boot done by cycle 31 | `make gate` |
 | Layout at 2.5 ns: nets routed, no router DRC violation, setup and hold at slow and fast corners | every unit | `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) on the present RTL: every net routed, no DRC violation, setup 783.9 / 1,318.5 ps and hold 64.5 / 32.1 ps at the slow / fast corner; five more units met every check on earlier RTL or constraints; `mbst_bira` stopped in detailed routing in both attempts (569.6 ps of setup slack after global routing); `mbst_sched` was in global routing at the end of the session; `mbst_prpg`, `mbst_resp` and `mbst_boot` have no layout of the present RTL | `make pnr` |
 
 `syn/README.md` gives the synthesis, layout and scan coverage runs in full,
