@@ -295,9 +295,13 @@ violation and meets setup and hold at both corners.
 | `mbst_march`, 2 groups, 2 engines, 72-bit data, 25% core | present | 83 min | 33,240 | 783.9 | 64.5 | 1,318.5 | 32.1 |
 | `mbst_regs` | before the capture table registers | 46 min | 5,902 | 1,008.1 | 0.7 | 1,375.0 | 5.4 |
 | `mbst_clk` | before launch-on-shift | 73 min | 3,036 | 1,311.4 | 10.3 | 1,564.4 | 47.1 |
-| `mbst_fault`, 50 ps minimum input delay | present | 17 min | 5,393 | 1,250.1 | 10.8 | 1,514.5 | 24.8 |
+| `mbst_fault` | present | 22 min | 5,172 | 1,247.0 | 12.8 | 1,511.6 | 46.6 |
 | `mbst_osc`, 50 ps minimum input delay | before the trace's lock-loss handling | 34 min | 10,195 | 1,234.5 | 14.0 | 1,506.8 | 19.4 |
-| `mbst_part`, 50 ps minimum input delay | present | 34 min | 7,414 | 1,014.1 | 15.5 | 1,418.9 | 19.5 |
+| `mbst_part` | present | 54 min | 7,294 | 1,040.6 | 23.9 | 1,429.9 | 44.2 |
+
+The layouts of `mbst_fault` and `mbst_part` ran on the present constraints
+and on the RTL before reseeding. Their RTL has since changed only in the
+names of widths and of unused descriptor fields.
 | `mbst_boot`, 50 ps minimum input delay | before its CRC state reset | 44 min | 17,781 | 1,125.9 | 69.2 | 1,542.1 | 38.9 |
 
 `mbst_march` at 2 groups has 32,369 cells and a design area of 4,705 µm² on
