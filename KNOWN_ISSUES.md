@@ -14,17 +14,22 @@ yet built, or a weakness found by review, with its reason.
 - Memory fault classes at the top: the 252 cases of `top_memory_faults` run on the default build with fuse programming off. The 51 cases of one boot, which cover every class, also run on the reduced build with repair cleared. With fuse programming on, `top_fuse` runs all 36 variants of the SRAM model's fault classes, three to a group on 32- and 64-word macros, not every placement.
 - Fuse row check: the fuse unit knows only the build's largest macro, so a valid spare row past a smaller macro's words is loaded, takes a spare row and never matches a used address (specified under Repair word). The check of row bits at or above `MEM_ADDR_WIDTH` cannot fire in the default build. It runs at the top only on the narrow build (`MEM_ADDR_WIDTH` 10, `top_narrow`), which reaches `cp_fuse_reject_row`. The reference model's range check of a march record assumes 12 address bits, so records asking for 11 or 12 address bits on the narrow build are not modelled, and `top_narrow` uses none.
 - Fuse load during a RAM upset: a stored word that reads back with bad parity during the fuse load raises the parity fault and counts as no word, so the next word for that macro loads as if it were the first. Found by reading, no test.
-- Layout (`make pnr`): on the present RTL only `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) has a completed layout, which meets every check. `mbst_bira` did not complete in two attempts: at 4 groups and 2 engines on a 40% core it stopped with 4,417 detailed routing violations, and at 2 groups and 2 engines on a 25% core (63,074 cells, 569.6 ps of setup slack after global routing) it reached 15,559 violations at 80% of the first detailed routing pass at 20.6 GB and was stopped for lack of memory. A smaller size (one engine, or a narrower data path) has not been tried. `mbst_sched` was being laid out at the end of the session. `mbst_prpg`, `mbst_resp` and `mbst_boot` have no layout of the present RTL, and `mbst_clk` and `mbst_regs` were laid out before the launch-on-shift changes (both met every check then). `mbst_fault` and `mbst_part` were laid out on their present RTL but with the earlier minimum input delay of 50 ps, and `mbst_osc` before the trace's lock-loss handling.
-- Gate-level check: `make gate` runs two tests from an all-X start (reset to known control outputs, and a bypass boot with ID and BUILD reads), on the netlist of the present RTL. It covers no test session and no run with random flop start values. `o_fuse_prog_data` and `o_scan_in` stay X until first written, because their registers have no reset and are written before their valid or enable output is raised.
+- Layout (`make pnr`): on the present RTL and constraints `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core), `mbst_fault` and `mbst_part` have completed layouts that meet every check. `mbst_bira` did not complete in two attempts at larger sizes: at 4 groups and 2 engines on a 40% core it stopped with 4,417 detailed routing violations, and at 2 groups and 2 engines on a 25% core (63,074 cells) it reached 15,559 violations at 80% of the first detailed routing pass at 20.6 GB. After the repair RAM and the fuse unit's clear vector were reduced, a third attempt at 1 group, 1 engine and 72-bit data (32,722 cells in `make synth-bira`) passed placement, clock tree synthesis and global routing (689.8 ps of setup slack at the slow corner with estimated parasitics), ended the first detailed routing pass with 12,595 violations at a peak of 13.2 GB, and was still in the router's optimization passes (7,539 violations at 60% of the first) when the session ended, so it has no result yet. `mbst_sched`, `mbst_prpg`, `mbst_resp` and `mbst_boot` have no layout of the present RTL (a start on `mbst_sched` was stopped to give the machine to `mbst_bira`). `mbst_clk` and `mbst_regs` were laid out before the launch-on-shift changes (both met every check then), and `mbst_osc` before the trace's lock-loss handling and with the earlier minimum input delay of 50 ps.
+- Gate-level check: `make gate` runs two tests from an all-X start (reset to known control outputs, and a bypass boot with ID and BUILD reads), on the netlist of the RTL before reseeding; neither it nor the full `make synth` was rerun after reseeding, and the changed units were timed alone with `make synth-<unit>`. It covers no test session and no run with random flop start values. `o_fuse_prog_data` and `o_scan_in` stay X until first written, because their registers have no reset and are written before their valid or enable output is raised.
 - Output hold: the minimum output delay of zero leaves out the receiving flop's clock insertion, so the reported output hold slack is optimistic by that amount.
 - Response testbench constant: `tb_resp` keeps the shift strobe period of four cycles as a local number, because the package has no constant for it.
 - eqy proofs of the equivalent mutants (m04, m13, m19, m24, m36, m37, configs in `formal/eqy/`) are not rerun by CI. m24 was proved again after its file changed for the capture table registers, and m36 and m37 were proved on the present RTL; the files of m04, m13 and m19 have not changed since their proofs.
 - The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its first four runs run in `make test` as `test_top_trim_short`.
 - LBIST verdict next to a lock loss: an at-speed LBIST that reports its own mismatch a few cycles after a lock loss is recorded as fail with cause mismatch and retried. The LBIST section of the interface specification keeps a mismatch found while a capture is in flight over a later abort, and `top_review.capture_done_never_comes` and `completions_meet_watchdog` rely on that. Whether the mismatch was found before the loss is not told apart. Found by reading and one exploratory run, no test kept.
-- Test time: `make test` took 12 min 42 s for 347 items with 8 workers in the last `.ci/run` (2,001 s in all), on a machine shared with a layout and a gate-level simulation, against the aim of about 10 minutes; the whole run is past the half-hour aim by about three minutes. The longest items are unit-test builds (about 20 separate Verilator builds), the march and trim unit runs, and the seeds of `top_random`.
+- Test time: `make test` took 21 min 18 s for 436 items with 8 workers in the last `.ci/run` (3,092 s in all), on a machine shared with a layout, against the aim of about 10 minutes, and the whole run is past the half-hour aim by about 22 minutes. This session added a third Verilator build of `mbst_top` (the narrow build, about 6 to 10 minutes of compile on one worker), the reseeding and repair contention tests, and 12 mutant rows. The longest items are the unit and top-level builds, the march and trim unit runs, and the seeds of `top_random`.
 - Launch-on-shift first pattern: the launch of a test's first pattern in launch-on-shift mode starts from what the chains held before the test, so the transition it launches depends on earlier activity (specified under LBIST). The model predicts every run from the partition state it is given and does not carry the chain content of one run into the next, so the top-level tests start partitions with transition faults from the model's own state, and `top_random` never starts a test with a launch-on-shift pattern on a partition with transition faults.
 - Partition model: the testbench keeps one chain length per partition model, so a partition whose tests use different chain lengths is not exercised with transition faults at the top.
 - Later work of the requirements not yet built: JTAG access, MBIST for two-port register files and TCAMs, and failing-pattern scan dumps over AXI writes.
 - Fuse status after boot: with many fuse words, `FUSE_STATUS` can still read "load not done" after `BOOT_STATUS` reads done, which the interface specification allows. `top_fuse` and `top_fuse_words` read it right after boot and so depend on the fuse load ending first. `top_repair_contention` waits for the chains. Found by a verifier, no failure seen.
 - Reseeding at the top: a seed that is late at its shift stalls the sequencer, and the assertion that this never happens in a legal configuration is exercised negatively only by the unit test `tb_prpg.late_seed_stalls` (a seed port held by boot writes), because the boot unit cannot load an illegal configuration. The reduced build draws no reseeded tests in `top_random`, the reseeded watchdog abort of `top_reseed` lands while a capture handshake is held rather than in a shift, and the seed RAM contents after a failed boot cannot be seen at the ports and are not tested.
 - Stored scan seeds: `dv/tests/cases/seeds_march.txt` and `seeds_sched.txt` were solved against the netlists of the present RTL and lose their effect when a unit's RTL changes, until `make seeds` is run again. The generator has no full test generation, so most faults it targets find no propagation path, and `mbst_march` used all 512 seeds from its first round of candidates. The generator and `make fault-coverage` count 886 and 888 faults left in `mbst_sched`; the cause of the difference was not found.
+
+- Repeated logic: the seed read port of `mbst_prpg` repeats the round-robin read port of the signature RAM in `mbst_resp` (first reads ahead, boot writes hold the port), differing only in that its pointer does not move on a first read. A shared wrapper was not made. The seeded LBIST entry of `dv/env/seeds.py` and the one in `top_reseed_boot` are also near copies.
+- Fault CAM size: each engine's 8-entry fault CAM is about 11,500 cells, nearly the same at 72-bit and 144-bit data, and with the allocator and engine it is 88% of `mbst_bira` at full size. Its cost is not in the column masks, and it was not reduced; the repair RAM and the fuse unit's per-macro clear vector were.
+- Partition unit testbench: `tb_part` lets every edge of the partition controller lie up to two cycles from its model, so a small latency error in the quiesce or debounce path can pass unseen. Mutant m48 (a debounce compare against all ones) survived that tolerance for ordinary counts and is killed only by the largest debounce count (`online_debounce_limit`).
+- Mutant m31 (a record write pushed for a unit that has not passed its checks) is stopped by the boot unit's own assertion on the slot reservation, not by a testbench comparison.

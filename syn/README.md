@@ -318,9 +318,15 @@ with 4,417 violations at 40% of the first pass. The second, at 2 groups and
 placement, clock tree synthesis and global routing with 569.6 ps of setup
 slack at the slow corner with estimated parasitics, and reached 15,559
 violations at 80% of the first detailed routing pass at 20.6 GB. It was
-stopped there, because the machine had 1 GB of memory left. `mbst_sched`,
-`mbst_prpg` (20% core, for its 5,708 ports) and `mbst_resp` (2 partitions)
-have no completed layout.
+stopped there, because the machine had 1 GB of memory left. A third
+attempt, at 1 group, 1 engine and 72-bit data on the 25% core after the
+repair RAM and the fuse unit were reduced, passed placement, clock tree synthesis and global routing with
+689.8 ps of setup slack at the slow corner with estimated parasitics, ended
+the first detailed routing pass with 12,595 violations at a peak of
+13.2 GB, and was in the router's optimization passes (7,539 violations at
+60% of the first) when the session ended. `mbst_sched`,
+`mbst_prpg` (20% core, for its 5,708 ports), `mbst_resp` (2 partitions) and
+`mbst_boot` have no completed layout of the present RTL.
 
 `make gate` ran on the netlist of that `make synth` run. The Icarus compile
 took 71 seconds and the two tests 1,160 seconds of simulation on the shared
