@@ -5,10 +5,9 @@ from model import records as rec
 
 from .scenario import MODEL_CACHE, LbistEntry, Scenario
 
-SEED_DEPTH = 512
-MAX_SEED_PERIOD_LOG = 8
-# P * L and, with seeds, N * L
-MIN_SEED_SHIFTS = 8
+SEED_DEPTH = rec.SEED_DEPTH
+MAX_SEED_PERIOD_LOG = rec.MAX_SEED_PERIOD_LOG
+MIN_SEED_SHIFTS = rec.MIN_SEED_SHIFTS
 
 
 def random_seeds(rng, count):
@@ -38,26 +37,8 @@ class SeededLbistEntry(LbistEntry):
         return -(-self.total_patterns >> self.interval_log)
 
     def desc(self):
-        return rec.pack_desc(
-            rec.KIND_LBIST,
-            target=self.partition,
-            offline=int(self.offline),
-            online=int(self.online),
-            retry=int(self.retry),
-            weight=self.weight,
-            watchdog=self.watchdog,
-            seed_base=self.seed_base,
-            seed_count=self.seed_count,
-            seed_period_log=self.seed_period_log,
-            seed=self.seed,
-            patterns=self.patterns,
-            chain_length=self.length,
-            interval_log=self.interval_log,
-            sig_base=self.sig_base,
-            at_speed=int(self.at_speed),
-            capture_first=self.capture_first,
-            capture_count=self.capture_count,
-        )
+        return rec.COMMON_LAYOUT.pack(super().desc(), seed_base=self.seed_base, seed_count=self.seed_count,
+                                      seed_period_log=self.seed_period_log)
 
     def seed_table(self, scenario):
         return tuple(getattr(scenario, "seed_table", ()))
