@@ -14,7 +14,7 @@ yet built, or a weakness found by review, with its reason.
 - Memory fault classes at the top: the 252 cases of `top_memory_faults` run on the default build with fuse programming off. The 51 cases of one boot, which cover every class, also run on the reduced build with repair cleared. With fuse programming on, `top_fuse` runs all 36 variants of the SRAM model's fault classes, three to a group on 32- and 64-word macros, not every placement.
 - Fuse row check: the fuse unit knows only the build's largest macro, so a valid spare row past a smaller macro's words is loaded, takes a spare row and never matches a used address (specified under Repair word). The check of row bits at or above `MEM_ADDR_WIDTH` cannot fire in the default build. It runs at the top only on the narrow build (`MEM_ADDR_WIDTH` 10, `top_narrow`), which reaches `cp_fuse_reject_row`. The reference model's range check of a march record assumes 12 address bits, so records asking for 11 or 12 address bits on the narrow build are not modelled, and `top_narrow` uses none.
 - Fuse load during a RAM upset: a stored word that reads back with bad parity during the fuse load raises the parity fault and counts as no word, so the next word for that macro loads as if it were the first. Found by reading, no test.
-- Layout (`make pnr`): on the present RTL and constraints `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core), `mbst_fault` and `mbst_part` have completed layouts that meet every check. `mbst_bira` did not complete in two attempts at larger sizes: at 4 groups and 2 engines on a 40% core it stopped with 4,417 detailed routing violations, and at 2 groups and 2 engines on a 25% core (63,074 cells) it reached 15,559 violations at 80% of the first detailed routing pass at 20.6 GB. After the repair RAM and the fuse unit's clear vector were reduced, a third attempt at 1 group, 1 engine and 72-bit data (32,722 cells in `make synth-bira`) passed placement, clock tree synthesis and global routing (689.8 ps of setup slack at the slow corner with estimated parasitics), ended the first detailed routing pass with 12,595 violations at a peak of 13.2 GB, and was still in the router's optimization passes (7,539 violations at 60% of the first) when the session ended, so it has no result yet. `mbst_sched`, `mbst_prpg`, `mbst_resp` and `mbst_boot` have no layout of the present RTL (a start on `mbst_sched` was stopped to give the machine to `mbst_bira`). `mbst_clk` and `mbst_regs` were laid out before the launch-on-shift changes (both met every check then), and `mbst_osc` before the trace's lock-loss handling and with the earlier minimum input delay of 50 ps.
+- Layout (`make pnr`): on the present RTL and constraints `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core), `mbst_fault` and `mbst_part` have completed layouts that meet every check. `mbst_bira` did not complete in two attempts at larger sizes: at 4 groups and 2 engines on a 40% core it stopped with 4,417 detailed routing violations, and at 2 groups and 2 engines on a 25% core (63,074 cells) it reached 15,559 violations at 80% of the first detailed routing pass at 20.6 GB. After the repair RAM and the fuse unit's clear vector were reduced, a third attempt at 1 group, 1 engine and 72-bit data (32,722 cells in `make synth-bira`) passed placement, clock tree synthesis and global routing (689.8 ps of setup slack at the slow corner with estimated parasitics), ended the first detailed routing pass with 12,595 violations at a peak of 13.2 GB, and was still in the router's optimization passes (45 violations at 80% of the third, from 12,595 after the first pass) when the session ended, so it has no result yet. `mbst_sched`, `mbst_prpg`, `mbst_resp` and `mbst_boot` have no layout of the present RTL (a start on `mbst_sched` was stopped to give the machine to `mbst_bira`). `mbst_clk` and `mbst_regs` were laid out before the launch-on-shift changes (both met every check then), and `mbst_osc` before the trace's lock-loss handling and with the earlier minimum input delay of 50 ps.
 - Gate-level check: `make gate` runs two tests from an all-X start (reset to known control outputs, and a bypass boot with ID and BUILD reads), on the netlist of the RTL before reseeding; neither it nor the full `make synth` was rerun after reseeding, and the changed units were timed alone with `make synth-<unit>`. It covers no test session and no run with random flop start values. `o_fuse_prog_data` and `o_scan_in` stay X until first written, because their registers have no reset and are written before their valid or enable output is raised.
 - Output hold: the minimum output delay of zero leaves out the receiving flop's clock insertion, so the reported output hold slack is optimistic by that amount.
 - Response testbench constant: `tb_resp` keeps the shift strobe period of four cycles as a local number, because the package has no constant for it.

@@ -323,8 +323,8 @@ attempt, at 1 group, 1 engine and 72-bit data on the 25% core after the
 repair RAM and the fuse unit were reduced, passed placement, clock tree synthesis and global routing with
 689.8 ps of setup slack at the slow corner with estimated parasitics, ended
 the first detailed routing pass with 12,595 violations at a peak of
-13.2 GB, and was in the router's optimization passes (7,539 violations at
-60% of the first) when the session ended. `mbst_sched`,
+13.2 GB, and was in the router's optimization passes (45 violations at 80%
+of the third) when the session ended. `mbst_sched`,
 `mbst_prpg` (20% core, for its 5,708 ports), `mbst_resp` (2 partitions) and
 `mbst_boot` have no completed layout of the present RTL.
 
