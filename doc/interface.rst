@@ -52,6 +52,10 @@ Parameters and builds
    * - ``GLOBAL_RESET_CYCLES``
      - 64
      - width of the global reset request
+   * - ``JTAG_IDCODE``
+     - 0x14D42001
+     - value of the JTAG identification register: [31:28] version,
+       [27:12] part number, [11:1] manufacturer code, [0] always 1
 
 The default build has all three options. The reduced build clears
 ``ONLINE_EN``, ``REPAIR_EN`` and ``OSC_EN``. With an option cleared its
@@ -85,9 +89,17 @@ Clock domains and resets
      - ``i_pll_obs_clk`` (at most 400 MHz)
      - ``i_pll_obs_rst_n``
      - PLL observation counter
+   * - tck
+     - ``i_tck`` (JTAG, at most 50 MHz)
+     - ``i_trst_n``
+     - TAP controller, JTAG data registers, tck half of the debug bridge
 
-Every reset is active low and synchronous to its own clock. The chip's reset
-controller delivers each one already synchronized. All APB, AXI, fuse,
+Every reset except ``i_trst_n`` is active low and synchronous to its own
+clock. The chip's reset controller delivers each one already synchronized.
+``i_trst_n`` is asserted asynchronously, because TCK is stopped while no
+debugger is attached and the TAP must still reach Test-Logic-Reset. The chip
+must assert it at power-on, because a debugger that has no TRST line never
+drives it (see Debug access). All APB, AXI, fuse,
 partition and memory-group ports are synchronous to ``i_clk``. The inputs
 ``i_quiesce_ack``, ``i_cap_done``, ``i_pll_lock`` and ``i_clk_sel_ack`` are
 asynchronous and pass through a two-flop synchronizer, so a change is seen
@@ -150,9 +162,11 @@ APB4 completer
      - 1
      - completion and error
 
-Every access completes with exactly one wait state: ``o_pready`` is low in
-the first cycle of the access phase and high in the second, with
-``o_prdata`` and ``o_pslverr`` valid in that cycle. A write takes effect at
+An access completes with one wait state: ``o_pready`` is low in the first
+cycle of the access phase and high in the second, with ``o_prdata`` and
+``o_pslverr`` valid in that cycle. When the register block takes a debug
+access in the first cycle of the APB access phase, the APB access completes
+with two wait states instead (see Debug access). Never more than two. A write takes effect at
 the end of the cycle in which ``o_pready`` is high. Reads have no side
 effects. An unmapped or unaligned address returns PSLVERR and read data 0.
 
@@ -348,6 +362,31 @@ Fuses and faults
      - out
      - 1
      - global reset request after the off-line session
+
+JTAG
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``i_tck``
+     - in
+     - test clock, at most 50 MHz, may be stopped at either level
+   * - ``i_tms``, ``i_tdi``
+     - in
+     - test mode select and test data in, sampled at the rising edge of TCK
+   * - ``i_trst_n``
+     - in async
+     - test reset, asserted asynchronously, must be asserted at power-on
+   * - ``o_tdo``, ``o_tdo_en``
+     - out
+     - test data out and its output enable, changed at the falling edge of TCK
+   * - ``i_dbg_en``
+     - in async
+     - debug access enable from the chip's life-cycle control (level)
 
 Handshakes
 ----------
@@ -896,7 +935,7 @@ register returns PSLVERR and changes nothing.
      - RQ_STATUS
      - RO
      - 0x100
-     - [6:0] level, [8] empty, [9] full
+     - [6:0] level, [8] empty, [9] full, [23:16] head sequence number
    * - 0x03C
      - RQ_THRESHOLD
      - RW, lock
@@ -911,7 +950,8 @@ register returns PSLVERR and changes nothing.
      - RQ_POP
      - WO, lock
      -
-     - any write removes the head record; PSLVERR when empty
+     - [7:0] sequence number of the head record; removes it when the
+       number matches, PSLVERR and no change when empty or not matching
    * - 0x054
      - PARITY_INJECT
      - WO, lock
@@ -973,7 +1013,10 @@ Key and lock
 ~~~~~~~~~~~~
 
 The block is locked after reset. Writing ``0x4D425354`` and then
-``0xB2BDACAB`` to ``KEY`` in two consecutive APB writes unlocks it. Reads
+``0xB2BDACAB`` to ``KEY`` in two consecutive writes unlocks it. Writes from
+APB and from the debug port count alike, so the two key writes can come from
+different requesters, and a write from either one between them breaks the
+sequence. Reads
 between the two writes are allowed. Any other write between them, including
 a ``KEY`` write of another value, restarts the sequence, keeps the lock,
 raises the key-sequence fault, and is itself handled as a write while
@@ -1065,6 +1108,255 @@ event, and the fault lines and ``o_irq`` follow the sticky bits one cycle
 later. ``o_irq`` is high while an enabled sticky source, the enabled
 session-done event or the enabled queue alert is set. The queue alert is high while the
 queue level is at or above a nonzero ``RQ_THRESHOLD``.
+
+Result queue pop
+~~~~~~~~~~~~~~~~
+
+The queue numbers its records in push order. The head sequence number in
+``RQ_STATUS`` [23:16] is the number of records popped since the cold reset,
+modulo 256, and so names the record now at the head. A consumer reads
+``RQ_STATUS``, then ``RQ_DATA0`` to ``RQ_DATA3``, and pops by writing the
+sequence number it read to ``RQ_POP`` [7:0]. The pop takes effect only when
+the written number equals the head sequence number. Otherwise the write
+returns PSLVERR and the queue is unchanged, and the consumer must discard the
+words it read, because another consumer popped the record in between. A pop
+repeated by a retried handler is refused in the same way, so no record is
+dropped. Bits [31:8] of the write are ignored.
+
+Debug access
+------------
+
+The JTAG port gives a debugger the same register access as APB. Every
+debug access goes through the register block's own access path, so the
+address map, the strobe rule (a debug write always has all four strobes),
+the key, the lock, the idle rule and the queue rules apply to it exactly as
+to APB. A debug access that APB would answer with PSLVERR is answered with
+the error status, and its read data is 0.
+
+TAP
+~~~
+
+The TAP controller is the sixteen-state controller of IEEE 1149.1. TMS and
+TDI are sampled at the rising edge of TCK. The instruction register is 5
+bits and captures ``00001``. While the TAP is in Test-Logic-Reset the
+instruction is IDCODE. Capture, shift and update take place at the rising
+edge that leaves Capture-xR, Shift-xR and Update-xR, and a shift moves the
+selected register one bit towards bit 0 with TDI entering its top bit.
+``o_tdo`` and ``o_tdo_en`` change at the falling edge of TCK. At the falling
+edge in Shift-IR or Shift-DR, ``o_tdo_en`` rises and ``o_tdo`` takes bit 0 of
+the selected register. At the falling edge in any other state both fall to
+0, so they stay high into the state that follows the shift by half a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Instruction
+     - Data register
+     - Bits
+   * - ``00001``
+     - IDCODE
+     - identification, captures ``JTAG_IDCODE``
+     - 32
+   * - ``01000``
+     - DBG_CTRL
+     - debug control and status
+     - 32
+   * - ``01001``
+     - DBG_ACCESS
+     - debug access
+     - 46
+   * - ``11111`` and every other code
+     - BYPASS
+     - bypass, captures 0
+     - 1
+
+An update of IDCODE or BYPASS does nothing.
+
+.. list-table:: DBG_CTRL
+   :header-rows: 1
+
+   * - Bits
+     - Capture
+     - Update
+   * - [3:0]
+     - debug port version, 1
+     - ignored
+   * - [11:4]
+     - length of DBG_ACCESS, 46
+     - ignored
+   * - [16]
+     - sticky busy
+     - ignored
+   * - [17]
+     - access outstanding: a request is raised or its acknowledge has not yet
+       been seen low
+     - ignored
+   * - [31]
+     - 0
+     - 1 clears sticky busy
+   * - others
+     - 0
+     - ignored
+
+.. list-table:: DBG_ACCESS
+   :header-rows: 1
+
+   * - Bits
+     - Capture
+     - Update
+   * - [1:0]
+     - 0
+     - operation: 0 none, 1 read, 2 write, 3 none
+   * - [4:2]
+     - status of the last access
+     - register byte address bits [2:0]
+   * - [13:5]
+     - 0
+     - register byte address bits [11:3]
+   * - [45:14]
+     - read data of the last access when its status is done, otherwise 0
+     - write data
+
+The operation field captures 0, so an Update-DR without a shift starts
+nothing.
+
+.. list-table:: Access status
+   :header-rows: 1
+
+   * - Code
+     - Status
+     - Meaning
+   * - 0
+     - none
+     - no access has ended since the last tck reset
+   * - 1
+     - done
+     - performed, read data valid
+   * - 2
+     - error
+     - refused as APB would refuse it with PSLVERR, nothing changed
+   * - 3
+     - busy
+     - the result is not yet back, or sticky busy is set (see below)
+   * - 4
+     - disabled
+     - ``i_dbg_en`` was low when the access reached the core, nothing changed
+   * - 5
+     - reset
+     - the core was reset during the access, which may or may not have been
+       performed
+
+Access handshake
+~~~~~~~~~~~~~~~~
+
+An Update-DR of DBG_ACCESS with operation read or write starts an access
+when no access is outstanding and sticky busy is clear. It loads the request
+payload (operation, address, write data) and raises the request to the core
+at the same edge, and marks the result pending. The payload is not reset and
+changes only when a request is raised. The core side sees the request through
+a two-flop synchronizer, performs the access (or refuses it for
+``i_dbg_en``), loads its answer (read data and status), which is not reset
+either, and raises the acknowledge with it. The tck side sees the
+acknowledge through a two-flop synchronizer, takes the answer as the result,
+clears pending and drops the request. The core side then drops the
+acknowledge, and the access stays outstanding until the tck side has seen
+the acknowledge low. A new request is raised only after that, so it can
+never be taken as answered by the acknowledge of an earlier one.
+
+Pending and busy:
+
+* A Capture-DR of DBG_ACCESS while the result is pending captures the busy
+  status with zero data and sets sticky busy.
+* An Update-DR of DBG_ACCESS with operation read or write while an access is
+  outstanding performs nothing and sets sticky busy.
+* While sticky busy is set, an Update-DR of DBG_ACCESS performs nothing, and a
+  Capture-DR of DBG_ACCESS captures busy with zero data. An access already
+  under way still ends, and its result is captured once sticky busy is
+  cleared.
+* Sticky busy is cleared by an update of DBG_CTRL with bit 31 set, and by a
+  tck reset.
+
+Between the Update-DR that starts an access and the Capture-DR that reads
+its result, an access needs 4 rising edges of TCK in Run-Test/Idle at 50
+MHz. The core side raises the acknowledge at most 8 core cycles, one TCK
+period, after the request rises: up to 3 for the request synchronizer, one
+for the request register, one more when an APB access is taken first, one
+for the register answer and one for the acknowledge register. The
+acknowledge synchronizer then needs up to 3 edges, one of them for a
+metastable first stage, and the result is taken at the edge after it. With
+n edges in Run-Test/Idle the capture is at the (n + 2)th edge after the
+update, so 3 edges would just suffice, and the fourth is margin. With fewer
+the capture returns either the result of this access or busy, never the
+result of an earlier one. At a lower TCK rate fewer edges are needed, and 4
+always suffice.
+
+Requests meeting
+~~~~~~~~~~~~~~~~
+
+APB and the debug port share one access path, which takes at most one access
+a cycle and answers it in the next. An APB access waits from the first
+cycle of its access phase, and a debug access from the cycle its request is
+presented to the register block. When both wait in the same cycle, the
+requester that was not served last is taken first, and after a cold reset
+APB goes first. The other is taken in the next cycle, so an APB access has
+one or two wait states and a debug access is answered one or two cycles
+after it is presented. Accesses take effect in the order they are taken,
+which decides the key sequence and the queue sequence number.
+
+``i_dbg_en`` passes through a two-flop synchronizer and is sampled in the
+cycle a debug access is presented. A debug access that finds it low gets the
+disabled status and is not presented to the register block, so it changes
+nothing and does not break the key sequence. IDCODE, BYPASS and DBG_CTRL
+work whatever its level.
+
+Resets
+~~~~~~
+
+The TAP state and the instruction register take ``i_trst_n`` as a plain
+asynchronous reset, released without a synchronizer, so the first rising
+edge of TCK after ``i_trst_n`` rises already moves the TAP. TMS must be high
+at the release, and Test-Logic-Reset with TMS high stays in place at that
+edge. The control flops of the tck half of the bridge (request, pending,
+outstanding, sticky busy, result status) are reset through a reset
+synchronizer on TCK, asserted at once and released two edges after
+``i_trst_n`` rises, and are also held in reset while the TAP is in
+Test-Logic-Reset. Five TCK edges with TMS high therefore clear the bridge
+from any state without TRST. A tck reset means either of these. After a tck
+reset the result status is none, and the access stays outstanding until the
+tck side has seen the acknowledge low.
+
+A core reset (``i_rst_n``) clears the core half of the bridge and its
+``i_dbg_en`` synchronizer. No register access is taken while the register
+block is in reset. After the reset, a request that is already high, or that
+rises, is answered as follows: one that was already high when the core half
+left reset gets the reset status and is not performed, and any later
+request is served normally.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase when the reset strikes
+     - tck reset alone
+     - core reset alone
+   * - no access outstanding
+     - nothing to end
+     - nothing to end
+   * - request raised, not yet taken by the core
+     - the request falls. The core may still see it and perform the access.
+       Its answer is dropped
+     - answered with reset status after the reset, not performed
+   * - access taken, acknowledge not yet seen by the tck side
+     - the request falls, the access is performed and its answer is dropped
+     - the acknowledge falls. The request is answered again with reset
+       status after the reset
+   * - result taken, acknowledge not yet seen low
+     - the result is lost (status none)
+     - the acknowledge falls. The tck side sees it low and ends the access
+
+In every case the tck side takes at most one answer for each request, and
+the core performs at most one access for each request, with the payload that
+was loaded when the request rose.
 
 Flash image
 -----------

@@ -610,4 +610,84 @@ package mbst_pkg;
   localparam int TRIM_TOLERANCE_W = 12;
   localparam int FUSE_PAYLOAD_W = FUSE_W - CRC_W;
 
+  // result queue pop
+  localparam int RQ_SEQ_W = 8;
+  localparam int RQ_SEQ_LSB = 16;
+
+  // jtag
+  localparam int JTAG_IR_W = 5;
+  localparam logic [JTAG_IR_W-1:0] JTAG_IR_CAPTURE = 5'b00001;
+  localparam logic [JTAG_IR_W-1:0] JTAG_IR_IDCODE = 5'b00001;
+  localparam logic [JTAG_IR_W-1:0] JTAG_IR_DBG_CTRL = 5'b01000;
+  localparam logic [JTAG_IR_W-1:0] JTAG_IR_DBG_ACCESS = 5'b01001;
+  localparam logic [JTAG_IR_W-1:0] JTAG_IR_BYPASS = 5'b11111;
+  localparam logic [31:0] JTAG_IDCODE_DEFAULT = 32'h14D4_2001;
+
+  typedef enum logic [3:0] {
+    TAP_RESET      = 4'd0,
+    TAP_IDLE       = 4'd1,
+    TAP_SELECT_DR  = 4'd2,
+    TAP_CAPTURE_DR = 4'd3,
+    TAP_SHIFT_DR   = 4'd4,
+    TAP_EXIT1_DR   = 4'd5,
+    TAP_PAUSE_DR   = 4'd6,
+    TAP_EXIT2_DR   = 4'd7,
+    TAP_UPDATE_DR  = 4'd8,
+    TAP_SELECT_IR  = 4'd9,
+    TAP_CAPTURE_IR = 4'd10,
+    TAP_SHIFT_IR   = 4'd11,
+    TAP_EXIT1_IR   = 4'd12,
+    TAP_PAUSE_IR   = 4'd13,
+    TAP_EXIT2_IR   = 4'd14,
+    TAP_UPDATE_IR  = 4'd15
+  } tap_state_e;
+
+  // debug data registers
+  localparam int DBG_IDCODE_W = 32;
+  localparam int DBG_CTRL_W = 32;
+  localparam int DBG_ACCESS_W = 46;
+  localparam logic [3:0] DBG_VERSION = 4'd1;
+  localparam int DBG_CTRL_LENGTH_LSB = 4;
+  localparam int DBG_CTRL_BUSY_BIT = 16;
+  localparam int DBG_CTRL_OUTSTANDING_BIT = 17;
+  localparam int DBG_CTRL_CLEAR_BIT = 31;
+  localparam int DBG_OP_LSB = 0;
+  localparam int DBG_STATUS_LSB = 2;
+  localparam int DBG_ADDR_LSB = 2;
+  localparam int DBG_DATA_LSB = 14;
+
+  typedef enum logic [1:0] {
+    DBG_OP_NONE     = 2'd0,
+    DBG_OP_READ     = 2'd1,
+    DBG_OP_WRITE    = 2'd2,
+    DBG_OP_RESERVED = 2'd3
+  } dbg_op_e;
+
+  typedef enum logic [2:0] {
+    DBG_STATUS_NONE     = 3'd0,
+    DBG_STATUS_DONE     = 3'd1,
+    DBG_STATUS_ERROR    = 3'd2,
+    DBG_STATUS_BUSY     = 3'd3,
+    DBG_STATUS_DISABLED = 3'd4,
+    DBG_STATUS_RESET    = 3'd5
+  } dbg_status_e;
+
+  // bridge payloads, tck to core and back
+  typedef struct packed {
+    logic                  write;
+    logic [APB_ADDR_W-1:0] address;
+    logic [APB_DATA_W-1:0] data;
+  } dbg_request_t;
+
+  typedef struct packed {
+    dbg_status_e           status;
+    logic [APB_DATA_W-1:0] data;
+  } dbg_answer_t;
+
+  // register block debug port
+  typedef struct packed {
+    logic                  error;
+    logic [APB_DATA_W-1:0] data;
+  } dbg_response_t;
+
 endpackage
