@@ -17,6 +17,10 @@ module mbst_regs
     output logic           [     APB_DATA_W-1:0] o_prdata,
     output logic                                 o_pready,
     output logic                                 o_pslverr,
+    input  logic                                 i_dbg_valid,
+    input  dbg_request_t                         i_dbg_request,
+    output logic                                 o_dbg_ready,
+    output dbg_response_t                        o_dbg_response,
     output config_t                              o_config,
     output online_cmd_t                          o_online_cmd,
     output fault_vec_t                           o_fault_clear,
@@ -75,16 +79,31 @@ module mbst_regs
       fuse_program_enable: 1'b0
   };
 
-  // apb response
+  // access selection
+  logic                                        apb_wait;
+  logic                                        debug_wait;
+  logic                                        take_apb;
+  logic                                        take_debug;
+  logic                                        apb_turn_r;
   logic                                        access;
+  logic                                        access_write;
+  logic           [            APB_ADDR_W-1:0] access_address;
+  logic           [                DATA_W-1:0] access_data;
+  logic           [          APB_DATA_W/8-1:0] access_strobe;
   logic                                        write_access;
   logic                                        read_access;
+
+  // responses
   logic           [                DATA_W-1:0] read_data;
   logic                                        mapped;
   logic                                        write_error;
+  logic                                        access_error;
   logic                                        pready_r;
   logic                                        pslverr_r;
   logic           [                DATA_W-1:0] prdata_r;
+  logic                                        dbg_ready_r;
+  logic                                        dbg_error_r;
+  logic           [                DATA_W-1:0] dbg_data_r;
 
   // address decode
   logic                                        hit_id;
@@ -119,6 +138,7 @@ module mbst_regs
   logic                                        hit_idle_only;
   logic                                        session_idle;
   logic                                        start_refused;
+  logic                                        pop_refused;
 
   // key sequence
   logic                                        key_match_first;
@@ -130,6 +150,8 @@ module mbst_regs
   logic                                        key_unlock_r;
   logic                                        key_fault_r;
   logic                                        lock_set_r;
+  logic                                        locked_view;
+  logic                                        key_armed_view;
 
   // write strobes, high in the cycle with o_pready
   logic                                        write_accept;
@@ -152,6 +174,7 @@ module mbst_regs
 
   // configuration and parity
   config_t                                     config_r;
+  config_t                                     config_view;
   config_t                                     config_nxt;
   logic                                        config_update;
   logic                                        parity_r;
@@ -162,54 +185,109 @@ module mbst_regs
 
   // result queue
   result_record_t                              rq_head;
+  result_record_t                              rq_next_record;
+  logic           [              RQ_SEQ_W-1:0] rq_head_seq;
   logic           [            RQ_LEVEL_W-1:0] rq_level;
   logic                                        rq_empty;
   logic                                        rq_full;
   logic                                        queue_alert_r;
-  logic           [$bits(result_record_t)-1:0] rq_head_bits;
+  logic           [$bits(result_record_t)-1:0] head_view;
+  logic           [              RQ_SEQ_W-1:0] head_seq_view;
+  logic           [            RQ_LEVEL_W-1:0] level_view;
+  logic                                        empty_view;
+  logic                                        full_view;
+
+  // status of the neighbouring units
+  session_state_e                              session_state_view;
+  logic           [       ONLINE_TARGET_W-1:0] session_target_view;
+  fault_vec_t                                  fault_status_view;
+  logic           [                       1:0] inject_status_view;
+  logic                                        session_event_view;
 
   logic                                        unused_pprot;
 
   assign unused_pprot = ^i_pprot;
 
-  // access phase
-  // Every access is answered in the second cycle of its access phase. The
-  // decision and the read data are registered in the first cycle, and the
-  // write strobes act at the end of the second.
-  assign access = i_psel && i_penable && !pready_r;
-  assign write_access = access && i_pwrite;
-  assign read_access = access && !i_pwrite;
+  // access selection
+  // One access is taken a cycle, from APB or the debug port, and answered in
+  // the next. When both wait, the requester not served last goes first. The
+  // decision and the read data are registered in the cycle the access is
+  // taken, and the write strobes act at the end of the answer cycle.
+  assign apb_wait = i_psel && i_penable && !pready_r;
+  assign debug_wait = i_dbg_valid && !dbg_ready_r;
+  assign take_apb = apb_wait && (apb_turn_r || !debug_wait);
+  assign take_debug = debug_wait && !take_apb;
+  assign access = take_apb || take_debug;
 
-  assign hit_id = i_paddr == REG_ID;
-  assign hit_key = i_paddr == REG_KEY;
-  assign hit_lock = i_paddr == REG_LOCK;
-  assign hit_boot_status = i_paddr == REG_BOOT_STATUS;
-  assign hit_session_status = i_paddr == REG_SESSION_STATUS;
-  assign hit_session_ctrl = i_paddr == REG_SESSION_CTRL;
-  assign hit_budget = i_paddr == REG_BUDGET;
-  assign hit_reset_policy = i_paddr == REG_RESET_POLICY;
-  assign hit_fault_status = i_paddr == REG_FAULT_STATUS;
-  assign hit_fault_class0 = i_paddr == REG_FAULT_CLASS0;
-  assign hit_fault_class1 = i_paddr == REG_FAULT_CLASS1;
-  assign hit_fault_irq_en = i_paddr == REG_FAULT_IRQ_EN;
-  assign hit_fault_inject = i_paddr == REG_FAULT_INJECT;
-  assign hit_event_status = i_paddr == REG_EVENT_STATUS;
-  assign hit_rq_status = i_paddr == REG_RQ_STATUS;
-  assign hit_rq_threshold = i_paddr == REG_RQ_THRESHOLD;
-  assign hit_rq_data[0] = i_paddr == REG_RQ_DATA0;
-  assign hit_rq_data[1] = i_paddr == REG_RQ_DATA1;
-  assign hit_rq_data[2] = i_paddr == REG_RQ_DATA2;
-  assign hit_rq_data[3] = i_paddr == REG_RQ_DATA3;
-  assign hit_rq_pop = i_paddr == REG_RQ_POP;
-  assign hit_parity_inject = i_paddr == REG_PARITY_INJECT;
-  assign hit_quiesce_cfg = i_paddr == REG_QUIESCE_CFG;
-  assign hit_clock_cfg = i_paddr == REG_CLOCK_CFG;
-  assign hit_fuse_ctrl = i_paddr == REG_FUSE_CTRL;
-  assign hit_fuse_status = i_paddr == REG_FUSE_STATUS;
-  assign hit_trim_status = i_paddr == REG_TRIM_STATUS;
-  assign hit_build = i_paddr == REG_BUILD;
-  assign hit_capture_table[0] = i_paddr == REG_CAPTURE_TABLE0;
-  assign hit_capture_table[1] = i_paddr == REG_CAPTURE_TABLE1;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      apb_turn_r <= 1'b1;
+    end else if (access) begin
+      apb_turn_r <= take_debug;
+    end
+  end
+
+  assign access_write = take_debug ? i_dbg_request.write : i_pwrite;
+  assign access_address = take_debug ? i_dbg_request.address : i_paddr;
+  assign access_data = take_debug ? i_dbg_request.data : i_pwdata;
+  assign access_strobe = take_debug ? FULL_STROBE : i_pstrb;
+  assign write_access = access && access_write;
+  assign read_access = access && !access_write;
+
+  // state after the access answered in this cycle
+  // An access taken right after one from the other requester is decided while
+  // the strobes of the first are still in flight. Its checks and read data
+  // take the first one's effects from these views, which equal the registered
+  // state whenever no access is being answered.
+  assign locked_view = lock_set_r || (locked_r && !key_unlock_r);
+  assign key_armed_view = key_update_r ? key_arm_r : key_armed_r;
+  assign head_seq_view = rq_head_seq + RQ_SEQ_W'(pop_r);
+  assign level_view = rq_level - RQ_LEVEL_W'(pop_r);
+  assign empty_view = rq_empty || (pop_r && rq_level == RQ_LEVEL_W'(1));
+  assign full_view = rq_full && !pop_r;
+  assign head_view = pop_r ? rq_next_record : rq_head;
+  assign session_state_view = online_cmd_r.valid ? SESSION_ONLINE : i_session_state;
+  assign session_target_view = online_cmd_r.valid ? online_cmd_r.target : i_session_target;
+  assign session_idle = session_state_view == SESSION_IDLE;
+
+  always_comb begin
+    fault_status_view = i_fault_status & ~fault_clear_r;
+    fault_status_view[FAULT_KEY_SEQUENCE] = fault_status_view[FAULT_KEY_SEQUENCE] || key_fault_r;
+  end
+
+  assign inject_status_view = (i_inject_status & ~inject_clear_r) | inject_set_r;
+  assign session_event_view = i_session_event && !event_clear_r;
+
+  assign hit_id = access_address == REG_ID;
+  assign hit_key = access_address == REG_KEY;
+  assign hit_lock = access_address == REG_LOCK;
+  assign hit_boot_status = access_address == REG_BOOT_STATUS;
+  assign hit_session_status = access_address == REG_SESSION_STATUS;
+  assign hit_session_ctrl = access_address == REG_SESSION_CTRL;
+  assign hit_budget = access_address == REG_BUDGET;
+  assign hit_reset_policy = access_address == REG_RESET_POLICY;
+  assign hit_fault_status = access_address == REG_FAULT_STATUS;
+  assign hit_fault_class0 = access_address == REG_FAULT_CLASS0;
+  assign hit_fault_class1 = access_address == REG_FAULT_CLASS1;
+  assign hit_fault_irq_en = access_address == REG_FAULT_IRQ_EN;
+  assign hit_fault_inject = access_address == REG_FAULT_INJECT;
+  assign hit_event_status = access_address == REG_EVENT_STATUS;
+  assign hit_rq_status = access_address == REG_RQ_STATUS;
+  assign hit_rq_threshold = access_address == REG_RQ_THRESHOLD;
+  assign hit_rq_data[0] = access_address == REG_RQ_DATA0;
+  assign hit_rq_data[1] = access_address == REG_RQ_DATA1;
+  assign hit_rq_data[2] = access_address == REG_RQ_DATA2;
+  assign hit_rq_data[3] = access_address == REG_RQ_DATA3;
+  assign hit_rq_pop = access_address == REG_RQ_POP;
+  assign hit_parity_inject = access_address == REG_PARITY_INJECT;
+  assign hit_quiesce_cfg = access_address == REG_QUIESCE_CFG;
+  assign hit_clock_cfg = access_address == REG_CLOCK_CFG;
+  assign hit_fuse_ctrl = access_address == REG_FUSE_CTRL;
+  assign hit_fuse_status = access_address == REG_FUSE_STATUS;
+  assign hit_trim_status = access_address == REG_TRIM_STATUS;
+  assign hit_build = access_address == REG_BUILD;
+  assign hit_capture_table[0] = access_address == REG_CAPTURE_TABLE0;
+  assign hit_capture_table[1] = access_address == REG_CAPTURE_TABLE1;
 
   assign mapped = hit_id || hit_key || hit_lock || hit_boot_status || hit_session_status ||
       hit_session_ctrl || hit_budget || hit_reset_policy || hit_fault_status ||
@@ -227,39 +305,40 @@ module mbst_regs
 
   assign hit_protected = !hit_key && !hit_lock;
   assign hit_idle_only = hit_session_ctrl || hit_budget || hit_quiesce_cfg || hit_clock_cfg;
-  assign session_idle = i_session_state == SESSION_IDLE;
 
   // on-line start checks
   always_comb begin
     start_refused = 1'b0;
-    if (i_pwdata[SESSION_START_BIT]) begin
-      if (i_pwdata[ONLINE_TARGET_W-1:0] > ONLINE_TARGET_W'(ONLINE_TARGET_CLOCK)) begin
+    if (access_data[SESSION_START_BIT]) begin
+      if (access_data[ONLINE_TARGET_W-1:0] > ONLINE_TARGET_W'(ONLINE_TARGET_CLOCK)) begin
         start_refused = 1'b1;
       end
-      if (i_pwdata[ONLINE_TARGET_W-1:0] == ONLINE_TARGET_W'(ONLINE_TARGET_CLOCK) && !OSC_EN) begin
+      if (access_data[ONLINE_TARGET_W-1:0] == ONLINE_TARGET_W'(ONLINE_TARGET_CLOCK) && !OSC_EN) begin
         start_refused = 1'b1;
       end
     end
   end
 
+  // a pop names the head record by its sequence number
+  assign pop_refused = empty_view || access_data[RQ_SEQ_W-1:0] != head_seq_view;
+
   // key writes never fail, a partial strobe counts as a wrong key
   assign write_error = !hit_key && (!mapped || hit_read_only || hit_absent ||
-      i_pstrb != FULL_STROBE || (locked_r && hit_protected) || (hit_idle_only && !session_idle) ||
-      (hit_session_ctrl && start_refused) ||
-      (hit_rq_pop && rq_empty));
+      access_strobe != FULL_STROBE || (locked_view && hit_protected) ||
+      (hit_idle_only && !session_idle) || (hit_session_ctrl && start_refused) ||
+      (hit_rq_pop && pop_refused));
 
+  assign access_error = access_write ? write_error : !mapped;
   assign write_accept = write_access && !write_error;
 
   // read data
-  assign rq_head_bits = rq_head;
-
   always_comb begin
     read_data = '0;
     if (hit_id) begin
       read_data = ID_VALUE;
     end
     if (hit_lock) begin
-      read_data[0] = locked_r;
+      read_data[0] = locked_view;
     end
     if (hit_boot_status) begin
       read_data[0] = i_boot_status.done;
@@ -271,54 +350,55 @@ module mbst_regs
       read_data[23:16] = i_boot_status.entries;
     end
     if (hit_session_status) begin
-      read_data[2:0] = i_session_state;
-      read_data[8:4] = i_session_target;
+      read_data[2:0] = session_state_view;
+      read_data[8:4] = session_target_view;
     end
     if (hit_budget) begin
-      read_data[BUDGET_W-1:0] = config_r.budget;
+      read_data[BUDGET_W-1:0] = config_view.budget;
     end
     if (hit_reset_policy) begin
-      read_data = config_r.reset_policy;
+      read_data = config_view.reset_policy;
     end
     if (hit_fault_status) begin
-      read_data[NUM_FAULT_SRC-1:0] = i_fault_status;
-      read_data[INJECT_STATUS_LSB+:2] = i_inject_status;
+      read_data[NUM_FAULT_SRC-1:0] = fault_status_view;
+      read_data[INJECT_STATUS_LSB+:2] = inject_status_view;
     end
     if (hit_fault_class0) begin
-      read_data = config_r.fault_class[DATA_W-1:0];
+      read_data = config_view.fault_class[DATA_W-1:0];
     end
     if (hit_fault_class1) begin
-      read_data[2*NUM_FAULT_SRC-DATA_W-1:0] = config_r.fault_class[2*NUM_FAULT_SRC-1:DATA_W];
+      read_data[2*NUM_FAULT_SRC-DATA_W-1:0] = config_view.fault_class[2*NUM_FAULT_SRC-1:DATA_W];
     end
     if (hit_fault_irq_en) begin
-      read_data[NUM_FAULT_SRC-1:0] = config_r.fault_irq_enable;
-      read_data[IRQ_SESSION_BIT] = config_r.session_irq_enable;
-      read_data[IRQ_QUEUE_BIT] = config_r.queue_irq_enable;
+      read_data[NUM_FAULT_SRC-1:0] = config_view.fault_irq_enable;
+      read_data[IRQ_SESSION_BIT] = config_view.session_irq_enable;
+      read_data[IRQ_QUEUE_BIT] = config_view.queue_irq_enable;
     end
     if (hit_event_status) begin
-      read_data[0] = i_session_event;
+      read_data[0] = session_event_view;
     end
     if (hit_rq_status) begin
-      read_data[RQ_LEVEL_W-1:0] = rq_level;
-      read_data[8] = rq_empty;
-      read_data[9] = rq_full;
+      read_data[RQ_LEVEL_W-1:0] = level_view;
+      read_data[8] = empty_view;
+      read_data[9] = full_view;
+      read_data[RQ_SEQ_LSB+:RQ_SEQ_W] = head_seq_view;
     end
     if (hit_rq_threshold) begin
-      read_data[RQ_LEVEL_W-1:0] = config_r.queue_threshold;
+      read_data[RQ_LEVEL_W-1:0] = config_view.queue_threshold;
     end
     for (int word = 0; word < 4; word++) begin
-      if (hit_rq_data[word] && !rq_empty) begin
-        read_data = rq_head_bits[DATA_W*word+:DATA_W];
+      if (hit_rq_data[word] && !empty_view) begin
+        read_data = head_view[DATA_W*word+:DATA_W];
       end
     end
     if (hit_quiesce_cfg) begin
-      read_data = {config_r.quiesce_timeout, config_r.quiesce_debounce};
+      read_data = {config_view.quiesce_timeout, config_view.quiesce_debounce};
     end
     if (hit_clock_cfg) begin
-      read_data = {config_r.clksel_timeout, config_r.lock_timeout};
+      read_data = {config_view.clksel_timeout, config_view.lock_timeout};
     end
     if (hit_fuse_ctrl && REPAIR_EN) begin
-      read_data[0] = config_r.fuse_program_enable;
+      read_data[0] = config_view.fuse_program_enable;
     end
     if (hit_fuse_status && REPAIR_EN) begin
       read_data[0] = i_fuse_load_done;
@@ -347,23 +427,32 @@ module mbst_regs
   // response registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pready_r  <= 1'b0;
-      pslverr_r <= 1'b0;
-      prdata_r  <= '0;
+      pready_r    <= 1'b0;
+      pslverr_r   <= 1'b0;
+      prdata_r    <= '0;
+      dbg_ready_r <= 1'b0;
+      dbg_error_r <= 1'b0;
+      dbg_data_r  <= '0;
     end else begin
-      pready_r  <= access;
-      pslverr_r <= (write_access && write_error) || (read_access && !mapped);
-      prdata_r  <= read_access && mapped ? read_data : '0;
+      pready_r    <= take_apb;
+      pslverr_r   <= take_apb && access_error;
+      prdata_r    <= take_apb && read_access && mapped ? read_data : '0;
+      dbg_ready_r <= take_debug;
+      dbg_error_r <= take_debug && access_error;
+      dbg_data_r  <= take_debug && read_access && mapped ? read_data : '0;
     end
   end
 
   assign o_pready = pready_r;
   assign o_pslverr = pslverr_r;
   assign o_prdata = prdata_r;
+  assign o_dbg_ready = dbg_ready_r;
+  assign o_dbg_response.error = dbg_error_r;
+  assign o_dbg_response.data = dbg_data_r;
 
   // key sequence
-  assign key_match_first = i_pstrb == FULL_STROBE && i_pwdata == KEY_FIRST;
-  assign key_match_second = i_pstrb == FULL_STROBE && i_pwdata == KEY_SECOND;
+  assign key_match_first = access_strobe == FULL_STROBE && access_data == KEY_FIRST;
+  assign key_match_second = access_strobe == FULL_STROBE && access_data == KEY_SECOND;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -374,11 +463,11 @@ module mbst_regs
       lock_set_r   <= 1'b0;
     end else begin
       key_update_r <= write_access;
-      key_arm_r <= write_access && hit_key && !key_armed_r && key_match_first;
-      key_unlock_r <= write_access && hit_key && key_armed_r && key_match_second;
+      key_arm_r <= write_access && hit_key && !key_armed_view && key_match_first;
+      key_unlock_r <= write_access && hit_key && key_armed_view && key_match_second;
       key_fault_r  <= write_access && (hit_key ?
-          !(key_armed_r ? key_match_second : key_match_first) : key_armed_r);
-      lock_set_r <= write_accept && hit_lock && i_pwdata[0];
+          !(key_armed_view ? key_match_second : key_match_first) : key_armed_view);
+      lock_set_r <= write_accept && hit_lock && access_data[0];
     end
   end
 
@@ -426,20 +515,20 @@ module mbst_regs
       write_clock_cfg_r <= write_accept && hit_clock_cfg;
       write_fuse_ctrl_r <= write_accept && hit_fuse_ctrl;
       pop_r <= write_accept && hit_rq_pop;
-      parity_flip_r <= write_accept && hit_parity_inject && i_pwdata[0];
-      fault_clear_r <= write_accept && hit_fault_status ? i_pwdata[NUM_FAULT_SRC-1:0] : '0;
-      inject_clear_r <= write_accept && hit_fault_status ? i_pwdata[INJECT_STATUS_LSB+:2] : '0;
-      inject_set_r <= write_accept && hit_fault_inject ? i_pwdata[1:0] : '0;
-      event_clear_r <= write_accept && hit_event_status && i_pwdata[0];
-      online_cmd_r.valid <= write_accept && hit_session_ctrl && i_pwdata[SESSION_START_BIT];
-      online_cmd_r.target  <= write_accept && hit_session_ctrl && i_pwdata[SESSION_START_BIT] ?
-          i_pwdata[ONLINE_TARGET_W-1:0] : '0;
+      parity_flip_r <= write_accept && hit_parity_inject && access_data[0];
+      fault_clear_r <= write_accept && hit_fault_status ? access_data[NUM_FAULT_SRC-1:0] : '0;
+      inject_clear_r <= write_accept && hit_fault_status ? access_data[INJECT_STATUS_LSB+:2] : '0;
+      inject_set_r <= write_accept && hit_fault_inject ? access_data[1:0] : '0;
+      event_clear_r <= write_accept && hit_event_status && access_data[0];
+      online_cmd_r.valid <= write_accept && hit_session_ctrl && access_data[SESSION_START_BIT];
+      online_cmd_r.target  <= write_accept && hit_session_ctrl && access_data[SESSION_START_BIT] ?
+          access_data[ONLINE_TARGET_W-1:0] : '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (write_access) begin
-      write_data_r <= i_pwdata;
+      write_data_r <= access_data;
     end
   end
 
@@ -453,35 +542,40 @@ module mbst_regs
   // A boot load and a register write never meet on the same field, because
   // the boot-loaded registers refuse writes outside the idle state.
   always_comb begin
-    config_nxt = config_r;
+    config_view = config_r;
     if (write_budget_r) begin
-      config_nxt.budget = write_data_r[BUDGET_W-1:0];
+      config_view.budget = write_data_r[BUDGET_W-1:0];
     end
     if (write_fault_class0_r) begin
-      config_nxt.fault_class[DATA_W-1:0] = write_data_r;
+      config_view.fault_class[DATA_W-1:0] = write_data_r;
     end
     if (write_fault_class1_r) begin
-      config_nxt.fault_class[2*NUM_FAULT_SRC-1:DATA_W] = write_data_r[2*NUM_FAULT_SRC-DATA_W-1:0];
+      config_view.fault_class[2*NUM_FAULT_SRC-1:DATA_W] = write_data_r[2*NUM_FAULT_SRC-DATA_W-1:0];
     end
     if (write_fault_irq_en_r) begin
-      config_nxt.fault_irq_enable   = write_data_r[NUM_FAULT_SRC-1:0];
-      config_nxt.session_irq_enable = write_data_r[IRQ_SESSION_BIT];
-      config_nxt.queue_irq_enable   = write_data_r[IRQ_QUEUE_BIT];
+      config_view.fault_irq_enable   = write_data_r[NUM_FAULT_SRC-1:0];
+      config_view.session_irq_enable = write_data_r[IRQ_SESSION_BIT];
+      config_view.queue_irq_enable   = write_data_r[IRQ_QUEUE_BIT];
     end
     if (write_rq_threshold_r) begin
-      config_nxt.queue_threshold = write_data_r[RQ_LEVEL_W-1:0];
+      config_view.queue_threshold = write_data_r[RQ_LEVEL_W-1:0];
     end
     if (write_quiesce_cfg_r) begin
-      config_nxt.quiesce_debounce = write_data_r[QUIESCE_DEBOUNCE_W-1:0];
-      config_nxt.quiesce_timeout  = write_data_r[QUIESCE_DEBOUNCE_W+:QUIESCE_TIMEOUT_W];
+      config_view.quiesce_debounce = write_data_r[QUIESCE_DEBOUNCE_W-1:0];
+      config_view.quiesce_timeout  = write_data_r[QUIESCE_DEBOUNCE_W+:QUIESCE_TIMEOUT_W];
     end
     if (write_clock_cfg_r) begin
-      config_nxt.lock_timeout   = write_data_r[15:0];
-      config_nxt.clksel_timeout = write_data_r[31:16];
+      config_view.lock_timeout   = write_data_r[15:0];
+      config_view.clksel_timeout = write_data_r[31:16];
     end
     if (write_fuse_ctrl_r) begin
-      config_nxt.fuse_program_enable = REPAIR_EN && write_data_r[0];
+      config_view.fuse_program_enable = REPAIR_EN && write_data_r[0];
     end
+  end
+
+  // a read in the cycle of the boot load still returns the old values
+  always_comb begin
+    config_nxt = config_view;
     if (i_boot_config_valid) begin
       config_nxt.budget           = i_boot_config.budget;
       config_nxt.quiesce_debounce = i_boot_config.quiesce_debounce;
@@ -530,6 +624,8 @@ module mbst_regs
       .i_push_record(i_push_record),
       .i_pop        (pop_r),
       .o_head       (rq_head),
+      .o_next_record(rq_next_record),
+      .o_head_seq   (rq_head_seq),
       .o_level      (rq_level),
       .o_empty      (rq_empty),
       .o_full       (rq_full)
@@ -554,13 +650,15 @@ module mbst_regs
   pslverr_with_pready_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
 
-  one_wait_state_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |=> o_pready);
+  // one wait state, or two when the debug port goes first
+  apb_wait_states_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   apb_wait |=> o_pready || (apb_wait && take_apb));
 
   // the requester holds the access until o_pready
   requester_holds_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   access |=> i_psel && i_penable && $stable(
+                   apb_wait |=> i_psel && i_penable && $stable(
       i_paddr
   ) && $stable(
       i_pwrite
@@ -569,6 +667,41 @@ module mbst_regs
   ) && $stable(
       i_pstrb
   ));
+
+  // debug port
+  dbg_ready_pulse_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dbg_ready |=> !o_dbg_ready);
+
+  dbg_ready_with_valid_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dbg_ready |-> i_dbg_valid);
+
+  dbg_error_with_ready_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dbg_response.error |-> o_dbg_ready);
+
+  // one or two cycles from the request to its answer
+  dbg_wait_cycles_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   debug_wait |=> o_dbg_ready || (debug_wait && take_debug));
+
+  // the requester holds the request until o_dbg_ready and drops it after
+  dbg_requester_holds_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) debug_wait |=> i_dbg_valid && $stable(
+      i_dbg_request
+  ));
+
+  dbg_request_ends_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dbg_ready |=> !i_dbg_valid);
+
+  // access selection
+  one_access_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take_apb && take_debug));
+
+  turn_taking_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   apb_wait && debug_wait |-> take_apb == apb_turn_r);
+
+  no_access_in_reset_a :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_pready && !o_dbg_ready && !key_update_r);
 
   // lock
   locked_config_stable_a :
@@ -586,7 +719,8 @@ module mbst_regs
                    write_clock_cfg_r));
 
   online_start_idle_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_online_cmd.valid |-> session_idle);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_online_cmd.valid |-> i_session_state == SESSION_IDLE);
 
   online_target_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,6 +7,8 @@ module mbst_result_queue
     input  result_record_t                  i_push_record,
     input  logic                            i_pop,
     output result_record_t                  o_head,
+    output result_record_t                  o_next_record,
+    output logic           [  RQ_SEQ_W-1:0] o_head_seq,
     output logic           [RQ_LEVEL_W-1:0] o_level,
     output logic                            o_empty,
     output logic                            o_full
@@ -25,6 +27,7 @@ module mbst_result_queue
   result_record_t                  forward_record_r;
   logic                            empty_r;
   logic                            full_r;
+  logic           [  RQ_SEQ_W-1:0] head_seq_r;
 
   logic                            pop;
   logic                            push;
@@ -101,6 +104,7 @@ module mbst_result_queue
       forward_r   <= 1'b0;
       empty_r     <= 1'b1;
       full_r      <= 1'b0;
+      head_seq_r  <= '0;
     end else begin
       level_r     <= level_nxt;
       stored_r    <= stored_nxt;
@@ -109,6 +113,7 @@ module mbst_result_queue
       forward_r   <= forward_nxt;
       empty_r     <= level_nxt == '0;
       full_r      <= level_nxt == RQ_LEVEL_W'(RQ_DEPTH);
+      head_seq_r  <= head_seq_r + RQ_SEQ_W'(pop);
     end
   end
 
@@ -124,10 +129,13 @@ module mbst_result_queue
     end
   end
 
-  assign o_head  = head_r;
-  assign o_level = level_r;
-  assign o_empty = empty_r;
-  assign o_full  = full_r;
+  // the record behind the head is valid while the level is above 1
+  assign o_head        = head_r;
+  assign o_next_record = next_record;
+  assign o_head_seq    = head_seq_r;
+  assign o_level       = level_r;
+  assign o_empty       = empty_r;
+  assign o_full        = full_r;
 
 `ifndef SYNTHESIS
   // the scheduler reserves a slot before every push
