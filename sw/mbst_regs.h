@@ -130,6 +130,13 @@ enum mbst_fault_source {
 #define MBST_RQ_LEVEL(v)     ((v) & 0x7Fu)
 #define MBST_RQ_EMPTY        (1u << 8)
 #define MBST_RQ_FULL         (1u << 9)
+#define MBST_RQ_SEQ_SHIFT    16u
+#define MBST_RQ_SEQ_MASK     (0xFFu << MBST_RQ_SEQ_SHIFT)
+#define MBST_RQ_SEQ(v)       (((v) & MBST_RQ_SEQ_MASK) >> MBST_RQ_SEQ_SHIFT)
+
+/* RQ_POP, the head sequence number read from RQ_STATUS */
+#define MBST_RQ_POP_SEQ_MASK 0xFFu
+#define MBST_RQ_POP_VALUE(seq) ((uint32_t)(seq) & MBST_RQ_POP_SEQ_MASK)
 
 /* QUIESCE_CFG and CLOCK_CFG */
 #define MBST_QUIESCE_CFG_VALUE(debounce, timeout_kcycles) \
@@ -277,5 +284,68 @@ enum mbst_cause {
 #define MBST_REC_OSC_COUNT(r) \
   ((((r)->word[1] >> 16) | ((r)->word[2] << 16)) & 0xFFFFFu)
 #define MBST_REC_OSC_WINDOWS(r) (((r)->word[2] >> 4) & 0xFFu)
+
+/* JTAG instructions */
+#define MBST_JTAG_IR_LENGTH      5u
+#define MBST_JTAG_IR_CAPTURE     0x01u
+#define MBST_JTAG_IDCODE_DEFAULT 0x14D42001u
+
+enum mbst_jtag_instruction {
+  MBST_JTAG_IDCODE = 0x01,
+  MBST_JTAG_DBG_CTRL = 0x08,
+  MBST_JTAG_DBG_ACCESS = 0x09,
+  MBST_JTAG_BYPASS = 0x1F
+};
+
+/* data register lengths */
+#define MBST_JTAG_IDCODE_LENGTH     32u
+#define MBST_JTAG_DBG_CTRL_LENGTH   32u
+#define MBST_JTAG_DBG_ACCESS_LENGTH 46u
+#define MBST_JTAG_BYPASS_LENGTH     1u
+
+/* DBG_CTRL */
+#define MBST_DBG_VERSION               1u
+#define MBST_DBG_CTRL_VERSION(v)       ((v) & 0xFu)
+#define MBST_DBG_CTRL_ACCESS_LENGTH(v) (((v) >> 4) & 0xFFu)
+#define MBST_DBG_CTRL_BUSY             (1u << 16)
+#define MBST_DBG_CTRL_OUTSTANDING      (1u << 17)
+#define MBST_DBG_CTRL_CLEAR_BUSY       (1u << 31)
+
+/* DBG_ACCESS, shifted in as operation, byte address and write data */
+#define MBST_DBG_OP_SHIFT      0u
+#define MBST_DBG_OP_MASK       0x3u
+#define MBST_DBG_ADDR_SHIFT    2u
+#define MBST_DBG_ADDR_MASK     0xFFFu
+#define MBST_DBG_STATUS_SHIFT  2u
+#define MBST_DBG_STATUS_MASK   0x7u
+#define MBST_DBG_DATA_SHIFT    14u
+#define MBST_DBG_DATA_MASK     0xFFFFFFFFu
+
+#define MBST_DBG_ACCESS_VALUE(op, address, data) \
+  ((((uint64_t)(op) & MBST_DBG_OP_MASK) << MBST_DBG_OP_SHIFT) | \
+   (((uint64_t)(address) & MBST_DBG_ADDR_MASK) << MBST_DBG_ADDR_SHIFT) | \
+   (((uint64_t)(data) & MBST_DBG_DATA_MASK) << MBST_DBG_DATA_SHIFT))
+#define MBST_DBG_ACCESS_STATUS(v) \
+  ((uint32_t)(((uint64_t)(v) >> MBST_DBG_STATUS_SHIFT) & MBST_DBG_STATUS_MASK))
+#define MBST_DBG_ACCESS_DATA(v) \
+  ((uint32_t)(((uint64_t)(v) >> MBST_DBG_DATA_SHIFT) & MBST_DBG_DATA_MASK))
+
+/* rising TCK edges in Run-Test/Idle between the update and the capture of an access */
+#define MBST_DBG_IDLE_EDGES    4u
+
+enum mbst_dbg_op {
+  MBST_DBG_OP_NONE = 0,
+  MBST_DBG_OP_READ = 1,
+  MBST_DBG_OP_WRITE = 2
+};
+
+enum mbst_dbg_status {
+  MBST_DBG_STATUS_NONE = 0,
+  MBST_DBG_STATUS_DONE = 1,
+  MBST_DBG_STATUS_ERROR = 2,
+  MBST_DBG_STATUS_BUSY = 3,
+  MBST_DBG_STATUS_DISABLED = 4,
+  MBST_DBG_STATUS_RESET = 5
+};
 
 #endif
