@@ -10,4 +10,5 @@
 -f rtl/march/march.f
 -f rtl/bira/bira.f
 -f rtl/osc/osc.f
+-f rtl/jtag/jtag.f
 -f rtl/top/top.f

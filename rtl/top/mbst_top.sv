@@ -14,7 +14,8 @@ module mbst_top
   parameter bit OSC_EN = 1'b1,
   parameter logic [AXI_ADDR_W-1:0] FLASH_BASE = '0,
   parameter int BOOT_WATCHDOG_CYCLES = 1 << 20,
-  parameter int GLOBAL_RESET_CYCLES = 64
+  parameter int GLOBAL_RESET_CYCLES = 64,
+  parameter logic [31:0] JTAG_IDCODE = mbst_pkg::JTAG_IDCODE_DEFAULT
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -104,7 +105,16 @@ module mbst_top
   output logic o_fault_rec,
   output logic o_fault_unrec,
   output logic o_irq,
-  output logic o_global_rst_req
+  output logic o_global_rst_req,
+
+  // jtag
+  input logic i_tck,
+  input logic i_tms,
+  input logic i_tdi,
+  input logic i_trst_n,
+  input logic i_dbg_en,
+  output logic o_tdo,
+  output logic o_tdo_en
 );
 
   // configuration and status
@@ -219,6 +229,30 @@ module mbst_top
   logic repair_ready;
   logic [7:0] fuse_bad_count;
 
+  // debug access
+  logic dbg_valid;
+  dbg_request_t dbg_request;
+  logic dbg_ready;
+  dbg_response_t dbg_response;
+
+  mbst_jtag #(
+    .JTAG_IDCODE(JTAG_IDCODE)
+  ) u_jtag (
+    .i_tck(i_tck),
+    .i_tms(i_tms),
+    .i_tdi(i_tdi),
+    .i_trst_n(i_trst_n),
+    .o_tdo(o_tdo),
+    .o_tdo_en(o_tdo_en),
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_dbg_en(i_dbg_en),
+    .o_dbg_valid(dbg_valid),
+    .o_dbg_request(dbg_request),
+    .i_dbg_ready(dbg_ready),
+    .i_dbg_response(dbg_response)
+  );
+
   mbst_regs #(
     .ONLINE_EN(ONLINE_EN),
     .REPAIR_EN(REPAIR_EN),
@@ -236,6 +270,10 @@ module mbst_top
     .o_prdata(o_prdata),
     .o_pready(o_pready),
     .o_pslverr(o_pslverr),
+    .i_dbg_valid(dbg_valid),
+    .i_dbg_request(dbg_request),
+    .o_dbg_ready(dbg_ready),
+    .o_dbg_response(dbg_response),
     .o_config(config_r),
     .o_online_cmd(online_cmd),
     .o_fault_clear(fault_clear),
