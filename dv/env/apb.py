@@ -22,10 +22,11 @@ APB_OPTIONAL = {
     "pprot": "i_pprot",
     "pslverr": "o_pslverr",
 }
+POP_ATTEMPTS = 16
 
 
 class Transfer:
-    __slots__ = ("cycle", "address", "write", "data", "strobe", "error", "read_data")
+    __slots__ = ("cycle", "address", "write", "data", "strobe", "error", "read_data", "waits")
 
 
 class Apb:
@@ -92,7 +93,7 @@ class Apb:
             self.bench.error(f"APB transfer at {address:#x} not seen by the monitor")
             return None
         transfer = self.transfers[count]
-        if transfer.error != int(error):
+        if error is not None and transfer.error != int(error):
             kind = "write" if transfer.write else "read"
             self.bench.error(f"APB {kind} of {address:#x}: PSLVERR {transfer.error}, expected {int(error)}")
         return transfer
@@ -146,8 +147,11 @@ class Apb:
                     break
             if self.bench.core_in_reset:
                 continue
-            if waits != 1:
+            # a debug access taken first adds one wait state
+            allowed = (1, 2) if self.bench.debugger else (1,)
+            if waits not in allowed:
                 self.bench.error(f"APB transfer at {transfer.address:#x} took {waits} wait states, not 1")
+            transfer.waits = waits
             transfer.error = int(dut.o_pslverr.value)
             transfer.read_data = dut.o_prdata.value.to_unsigned()
             if transfer.error and not transfer.write and transfer.read_data:
@@ -212,16 +216,33 @@ class Apb:
     async def record_words(self):
         return [await self.read(rec.REG_RQ_DATA0 + 4 * i) for i in range(4)]
 
-    async def pop(self):
-        """Head record of the result queue, popped; None when the queue is empty."""
-        status = rec.RQ_STATUS_LAYOUT.unpack(await self.read(rec.REG_RQ_STATUS))
-        if status["empty"]:
-            assert status["level"] == 0, f"RQ_STATUS {status} is empty with a level"
-            return None
-        words = await self.record_words()
-        await self.write(rec.REG_RQ_POP, 1)
-        word = sum(value << (32 * i) for i, value in enumerate(words))
-        return rec.ResultRecord.unpack(word)
+    async def pop(self, shared=None):
+        """Head record of the result queue, popped; None when the queue is empty.
+
+        A refused pop means that another requester popped the head in between, so the words
+        are dropped and the head read again. Unless shared (by default, unless a debugger is
+        attached) nothing else pops, and a refusal is an error.
+        """
+        if shared is None:
+            shared = self.bench.debugger
+        for _ in range(POP_ATTEMPTS):
+            status = rec.RQ_STATUS_LAYOUT.unpack(await self.read(rec.REG_RQ_STATUS))
+            if status["empty"]:
+                assert status["level"] == 0, f"RQ_STATUS {status} is empty with a level"
+                return None
+            words = await self.record_words()
+            await self._gap()
+            count = len(self.transfers)
+            await self.raw_write(rec.REG_RQ_POP, rec.RQ_POP_LAYOUT.pack(sequence=status["sequence"]))
+            transfer = await self._completed(count, rec.REG_RQ_POP, None)
+            if transfer is None:
+                return None
+            if not transfer.error:
+                word = sum(value << (32 * i) for i, value in enumerate(words))
+                return rec.ResultRecord.unpack(word)
+            if not shared:
+                self.bench.error(f"pop of head record {status['sequence']} refused, level {status['level']}")
+        raise AssertionError(f"no pop of the result queue taken in {POP_ATTEMPTS} attempts")
 
     async def drain(self, limit=rec.RQ_DEPTH + 1):
         records = []

@@ -56,6 +56,10 @@ IDLE_INPUTS = (
     "i_fuse_prog_ready",
 )
 
+# debug port at rest: TCK stopped low, TMS high, TRST following the cold reset, access disabled
+JTAG_IDLE = {"i_tck": 0, "i_tms": 1, "i_tdi": 0, "i_dbg_en": 0}
+JTAG_RESET = "i_trst_n"
+
 RESETS = {
     "core": ("i_rst_n", "i_clk"),
     "ref": ("i_ref_rst_n", "i_ref_clk"),
@@ -107,14 +111,20 @@ class Bench:
     """Top-level testbench of mbst_top: clocks, resets, bus agents, partition and memory models,
     and the protocol checks that run in every cycle."""
 
-    def __init__(self, dut, seed=1, build=rec.DEFAULT_BUILD):
+    def __init__(self, dut, seed=1, build=rec.DEFAULT_BUILD, debugger=False):
         self.dut = dut
+        # With a debugger attached, the testbench sets the JTAG pins once at power-on and
+        # leaves them to the test's driver, and the APB checks allow debug accesses between.
+        self.debugger = debugger
+        self.jtag_pins = [name for name in (*JTAG_IDLE, JTAG_RESET) if hasattr(dut, name)]
         # Written before the first evaluation: a random clock of 1 at time 0 would be seen as
         # an edge, and the assertions would be checked against the random state before reset.
         for clock, reset in (("i_clk", "i_rst_n"), ("i_ref_clk", "i_ref_rst_n"),
                              ("i_osc_clk", "i_osc_rst_n"), ("i_pll_obs_clk", "i_pll_obs_rst_n")):
             getattr(dut, clock).value = Immediate(0)
             getattr(dut, reset).value = Immediate(0)
+        if hasattr(dut, JTAG_RESET):
+            getattr(dut, JTAG_RESET).value = Immediate(0)
         self.seed = seed
         self.rng = random.Random(seed)
         self.build = build
@@ -188,6 +198,8 @@ class Bench:
             getattr(dut, name).value = 0
         for name in IDLE_INPUTS:
             getattr(dut, name).value = 0
+        for name in self.jtag_pins:
+            getattr(dut, name).value = JTAG_IDLE.get(name, 0)
         dut.i_fuse_trim.value = fuse_trim
         await Timer(1, "ns")
 
@@ -217,6 +229,8 @@ class Bench:
             await RisingEdge(getattr(self.dut, clock))
             getattr(self.dut, reset).value = 1
         await RisingEdge(self.dut.i_clk)
+        if JTAG_RESET in self.jtag_pins:
+            getattr(self.dut, JTAG_RESET).value = 1
         self._set_core_reset(1)
 
     def _set_core_reset(self, value):

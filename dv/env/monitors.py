@@ -81,6 +81,8 @@ class PortMonitors:
         self.record_index = 0
         self.transfer_index = 0
         self.words = {}
+        self.sequence = 0
+        self.head_seen = False
         self.last_start = -1
         self.last_idle = -1
         self.released_at = None
@@ -132,6 +134,8 @@ class PortMonitors:
         self.record_index = 0
         self.last_idle = -1
         self.words = {}
+        self.sequence = 0
+        self.head_seen = False
         self.released_at = None
         self._clear_ports()
         self.transfer_index = len(self.bench.apb.transfers)
@@ -329,6 +333,8 @@ class PortMonitors:
             transfer = transfers[self.transfer_index]
             self.transfer_index += 1
             if transfer.error:
+                if transfer.write and transfer.address == rec.REG_RQ_POP:
+                    self._refused_pop(transfer)
                 continue
             if transfer.write:
                 self._write(transfer)
@@ -346,6 +352,11 @@ class PortMonitors:
             self.sessions.append(Session(1, target, entries, transfer.cycle))
             self.last_start = transfer.cycle
         elif transfer.address == rec.REG_RQ_POP:
+            number = rec.RQ_POP_LAYOUT.get(transfer.data, "sequence")
+            if number != self.sequence and not self.bench.debugger:
+                self.error(f"pop with number {number} taken, head sequence number {self.sequence}")
+            self.sequence = (number + 1) % rec.RQ_SEQ_MODULO
+            self.head_seen = False
             if len(self.words) == 4:
                 word = sum(value << (32 * i) for i, value in self.words.items())
                 self._take_record(rec.ResultRecord.unpack(word))
@@ -364,8 +375,21 @@ class PortMonitors:
                 self.last_idle = transfer.cycle
         elif address == rec.REG_RQ_STATUS:
             empty = rec.RQ_STATUS_LAYOUT.get(transfer.read_data, "empty")
+            sequence = rec.RQ_STATUS_LAYOUT.get(transfer.read_data, "sequence")
+            if self.bench.debugger:
+                self.sequence = sequence
+            elif sequence != self.sequence:
+                self.error(f"RQ_STATUS head sequence number {sequence}, expected {self.sequence}")
+            self.head_seen = not empty
             if empty and self.last_idle > self.last_start:
                 self._all_recorded()
+
+    def _refused_pop(self, transfer):
+        # the words read for this pop belong to a record that may be gone
+        number = rec.RQ_POP_LAYOUT.get(transfer.data, "sequence")
+        if self.head_seen and number == self.sequence and not self.bench.debugger:
+            self.error(f"pop with the head sequence number {number} refused while the queue holds records")
+        self.words = {}
 
     def _fits(self, session, record):
         return (record.online == session.online and record.entry in session.entries

@@ -267,7 +267,20 @@ async def queue_full_online_session(dut):
     problems = Problems()
     apb = bench.apb
     level = rec.RQ_STATUS_LAYOUT.unpack(await apb.read(rec.REG_RQ_STATUS))
-    problems.expect(level == {"level": 61, "empty": 0, "full": 0}, f"RQ_STATUS after the off-line session {level}")
+    problems.expect(level == {"level": 61, "empty": 0, "full": 0, "sequence": 0},
+                    f"RQ_STATUS after the off-line session {level}")
+
+    # tagged pop: a wrong number and a repeated number are refused and remove nothing
+    await apb.write(rec.REG_RQ_POP, 1, error=True)
+    head = await apb.record_words()
+    await apb.write(rec.REG_RQ_POP, 0xFFFFFF00, error=False)
+    await apb.write(rec.REG_RQ_POP, 0, error=True)
+    second = rec.ResultRecord.unpack(sum(value << (32 * i) for i, value in enumerate(await apb.record_words())))
+    level = rec.RQ_STATUS_LAYOUT.unpack(await apb.read(rec.REG_RQ_STATUS))
+    problems.expect(level == {"level": 60, "empty": 0, "full": 0, "sequence": 1},
+                    f"RQ_STATUS after one tagged pop and two refused {level}")
+    first = rec.ResultRecord.unpack(sum(value << (32 * i) for i, value in enumerate(head)))
+    problems.expect(first.entry != second.entry, f"record of entry {first.entry} still at the head after its pop")
 
     await apb.write(rec.REG_RQ_THRESHOLD, 63)
     await apb.write(rec.REG_FAULT_IRQ_EN, 1 << 30)
@@ -279,14 +292,15 @@ async def queue_full_online_session(dut):
         if status["full"]:
             break
         await bench.cycles(100)
-    problems.expect(status == {"level": 64, "empty": 0, "full": 1}, f"RQ_STATUS while the session waits {status}")
+    problems.expect(status == {"level": 64, "empty": 0, "full": 1, "sequence": 1},
+                    f"RQ_STATUS while the session waits {status}")
     problems.expect(bench.lines.level("o_irq") == 1, "queue alert interrupt low at a level above the threshold")
     reads = bench.memory.reads[6]
     await bench.cycles(2_000)
     problems.expect(bench.memory.reads[6] == reads, "an on-line test started with the queue full")
     problems.expect(await apb.session_state() == rec.SESSION_ONLINE, "the on-line session did not wait on the full queue")
 
-    records = []
+    records = [first]
     for _ in range(200):
         record = await apb.pop()
         if record is None:
