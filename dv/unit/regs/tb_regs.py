@@ -1,12 +1,12 @@
 import os
 import random
-from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from env import unit_bench
+from model import debug as dbg
 from model import records as rec
 
 # register map
@@ -69,229 +69,85 @@ NUM_GROUPS = rec.NUM_GROUPS
 NUM_ENGINES = rec.NUM_ENGINES
 
 # packed ports of the unit
-CONFIG = rec.CONFIG_LAYOUT
 CONFIG_W = rec.CONFIG_LAYOUT.width
-BOOT_STATUS_T = rec.BOOT_STATUS_PORT_LAYOUT
 BOOT_CONFIG_T = rec.BOOT_CONFIG_LAYOUT
-ONLINE_CMD_T = rec.ONLINE_CMD_LAYOUT
 
 
 def pack(layout, values):
     return layout.pack(**{name: value & ((1 << layout.fields[name][1]) - 1) for name, value in values.items()})
 
 
-def field(layout, word, name):
-    return layout.get(word, name)
+APB = "apb"
+DEBUG = "debug"
 
 
-def parity(value):
-    return bin(value).count("1") & 1
-
-
-class RegsModel:
-    """Register block as the interface specification describes it."""
+class RegsModel(dbg.Registers):
+    """The register block cycle by cycle: the access rules of the reference model, applied at
+    the cycle each access takes effect, and the arbitration of the shared access path."""
 
     def __init__(self, online_en, repair_en, osc_en):
-        self.online_en = online_en
-        self.repair_en = repair_en
-        self.osc_en = osc_en
-        # inputs driven by the testbench
-        self.fault_status = 0
-        self.inject_status = 0
-        self.session_event = 0
-        self.boot_status = 0
-        self.session_state = SESSION_RESET
-        self.session_target = 0
-        self.fuse_load_done = 0
-        self.fuse_bad_count = 0
-        self.trim_codes = 0
-        self.capture_table = rec.CAPTURE_TABLE_RESET
-        self.reset()
+        super().__init__(rec.Build(online_en=online_en, repair_en=repair_en, osc_en=osc_en))
+
+    @property
+    def online_en(self):
+        return self.build.online_en
+
+    @property
+    def repair_en(self):
+        return self.build.repair_en
+
+    @property
+    def osc_en(self):
+        return self.build.osc_en
 
     def reset(self):
-        self.locked = True
-        self.armed = False
-        self.config = {
-            "budget": 0xFFF, "quiesce_debounce": 0x10, "quiesce_timeout": 0x10,
-            "lock_timeout": 0x10, "clksel_timeout": 0x100, "reset_policy": 0,
-            "fault_class": unit_bench.fault_class_reset(), "fault_irq_enable": 0, "session_irq_enable": 0,
-            "queue_irq_enable": 0, "queue_threshold": 0, "fuse_program_enable": 0}
-        self.stored_parity = parity(self.config_word())
-        self.queue = deque()
+        super().reset()
         self.pulses = {}
         self.updates = {}
         self.cycle = 0
         self.mismatch_history = [False, False, False]
         self.alert_previous = False
-        self.key_faults = 0
         self.same_cycle_push_pop = 0
         self.last_record_push_pop = 0
+        # APB goes first after a cold reset
+        self.last_served = DEBUG
+        self.taken = {APB: 0, DEBUG: 0}
+        self.meetings = {APB: 0, DEBUG: 0}
 
-    def config_word(self):
-        return pack(CONFIG, self.config)
+    def logical(self):
+        """Register state seen by an access taken now, after every access taken before it.
+        The access answered in this cycle takes effect only at its end, so it is applied here."""
+        view = self.snapshot()
+        for kind, argument in self.updates.get(self.cycle, []):
+            view.apply(kind, argument)
+        return view
 
-    def mismatch(self):
-        return parity(self.config_word()) != self.stored_parity
-
-    def absent(self, address):
-        return ((address == SESSION_CTRL and not self.online_en)
-                or (address in (FUSE_CTRL, FUSE_STATUS) and not self.repair_en)
-                or (address == TRIM_STATUS and not self.osc_en))
-
-    def read_value(self, address):
-        config = self.config
-        if address not in MAPPED or address in WRITE_ONLY or self.absent(address):
-            return 0
-        if address == ID:
-            return ID_VALUE
-        if address == LOCK:
-            return int(self.locked)
-        if address == BOOT_STATUS:
-            status = self.boot_status
-            value = field(BOOT_STATUS_T, status, "done")
-            value |= field(BOOT_STATUS_T, status, "valid") << 1
-            value |= field(BOOT_STATUS_T, status, "fallback") << 2
-            value |= field(BOOT_STATUS_T, status, "bypass") << 3
-            value |= field(BOOT_STATUS_T, status, "cause") << 4
-            value |= field(BOOT_STATUS_T, status, "failed_record") << 8
-            value |= field(BOOT_STATUS_T, status, "entries") << 16
-            return value
-        if address == SESSION_STATUS:
-            return self.session_state | (self.session_target << 4)
-        if address == BUDGET:
-            return config["budget"]
-        if address == RESET_POLICY:
-            return config["reset_policy"]
-        if address == FAULT_STATUS:
-            return self.fault_status | (self.inject_status << 30)
-        if address == FAULT_CLASS0:
-            return config["fault_class"] & 0xFFFFFFFF
-        if address == FAULT_CLASS1:
-            return config["fault_class"] >> 32
-        if address == FAULT_IRQ_EN:
-            return (config["fault_irq_enable"] | (config["session_irq_enable"] << 29)
-                    | (config["queue_irq_enable"] << 30))
-        if address == EVENT_STATUS:
-            return self.session_event
-        if address == RQ_STATUS:
-            level = len(self.queue)
-            return level | (int(level == 0) << 8) | (int(level == RQ_DEPTH) << 9)
-        if address == RQ_THRESHOLD:
-            return config["queue_threshold"]
-        if address in RQ_DATA:
-            if not self.queue:
-                return 0
-            return (self.queue[0] >> (32 * RQ_DATA.index(address))) & 0xFFFFFFFF
-        if address == QUIESCE_CFG:
-            return config["quiesce_debounce"] | (config["quiesce_timeout"] << 16)
-        if address == CLOCK_CFG:
-            return config["lock_timeout"] | (config["clksel_timeout"] << 16)
-        if address == FUSE_CTRL:
-            return config["fuse_program_enable"]
-        if address == FUSE_STATUS:
-            return self.fuse_load_done | (self.fuse_bad_count << 8)
-        if address == TRIM_STATUS:
-            return self.trim_codes
-        if address == BUILD:
-            return (int(self.online_en) | (int(self.repair_en) << 1) | (int(self.osc_en) << 2)
-                    | (NUM_PARTITIONS << 8) | (NUM_GROUPS << 16) | (NUM_ENGINES << 24))
-        if address in CAPTURE_TABLE:
-            return rec.capture_table_registers(self.capture_table)[address]
-        raise AssertionError(f"no read rule for {address:#x}")
-
-    def write_error(self, address, data, strobe):
-        if address == KEY:
-            return False
-        if address not in MAPPED or address in READ_ONLY or self.absent(address):
-            return True
-        if strobe != 0xF:
-            return True
-        if self.locked and address != LOCK:
-            return True
-        if address in IDLE_ONLY and self.session_state != SESSION_IDLE:
-            return True
-        if address == SESSION_CTRL and data & (1 << 8):
-            target = data & 0x1F
-            if target > 16 or (target == 16 and not self.osc_en):
-                return True
-        if address == RQ_POP and not self.queue:
-            return True
-        return False
-
-    def access(self, address, write, data, strobe):
-        """Called in the first access cycle; returns the expected response."""
-        if not write:
-            if address not in MAPPED:
-                return True, 0
-            return False, self.read_value(address)
-
-        completion = self.cycle + 1
-        pulses = self.pulses.setdefault(completion, {})
-        updates = self.updates.setdefault(completion, [])
-
-        # key sequence
-        if address == KEY:
-            first = strobe == 0xF and data == KEY_FIRST
-            second = strobe == 0xF and data == KEY_SECOND
-            if self.armed and second:
-                updates.append(("unlock", None))
-                updates.append(("armed", False))
-            elif not self.armed and first:
-                updates.append(("armed", True))
-            else:
-                pulses["key_fault"] = 1
-                updates.append(("armed", False))
+    def choose(self, apb_waiting, debug_waiting):
+        """The requester taken in this cycle, None when neither waits."""
+        if apb_waiting and debug_waiting:
+            winner = APB if self.last_served == DEBUG else DEBUG
+            self.meetings[winner] += 1
+        elif apb_waiting or debug_waiting:
+            winner = APB if apb_waiting else DEBUG
         else:
-            if self.armed:
-                pulses["key_fault"] = 1
-            updates.append(("armed", False))
+            return None
+        self.last_served = winner
+        self.taken[winner] += 1
+        return winner
 
-        error = self.write_error(address, data, strobe)
-        if error or address == KEY:
-            return error, 0
-
-        if address == LOCK and data & 1:
-            updates.append(("lock", None))
-        elif address == SESSION_CTRL and data & (1 << 8):
-            pulses["online_cmd"] = pack(ONLINE_CMD_T, {"valid": 1, "target": data & 0x1F})
-        elif address == FAULT_STATUS:
-            pulses["fault_clear"] = data & ((1 << NUM_FAULT_SRC) - 1)
-            pulses["inject_clear"] = (data >> 30) & 3
-        elif address == FAULT_INJECT:
-            pulses["inject_set"] = data & 3
-        elif address == EVENT_STATUS:
-            pulses["event_clear"] = data & 1
-        elif address == RQ_POP:
-            updates.append(("pop", None))
-        elif address == PARITY_INJECT and data & 1:
-            updates.append(("flip", None))
-        elif address in CONFIG_REGS:
-            updates.append(("config", (address, data)))
-        return False, 0
-
-    def apply_config_write(self, address, data):
-        config = self.config
-        if address == BUDGET:
-            config["budget"] = data & 0xFFF
-        elif address == FAULT_CLASS0:
-            config["fault_class"] = (config["fault_class"] & ~0xFFFFFFFF) | data
-        elif address == FAULT_CLASS1:
-            config["fault_class"] = (config["fault_class"] & 0xFFFFFFFF) | ((data & 3) << 32)
-        elif address == FAULT_IRQ_EN:
-            config["fault_irq_enable"] = data & ((1 << NUM_FAULT_SRC) - 1)
-            config["session_irq_enable"] = (data >> 29) & 1
-            config["queue_irq_enable"] = (data >> 30) & 1
-        elif address == RQ_THRESHOLD:
-            config["queue_threshold"] = data & 0x7F
-        elif address == QUIESCE_CFG:
-            config["quiesce_debounce"] = data & 0xFFFF
-            config["quiesce_timeout"] = data >> 16
-        elif address == CLOCK_CFG:
-            config["lock_timeout"] = data & 0xFFFF
-            config["clksel_timeout"] = data >> 16
-        elif address == FUSE_CTRL:
-            config["fuse_program_enable"] = data & 1
-        self.stored_parity = parity(self.config_word())
+    def access(self, address, write, data, strobe=dbg.FULL_STROBE):
+        """Called in the cycle the access is taken; returns the expected (error, data) answer."""
+        view = self.logical()
+        if not write:
+            return view.read(address)
+        error, fault, operations, pulses = view.write_operations(address, data, strobe)
+        completion = self.cycle + 1
+        self.updates.setdefault(completion, []).extend(operations)
+        scheduled = self.pulses.setdefault(completion, {})
+        scheduled.update(pulses)
+        if fault:
+            scheduled["key_fault"] = 1
+        return error, 0
 
     def clock(self, push, record, boot_config):
         """End of the current cycle: apply its writes, push and boot load."""
@@ -299,19 +155,8 @@ class RegsModel:
         threshold_before = self.config["queue_threshold"]
         popped = False
         for kind, argument in self.updates.pop(self.cycle, []):
-            if kind == "armed":
-                self.armed = argument
-            elif kind == "unlock":
-                self.locked = False
-            elif kind == "lock":
-                self.locked = True
-            elif kind == "pop":
-                self.queue.popleft()
-                popped = True
-            elif kind == "flip":
-                self.stored_parity ^= 1
-            elif kind == "config":
-                self.apply_config_write(*argument)
+            self.apply(kind, argument)
+            popped |= kind == "pop"
         if push:
             assert len(self.queue) < RQ_DEPTH or popped
             if popped:
@@ -321,8 +166,8 @@ class RegsModel:
         if boot_config is not None:
             for name in ("budget", "quiesce_debounce", "quiesce_timeout", "lock_timeout",
                          "clksel_timeout", "reset_policy"):
-                self.config[name] = field(BOOT_CONFIG_T, boot_config, name)
-            self.stored_parity = parity(self.config_word())
+                self.config[name] = rec.BOOT_CONFIG_LAYOUT.get(boot_config, name)
+            self.stored_parity = dbg.parity(self.config_word())
         self.pulses.pop(self.cycle, None)
         self.mismatch_history = self.mismatch_history[1:] + [self.mismatch()]
         self.alert_previous = threshold_before != 0 and level_before >= threshold_before
@@ -350,6 +195,26 @@ class RegsModel:
         }
 
 
+class Request:
+    """One access of either requester; presented and taken are model cycles."""
+
+    __slots__ = ("port", "write", "address", "data", "strobe", "presented", "taken", "expected")
+
+    def __init__(self, port, write, address, data, strobe):
+        self.port = port
+        self.write = write
+        self.address = address
+        self.data = data
+        self.strobe = strobe
+        self.presented = None
+        self.taken = None
+        self.expected = None
+
+    def describe(self):
+        kind = "write" if self.write else "read"
+        return f"{self.port} {kind} {self.address:#05x} data {self.data:#x} strobe {self.strobe:#x}"
+
+
 class Bench:
     def __init__(self, dut):
         self.dut = dut
@@ -364,6 +229,10 @@ class Bench:
         self.parity_events = 0
         self.key_events = 0
         self.checked_cycles = 0
+        self.reset_sampled = True
+        self.waiting = {APB: None, DEBUG: None}
+        self.answers = {}
+        self.debug_busy = False
 
     # setup
     def drive_idle_inputs(self):
@@ -371,7 +240,7 @@ class Bench:
                      "i_pprot", "i_fault_status", "i_inject_status", "i_session_event",
                      "i_boot_status", "i_boot_config_valid", "i_boot_config", "i_session_state",
                      "i_session_target", "i_push_valid", "i_push_record", "i_fuse_load_done",
-                     "i_fuse_bad_count", "i_trim_codes"):
+                     "i_fuse_bad_count", "i_trim_codes", "i_dbg_valid", "i_dbg_request"):
             getattr(self.dut, name).value = 0
         # the boot unit holds the reset table until a capture table record is loaded
         self.set_capture_table(rec.CAPTURE_TABLE_RESET)
@@ -386,18 +255,25 @@ class Bench:
         for _ in range(3):
             await FallingEdge(dut.i_clk)
             assert int(dut.o_pready.value) == 0
-        cocotb.start_soon(self.monitor())
+            assert int(dut.o_dbg_ready.value) == 0
+        self.start_checks()
         cocotb.start_soon(self.pusher())
         dut.i_rst_n.value = 1
         await FallingEdge(dut.i_clk)
+
+    def start_checks(self):
+        cocotb.start_soon(self.monitor())
+        cocotb.start_soon(self.arbiter())
 
     async def monitor(self):
         dut = self.dut
         model = self.model
         while True:
             await RisingEdge(dut.i_clk)
-            if not int(dut.i_rst_n.value):
+            self.reset_sampled = not int(dut.i_rst_n.value)
+            if self.reset_sampled:
                 model.reset()
+                self.answers = {}
                 continue
             push = int(dut.i_push_valid.value)
             record = int(dut.i_push_record.value)
@@ -411,6 +287,54 @@ class Bench:
             self.parity_events += (events >> FAULT_PARITY) & 1
             self.key_events += (events >> FAULT_KEY_SEQUENCE) & 1
             self.checked_cycles += 1
+
+    # The requests of a cycle are all driven at its falling edge, so the access path is
+    # modelled after them, in the read-only phase of that edge.
+    async def arbiter(self):
+        dut = self.dut
+        model = self.model
+        while True:
+            await FallingEdge(dut.i_clk)
+            await ReadOnly()
+            self.check_answers()
+            if not int(dut.i_rst_n.value):
+                continue
+            apb = self.waiting[APB]
+            debug = self.waiting[DEBUG]
+            if apb is not None:
+                assert int(dut.i_psel.value) and int(dut.i_penable.value), "APB request without an access phase"
+            if debug is not None:
+                assert int(dut.i_dbg_valid.value), "debug request without i_dbg_valid"
+            winner = model.choose(apb is not None, debug is not None)
+            if winner is None:
+                continue
+            request = self.waiting[winner]
+            self.waiting[winner] = None
+            request.taken = model.cycle
+            request.expected = model.access(request.address, request.write, request.data, request.strobe)
+            self.answers[model.cycle + 1] = request
+
+    def check_answers(self):
+        dut = self.dut
+        cycle = self.model.cycle
+        request = None if self.reset_sampled else self.answers.pop(cycle, None)
+        ready = {APB: int(dut.o_pready.value), DEBUG: int(dut.o_dbg_ready.value)}
+        for port in (APB, DEBUG):
+            due = request is not None and request.port == port
+            assert ready[port] == int(due), (
+                f"cycle {cycle}: {port} ready {ready[port]}, expected {int(due)}"
+                + (f" for {request.describe()}" if due else ""))
+        if request is None:
+            return
+        if request.port == APB:
+            answer = int(dut.o_pslverr.value), int(dut.o_prdata.value)
+        else:
+            answer = dbg.unpack_response(int(dut.o_dbg_response.value))
+        error, data = request.expected
+        assert answer[0] == int(error), f"{request.describe()}: error {answer[0]}, expected {int(error)}"
+        if not request.write or request.port == DEBUG:
+            # a debug write answers with data 0, as DBG_ACCESS captures it
+            assert answer[1] == data, f"{request.describe()}: data {answer[1]:#010x}, expected {data:#010x}"
 
     async def pusher(self):
         dut = self.dut
@@ -436,29 +360,30 @@ class Bench:
         dut.i_pwdata.value = data if write else random.getrandbits(32)
         dut.i_pstrb.value = strobe if write else 0
         dut.i_pprot.value = random.getrandbits(3)
-        assert int(dut.o_pready.value) == 0, "o_pready high in the setup phase"
 
         await FallingEdge(dut.i_clk)
         dut.i_penable.value = 1
-        assert int(dut.o_pready.value) == 0, "o_pready high in the first access cycle"
-        expected_error, expected_data = self.model.access(address, write, data, strobe)
+        request = Request(APB, write, address, data, strobe)
+        request.presented = self.model.cycle
+        self.waiting[APB] = request
         if write and address == RQ_POP:
             if self.push_on_completion:
                 self.forced_pushes.add(self.model.cycle + 1)
             if self.push_before_completion:
                 self.forced_pushes.add(self.model.cycle)
 
-        await FallingEdge(dut.i_clk)
-        assert int(dut.o_pready.value) == 1, "o_pready low in the second access cycle"
+        waits = 0
+        while True:
+            await FallingEdge(dut.i_clk)
+            if int(dut.o_pready.value):
+                break
+            waits += 1
+            assert waits < 2, f"{request.describe()}: more than two wait states"
+        waits += 1
+        assert request.taken is not None and waits == request.taken - request.presented + 1, (
+            f"{request.describe()}: {waits} wait states, taken {request.taken} presented {request.presented}")
         error = int(dut.o_pslverr.value)
         read_data = int(dut.o_prdata.value)
-        kind = "write" if write else "read"
-        assert error == int(expected_error), (
-            f"{kind} {address:#05x} data {data:#x} strobe {strobe:#x}: pslverr {error}, "
-            f"expected {int(expected_error)}")
-        if not write:
-            assert read_data == expected_data, (
-                f"read {address:#05x}: {read_data:#010x}, expected {expected_data:#010x}")
         cocotb.start_soon(self.release(generation))
         return error, read_data
 
@@ -484,9 +409,59 @@ class Bench:
         assert await self.write(KEY, KEY_SECOND) == 0
         assert not self.model.locked
 
+    async def pop(self):
+        """Pop as firmware does: the head sequence number read from RQ_STATUS, written back."""
+        status, _ = await self.read(RQ_STATUS)
+        return await self.write(RQ_POP, rec.RQ_STATUS_LAYOUT.get(status, "sequence"))
+
     async def cycles(self, count):
         for _ in range(count):
             await FallingEdge(self.dut.i_clk)
+
+    # debug requester, with the bridge's handshake: the request is held until the cycle of
+    # o_dbg_ready and dropped in the next one
+    async def present_debug(self, write, address, data=0):
+        """Raise a debug request at the next falling edge; returns it."""
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        assert not self.debug_busy, "second debug request before the first was answered"
+        self.debug_busy = True
+        dut.i_dbg_valid.value = 1
+        dut.i_dbg_request.value = dbg.pack_request(write, address, data if write else random.getrandbits(32))
+        request = Request(DEBUG, write, address, data if write else 0, 0xF)
+        request.presented = self.model.cycle
+        self.waiting[DEBUG] = request
+        return request
+
+    async def finish_debug(self, request, limit=2):
+        """Wait for the answer to a presented request, then drop it; returns (error, data)."""
+        dut = self.dut
+        waited = 0
+        while True:
+            await FallingEdge(dut.i_clk)
+            if int(dut.o_dbg_ready.value):
+                break
+            waited += 1
+            assert waited < limit, f"{request.describe()}: no answer within {limit} cycles"
+        answer = dbg.unpack_response(int(dut.o_dbg_response.value))
+        assert request.taken is not None and request.taken + 1 == self.model.cycle
+        await FallingEdge(dut.i_clk)
+        dut.i_dbg_valid.value = 0
+        dut.i_dbg_request.value = random.getrandbits(dbg.REQUEST_LAYOUT.width)
+        self.debug_busy = False
+        return int(answer[0]), answer[1]
+
+    async def debug(self, write, address, data=0):
+        request = await self.present_debug(write, address, data)
+        return await self.finish_debug(request)
+
+    async def debug_write(self, address, data):
+        error, _ = await self.debug(True, address, data)
+        return error
+
+    async def debug_read(self, address):
+        error, data = await self.debug(False, address)
+        return data, error
 
     # testbench inputs, applied with the model's copy
     def set_session(self, state, target=0):
@@ -558,7 +533,7 @@ async def access_right_after_reset(dut):
     read = cocotb.start_soon(bench.read(ID))
     await FallingEdge(dut.i_clk)
     dut.i_rst_n.value = 1
-    cocotb.start_soon(bench.monitor())
+    bench.start_checks()
     data, error = await read
     assert (data, error) == (ID_VALUE, 0)
 
@@ -760,6 +735,11 @@ async def fault_and_event_clears(dut):
         await bench.read(FAULT_CLASS1)
 
 
+def head_number(bench, upper=0):
+    """RQ_POP data naming the model's head record, with bits above the number that must be ignored."""
+    return bench.model.logical().sequence | upper << rec.RQ_SEQ_W
+
+
 @cocotb.test()
 async def result_queue(dut):
     bench = await new_bench(dut)
@@ -788,21 +768,21 @@ async def result_queue(dut):
         await bench.read(random.choice(RQ_DATA))
         if model.queue:
             bench.push_on_completion = step % 3 == 0
-            await bench.write(RQ_POP, random.getrandbits(32))
+            assert await bench.write(RQ_POP, head_number(bench, random.getrandbits(24))) == 0
             bench.push_on_completion = False
     assert model.same_cycle_push_pop >= 50, model.same_cycle_push_pop
 
     # every cycle a push while popping
     bench.push_rate = 1.0
     for _ in range(20):
-        await bench.write(RQ_POP, 0)
+        await bench.write(RQ_POP, head_number(bench))
     bench.push_rate = 0.0
     while model.queue:
         await bench.read(RQ_DATA[0])
-        await bench.write(RQ_POP, 0)
+        await bench.pop()
     data, _ = await bench.read(RQ_STATUS)
-    assert data == 0x100
-    assert await bench.write(RQ_POP, 0) == 1
+    assert data == 0x100 | model.sequence << rec.RQ_SEQ_LSB
+    assert await bench.write(RQ_POP, head_number(bench)) == 1
 
     # pops of the last record meeting a push
     await bench.write(RQ_THRESHOLD, 1)
@@ -812,11 +792,11 @@ async def result_queue(dut):
         await bench.cycles(2)
         assert len(model.queue) == 1
         for _ in range(5):
-            await bench.write(RQ_POP, 0)
+            await bench.write(RQ_POP, head_number(bench))
             for address in RQ_DATA:
                 await bench.read(address)
         bench.push_on_completion = False
-        await bench.write(RQ_POP, 0)
+        await bench.write(RQ_POP, head_number(bench))
         assert not model.queue
         bench.push_on_completion = True
     bench.push_on_completion = False
@@ -829,11 +809,11 @@ async def result_queue(dut):
         await bench.cycles(level + 2)
         assert len(model.queue) == level
         for _ in range(6):
-            await bench.write(RQ_POP, 0)
+            await bench.write(RQ_POP, head_number(bench))
             await bench.read(random.choice(RQ_DATA))
         bench.push_before_completion = False
         while model.queue:
-            await bench.write(RQ_POP, 0)
+            await bench.write(RQ_POP, head_number(bench))
         bench.push_before_completion = True
     bench.push_before_completion = False
 
@@ -841,7 +821,7 @@ async def result_queue(dut):
     bench.push_rate = 0.1
     for _ in range(100):
         if model.queue:
-            await bench.write(RQ_POP, 0)
+            await bench.write(RQ_POP, head_number(bench))
         await bench.read(RQ_DATA[random.randrange(4)])
     bench.push_rate = 0.0
 
@@ -918,9 +898,372 @@ async def random_traffic(dut):
             address = random.choice(addresses)
             if address == SESSION_CTRL:
                 data = random.getrandbits(1) << 8 | random.getrandbits(5)
+            elif address == RQ_POP and random.random() < 0.7:
+                data = head_number(bench, random.getrandbits(24))
             else:
                 data = random.getrandbits(32)
             strobe = 0xF if random.random() < 0.85 else random.getrandbits(4)
             await bench.access(address, True, data, strobe)
     assert bench.checked_cycles > 4000
     assert bench.key_events > 0 and bench.parity_events > 0
+
+
+# tagged pop and the debug port
+async def fill(bench, count):
+    """Push count records, one a cycle, and wait until they are in."""
+    model = bench.model
+    target = len(model.queue) + count
+    bench.forced_pushes.update(model.cycle + 1 + step for step in range(count))
+    await bench.cycles(count + 2)
+    assert len(model.queue) == target
+
+
+def records_of(model):
+    return list(model.queue)
+
+
+@cocotb.test()
+async def tagged_pop(dut):
+    bench = await new_bench(dut)
+    model = bench.model
+    await bench.unlock()
+    await fill(bench, 3)
+    queued = records_of(model)
+
+    # a wrong number, then the right one twice: the repeat is refused and nothing is lost
+    assert await bench.write(RQ_POP, 1) == 1
+    assert await bench.write(RQ_POP, 0xABCDEF00) == 0
+    assert await bench.write(RQ_POP, 0) == 1
+    assert records_of(model) == queued[1:]
+    data, _ = await bench.read(RQ_STATUS)
+    assert rec.RQ_STATUS_LAYOUT.unpack(data) == {"level": 2, "empty": 0, "full": 0, "sequence": 1}
+    for index, address in enumerate(RQ_DATA):
+        assert (await bench.read(address))[0] == (queued[1] >> (32 * index)) & 0xFFFFFFFF
+
+    # the same from the debug port, and a retried pop from each port in turn
+    assert await bench.debug_write(RQ_POP, 0) == 1
+    assert await bench.debug_write(RQ_POP, 1) == 0
+    assert await bench.write(RQ_POP, 1) == 1
+    assert await bench.debug_write(RQ_POP, 1) == 1
+    assert records_of(model) == queued[2:]
+    data, error = await bench.debug_read(RQ_STATUS)
+    assert error == 0 and rec.RQ_STATUS_LAYOUT.get(data, "sequence") == 2
+
+    # an empty queue refuses its own head number
+    assert await bench.write(RQ_POP, 2) == 0
+    assert await bench.write(RQ_POP, 2) == 1
+    assert await bench.debug_write(RQ_POP, 3) == 1
+    assert not model.queue and model.sequence == 3
+
+    # locked, even the head number is refused
+    await fill(bench, 1)
+    await bench.write(LOCK, 1)
+    assert await bench.write(RQ_POP, 3) == 1
+    assert await bench.debug_write(RQ_POP, 3) == 1
+    assert len(model.queue) == 1
+
+
+@cocotb.test()
+async def sequence_wrap(dut):
+    bench = await new_bench(dut)
+    model = bench.model
+    await bench.unlock()
+    for number in range(300):
+        await fill(bench, 1)
+        if number % 2:
+            data, _ = await bench.debug_read(RQ_STATUS)
+        else:
+            data, _ = await bench.read(RQ_STATUS)
+        sequence = rec.RQ_STATUS_LAYOUT.get(data, "sequence")
+        assert sequence == number % 256
+        assert await bench.write(RQ_POP, (sequence - 1) % 256) == 1
+        if number % 3:
+            assert await bench.debug_write(RQ_POP, sequence) == 0
+        else:
+            assert await bench.write(RQ_POP, sequence) == 0
+        assert await bench.debug_write(RQ_POP, sequence) == 1
+    assert model.popped == 300
+    data, _ = await bench.read(RQ_STATUS)
+    assert data == 0x100 | (300 % 256) << rec.RQ_SEQ_LSB
+
+    # a cold reset starts the count again
+    await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 0
+    await bench.cycles(3)
+    dut.i_rst_n.value = 1
+    data, _ = await bench.read(RQ_STATUS)
+    assert data == 0x100
+
+
+def write_value(bench, address):
+    if address == SESSION_CTRL:
+        return 1 << 8 | random.choice([3, 16, 17, random.getrandbits(5)])
+    if address == RQ_POP:
+        return head_number(bench, random.getrandbits(24)) if random.random() < 0.7 else random.getrandbits(32)
+    return random.getrandbits(32)
+
+
+@cocotb.test()
+async def debug_register_classes(dut):
+    bench = await new_bench(dut)
+    model = bench.model
+    bench.set_status(fault_status=random.getrandbits(NUM_FAULT_SRC), boot_status=random.getrandbits(23),
+                     trim_codes=random.getrandbits(16), fuse_bad_count=7, fuse_load_done=1)
+    unmapped = [0x078, 0x0FC, 0xFFC, 0x002, 0x015, 0x803]
+    refused = 0
+    for locked in (True, False):
+        if not locked:
+            await bench.unlock()
+        for state in (SESSION_IDLE, SESSION_ONLINE, SESSION_BOOT):
+            bench.set_session(state, random.getrandbits(5))
+            await fill(bench, 2)
+            for address in sorted(MAPPED - {KEY, LOCK}) + unmapped:
+                data, error = await bench.debug_read(address)
+                assert error == int(address not in MAPPED)
+                value = write_value(bench, address)
+                if await bench.debug_write(address, value):
+                    refused += 1
+                    # APB is refused in the same way, and a refused write changed nothing
+                    assert await bench.write(address, value) == 1
+                    assert await bench.debug_read(address) == (data, error)
+            assert model.locked == locked
+    assert refused > 40
+
+    # LOCK and KEY from the debug port
+    assert await bench.debug_write(LOCK, 0) == 0
+    assert (await bench.debug_read(LOCK))[0] == 0
+    assert await bench.debug_write(LOCK, 1) == 0
+    assert (await bench.debug_read(LOCK)) == (1, 0)
+    assert await bench.debug_write(KEY, random.getrandbits(32)) == 0
+    assert (await bench.debug_read(KEY)) == (0, 0)
+    assert await bench.debug_write(KEY, KEY_FIRST) == 0
+    assert await bench.debug_write(KEY, KEY_SECOND) == 0
+    assert not model.locked
+
+
+@cocotb.test()
+async def keys_from_both_ports(dut):
+    bench = await new_bench(dut)
+    model = bench.model
+    bench.set_session(SESSION_IDLE)
+
+    # first key from APB, second from the debug port
+    assert await bench.write(KEY, KEY_FIRST) == 0
+    assert await bench.debug_write(KEY, KEY_SECOND) == 0
+    await bench.cycles(2)
+    assert not model.locked and bench.key_events == 0
+    assert (await bench.debug_read(LOCK)) == (0, 0)
+    await bench.write(LOCK, 1)
+
+    # and the other way round, with reads from both between
+    assert await bench.debug_write(KEY, KEY_FIRST) == 0
+    await bench.read(ID)
+    await bench.debug_read(BUDGET)
+    assert await bench.write(KEY, KEY_SECOND) == 0
+    await bench.cycles(2)
+    assert not model.locked and bench.key_events == 0
+    await bench.debug_write(LOCK, 1)
+
+    # a debug write between the keys breaks the sequence, raises the fault and is refused
+    assert await bench.write(KEY, KEY_FIRST) == 0
+    assert await bench.debug_write(BUDGET, 0x123) == 1
+    assert await bench.write(KEY, KEY_SECOND) == 0
+    await bench.cycles(2)
+    assert model.locked and bench.key_events == 2
+    assert (await bench.debug_read(BUDGET)) == (0xFFF, 0)
+
+    # so does an APB write between two debug keys, and a refused debug write to a read-only register
+    assert await bench.debug_write(KEY, KEY_FIRST) == 0
+    assert await bench.write(RQ_THRESHOLD, 3) == 1
+    assert await bench.debug_write(KEY, KEY_SECOND) == 0
+    assert await bench.write(KEY, KEY_FIRST) == 0
+    assert await bench.debug_write(ID, 0) == 1
+    assert await bench.write(KEY, KEY_SECOND) == 0
+    await bench.cycles(2)
+    assert model.locked and bench.key_events == 4
+
+    # while unlocked the fault is raised and the write is taken
+    await bench.unlock()
+    assert await bench.write(KEY, KEY_FIRST) == 0
+    assert await bench.debug_write(BUDGET, 0x123) == 0
+    await bench.cycles(2)
+    assert not model.locked and bench.key_events == 5
+    assert (await bench.read(BUDGET)) == (0x123, 0)
+
+
+async def meet(bench, apb, debug, offset=1):
+    """An APB access and a debug request started together, the debug request presented
+    offset cycles after the APB setup phase (1 puts both in the same cycle). Returns both
+    answers and the requester the model takes first."""
+    meetings = dict(bench.model.meetings)
+
+    async def later():
+        await bench.cycles(offset)
+        return await bench.debug(*debug)
+
+    apb_task = cocotb.start_soon(bench.access(*apb))
+    debug_task = cocotb.start_soon(later())
+    apb_answer = await apb_task
+    debug_answer = await debug_task
+    await bench.cycles(1)
+    winner = next((port for port in (APB, DEBUG) if bench.model.meetings[port] != meetings[port]), None)
+    return apb_answer, debug_answer, winner
+
+
+@cocotb.test()
+async def requests_meeting(dut):
+    bench = await new_bench(dut)
+    model = bench.model
+    bench.set_session(SESSION_IDLE)
+
+    # APB goes first after reset, then whoever was not served last
+    _, _, winner = await meet(bench, (ID, False), (False, LOCK))
+    assert winner == APB
+    _, _, winner = await meet(bench, (ID, False), (False, LOCK))
+    assert winner == APB
+    await bench.read(ID)
+    _, _, winner = await meet(bench, (ID, False), (False, LOCK))
+    assert winner == DEBUG
+
+    # one cycle apart either way they do not meet
+    for offset in (0, 2, 3):
+        _, _, winner = await meet(bench, (ID, False), (False, LOCK), offset)
+        assert winner is None
+
+    # the order decides the key sequence
+    await bench.debug_read(ID)
+    _, _, winner = await meet(bench, (KEY, True, KEY_FIRST), (True, KEY, KEY_SECOND))
+    assert winner == APB and not model.locked
+    await bench.write(LOCK, 1)
+    _, _, winner = await meet(bench, (KEY, True, KEY_FIRST), (True, KEY, KEY_SECOND))
+    assert winner == DEBUG and model.locked and model.armed
+    assert await bench.debug_write(KEY, KEY_SECOND) == 0
+    assert not model.locked
+
+    # and the queue sequence number: two pops of the same record, one refused
+    await fill(bench, 4)
+    for _ in range(3):
+        number = head_number(bench)
+        level = len(model.queue)
+        (apb_error, _), (debug_error, _), winner = await meet(bench, (RQ_POP, True, number), (True, RQ_POP, number))
+        assert winner is not None and sorted((apb_error, debug_error)) == [0, 1]
+        assert (apb_error == 0) == (winner == APB) and len(model.queue) == level - 1
+
+    # an access taken right after a write or a pop sees it
+    await fill(bench, 2)
+    await bench.read(ID)
+    _, (_, data), winner = await meet(bench, (BUDGET, True, 0x0AA), (False, BUDGET))
+    assert winner == DEBUG and data == 0xFFF
+    (_, data), _, winner = await meet(bench, (BUDGET, False), (True, BUDGET, 0x055))
+    assert winner == DEBUG and data == 0x055
+    await bench.debug_read(ID)
+    _, (_, data), winner = await meet(bench, (BUDGET, True, 0x0AA), (False, BUDGET))
+    assert winner == APB and data == 0x0AA
+    await bench.read(ID)
+    _, (_, data), winner = await meet(bench, (RQ_POP, True, head_number(bench)), (False, RQ_STATUS))
+    assert winner == DEBUG and rec.RQ_STATUS_LAYOUT.get(data, "sequence") == model.sequence - 1
+    await bench.debug_read(ID)
+    _, (_, data), winner = await meet(bench, (RQ_POP, True, head_number(bench)), (False, RQ_STATUS))
+    assert winner == APB and rec.RQ_STATUS_LAYOUT.get(data, "sequence") == model.sequence
+    assert model.meetings[APB] >= 3 and model.meetings[DEBUG] >= 3, model.meetings
+
+
+async def apb_stream(bench, steps, gaps, addresses):
+    for _ in range(steps):
+        address = random.choice(addresses)
+        if random.random() < 0.5:
+            await bench.access(address, False)
+        else:
+            strobe = 0xF if random.random() < 0.9 else random.getrandbits(4)
+            await bench.access(address, True, write_value(bench, address), strobe)
+        await bench.cycles(random.choice(gaps))
+
+
+async def debug_stream(bench, steps, gaps, addresses):
+    for _ in range(steps):
+        address = random.choice(addresses)
+        if random.random() < 0.5:
+            await bench.debug(False, address)
+        else:
+            await bench.debug(True, address, write_value(bench, address))
+        await bench.cycles(random.choice(gaps))
+
+
+@cocotb.test()
+async def starvation_bound(dut):
+    # both requesters as fast as their handshakes allow: every APB access has at most two
+    # wait states and every debug request is answered at most two cycles after it is presented
+    bench = await new_bench(dut)
+    model = bench.model
+    bench.set_session(SESSION_IDLE)
+    await bench.unlock()
+    bench.push_rate = 0.2
+    addresses = [ID, BUDGET, RQ_STATUS, RQ_DATA[0], RQ_POP, FAULT_IRQ_EN, RQ_THRESHOLD, LOCK]
+    for gaps in ([0], [0, 0, 1], [0, 1, 2]):
+        await bench.cycles(random.randrange(3))
+        apb = cocotb.start_soon(apb_stream(bench, 150, gaps, [a for a in addresses if a != LOCK]))
+        debug = cocotb.start_soon(debug_stream(bench, 150, [0], [a for a in addresses if a != LOCK]))
+        await apb
+        await debug
+    bench.push_rate = 0.0
+    assert model.meetings[APB] > 30 and model.meetings[DEBUG] > 30, model.meetings
+
+
+@cocotb.test()
+async def core_reset_with_debug_waiting(dut):
+    bench = await new_bench(dut)
+    model = bench.model
+    await bench.unlock()
+    await fill(bench, 2)
+
+    # a request raised with the reset gets no answer while the reset lasts
+    request = await bench.present_debug(True, KEY, KEY_FIRST)
+    dut.i_rst_n.value = 0
+    await bench.cycles(6)
+    assert model.locked and not model.queue
+
+    # still raised when the reset ends, it is taken as a new request
+    dut.i_rst_n.value = 1
+    assert await bench.finish_debug(request) == (0, 0)
+    assert model.armed and model.locked
+    assert await bench.write(KEY, KEY_SECOND) == 0
+    assert not model.locked
+
+    # dropped with the end of the reset, it is never answered
+    request = await bench.present_debug(False, LOCK)
+    dut.i_rst_n.value = 0
+    await bench.cycles(4)
+    dut.i_rst_n.value = 1
+    dut.i_dbg_valid.value = 0
+    bench.waiting[DEBUG] = None
+    bench.debug_busy = False
+    await bench.cycles(6)
+    assert request.taken is None
+
+    # the reset gives APB the first turn again, although APB was served last before it
+    _, _, winner = await meet(bench, (ID, False), (False, LOCK))
+    assert winner == APB
+
+
+@cocotb.test()
+async def random_traffic_with_debug(dut):
+    bench = await new_bench(dut)
+    model = bench.model
+    addresses = sorted(MAPPED - {LOCK}) + [0x078, 0xFFC, 0x016]
+    for step in range(12):
+        bench.set_session(random.choice([SESSION_IDLE, SESSION_IDLE, SESSION_ONLINE, SESSION_BOOT]),
+                          random.getrandbits(5))
+        bench.set_status(fault_status=random.getrandbits(NUM_FAULT_SRC), trim_codes=random.getrandbits(16))
+        bench.push_rate = random.choice([0.02, 0.05, 0.3])
+        if step % 4 == 3:
+            await bench.write(LOCK, 1)
+        elif step % 4 == 0:
+            await bench.debug_write(KEY, KEY_FIRST)
+            await bench.write(KEY, KEY_SECOND)
+        apb = cocotb.start_soon(apb_stream(bench, 80, [0, 1, 2, 5], addresses))
+        debug = cocotb.start_soon(debug_stream(bench, 80, [0, 0, 1, 3, 7], addresses))
+        await apb
+        await debug
+    bench.push_rate = 0.0
+    assert model.meetings[APB] > 10 and model.meetings[DEBUG] > 10, model.meetings
+    assert model.popped > 20 and bench.key_events > 0
