@@ -14,7 +14,7 @@ organized.
 Units
 -----
 
-``mbst_top`` instantiates the eleven units and contains no logic of its
+``mbst_top`` instantiates the twelve units and contains no logic of its
 own. Each unit is one folder of ``rtl/``, and the per-partition and
 per-engine copies are generate loops inside their unit.
 
@@ -24,8 +24,9 @@ per-engine copies are generate loops inside their unit.
    * - Unit
      - Contents
    * - ``mbst_regs``
-     - APB4 completer, key and lock, configuration registers with parity,
-       status views, the 64-entry result queue
+     - APB4 completer and debug port on one access path, key and lock,
+       configuration registers with parity, status views, the 64-entry
+       result queue with its head sequence number
    * - ``mbst_boot``
      - AXI4 read manager, CRC-32 per beat, header and record checks, table
        writes, built-in fallback schedule
@@ -55,11 +56,15 @@ per-engine copies are generate loops inside their unit.
    * - ``mbst_osc``
      - oscillator and PLL counters in their own domains, windows in the
        reference domain, trim and trace
+   * - ``mbst_jtag``
+     - TAP controller, instruction and data registers, the TDO stage, and
+       both halves of the debug bridge
 
 Shared types (test descriptor, slot start and completion, result record,
 flash layouts, repair words, fault sources, register addresses) are in
 ``mbst_pkg``. RAMs and synchronizers sit behind the wrappers in
-``rtl/common``: ``mbst_ram_1p``, ``mbst_ram_1r1w`` and ``mbst_sync``.
+``rtl/common``: ``mbst_ram_1p``, ``mbst_ram_1r1w``, ``mbst_sync`` and
+``mbst_reset_sync``.
 
 Slots
 -----
@@ -202,6 +207,38 @@ Clock domains
      - ``mbst_sync``
    * - core and ref commands and results
      - four-phase request and acknowledge, data held stable
+   * - debug accesses between tck and core
+     - four-phase request and acknowledge, payloads without reset held
+       stable, bridge control released by ``mbst_reset_sync``
+
+Debug access
+------------
+
+``mbst_jtag`` is one TAP on the chip's JTAG chain. It adds no test function,
+because every debugger action is a register access that goes through the
+same path, key and lock as firmware. The TAP controller, the instruction
+register and the data registers run on TCK. The TDO stage is clocked on the
+falling edge. The TAP state and the instruction register take
+``i_trst_n`` without a synchronizer, so the TAP moves at the first edge
+after the release, and the bridge control of the tck side is released
+through ``mbst_reset_sync`` and also held while the TAP is in
+Test-Logic-Reset.
+
+An Update-DR of DBG_ACCESS loads the request payload and raises the request
+in the same edge. The core half samples the payload only after its
+synchronizer shows the request, performs the access on the debug port of
+``mbst_regs``, loads the answer and raises the acknowledge. Neither payload
+has a reset, so a reset of one side never changes bits that the other side
+may still be sampling. A pending flag and a sticky busy flag on the tck side
+keep a fast debugger from reading an earlier result as the answer to a later
+access, and after a core reset the core half answers a request that is
+already high with the reset status instead of performing it again.
+
+``mbst_regs`` takes at most one access a cycle from APB and the debug port,
+and gives the next one to the requester that was not served last. Because
+the result queue is read by several accesses and popped by another, it keeps
+a head sequence number, and a pop names the record it removes, so two
+consumers never pair the header of one record with the detail of the next.
 
 RAMs
 ----

@@ -1146,6 +1146,7 @@ selected register one bit towards bit 0 with TDI entering its top bit.
 edge in Shift-IR or Shift-DR, ``o_tdo_en`` rises and ``o_tdo`` takes bit 0 of
 the selected register. At the falling edge in any other state both fall to
 0, so they stay high into the state that follows the shift by half a cycle.
+While ``i_trst_n`` is low both are 0.
 
 .. list-table::
    :header-rows: 1
@@ -1279,10 +1280,11 @@ Pending and busy:
 
 Between the Update-DR that starts an access and the Capture-DR that reads
 its result, an access needs 4 rising edges of TCK in Run-Test/Idle at 50
-MHz. The core side raises the acknowledge at most 8 core cycles, one TCK
-period, after the request rises: up to 3 for the request synchronizer, one
-for the request register, one more when an APB access is taken first, one
-for the register answer and one for the acknowledge register. The
+MHz. The core side raises the acknowledge at most 7 core cycles, less than
+one TCK period, after the request rises: up to 3 for the request
+synchronizer, one for the request register, one more when an APB access is
+taken first, one for the register answer and one for the acknowledge
+register. The
 acknowledge synchronizer then needs up to 3 edges, one of them for a
 metastable first stage, and the result is taken at the edge after it. With
 n edges in Run-Test/Idle the capture is at the (n + 2)th edge after the
@@ -1328,10 +1330,14 @@ tck side has seen the acknowledge low.
 
 A core reset (``i_rst_n``) clears the core half of the bridge and its
 ``i_dbg_en`` synchronizer. No register access is taken while the register
-block is in reset. After the reset, a request that is already high, or that
-rises, is answered as follows: one that was already high when the core half
-left reset gets the reset status and is not performed, and any later
-request is served normally.
+block is in reset. The core half looks at the request 2 cycles after the
+reset ends, when its synchronizer has filled. A request that is high then
+(already high during the reset, or risen in the first cycles after it) is
+not performed. It is answered with the reset status 24 cycles after the
+reset ends if it is still high then, and is owed nothing if it has fallen.
+The wait lets the tck side finish taking an answer whose acknowledge the
+reset cut, so that answer is never replaced while it is read. A request
+that is low at that look is served normally when it rises.
 
 .. list-table::
    :header-rows: 1
@@ -1349,7 +1355,9 @@ request is served normally.
    * - access taken, acknowledge not yet seen by the tck side
      - the request falls, the access is performed and its answer is dropped
      - the acknowledge falls. The request is answered again with reset
-       status after the reset
+       status after the reset, unless the tck side had already caught the
+       first acknowledge, in which case it keeps that answer and drops the
+       request
    * - result taken, acknowledge not yet seen low
      - the result is lost (status none)
      - the acknowledge falls. The tck side sees it low and ends the access

@@ -72,8 +72,14 @@ module mbst_jtag_bridge_tck
   // and fall when the answer is taken. An acknowledge seen high without a
   // request, a late answer to a request dropped by a tck reset, also keeps
   // the access outstanding, so it can never answer the next request.
-  always_ff @(posedge i_tck) begin
-    if (!control_rst_n) begin
+  // TRST clears the control at once, so it is known with TCK stopped.
+  always_ff @(posedge i_tck or negedge trst_sync_n) begin
+    if (!trst_sync_n) begin
+      request_r     <= 1'b0;
+      outstanding_r <= 1'b1;
+      sticky_busy_r <= 1'b0;
+      status_r      <= DBG_STATUS_NONE;
+    end else if (i_tap_reset) begin
       request_r     <= 1'b0;
       outstanding_r <= 1'b1;
       sticky_busy_r <= 1'b0;
