@@ -1,5 +1,5 @@
 set top mbst_top
-set units {regs boot sched fault part clk prpg resp march bira osc}
+set units {regs boot sched fault part clk prpg resp march bira osc jtag}
 set out $::env(STA_OUT)
 
 foreach lib $::env(STA_LIBS) {
@@ -11,7 +11,7 @@ read_sdc syn/constraint.sdc
 
 # Before placement every reset net drives all flops of its domain without a
 # buffer, so paths from the resets are timed only after placement.
-set_false_path -from [get_ports {i_rst_n i_ref_rst_n i_osc_rst_n i_pll_obs_rst_n}]
+set_false_path -from [get_ports {i_rst_n i_ref_rst_n i_osc_rst_n i_pll_obs_rst_n i_trst_n}]
 
 # one path group per unit, by the unit of the endpoint
 foreach unit $units {
