@@ -2,14 +2,11 @@ import logging
 import random
 
 import cocotb
-from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from env import offline
-from env.apb import Transfer
 from env.bench import Bench
 from env.jtag import JtagDriver
-from env.ports import reader
 from env.scenario import MbistEntry, Scenario
 from env.scoreboard import compare
 from model import debug
@@ -23,26 +20,23 @@ IDLE_EDGES = 4
 # A request is taken between the first and the ninth core cycle after its update edge: up to
 # three for the synchronizer, one for the request register and one behind an APB access.
 TAKEN_AFTER_UPDATE = (1, 9)
-# A result is back at the tck side by the fifth edge after the update (3 idle edges suffice).
+# the result is back at the tck side by the fifth TCK edge after the update
 RESULT_TAKEN_CYCLES = 44
 KEY_FAULT = 1 << rec.FAULT_KEY_SEQUENCE
-
-WRITABLE = {
-    rec.REG_BUDGET: 0xFFF,
-    rec.REG_FAULT_CLASS0: 0xFFFFFFFF,
-    rec.REG_FAULT_CLASS1: 0x3,
-    rec.REG_FAULT_IRQ_EN: (1 << 17) - 1 | 1 << 29 | 1 << 30,
-    rec.REG_RQ_THRESHOLD: 0x7F,
-    rec.REG_QUIESCE_CFG: 0xFFFFFFFF,
-    rec.REG_CLOCK_CFG: 0xFFFFFFFF,
-}
 OWNERS = (
     (rec.REG_RQ_THRESHOLD, rec.REG_FAULT_IRQ_EN, rec.REG_QUIESCE_CFG),
     (rec.REG_FAULT_CLASS0, rec.REG_FAULT_CLASS1, rec.REG_BUDGET, rec.REG_CLOCK_CFG),
 )
-READ_ONLY_WRITES = (rec.REG_ID, rec.REG_BUILD)
+FIELDS = {
+    rec.REG_BUDGET: 0xFFF,
+    rec.REG_FAULT_CLASS0: 0xFFFFFFFF,
+    rec.REG_FAULT_CLASS1: 0x3,
+    rec.REG_FAULT_IRQ_EN: (1 << rec.NUM_FAULT_SOURCES) - 1 | 1 << 29 | 1 << 30,
+    rec.REG_RQ_THRESHOLD: 0x7F,
+    rec.REG_QUIESCE_CFG: 0xFFFFFFFF,
+    rec.REG_CLOCK_CFG: 0xFFFFFFFF,
+}
 BAD_ADDRESSES = (0x078, 0x0F0, 0x400, 0xFFC, 0x002, 0x019, 0x03E)
-STATUS_NAMES = dict(enumerate(debug.STATUS_NAMES))
 log = logging.getLogger("cocotb.top")
 
 
@@ -53,10 +47,17 @@ class Problems(list):
 
 
 def status_name(status):
-    return STATUS_NAMES.get(status, str(status))
+    if status is None or not 0 <= status < len(debug.STATUS_NAMES):
+        return str(status)
+    return debug.STATUS_NAMES[status]
 
 
-# scenarios
+def ready(transfer):
+    """Cycle of o_pready of a monitored APB transfer."""
+    return transfer.cycle + 1 + transfer.waits
+
+
+# scenarios and the register model after their boot
 def bypass_scenario():
     scenario = Scenario(rec.DEFAULT_BUILD, bypass=1)
     scenario.add(MbistEntry(2, last_macro=0, address_bits=1, column_bits=0))
@@ -70,160 +71,46 @@ def queue_scenario(count):
     return scenario
 
 
-def idle_registers(scenario, locked):
-    """Every readable register after the boot of the scenario, with no session running, no
-    fault source set and an empty queue. EVENT_STATUS is left out."""
+def booted_registers(scenario, locked=True):
+    """The register model once the boot of the scenario is over and no session runs, with no
+    fault source set and an empty queue."""
     boot = scenario.boot()
-    values = dict(rec.REGISTER_RESET)
-    del values[rec.REG_EVENT_STATUS]
-    values[rec.REG_LOCK] = int(locked)
-    values[rec.REG_BOOT_STATUS] = boot.boot_status()
-    values[rec.REG_SESSION_STATUS] = rec.SESSION_IDLE
-    values[rec.REG_BUDGET] = boot.config["budget"]
-    values[rec.REG_RESET_POLICY] = boot.config["reset_policy"]
-    values[rec.REG_QUIESCE_CFG] = rec.QUIESCE_CFG_LAYOUT.pack(
-        debounce=boot.config["quiesce_debounce"], timeout=boot.config["quiesce_timeout"])
-    values[rec.REG_CLOCK_CFG] = rec.CLOCK_CFG_LAYOUT.pack(
-        lock_timeout=boot.config["lock_timeout"], clksel_timeout=boot.config["clksel_timeout"])
-    values[rec.REG_FUSE_STATUS] = rec.FUSE_STATUS_LAYOUT.pack(done=1)
-    values[rec.REG_TRIM_STATUS] = scenario.fuse_trim
-    values[rec.REG_BUILD] = scenario.build.build_register()
-    values[rec.REG_CAPTURE_TABLE0], values[rec.REG_CAPTURE_TABLE1] = boot.capture_registers()
-    for address in rec.WRITE_ONLY_REGISTERS:
-        values[address] = 0
-    return values
+    model = debug.Registers(scenario.build)
+    model.locked = locked
+    model.config.update(boot.config)
+    model.stored_parity = debug.parity(model.config_word())
+    model.boot_status = rec.BOOT_STATUS_PORT_LAYOUT.pack(**boot.port_status())
+    model.session_state = rec.SESSION_IDLE
+    model.fuse_load_done = 1
+    model.trim_codes = scenario.fuse_trim
+    model.capture_table = boot.capture_table
+    return model
 
 
-# register model
-class RegisterFile:
-    """Register values over time. A write is known to take effect somewhere in a window of
-    core cycles (one cycle for APB, the access window for the debug port), so a read returns
-    one of the values that the register can have held during its own window."""
+class History:
+    """Register values over time. A write takes effect somewhere in a window of core cycles
+    (one cycle for APB, the access window for the debug port), so a read may return any
+    value the register can have held during its own window. EVENT_STATUS is left out."""
 
-    def __init__(self, values, locked=False):
-        self.history = {address: [(value, -1, -1)] for address, value in values.items()}
-        self.locked = locked
+    def __init__(self, model):
+        self.model = model
+        self.values = {address: [(model.read_value(address), -1, -1)]
+                       for address in debug.MAPPED_REGISTERS if address != rec.REG_EVENT_STATUS}
 
-    def error(self, address, write, strobe=0xF):
-        """Whether the access is refused: True, False, or None where the specification leaves
-        it open (a write to a read-only register)."""
-        if address not in self.history:
-            return True
-        if not write:
-            return False
-        if address in WRITABLE:
-            return strobe != 0xF or self.locked
-        if address == rec.REG_SESSION_CTRL:
-            return strobe != 0xF or self.locked
-        if address == rec.REG_RQ_POP:
-            return True
-        if address in READ_ONLY_WRITES:
-            return None
-        raise ValueError(f"no rule for a write to {address:#x}")
-
-    def write(self, address, value, first, last):
-        self.history[address].append((value & WRITABLE[address], first, last))
+    def write(self, address, data, first, last):
+        self.model.write(address, data)
+        value = self.model.read_value(address)
+        if address in self.values and value != self.values[address][-1][0]:
+            self.values[address].append((value, first, last))
 
     def allowed(self, address, first, last):
-        if address not in self.history:
-            return {0}
-        history = self.history[address]
+        history = self.values[address]
         start = max(i for i, (_, _, latest) in enumerate(history) if latest <= first)
         end = max(i for i, (_, earliest, _) in enumerate(history) if earliest <= last)
         return {value for value, _, _ in history[start:end + 1]}
 
-    def final(self, address):
-        return self.history[address][-1][0]
 
-
-class KeySequence:
-    """Key and lock rules, applied to register writes in the order the block takes them."""
-
-    def __init__(self, locked=True):
-        self.locked = locked
-        self.armed = False
-        self.fault = False
-
-    def write(self, address, value, strobe=0xF):
-        """Returns whether the write is refused."""
-        if address == rec.REG_KEY:
-            whole = strobe == 0xF
-            if self.armed and whole and value == rec.KEY_SECOND:
-                self.locked = False
-                self.armed = False
-            elif not self.armed and whole and value == rec.KEY_FIRST:
-                self.armed = True
-            else:
-                self.fault = True
-                self.armed = False
-            return False
-        if self.armed:
-            self.fault = True
-            self.armed = False
-        if address == rec.REG_LOCK and value & 1:
-            self.locked = True
-            return False
-        return self.locked
-
-
-# apb with the wait states of each transfer
-class TimedTransfer(Transfer):
-    __slots__ = ("waits",)
-
-    @property
-    def ready(self):
-        return self.cycle + 1 + self.waits
-
-
-def watch_wait_states(bench):
-    """Replaces the APB monitor, before power-on, by one that keeps the wait states of every
-    transfer and accepts one or two of them."""
-    apb = bench.apb
-    dut = bench.dut
-
-    async def monitor():
-        psel = reader(dut.i_psel)
-        while True:
-            await FallingEdge(dut.i_clk)
-            if not psel():
-                await RisingEdge(dut.i_psel)
-                await FallingEdge(dut.i_clk)
-            if bench.core_in_reset:
-                continue
-            transfer = TimedTransfer()
-            transfer.cycle = bench.cycle
-            transfer.address = dut.i_paddr.value.to_unsigned()
-            transfer.write = int(dut.i_pwrite.value)
-            transfer.data = dut.i_pwdata.value.to_unsigned()
-            transfer.strobe = dut.i_pstrb.value.to_unsigned()
-            if int(dut.i_penable.value):
-                bench.error(f"APB access phase without setup at {transfer.address:#x}")
-            waits = 0
-            while True:
-                await FallingEdge(dut.i_clk)
-                if not (int(dut.i_psel.value) and int(dut.i_penable.value)):
-                    bench.error(f"APB master left transfer at {transfer.address:#x}")
-                    break
-                if int(dut.o_pready.value):
-                    break
-                waits += 1
-                if waits > 4:
-                    break
-            if bench.core_in_reset:
-                continue
-            if waits not in (1, 2):
-                bench.error(f"APB transfer at {transfer.address:#x} took {waits} wait states")
-            transfer.waits = waits
-            transfer.error = int(dut.o_pslverr.value)
-            transfer.read_data = dut.o_prdata.value.to_unsigned()
-            if transfer.error and not transfer.write and transfer.read_data:
-                bench.error(f"APB read of {transfer.address:#x} with PSLVERR returned {transfer.read_data:#x}")
-            apb.transfers.append(transfer)
-            await RisingEdge(dut.i_clk)
-
-    apb._monitor = monitor
-
-
+# apb
 async def transfer_after(bench, count):
     """The transfer that the monitor recorded at position count."""
     for _ in range(6):
@@ -241,8 +128,43 @@ async def apb_write(bench, address, value, strobe=0xF):
 
 async def apb_read(bench, address):
     count = len(bench.apb.transfers)
-    await bench.apb.read(address, error=address not in range(0, rec.REG_CAPTURE_TABLE1 + 4, 4))
+    await bench.apb.read(address, error=None)
     return await transfer_after(bench, count)
+
+
+async def model_write(bench, model, problems, address, value, what):
+    """An APB write that the model applies too, with PSLVERR checked against it."""
+    error, _ = model.write(address, value)
+    transfer = await apb_write(bench, address, value)
+    problems.expect(transfer.error == int(error),
+                    f"{what}: APB write of {value:#x} to {address:#x}: PSLVERR {transfer.error}, model {int(error)}")
+    return transfer
+
+
+async def check_lock(bench, model, problems, what):
+    """LOCK and FAULT_STATUS against the model. On a mismatch the model takes what was read,
+    so later cases start from the design's state."""
+    locked = (await apb_read(bench, rec.REG_LOCK)).read_data
+    status = (await apb_read(bench, rec.REG_FAULT_STATUS)).read_data
+    want = (model.read_value(rec.REG_LOCK), model.read_value(rec.REG_FAULT_STATUS))
+    if (locked, status) != want:
+        problems.append(f"{what}: LOCK {locked}, FAULT_STATUS {status:#x}; model {want[0]}, {want[1]:#x}")
+        model.locked = bool(locked & 1)
+        model.fault_status = status & ((1 << rec.NUM_FAULT_SOURCES) - 1)
+        model.inject_status = status >> 30
+    problems.expect(not model.armed, f"{what}: the case ends with the key sequence armed")
+    model.armed = False
+
+
+async def restore(bench, model, problems, what, locked):
+    """Clear the fault sources and lock or unlock the block, through the model."""
+    if model.locked and (model.fault_status or not locked):
+        await model_write(bench, model, problems, rec.REG_KEY, rec.KEY_FIRST, what)
+        await model_write(bench, model, problems, rec.REG_KEY, rec.KEY_SECOND, what)
+    if model.fault_status:
+        await model_write(bench, model, problems, rec.REG_FAULT_STATUS, model.fault_status, what)
+    if locked and not model.locked:
+        await model_write(bench, model, problems, rec.REG_LOCK, 1, what)
 
 
 def unmatched_double_waits(transfers, accesses):
@@ -256,7 +178,7 @@ def unmatched_double_waits(transfers, accesses):
     )
     used = [False] * len(windows)
     unmatched = []
-    for transfer in sorted((t for t in transfers if getattr(t, "waits", 1) == 2), key=lambda t: t.cycle):
+    for transfer in sorted((t for t in transfers if t.waits == 2), key=lambda t: t.cycle):
         first = transfer.cycle + 1
         for index, (low, high) in enumerate(windows):
             if not used[index] and low <= first <= high:
@@ -304,8 +226,9 @@ class Access:
 
     def describe(self):
         kind = "write" if self.write else "read"
+        data = "-" if self.read_data is None else hex(self.read_data)
         return (f"debug {kind} of {self.address:#x} (data {self.data:#x}, update at cycle {self.start}): "
-                f"{status_name(self.status)}, data {self.read_data if self.read_data is None else hex(self.read_data)}")
+                f"{status_name(self.status)}, data {data}")
 
 
 class Debugger:
@@ -320,14 +243,11 @@ class Debugger:
         self.instruction = tapmodel.IDCODE
         self.problems = Problems()
 
-    @staticmethod
-    def power_on(dut, enable=1):
-        """Pins at power-on, written before the first evaluation: TRST asserted, TCK low."""
-        for name, value in (("i_tck", 0), ("i_tms", 1), ("i_tdi", 0), ("i_trst_n", 0), ("i_dbg_en", enable)):
-            getattr(dut, name).value = Immediate(value)
-
-    async def attach(self):
+    async def attach(self, tms_reset=True):
+        """TRST, and with tms_reset five TMS-high edges as well, then the IDCODE check."""
         await self.pins.trst()
+        if tms_reset:
+            await self.pins.tms_reset()
         self.instruction = tapmodel.IDCODE
         idcode = await self.pins.dr_scan(0, debug.IDCODE_W)
         self.problems.expect(idcode == self.pins.tap.idcode, f"IDCODE scan {idcode:#x}, expected {self.pins.tap.idcode:#x}")
@@ -417,58 +337,34 @@ def capture_status(captured):
         return None
 
 
-def expect_result(problems, access, status, data=None):
-    """One result against the model: the status, and the read data when done (0 otherwise)."""
-    if access.status != status:
-        problems.append(f"{access.describe()}, expected {status_name(status)}")
-        return
-    if status != debug.STATUS_DONE:
-        problems.expect(access.read_data == 0, f"{access.describe()}, data not 0")
-    elif data is not None:
-        problems.expect(access.read_data == data, f"{access.describe()}, expected data {data:#x}")
+def expect_answer(problems, access, answer, what=""):
+    """A captured result against the model's (status, data)."""
+    seen = (access.status, access.read_data)
+    if seen != tuple(answer):
+        prefix = f"{what}: " if what else ""
+        problems.append(f"{prefix}{access.describe()}, model {status_name(answer[0])} with data {answer[1]:#x}")
 
 
-async def start_bench(dut, seed, scenario, enable=1):
-    Debugger.power_on(dut, enable)
-    bench = Bench(dut, seed=seed)
+async def start_bench(dut, seed, scenario, tms_reset=True):
+    bench = Bench(dut, seed=seed, debugger=True)
     bench.unmeasured_counter_clocks()
-    watch_wait_states(bench)
     scenario.configure(bench)
     await bench.power_on(fuse_trim=scenario.fuse_trim)
+    dut.i_dbg_en.value = 1
     debugger = Debugger(bench)
-    await debugger.attach()
+    await debugger.attach(tms_reset)
     return bench, debugger
 
 
-async def key_state(bench, model, problems, what):
-    """LOCK and the key-sequence source against the model, then the source is cleared. A
-    locked block is unlocked for the clear and locked again."""
-    locked = (await apb_read(bench, rec.REG_LOCK)).read_data & 1
-    status = (await apb_read(bench, rec.REG_FAULT_STATUS)).read_data
-    problems.expect(locked == int(model.locked), f"{what}: LOCK {locked}, model {int(model.locked)}")
-    problems.expect(bool(status & KEY_FAULT) == model.fault,
-                    f"{what}: key-sequence source {int(bool(status & KEY_FAULT))}, model {int(model.fault)}")
-    if model.armed:
-        problems.append(f"{what}: the case ends with the sequence armed")
-    if locked:
-        await bench.apb.write(rec.REG_KEY, rec.KEY_FIRST)
-        await bench.apb.write(rec.REG_KEY, rec.KEY_SECOND)
-    await bench.apb.write(rec.REG_FAULT_STATUS, KEY_FAULT)
-    if locked:
-        await bench.apb.lock()
-    model.fault = False
-    model.locked = bool(locked)
-
-
-# test 1
+# concurrent traffic
 def random_access(rng, owned, firmware):
     """(write, address, value, strobe) of one access of a random stream."""
     pick = rng.random()
     if pick < 0.35:
         address = rng.choice(owned)
-        return True, address, rng.getrandbits(32) & WRITABLE[address], 0xF
+        return True, address, rng.getrandbits(32) & FIELDS[address], 0xF
     if pick < 0.78:
-        return False, rng.choice(range(0, rec.REG_CAPTURE_TABLE1 + 4, 4)), 0, 0xF
+        return False, rng.choice(debug.MAPPED_REGISTERS), 0, 0xF
     if pick < 0.86:
         return rng.random() < 0.5, rng.choice(BAD_ADDRESSES), rng.getrandbits(32), 0xF
     if pick < 0.90:
@@ -476,72 +372,76 @@ def random_access(rng, owned, firmware):
     if pick < 0.94:
         return True, rec.REG_SESSION_CTRL, rng.getrandbits(5), 0xF
     if pick < 0.97 or not firmware:
-        return True, rng.choice(READ_ONLY_WRITES), rng.getrandbits(32), 0xF
+        return True, rng.choice((rec.REG_ID, rec.REG_BUILD, rec.REG_RQ_STATUS)), rng.getrandbits(32), 0xF
     address = rng.choice(owned)
-    return True, address, rng.getrandbits(32) & WRITABLE[address], rng.choice((0x1, 0x3, 0x7, 0xE, 0xC))
+    return True, address, rng.getrandbits(32) & FIELDS[address], rng.choice((0x1, 0x3, 0x7, 0xE, 0xC))
 
 
-async def firmware_stream(bench, registers, owned, rng, stop, log):
+async def firmware_stream(bench, history, owned, rng, stop, log):
+    """Random APB accesses until stop is set. The errors are predicted when the access is
+    made, which holds because no access of either stream changes the rules for the other."""
+    model = history.model
     while not stop:
         write, address, value, strobe = random_access(rng, owned, firmware=True)
         if address == rec.REG_EVENT_STATUS:
             continue
         if write:
+            error = model.write_error(address, value, strobe)
             for _ in range(rng.randint(0, 3)):
                 await RisingEdge(bench.dut.i_clk)
             transfer = await apb_write(bench, address, value, strobe)
-            if registers.error(address, True, strobe) is False and not transfer.error:
-                registers.write(address, value, transfer.ready + 1, transfer.ready + 1)
+            if not error and not transfer.error:
+                history.write(address, value, ready(transfer) + 1, ready(transfer) + 1)
         else:
+            error = model.read(address)[0]
             transfer = await apb_read(bench, address)
-        log.append((write, address, value, strobe, transfer))
+        log.append((error, transfer))
 
 
-async def debugger_stream(debugger, owned, rng, count):
+async def debugger_stream(debugger, history, owned, rng, count):
+    model = history.model
     accesses = []
     for _ in range(count):
         write, address, value, _ = random_access(rng, owned, firmware=False)
         if address == rec.REG_EVENT_STATUS:
             continue
-        accesses.append(await debugger.issue(debug.OP_WRITE if write else debug.OP_READ, address, value))
+        op = debug.OP_WRITE if write else debug.OP_READ
+        access = await debugger.issue(op, address, value)
+        accesses.append((model.predict_debug(op, address, value)[0], access))
     await debugger.flush()
     return accesses
 
 
-def check_firmware(problems, registers, log):
-    for write, address, value, strobe, transfer in log:
-        error = registers.error(address, write, strobe)
-        kind = "write" if write else "read"
-        if error is not None and transfer.error != int(error):
-            problems.append(f"APB {kind} of {address:#x} at cycle {transfer.cycle}: PSLVERR {transfer.error}, "
-                            f"model {int(error)}")
-        if not write and not transfer.error:
-            allowed = registers.allowed(address, transfer.ready, transfer.ready)
+def check_firmware(problems, history, log):
+    for error, transfer in log:
+        kind = "write" if transfer.write else "read"
+        if transfer.error != int(error):
+            problems.append(f"APB {kind} of {transfer.address:#x} at cycle {transfer.cycle}: PSLVERR "
+                            f"{transfer.error}, model {int(error)}")
+        if not transfer.write and not transfer.error and transfer.address in history.values:
+            allowed = history.allowed(transfer.address, ready(transfer), ready(transfer))
             if transfer.read_data not in allowed:
-                problems.append(f"APB read of {address:#x} at cycle {transfer.cycle}: {transfer.read_data:#x}, "
-                                f"model {sorted(hex(v) for v in allowed)}")
+                problems.append(f"APB read of {transfer.address:#x} at cycle {transfer.cycle}: "
+                                f"{transfer.read_data:#x}, model {sorted(hex(v) for v in allowed)}")
 
 
-def settle_debugger(problems, registers, accesses):
-    """Statuses of the debugger's stream, and its writes entered into the register history."""
-    for access in accesses:
-        error = registers.error(access.address, access.write)
-        if access.status not in (debug.STATUS_DONE, debug.STATUS_ERROR):
-            problems.append(f"{access.describe()}: lost or not answered in time")
+def settle_debugger(problems, history, accesses):
+    """Statuses of the debugger's stream, and its performed writes entered in the history."""
+    for status, access in accesses:
+        if access.status != status:
+            problems.append(f"{access.describe()}, model {status_name(status)}")
+        elif access.status == debug.STATUS_DONE and access.write:
+            problems.expect(access.read_data == 0, f"{access.describe()}: a write returned data")
+            history.write(access.address, access.data, access.start + 1, access.end)
+        elif access.status == debug.STATUS_ERROR:
+            problems.expect(access.read_data == 0, f"{access.describe()}: data with the error status")
+
+
+def check_debugger_reads(problems, history, accesses):
+    for _, access in accesses:
+        if access.write or access.status != debug.STATUS_DONE or access.address not in history.values:
             continue
-        if error is not None and access.status != (debug.STATUS_ERROR if error else debug.STATUS_DONE):
-            problems.append(f"{access.describe()}, model {'error' if error else 'done'}")
-        if access.status == debug.STATUS_ERROR and access.read_data:
-            problems.append(f"{access.describe()}: data with the error status")
-        if access.write and access.status == debug.STATUS_DONE and access.address in WRITABLE:
-            registers.write(access.address, access.data, access.start + 1, access.end)
-
-
-def check_debugger_reads(problems, registers, accesses):
-    for access in accesses:
-        if access.write or access.status != debug.STATUS_DONE:
-            continue
-        allowed = registers.allowed(access.address, access.start, access.end)
+        allowed = history.allowed(access.address, access.start, access.end)
         if access.read_data not in allowed:
             problems.append(f"{access.describe()}: model {sorted(hex(v) for v in allowed)}")
 
@@ -557,36 +457,36 @@ async def firmware_and_debugger_traffic(dut):
     await offline.wait_idle(bench, 5_000)
     await bench.apb.unlock()
     problems = Problems()
-    registers = RegisterFile(idle_registers(scenario, locked=False))
+    history = History(booted_registers(scenario, locked=False))
     firmware_rng = random.Random(511)
     debugger_rng = random.Random(512)
     firmware_log = []
     debug_accesses = []
 
-    # two phases with the written registers swapped between the requesters
+    # two phases, the written registers swapped between the requesters
     for firmware_owns, debugger_owns in (OWNERS, OWNERS[::-1]):
         stop = []
-        firmware = cocotb.start_soon(firmware_stream(bench, registers, firmware_owns, firmware_rng, stop, firmware_log))
-        accesses = await debugger_stream(debugger, debugger_owns, debugger_rng, 40)
+        firmware = cocotb.start_soon(firmware_stream(bench, history, firmware_owns, firmware_rng, stop, firmware_log))
+        accesses = await debugger_stream(debugger, history, debugger_owns, debugger_rng, 40)
         stop.append(True)
         await firmware
-        settle_debugger(problems, registers, accesses)
+        settle_debugger(problems, history, accesses)
         debug_accesses += accesses
-    check_firmware(problems, registers, firmware_log)
-    check_debugger_reads(problems, registers, debug_accesses)
+    check_firmware(problems, history, firmware_log)
+    check_debugger_reads(problems, history, debug_accesses)
 
     # final values from both sides
-    for address in sorted(registers.history):
-        want = registers.final(address)
+    model = history.model
+    for address in sorted(history.values):
+        want = model.read_value(address)
         seen = (await apb_read(bench, address)).read_data
         problems.expect(seen == want, f"final APB read of {address:#x}: {seen:#x}, model {want:#x}")
-        access = await debugger.read(address)
-        expect_result(problems, access, debug.STATUS_DONE, want)
+        expect_answer(problems, await debugger.read(address), model.predict_debug(debug.OP_READ, address), "final")
     await debugger.expect_quiet("after the streams")
 
-    transfers = [t for _, _, _, _, t in firmware_log]
-    doubled = [t for t in transfers if t.waits == 2]
-    unmatched = unmatched_double_waits(transfers, debug_accesses)
+    transfers = [transfer for _, transfer in firmware_log]
+    doubled = [transfer for transfer in transfers if transfer.waits == 2]
+    unmatched = unmatched_double_waits(transfers, [access for _, access in debug_accesses])
     problems.expect(not unmatched, f"APB transfers with two wait states and no debug access taken in their first "
                                    f"access cycle: cycles {[t.cycle for t in unmatched[:5]]}")
     problems.expect(doubled, "no APB transfer met a debug access")
@@ -596,53 +496,35 @@ async def firmware_and_debugger_traffic(dut):
     offline.conclude(bench, problems)
 
 
-# test 2
-async def run_key_steps(bench, debugger, model, steps, problems, what):
-    for requester, write, address, value in steps:
-        if not write:
-            access = await debugger.read(address)
-            expect_result(problems, access, debug.STATUS_DONE, rec.REGISTER_RESET.get(address))
-            continue
-        refused = model.write(address, value)
-        if requester == "apb":
-            transfer = await apb_write(bench, address, value)
-            problems.expect(transfer.error == int(refused), f"{what}: APB write of {address:#x}: PSLVERR "
-                                                            f"{transfer.error}, model {int(refused)}")
-        else:
-            access = await debugger.write(address, value)
-            status = debug.STATUS_ERROR if refused else debug.STATUS_DONE
-            if access.status != status:
-                problems.append(f"{what}: {access.describe()}, model {status_name(status)}")
-
-
+# key sequence
 KEY_CASES = (
     ("debug write between the keys", True, [
-        ("apb", True, rec.REG_KEY, rec.KEY_FIRST),
-        ("debug", True, rec.REG_BUDGET, 0x123),
-        ("apb", True, rec.REG_KEY, rec.KEY_SECOND),
+        ("apb", rec.REG_KEY, rec.KEY_FIRST),
+        ("debug", rec.REG_BUDGET, 0x123),
+        ("apb", rec.REG_KEY, rec.KEY_SECOND),
     ]),
     ("debug read between the keys", True, [
-        ("apb", True, rec.REG_KEY, rec.KEY_FIRST),
-        ("debug", False, rec.REG_ID, 0),
-        ("apb", True, rec.REG_KEY, rec.KEY_SECOND),
+        ("apb", rec.REG_KEY, rec.KEY_FIRST),
+        ("debug", rec.REG_ID, None),
+        ("apb", rec.REG_KEY, rec.KEY_SECOND),
     ]),
     ("first key from APB, second from the debug port", True, [
-        ("apb", True, rec.REG_KEY, rec.KEY_FIRST),
-        ("debug", True, rec.REG_KEY, rec.KEY_SECOND),
+        ("apb", rec.REG_KEY, rec.KEY_FIRST),
+        ("debug", rec.REG_KEY, rec.KEY_SECOND),
     ]),
     ("first key from the debug port, second from APB", True, [
-        ("debug", True, rec.REG_KEY, rec.KEY_FIRST),
-        ("apb", True, rec.REG_KEY, rec.KEY_SECOND),
+        ("debug", rec.REG_KEY, rec.KEY_FIRST),
+        ("apb", rec.REG_KEY, rec.KEY_SECOND),
     ]),
     ("first key from both", True, [
-        ("apb", True, rec.REG_KEY, rec.KEY_FIRST),
-        ("debug", True, rec.REG_KEY, rec.KEY_FIRST),
-        ("apb", True, rec.REG_KEY, rec.KEY_SECOND),
+        ("apb", rec.REG_KEY, rec.KEY_FIRST),
+        ("debug", rec.REG_KEY, rec.KEY_FIRST),
+        ("apb", rec.REG_KEY, rec.KEY_SECOND),
     ]),
     ("debug write between the keys while unlocked", False, [
-        ("apb", True, rec.REG_KEY, rec.KEY_FIRST),
-        ("debug", True, rec.REG_RQ_THRESHOLD, 9),
-        ("apb", True, rec.REG_KEY, rec.KEY_SECOND),
+        ("apb", rec.REG_KEY, rec.KEY_FIRST),
+        ("debug", rec.REG_RQ_THRESHOLD, 9),
+        ("apb", rec.REG_KEY, rec.KEY_SECOND),
     ]),
 )
 
@@ -657,33 +539,31 @@ async def key_sequence_across_requesters(dut):
     await offline.wait_boot(bench, 20_000)
     await offline.wait_idle(bench, 5_000)
     problems = Problems()
-    model = KeySequence(locked=True)
-    budget = idle_registers(scenario, locked=True)[rec.REG_BUDGET]
-    threshold = 0
+    model = booted_registers(scenario, locked=True)
 
     for what, locked, steps in KEY_CASES:
-        if not locked and model.locked:
-            await bench.apb.unlock()
-            model.locked = False
-        elif locked and not model.locked:
-            await bench.apb.lock()
-            model.locked = True
-        await run_key_steps(bench, debugger, model, steps, problems, what)
-        await key_state(bench, model, problems, what)
-        for _, write, address, value in steps:
-            if write and address == rec.REG_RQ_THRESHOLD and not locked:
-                threshold = value
-    problems.expect((await apb_read(bench, rec.REG_BUDGET)).read_data == budget, "BUDGET changed by a refused write")
-    problems.expect((await apb_read(bench, rec.REG_RQ_THRESHOLD)).read_data == threshold, "RQ_THRESHOLD")
+        await restore(bench, model, problems, what, locked)
+        for requester, address, value in steps:
+            if requester == "apb":
+                await model_write(bench, model, problems, address, value, what)
+            elif value is None:
+                expect_answer(problems, await debugger.read(address), model.debug_access(debug.OP_READ, address), what)
+            else:
+                answer = model.debug_access(debug.OP_WRITE, address, value)
+                expect_answer(problems, await debugger.write(address, value), answer, what)
+        await check_lock(bench, model, problems, what)
+    for address in (rec.REG_BUDGET, rec.REG_RQ_THRESHOLD):
+        seen = (await apb_read(bench, address)).read_data
+        problems.expect(seen == model.read_value(address), f"{address:#x} reads {seen:#x}, model "
+                                                           f"{model.read_value(address):#x}")
 
     # a debug write against the second key write
-    if not model.locked:
-        await bench.apb.lock()
-        model.locked = True
     orders = {"debug first": 0, "apb first": 0}
     for offset in range(0, 20):
+        what = f"offset {offset}"
         value = offset + 1
-        await bench.apb.write(rec.REG_KEY, rec.KEY_FIRST)
+        await restore(bench, model, problems, what, True)
+        await model_write(bench, model, problems, rec.REG_KEY, rec.KEY_FIRST, what)
         access = await debugger.load(debug.OP_WRITE, rec.REG_RQ_THRESHOLD, value)
         await RisingEdge(dut.i_clk)
         await Timer(1, "ns")
@@ -695,34 +575,39 @@ async def key_sequence_across_requesters(dut):
         await update
         await debugger.flush()
 
-        locked = (await apb_read(bench, rec.REG_LOCK)).read_data & 1
-        fault = bool((await apb_read(bench, rec.REG_FAULT_STATUS)).read_data & KEY_FAULT)
-        seen_threshold = (await apb_read(bench, rec.REG_RQ_THRESHOLD)).read_data
-        seen = (access.status, locked, fault, seen_threshold)
-        debug_first = (debug.STATUS_ERROR, 1, True, threshold)
-        apb_first = (debug.STATUS_DONE, 0, False, value)
-        what = (f"offset {offset}: debug update at cycle {access.start}, APB setup at {transfer.cycle} "
-                f"with {transfer.waits} wait states")
+        predictions = {}
+        for order in orders:
+            outcome = model.snapshot()
+            if order == "debug first":
+                answer = outcome.debug_access(debug.OP_WRITE, rec.REG_RQ_THRESHOLD, value)
+                outcome.write(rec.REG_KEY, rec.KEY_SECOND)
+            else:
+                outcome.write(rec.REG_KEY, rec.KEY_SECOND)
+                answer = outcome.debug_access(debug.OP_WRITE, rec.REG_RQ_THRESHOLD, value)
+            predictions[order] = (outcome, (*answer, outcome.read_value(rec.REG_LOCK),
+                                            outcome.read_value(rec.REG_FAULT_STATUS),
+                                            outcome.read_value(rec.REG_RQ_THRESHOLD)))
+        seen = (access.status, access.read_data, (await apb_read(bench, rec.REG_LOCK)).read_data,
+                (await apb_read(bench, rec.REG_FAULT_STATUS)).read_data,
+                (await apb_read(bench, rec.REG_RQ_THRESHOLD)).read_data)
+        what = (f"{what}: debug update at cycle {access.start}, APB setup at {transfer.cycle} with "
+                f"{transfer.waits} wait states")
+        order = next((order for order, (_, outcome) in predictions.items() if outcome == seen), None)
         # the APB write is taken in the cycle before its o_pready
-        if seen == debug_first:
-            orders["debug first"] += 1
-            problems.expect(access.start + TAKEN_AFTER_UPDATE[0] < transfer.ready - 1,
+        if order == "debug first":
+            problems.expect(access.start + TAKEN_AFTER_UPDATE[0] < ready(transfer) - 1,
                             f"{what}: the debug write was taken first though it came later")
-        elif seen == apb_first:
-            orders["apb first"] += 1
-            threshold = value
+        elif order == "apb first":
             problems.expect(transfer.waits == 1, f"{what}: APB went first and still took two wait states")
-            problems.expect(access.start + TAKEN_AFTER_UPDATE[1] > transfer.ready - 1,
+            problems.expect(access.start + TAKEN_AFTER_UPDATE[1] > ready(transfer) - 1,
                             f"{what}: the APB write was taken first though the debug write came earlier")
         else:
-            problems.append(f"{what}: (status, LOCK, key fault, RQ_THRESHOLD) {seen}, model {debug_first} "
-                            f"or {apb_first}")
-        model = KeySequence(locked=bool(locked))
-        model.fault = fault
-        await key_state(bench, model, problems, what)
-        if not model.locked:
-            await bench.apb.lock()
-            model.locked = True
+            problems.append(f"{what}: (status, data, LOCK, FAULT_STATUS, RQ_THRESHOLD) {seen}, model "
+                            f"{[outcome for _, outcome in predictions.values()]}")
+            order = "debug first"
+        orders[order] += 1
+        model = predictions[order][0]
+        await check_lock(bench, model, problems, what)
     problems.expect(all(orders.values()), f"orders seen {orders}")
     log.info("orders of the meeting writes %s", orders)
     await debugger.expect_quiet("after the key cases")
@@ -730,7 +615,7 @@ async def key_sequence_across_requesters(dut):
     offline.conclude(bench, problems)
 
 
-# test 3
+# queue drain
 class Consumer:
     """A reader of the result queue, on APB or on the debug port."""
 
@@ -768,7 +653,7 @@ class Consumer:
             transfer = await apb_write(self.bench, rec.REG_RQ_POP, value)
             return not transfer.error
         access = await self.debugger.write(rec.REG_RQ_POP, value)
-        if access.status not in (debug.STATUS_DONE, debug.STATUS_ERROR):
+        if access.status not in (debug.STATUS_DONE, debug.STATUS_ERROR) or access.read_data:
             self.problems.append(f"{self.name}: {access.describe()}")
         return access.status == debug.STATUS_DONE
 
@@ -827,9 +712,9 @@ async def queue_drain_by_both(dut):
         problems.expect(await fast.take(), f"{fast.name}: pop of a whole record refused")
         problems.expect(not await slow.end(sequence, words), f"{slow.name}: stale pop of record {sequence} taken")
 
-    # both at once, firmware pausing before each read for up to a third of a debug access
+    # both at once, firmware pausing before each read for about as long as a debug read takes
     firmware.rng = random.Random(531)
-    firmware.pause = (0, 150)
+    firmware.pause = (100, 1200)
     task = cocotb.start_soon(firmware.drain())
     await debug_port.drain()
     await task
@@ -854,7 +739,7 @@ async def queue_drain_by_both(dut):
     offline.conclude(bench, problems)
 
 
-# test 4
+# i_dbg_en and the pins
 async def chatter(dut, rng, running):
     level = 1
     while running:
@@ -873,7 +758,7 @@ async def dbg_en_chatter(dut):
     await offline.wait_boot(bench, 20_000)
     await offline.wait_idle(bench, 5_000)
     problems = Problems()
-    model = KeySequence(locked=True)
+    model = booted_registers(scenario, locked=True)
 
     # held low
     dut.i_dbg_en.value = 0
@@ -882,64 +767,59 @@ async def dbg_en_chatter(dut):
     idcode = await debugger.pins.dr_scan(0, debug.IDCODE_W)
     problems.expect(idcode == debug.IDCODE_DEFAULT, f"IDCODE {idcode:#x} with i_dbg_en low")
     await debugger.expect_quiet("with i_dbg_en low")
-    expect_result(problems, await debugger.read(rec.REG_ID), debug.STATUS_DISABLED)
-    await bench.apb.write(rec.REG_KEY, rec.KEY_FIRST)
-    model.write(rec.REG_KEY, rec.KEY_FIRST)
-    expect_result(problems, await debugger.write(rec.REG_BUDGET, 0x55), debug.STATUS_DISABLED)
-    await bench.apb.write(rec.REG_KEY, rec.KEY_SECOND)
-    model.write(rec.REG_KEY, rec.KEY_SECOND)
-    await key_state(bench, model, problems, "disabled debug write between the keys")
-    expect_result(problems, await debugger.write(rec.REG_RQ_THRESHOLD, 0x21), debug.STATUS_DISABLED)
-    expect_result(problems, await debugger.write(rec.REG_LOCK, 1), debug.STATUS_DISABLED)
-    problems.expect((await apb_read(bench, rec.REG_RQ_THRESHOLD)).read_data == 0, "RQ_THRESHOLD written while disabled")
-    problems.expect((await apb_read(bench, rec.REG_LOCK)).read_data == 0, "LOCK written while disabled")
+    what = "i_dbg_en low"
+    answer = model.debug_access(debug.OP_READ, rec.REG_ID, enabled=False)
+    expect_answer(problems, await debugger.read(rec.REG_ID), answer, what)
+    await model_write(bench, model, problems, rec.REG_KEY, rec.KEY_FIRST, what)
+    answer = model.debug_access(debug.OP_WRITE, rec.REG_BUDGET, 0x55, enabled=False)
+    expect_answer(problems, await debugger.write(rec.REG_BUDGET, 0x55), answer, what)
+    await model_write(bench, model, problems, rec.REG_KEY, rec.KEY_SECOND, what)
+    await check_lock(bench, model, problems, "disabled debug write between the keys")
+    for address, value in ((rec.REG_RQ_THRESHOLD, 0x21), (rec.REG_LOCK, 1), (rec.REG_KEY, 0x77)):
+        answer = model.debug_access(debug.OP_WRITE, address, value, enabled=False)
+        expect_answer(problems, await debugger.write(address, value), answer, what)
+    for address in (rec.REG_RQ_THRESHOLD, rec.REG_BUDGET):
+        seen = (await apb_read(bench, address)).read_data
+        problems.expect(seen == model.read_value(address), f"{what}: {address:#x} reads {seen:#x}, model "
+                                                           f"{model.read_value(address):#x}")
+    await check_lock(bench, model, problems, "disabled debug writes while unlocked")
     dut.i_dbg_en.value = 1
     await bench.cycles(8)
-    expect_result(problems, await debugger.read(rec.REG_ID), debug.STATUS_DONE, rec.ID_VALUE)
+    expect_answer(problems, await debugger.read(rec.REG_ID), model.debug_access(debug.OP_READ, rec.REG_ID))
 
     # chattering around each access
     rng = random.Random(541)
     outcomes = {debug.STATUS_DONE: 0, debug.STATUS_DISABLED: 0}
-    threshold = 0
     for trial in range(24):
+        what = f"chatter trial {trial}"
         kind = trial % 3
-        if kind == 2:
-            await bench.apb.lock()
-            model.locked = True
+        await restore(bench, model, problems, what, kind == 2)
+        if kind == 0:
+            op, address, value = debug.OP_READ, rec.REG_ID, 0
+        elif kind == 1:
+            op, address, value = debug.OP_WRITE, rec.REG_RQ_THRESHOLD, trial + 1
+        else:
+            op, address, value = debug.OP_WRITE, rec.REG_KEY, rec.KEY_FIRST
         running = [True]
         task = cocotb.start_soon(chatter(dut, rng, running))
-        if kind == 0:
-            access = await debugger.read(rec.REG_ID)
-        elif kind == 1:
-            value = trial + 1
-            access = await debugger.write(rec.REG_RQ_THRESHOLD, value)
-        else:
-            access = await debugger.write(rec.REG_KEY, rec.KEY_FIRST)
+        access = await debugger.access(op, address, value)
         running.clear()
         await task
         dut.i_dbg_en.value = 1
-        what = f"trial {trial}"
         if access.status not in outcomes:
             problems.append(f"{what}: {access.describe()}, expected done or disabled")
             continue
         outcomes[access.status] += 1
-        if kind == 0:
-            expect_result(problems, access, access.status, rec.ID_VALUE)
-        elif kind == 1:
-            if access.status == debug.STATUS_DONE:
-                threshold = value
+        answer = model.debug_access(op, address, value, enabled=access.status == debug.STATUS_DONE)
+        expect_answer(problems, access, answer, what)
+        if kind == 1:
             seen = (await apb_read(bench, rec.REG_RQ_THRESHOLD)).read_data
-            problems.expect(seen == threshold, f"{what}: {access.describe()}, RQ_THRESHOLD {seen:#x}, "
-                                               f"model {threshold:#x}")
-        else:
-            if access.status == debug.STATUS_DONE:
-                model.write(rec.REG_KEY, rec.KEY_FIRST)
-            model.write(rec.REG_KEY, rec.KEY_SECOND)
-            await apb_write(bench, rec.REG_KEY, rec.KEY_SECOND)
-            await key_state(bench, model, problems, f"{what}: {access.describe()}")
-            if model.locked:
-                await bench.apb.unlock()
-                model.locked = False
+            problems.expect(seen == model.read_value(rec.REG_RQ_THRESHOLD),
+                            f"{what}: {access.describe()}, RQ_THRESHOLD {seen:#x}, model "
+                            f"{model.read_value(rec.REG_RQ_THRESHOLD):#x}")
+        elif kind == 2:
+            await model_write(bench, model, problems, rec.REG_KEY, rec.KEY_SECOND, what)
+            await check_lock(bench, model, problems, f"{what}: {access.describe()}")
     problems.expect(all(outcomes.values()), f"outcomes under chatter {outcomes}")
     log.info("outcomes under chatter: %d done, %d disabled", outcomes[debug.STATUS_DONE],
              outcomes[debug.STATUS_DISABLED])
@@ -1007,13 +887,14 @@ async def pins_toggled_with_tck_stopped(dut):
     """TMS and TDI toggling while TCK is stopped low or high, in Test-Logic-Reset, in
     Update-DR before the update edge, in Run-Test/Idle with an access outstanding and in the
     middle of IR and DR shifts: nothing moves, and the scans that follow give what the model
-    predicts."""
+    predicts. The first scan follows the TRST pulse straight away, with no TMS reset."""
     scenario = bypass_scenario()
-    bench, debugger = await start_bench(dut, 55, scenario)
+    bench, debugger = await start_bench(dut, 55, scenario, tms_reset=False)
     await offline.wait_boot(bench, 20_000)
     await offline.wait_idle(bench, 5_000)
     await bench.apb.unlock()
     problems = Problems()
+    model = booted_registers(scenario, locked=False)
     rng = random.Random(551)
     pins = debugger.pins
 
@@ -1033,8 +914,9 @@ async def pins_toggled_with_tck_stopped(dut):
     await wiggle(dut, rng, 400, problems, "Run-Test/Idle")
     await pins.idle(2)
     await debugger.flush()
-    expect_result(problems, access, debug.STATUS_DONE)
-    problems.expect((await apb_read(bench, rec.REG_RQ_THRESHOLD)).read_data == 0x2A, "RQ_THRESHOLD after the write")
+    expect_answer(problems, access, model.debug_access(debug.OP_WRITE, rec.REG_RQ_THRESHOLD, 0x2A), "Run-Test/Idle")
+    seen = (await apb_read(bench, rec.REG_RQ_THRESHOLD)).read_data
+    problems.expect(seen == model.read_value(rec.REG_RQ_THRESHOLD), f"RQ_THRESHOLD {seen:#x} after the write")
 
     # shift-dr stopped low and high
     value = debug.pack_access(debug.OP_WRITE, rec.REG_RQ_THRESHOLD, 0x55)
@@ -1047,9 +929,10 @@ async def pins_toggled_with_tck_stopped(dut):
     debugger.accesses.append(access)
     await debugger.run()
     await debugger.flush()
-    expect_result(problems, access, debug.STATUS_DONE)
-    problems.expect((await apb_read(bench, rec.REG_RQ_THRESHOLD)).read_data == 0x55,
-                    "RQ_THRESHOLD after a write shifted in with TCK stopped")
+    expect_answer(problems, access, model.debug_access(debug.OP_WRITE, rec.REG_RQ_THRESHOLD, 0x55), "Shift-DR")
+    seen = (await apb_read(bench, rec.REG_RQ_THRESHOLD)).read_data
+    problems.expect(seen == model.read_value(rec.REG_RQ_THRESHOLD),
+                    f"RQ_THRESHOLD {seen:#x} after a write shifted in with TCK stopped")
 
     # shift-ir stopped high, then a read of what the write left
     captured = await shift_with_stops(pins, debug.IR_DBG_CTRL, tapmodel.IR_LENGTH, tapmodel.SHIFT_IR, {2: "high", 4: "low"},
@@ -1059,7 +942,8 @@ async def pins_toggled_with_tck_stopped(dut):
     debugger.instruction = debug.IR_DBG_CTRL
     captured = await pins.dr_scan(0, debug.CTRL_W)
     problems.expect(captured == debug.pack_ctrl_capture(), f"DBG_CTRL {captured:#x}, model {debug.pack_ctrl_capture():#x}")
-    expect_result(problems, await debugger.read(rec.REG_RQ_THRESHOLD), debug.STATUS_DONE, 0x55)
+    answer = model.debug_access(debug.OP_READ, rec.REG_RQ_THRESHOLD)
+    expect_answer(problems, await debugger.read(rec.REG_RQ_THRESHOLD), answer, "Shift-IR")
 
     # pause-dr, left through Exit2-DR without a shift, so the captured operation 0 starts nothing
     access = await debugger.issue(debug.OP_READ, rec.REG_ID)
@@ -1068,7 +952,7 @@ async def pins_toggled_with_tck_stopped(dut):
     await pins.goto(tapmodel.UPDATE_DR)
     await pins.idle(1)
     await debugger.flush()
-    expect_result(problems, access, debug.STATUS_DONE, rec.ID_VALUE)
+    expect_answer(problems, access, model.debug_access(debug.OP_READ, rec.REG_ID), "Pause-DR")
     await debugger.expect_quiet("after the stopped clock")
     debugger.finish(problems)
     offline.conclude(bench, problems)
@@ -1090,19 +974,15 @@ async def answer_after_reset(debugger, edges):
     return access
 
 
-async def key_outcome(bench, problems, access, what):
+async def first_key_outcome(bench, problems, performed, what):
     """After a debug write of the first key, a second key from APB unlocks exactly when the
-    debug write was performed."""
-    await apb_write(bench, rec.REG_KEY, rec.KEY_SECOND)
-    model = KeySequence(locked=True)
-    if access.status == debug.STATUS_DONE:
+    debug write was performed after the last reset. Returns the model."""
+    model = debug.Registers()
+    if performed:
         model.write(rec.REG_KEY, rec.KEY_FIRST)
-    model.write(rec.REG_KEY, rec.KEY_SECOND)
-    locked = (await apb_read(bench, rec.REG_LOCK)).read_data & 1
-    fault = bool((await apb_read(bench, rec.REG_FAULT_STATUS)).read_data & KEY_FAULT)
-    problems.expect((locked, fault) == (int(model.locked), model.fault),
-                    f"{what}: {access.describe()}, then LOCK {locked} and key fault {int(fault)}, model "
-                    f"{int(model.locked)} and {int(model.fault)}")
+    await model_write(bench, model, problems, rec.REG_KEY, rec.KEY_SECOND, what)
+    await check_lock(bench, model, problems, what)
+    return model
 
 
 def allowed_statuses(delay, early, late):
@@ -1113,29 +993,15 @@ def allowed_statuses(delay, early, late):
     return debug.STATUS_RESET, debug.STATUS_DONE
 
 
-async def after_boot(bench, debugger, problems, what, level):
+async def after_boot(bench, debugger, problems, what, level, locked=True):
     """Debug accesses once the boot that follows a core reset is over."""
     await offline.wait_boot(bench, 20_000)
     await offline.wait_idle(bench, 100_000)
-    expect_result(problems, await debugger.read(rec.REG_ID), debug.STATUS_DONE, rec.ID_VALUE)
-    expect_result(problems, await debugger.read(rec.REG_LOCK), debug.STATUS_DONE, 1)
+    expect_answer(problems, await debugger.read(rec.REG_ID), (debug.STATUS_DONE, rec.ID_VALUE), what)
+    expect_answer(problems, await debugger.read(rec.REG_LOCK), (debug.STATUS_DONE, int(locked)), what)
     status = rec.RQ_STATUS_LAYOUT.pack(level=level, empty=int(level == 0))
-    expect_result(problems, await debugger.read(rec.REG_RQ_STATUS), debug.STATUS_DONE, status)
+    expect_answer(problems, await debugger.read(rec.REG_RQ_STATUS), (debug.STATUS_DONE, status), what)
     await debugger.expect_quiet(what)
-
-
-async def apb_drain(bench, problems):
-    records = []
-    for _ in range(rec.RQ_DEPTH + 1):
-        status = rec.RQ_STATUS_LAYOUT.unpack((await apb_read(bench, rec.REG_RQ_STATUS)).read_data)
-        if status["empty"]:
-            return records
-        words = [(await apb_read(bench, rec.REG_RQ_DATA0 + 4 * i)).read_data for i in range(4)]
-        transfer = await apb_write(bench, rec.REG_RQ_POP, rec.RQ_POP_LAYOUT.pack(sequence=status["sequence"]))
-        problems.expect(not transfer.error, f"pop of record {status['sequence']} refused")
-        records.append(rec.ResultRecord.unpack(sum(word << (32 * i) for i, word in enumerate(words))))
-    problems.append("the result queue did not drain")
-    return records
 
 
 @cocotb.test(timeout_time=600_000 * CYCLE_NS, timeout_unit="ns")
@@ -1170,22 +1036,25 @@ async def core_reset_during_debug_access(dut):
         await answer
 
         delay = reset_edge - access.start
-        what = f"reset at edge {delay} after the update"
+        what = f"reset sampled {delay} cycles after the update"
         log.info("%s: %s", what, access.describe())
         allowed = allowed_statuses(delay, 3, RESULT_TAKEN_CYCLES)
-        problems.expect(access.status in allowed, f"{what}: {access.describe()}, allowed "
-                                                  f"{[status_name(s) for s in allowed]}")
-        if not write and access.status in (debug.STATUS_DONE, debug.STATUS_RESET):
-            expect_result(problems, access, access.status, rec.ID_VALUE)
+        if access.status not in allowed:
+            problems.append(f"{what}: {access.describe()}, allowed {[status_name(s) for s in allowed]}")
+        elif write:
+            expect_answer(problems, access, (access.status, 0), what)
+        else:
+            expect_answer(problems, access, (access.status, rec.ID_VALUE if access.status == debug.STATUS_DONE else 0),
+                          what)
         problems.expect(queue == empty, f"{what}: RQ_STATUS {queue:#x} right after the reset, model {empty:#x}")
         problems.expect(locked == 1, f"{what}: LOCK {locked} right after the reset")
         if write:
-            # the first key is gone with the reset whatever the answer
-            access.status = debug.STATUS_RESET
-            await key_outcome(bench, problems, access, what)
+            # whatever the answer, a first key taken before the reset is gone with it
+            await first_key_outcome(bench, problems, False, what)
         await after_boot(bench, debugger, problems, what, level)
 
-    records = await apb_drain(bench, problems)
+    await bench.apb.unlock()
+    records = await bench.apb.drain()
     problems += compare(records, scenario.expected(bench))
     debugger.finish(problems)
     offline.conclude(bench, problems)
@@ -1194,7 +1063,7 @@ async def core_reset_during_debug_access(dut):
 @cocotb.test(timeout_time=300_000 * CYCLE_NS, timeout_unit="ns")
 async def debug_access_at_reset_release(dut):
     """A first key write from the debug port whose update edge falls at a range of offsets
-    around the end of a core reset, down to the first cycle after it: a request raised during
+    around the end of a core reset, down to the first cycles after it: a request raised during
     the reset gets the reset status and is not performed, a later one is served, and the
     second key from APB unlocks exactly when the write was performed."""
     scenario = bypass_scenario()
@@ -1204,7 +1073,7 @@ async def debug_access_at_reset_release(dut):
     hold = 48
     outcomes = {}
 
-    for offset in (-40, -8, -4, -3, -2, -1, 0, 1, 2, 3, 4, 8):
+    for offset in (-40, -8, -4, -3, -2, -1, 0, 1, 2, 3, 4, 5, 8):
         access = await debugger.load(debug.OP_WRITE, rec.REG_KEY, rec.KEY_FIRST)
         reset = cocotb.start_soon(bench.core_reset(hold))
         await RisingEdge(dut.i_clk)
@@ -1212,8 +1081,7 @@ async def debug_access_at_reset_release(dut):
         release = bench.cycle + hold
         await bench.cycles(hold + offset - HALF_TCK_CYCLES)
         await Timer(1, "ns")
-        edges = IDLE_EDGES + max(0, -offset) // 8 + 2
-        await answer_after_reset(debugger, edges)
+        await answer_after_reset(debugger, IDLE_EDGES + max(0, -offset) // 8 + 2)
         await reset
 
         delay = access.start - release
@@ -1221,11 +1089,13 @@ async def debug_access_at_reset_release(dut):
         log.info("%s: %s", what, access.describe())
         outcomes[delay] = status_name(access.status)
         allowed = allowed_statuses(delay, -4, 4)
-        problems.expect(access.status in allowed, f"{what}: {access.describe()}, allowed "
-                                                  f"{[status_name(s) for s in allowed]}")
-        await key_outcome(bench, problems, access, what)
+        if access.status not in allowed:
+            problems.append(f"{what}: {access.describe()}, allowed {[status_name(s) for s in allowed]}")
+        else:
+            expect_answer(problems, access, (access.status, 0), what)
+        model = await first_key_outcome(bench, problems, access.status == debug.STATUS_DONE, what)
     log.info("answers by update offset %s", outcomes)
 
-    await after_boot(bench, debugger, problems, "after the last reset", 0)
+    await after_boot(bench, debugger, problems, "after the last reset", 0, model.locked)
     debugger.finish(problems)
     offline.conclude(bench, problems)
