@@ -384,6 +384,15 @@ class PortMonitors:
             if empty and self.last_idle > self.last_start:
                 self._all_recorded()
 
+    def external_pop(self, record=None):
+        """A pop made outside APB, by a debugger, with its record when the test read it."""
+        self.sequence = (self.sequence + 1) % rec.RQ_SEQ_MODULO
+        self.head_seen = False
+        if record is not None:
+            self._take_record(record)
+        elif self.record_index < len(self.sessions):
+            self.sessions[self.record_index].unknown += 1
+
     def _refused_pop(self, transfer):
         # the words read for this pop belong to a record that may be gone
         number = rec.RQ_POP_LAYOUT.get(transfer.data, "sequence")
