@@ -123,8 +123,10 @@ class Bench:
                              ("i_osc_clk", "i_osc_rst_n"), ("i_pll_obs_clk", "i_pll_obs_rst_n")):
             getattr(dut, clock).value = Immediate(0)
             getattr(dut, reset).value = Immediate(0)
+        # TRST starts high and falls at the first write below: the TAP takes it as an
+        # asynchronous reset, which the simulator applies only at a falling edge while TCK stops.
         if hasattr(dut, JTAG_RESET):
-            getattr(dut, JTAG_RESET).value = Immediate(0)
+            getattr(dut, JTAG_RESET).value = Immediate(1)
         self.seed = seed
         self.rng = random.Random(seed)
         self.build = build
