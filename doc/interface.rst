@@ -1304,7 +1304,10 @@ requester that was not served last is taken first, and after a cold reset
 APB goes first. The other is taken in the next cycle, so an APB access has
 one or two wait states and a debug access is answered one or two cycles
 after it is presented. Accesses take effect in the order they are taken,
-which decides the key sequence and the queue sequence number.
+which decides the key sequence and the queue sequence number, and an access
+taken in the cycle after another sees every register effect of the first
+(lock, key, configuration, queue, status clears and an accepted start). The
+parity check and events from the other units keep the timing given for them.
 
 ``i_dbg_en`` passes through a two-flop synchronizer and is sampled in the
 cycle a debug access is presented. A debug access that finds it low gets the
