@@ -173,7 +173,7 @@ class Registers:
 
     STATE = ("locked", "armed", "config", "stored_parity", "queue", "popped", "fault_status", "inject_status",
              "session_event", "boot_status", "session_state", "session_target", "fuse_load_done",
-             "fuse_bad_count", "trim_codes", "capture_table")
+             "fuse_bad_count", "trim_codes", "capture_table", "starting")
 
     def __init__(self, build=rec.DEFAULT_BUILD):
         self.build = build
@@ -187,6 +187,8 @@ class Registers:
         self.fuse_bad_count = 0
         self.trim_codes = 0
         self.capture_table = rec.CAPTURE_TABLE_RESET
+        # an accepted start makes the block busy before the session state shows it
+        self.starting = False
         self.reset()
 
     def reset(self):
@@ -207,6 +209,12 @@ class Registers:
                 value = type(value)(value)
             setattr(copy, name, value)
         return copy
+
+    def set_session(self, state, target=0):
+        """Session state and target as the scheduler reports them; ends a pending start."""
+        self.session_state = state
+        self.session_target = target
+        self.starting = False
 
     # derived values
     def config_word(self):
@@ -305,7 +313,7 @@ class Registers:
             return True
         if self.locked and address != rec.REG_LOCK:
             return True
-        if address in IDLE_REGISTERS and self.session_state != rec.SESSION_IDLE:
+        if address in IDLE_REGISTERS and (self.session_state != rec.SESSION_IDLE or self.starting):
             return True
         if address == rec.REG_SESSION_CTRL and data >> SESSION_START_BIT & 1:
             target = data & 0x1F
@@ -344,6 +352,7 @@ class Registers:
             operations.append(("lock", None))
         elif address == rec.REG_SESSION_CTRL and data >> SESSION_START_BIT & 1:
             pulses["online_cmd"] = rec.ONLINE_CMD_LAYOUT.pack(valid=1, target=data & 0x1F)
+            operations.append(("start", None))
         elif address == rec.REG_FAULT_STATUS:
             pulses["fault_clear"] = data & ((1 << rec.NUM_FAULT_SOURCES) - 1)
             pulses["inject_clear"] = (data >> 30) & 3
@@ -373,6 +382,8 @@ class Registers:
             self.stored_parity ^= 1
         elif kind == "config":
             self.apply_config_write(*argument)
+        elif kind == "start":
+            self.starting = True
         else:
             raise ValueError(f"unknown register operation {kind}")
 

@@ -178,3 +178,20 @@ def test_snapshot_is_independent():
     copy.write(rec.REG_RQ_POP, 0)
     copy.write(rec.REG_BUDGET, 0)
     assert len(registers.queue) == 1 and registers.config["budget"] == 0xFFF
+
+
+def test_accepted_start_makes_the_block_busy():
+    registers = unlocked()
+    registers.set_session(rec.SESSION_IDLE)
+    assert registers.write(rec.REG_SESSION_CTRL, 1 << 8 | 17) == (True, False)
+    assert registers.write(rec.REG_BUDGET, 1) == (False, False)
+    assert registers.write(rec.REG_SESSION_CTRL, 1 << 8 | 3) == (False, False)
+    assert registers.starting
+    assert registers.debug_access(dbg.OP_WRITE, rec.REG_BUDGET, 2) == (dbg.STATUS_ERROR, 0)
+    assert registers.debug_access(dbg.OP_WRITE, rec.REG_SESSION_CTRL, 1 << 8 | 3) == (dbg.STATUS_ERROR, 0)
+    assert registers.write(rec.REG_RQ_THRESHOLD, 4) == (False, False)
+    registers.set_session(rec.SESSION_ONLINE, 3)
+    assert registers.write(rec.REG_BUDGET, 2) == (True, False)
+    registers.set_session(rec.SESSION_IDLE)
+    assert registers.write(rec.REG_BUDGET, 2) == (False, False)
+    assert registers.config["budget"] == 2 and registers.config["queue_threshold"] == 4

@@ -161,6 +161,8 @@ class RegsModel(dbg.Registers):
         for kind, argument in self.updates.pop(self.cycle, []):
             self.apply(kind, argument)
             popped |= kind == "pop"
+        # the session state input stands for the scheduler here, and it never leaves idle
+        self.starting = False
         if push:
             assert len(self.queue) < RQ_DEPTH or popped
             if popped:
@@ -473,8 +475,7 @@ class Bench:
 
     # testbench inputs, applied with the model's copy
     def set_session(self, state, target=0):
-        self.model.session_state = state
-        self.model.session_target = target
+        self.model.set_session(state, target)
         self.dut.i_session_state.value = state
         self.dut.i_session_target.value = target
 
@@ -1173,6 +1174,17 @@ async def requests_meeting(dut):
     await bench.debug_read(ID)
     _, (_, data), winner = await meet(bench, (RQ_POP, True, head_number(bench)), (False, RQ_STATUS))
     assert winner == APB and rec.RQ_STATUS_LAYOUT.get(data, "sequence") == model.sequence
+
+    # an accepted start makes the next access find the block busy
+    if model.online_en:
+        await bench.debug_read(ID)
+        (error, _), (debug_error, _), winner = await meet(bench, (SESSION_CTRL, True, 1 << 8 | 3),
+                                                          (True, QUIESCE_CFG, 0x00200020))
+        assert winner == APB and (error, debug_error) == (0, 1)
+        await bench.read(ID)
+        (error, _), (debug_error, _), winner = await meet(bench, (BUDGET, True, 0x0CC), (True, SESSION_CTRL, 1 << 8 | 5))
+        assert winner == DEBUG and (error, debug_error) == (1, 0)
+        assert await bench.write(BUDGET, 0x0CC) == 0
 
     # status clears and injection, read by the other requester in the next cycle
     bench.set_status(fault_status=0x1FFFF, inject_status=0, session_event=1)
