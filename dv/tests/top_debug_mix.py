@@ -672,8 +672,7 @@ class Consumer:
             record = rec.ResultRecord.unpack(sum(word << (32 * i) for i, word in enumerate(words)))
             self.records.append((sequence, record))
             if self.debugger is not None:
-                # the port monitors see APB alone, so the debugger's records are handed to them
-                self.bench.monitors._take_record(record)
+                self.bench.monitors.external_pop(record)
             return True
         self.refused += 1
         return False
