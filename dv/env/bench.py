@@ -127,6 +127,7 @@ class Bench:
         # asynchronous reset, which the simulator applies only at a falling edge while TCK stops.
         if hasattr(dut, JTAG_RESET):
             getattr(dut, JTAG_RESET).value = Immediate(1)
+            dut.i_tck.value = Immediate(0)
         self.seed = seed
         self.rng = random.Random(seed)
         self.build = build

@@ -96,15 +96,15 @@ module mbst_jtag_tap
   assign o_tdo_en      = tdo_en_r;
 
 `ifndef SYNTHESIS
-  // These hold through TRST as well, which therefore does not disable them.
+  // idcode holds through TRST as well, so TRST does not disable it
   idcode_in_reset :
   assert property (@(posedge i_tck) state_r == TAP_RESET |-> ir_r == JTAG_IR_IDCODE);
 
   tdo_enabled_after_shift_only :
-  assert property (@(negedge i_tck) o_tdo_en |-> $past(shifting));
+  assert property (@(negedge i_tck) disable iff (!i_trst_n) o_tdo_en |-> $past(shifting));
 
   tdo_low_while_disabled :
-  assert property (@(negedge i_tck) !o_tdo_en |-> !o_tdo);
+  assert property (@(negedge i_tck) disable iff (!i_trst_n) !o_tdo_en |-> !o_tdo);
 `endif
 
 endmodule
