@@ -19,9 +19,11 @@ class JtagDriver:
         self.edges = 0
         self.falls = 0
         self.rise_time = None
+        self.reset_entry_time = None
         self.tdo_en_errors = []
         self.errors = []
         self.trst_asserted = False
+        self.trst_time = None
         self._trst_since_fall = False
         self._before_trst = None
         self._sampled = None
@@ -71,9 +73,12 @@ class JtagDriver:
         dut.i_tck.value = 1
         self._high = True
         self.rise_time = get_sim_time("ps")
+        before = self.tap.state
         self.tap.step(tms, tdi)
         if self.trst_asserted:
             self.tap.reset()
+        elif self.tap.state == tapmodel.RESET and before != tapmodel.RESET:
+            self.reset_entry_time = self.rise_time
         self.edges += 1
         return tdo
 
@@ -100,6 +105,7 @@ class JtagDriver:
             self._before_trst = self._sampled if self._high else self._outputs()
         self.dut.i_trst_n.value = 0
         self.trst_asserted = True
+        self.trst_time = get_sim_time("ps")
         self._trst_since_fall = True
         self.tap.reset()
 

@@ -112,10 +112,15 @@ class Bench:
         self.activity = Event()
         self.clock = None
         self.core_running = False
+        self.phases = Counter()
 
     # clocks, resets and the register block
     async def start(self):
         dut = self.dut
+        # Written before the first evaluation, so that no clock sees an edge from its random
+        # initial value. TRST is pulsed high at 1 ns and falls again, because the
+        # asynchronous reset of the TAP acts on that edge in simulation, not on a level
+        # held from time 0.
         dut.i_clk.value = Immediate(0)
         dut.i_rst_n.value = Immediate(0)
         dut.i_trst_n.value = Immediate(0)
@@ -126,12 +131,17 @@ class Bench:
         dut.i_dbg_ready.value = Immediate(0)
         dut.i_dbg_response.value = Immediate(0)
         await Timer(1, "ns")
+        dut.i_trst_n.value = 1
+        await Timer(1, "ns")
+        self.jtag.assert_trst()
+        await Timer(1, "ns")
         self.resume_core()
         self.reset_left = 4
         cocotb.start_soon(self.serve())
-        await self.jtag.trst(30)
         while self.reset_left or self.core_in_reset:
             await FallingEdge(dut.i_clk)
+        await Timer(20, "ns")
+        self.jtag.release_trst()
         await self.shift_phase()
 
     def resume_core(self):
@@ -243,13 +253,13 @@ class Bench:
 
     async def wait_for(self, condition, limit_ns=2_000):
         """Waits for a change on the debug port that makes condition true; False after limit_ns."""
-        deadline = get_sim_time("ns") + limit_ns
+        deadline = get_sim_time("ps") + limit_ns * 1000
         while not condition():
-            left = deadline - get_sim_time("ns")
+            left = deadline - get_sim_time("ps")
             if left <= 0:
                 return False
             self.activity.clear()
-            await First(self.activity.wait(), Timer(left, "ns"))
+            await First(self.activity.wait(), Timer(left, "ps", round_mode="round"))
         return True
 
     async def shift_phase(self):
@@ -760,12 +770,26 @@ async def follow_up(bench, allowed, label, busy_ok=False):
     return captured
 
 
-def struck(bench, request):
+def struck(bench, request, mode, strike_time):
     """Presentations of the struck access: at most one, with its own payload (checked by
-    the monitor)."""
+    the monitor). Counts the phase that the reset found on the core side."""
     accesses = bench.accesses_of(request)
     bench.expect(len(accesses) <= 1, f"{request}: presented {len(accesses)} times")
-    return accesses[0] if accesses else None
+    access = accesses[0] if accesses else None
+    if access is None or access.time > strike_time:
+        phase = "not presented"
+    elif access.answer_time is None or access.answer_time > strike_time:
+        phase = "presented"
+    else:
+        phase = "answered"
+    bench.phases[mode, phase] += 1
+    return access
+
+
+def check_phases(bench, modes):
+    for mode in modes:
+        for phase in ("not presented", "presented", "answered"):
+            bench.expect(bench.phases[mode, phase] > 0, f"no reset struck with TCK {mode} when the access was {phase}")
 
 
 async def start_struck(bench, trigger):
@@ -788,14 +812,14 @@ async def wait_trigger(bench, request, trigger, update_time):
         bench.expect(await bench.wait_for(lambda: any(access.answer for access in bench.accesses_of(request))),
                      f"{request} not answered")
     else:
-        delay = bench.rng.randrange(1, 2_000) if trigger == "update" else trigger[1]
+        delay = bench.rng.randrange(1, CORE_PERIOD_PS) if trigger == "update" else trigger[1]
         wait = update_time + delay - get_sim_time("ps")
         if wait > 0:
             await Timer(wait, "ps")
 
 
 def reset_triggers(bench, count, span_ps):
-    triggers = ["update", "present", "answer"]
+    triggers = ["update"] * 4 + ["present", "answer"]
     step = span_ps // count
     for index in range(count):
         triggers.append(("time", index * step + bench.rng.randrange(step)))
@@ -823,32 +847,44 @@ async def reset_trst(dut):
     for mode in ("running", "stopped"):
         for trigger in reset_triggers(bench, 12 if mode == "running" else 8,
                                       8 * 2 * half if mode == "running" else 40_000):
-            request = await start_struck(bench, trigger)
             label = f"TRST, TCK {mode}, {trigger}"
+            cocotb.log.info(label)
+            request = await start_struck(bench, trigger)
             update_time = get_sim_time("ps") + half
             if mode == "running":
                 stop = []
                 runner = cocotb.start_soon(bench.idle_until(lambda: stop))
                 await wait_trigger(bench, request, trigger, update_time)
+                strike_time = get_sim_time("ps")
                 await trst_strike(bench)
                 stop.append(True)
                 await runner
             else:
-                await jtag.clock(0)
+                # TCK held high after the update edge
+                await jtag.rise(0)
                 await wait_trigger(bench, request, trigger, update_time)
-                await jtag.trst(bench.rng.randrange(1, 30))
-            struck(bench, request)
+                strike_time = get_sim_time("ps")
+                jtag.assert_trst()
+                dut.i_tms.value = 1
+                await Timer(bench.rng.randrange(1_000, 30_000), "ps")
+                jtag.release_trst()
+                await Timer(bench.rng.randrange(1, 20_000), "ps")
+                await jtag.fall()
+            struck(bench, request, mode, strike_time)
             await follow_up(bench, [(NONE, 0)], label)
 
     # TCK stopped after the result may have been taken, before the acknowledge is seen low
     for edges in range(1, 7):
+        cocotb.log.info(f"TRST, TCK stopped {edges} edges after the update")
         request = await start_struck(bench, "edges")
         await jtag.clock(0)
         await jtag.idle(edges)
         await Timer(bench.rng.randrange(1_000, 30_000), "ps")
+        strike_time = get_sim_time("ps")
         await jtag.trst(bench.rng.randrange(1, 30))
-        struck(bench, request)
+        struck(bench, request, "stopped", strike_time)
         await follow_up(bench, [(NONE, 0)], f"TRST, TCK stopped {edges} edges after the update")
+    check_phases(bench, ("running", "stopped"))
     bench.latency = None
     bench.finish()
 
@@ -861,24 +897,27 @@ async def reset_tms(dut):
 
     # TCK running: Test-Logic-Reset entered at edge 2 to 9 after the update edge
     for entry in range(2, 10):
+        cocotb.log.info(f"TMS reset entered {entry} edges after the update")
         request = await start_struck(bench, "edges")
         await jtag.run([0] * (entry - 2) + [1] * 5)
-        struck(bench, request)
+        struck(bench, request, "running", jtag.reset_entry_time)
         await follow_up(bench, [(NONE, 0)], f"TMS reset entered {entry} edges after the update")
 
     # TCK stopped some edges after the update, then five TMS-high edges
     for edges in range(0, 6):
+        cocotb.log.info(f"TMS reset after TCK stopped {edges} edges after the update")
         request = await start_struck(bench, "edges")
         await jtag.clock(0)
         await jtag.idle(edges)
         await Timer(bench.rng.randrange(1_000, 60_000), "ps")
         await jtag.tms_reset()
-        struck(bench, request)
+        struck(bench, request, "stopped", jtag.reset_entry_time)
         await follow_up(bench, [(NONE, 0)], f"TMS reset after TCK stopped {edges} edges after the update")
 
     # core clock held so that the reset finds the request not yet presented, presented
     # and not answered, or answered and not yet seen
     for trigger in ("update", "present", "answer") * 2:
+        cocotb.log.info(f"TMS reset with the core clock held at {trigger}")
         request = await start_struck(bench, trigger)
         if trigger == "update":
             await jtag.rise(1)
@@ -895,13 +934,15 @@ async def reset_tms(dut):
         await jtag.tms_reset()
         await jtag.run([1] * bench.rng.randrange(0, 3))
         bench.resume_core()
-        access = struck(bench, request)
+        access = struck(bench, request, "held", jtag.reset_entry_time)
         if trigger == "update":
             bench.expect(not presented, f"{request} presented within a core cycle of the update")
         if trigger != "update":
             bench.expect(await bench.wait_for(lambda: access is not None and access.answer is not None),
                          f"TMS reset, core held at {trigger}: presented access not answered")
         await follow_up(bench, [(NONE, 0)], f"TMS reset with the core clock held at {trigger}")
+    check_phases(bench, ("held",))
+    bench.expect(bench.phases["running", "answered"] > 0, "no TMS reset with TCK running after the answer")
     bench.latency = None
     bench.finish()
 
@@ -920,8 +961,9 @@ async def reset_core(dut):
             cases.append((mode, trigger))
     cases += [("edges", edges) for edges in range(1, 7)]
     for mode, trigger in cases:
-        request = await start_struck(bench, trigger if mode != "edges" else "edges")
         label = f"core reset, TCK {mode}, {trigger}"
+        cocotb.log.info(label)
+        request = await start_struck(bench, trigger if mode != "edges" else "edges")
         update_time = get_sim_time("ps") + half
         stopped_since = None
         if mode == "running":
@@ -932,28 +974,35 @@ async def reset_core(dut):
             await bench.core_reset_done()
             stop.append(True)
             await runner
-        else:
+        elif mode == "edges":
             await jtag.clock(0)
-            if mode == "edges":
-                await jtag.idle(trigger)
-                await Timer(rng.randrange(1_000, 30_000), "ps")
-            else:
-                await wait_trigger(bench, request, trigger, update_time)
+            await jtag.idle(trigger)
             stopped_since = jtag.rise_time + half
+            await Timer(rng.randrange(1_000, 30_000), "ps")
             bench.core_reset(rng.randrange(1, 7))
             await bench.core_reset_done()
             await Timer(rng.randrange(0, 20_000), "ps")
+        else:
+            # TCK held high after the update edge
+            await jtag.rise(0)
+            stopped_since = jtag.rise_time
+            await wait_trigger(bench, request, trigger, update_time)
+            bench.core_reset(rng.randrange(1, 7))
+            await bench.core_reset_done()
+            await Timer(rng.randrange(0, 20_000), "ps")
+            await jtag.fall()
 
         # expected end of the struck access
-        access = struck(bench, request)
         start = bench.reset_start
+        access = struck(bench, request, "running" if mode == "running" else "stopped", start)
         if access is not None and access.time > start:
             bench.expect(False, f"{label}: {request} presented after the core reset")
         allowed = [(RESET_STATUS, 0)]
         if access is not None and access.answer is not None and access.answer_time < start:
-            if stopped_since is None or access.answer_time > stopped_since:
+            if stopped_since is None or access.answer_time < stopped_since:
                 allowed.append(access.result())
         await follow_up(bench, allowed, label, busy_ok=True)
+    check_phases(bench, ("running", "stopped"))
     bench.latency = None
     bench.finish()
 
@@ -1110,10 +1159,12 @@ async def debug_enable(dut):
     bench.finish()
 
 
-async def wiggle(bench, duration_ps):
-    """TMS and TDI toggled at random with TCK held; TDO and its enable must not move and
-    no access may start."""
+async def wiggle(bench, duration_ps, quiet=True):
+    """TMS and TDI toggled at random with TCK held; TDO and its enable must not move and,
+    when quiet, no access may start."""
     dut = bench.dut
+    # after the edge that the driver has just made has been evaluated
+    await Timer(10, "ps")
     outputs = (int(dut.o_tdo_en.value), int(dut.o_tdo.value))
     tms = int(dut.i_tms.value)
     tdi = int(dut.i_tdi.value)
@@ -1129,7 +1180,8 @@ async def wiggle(bench, duration_ps):
             break
     dut.i_tms.value = tms
     dut.i_tdi.value = tdi
-    bench.expect(len(bench.accesses) == count, f"{bench.jtag.state}: access started with TCK held")
+    started = [access.payload for access in bench.accesses[count:]]
+    bench.expect(not quiet or not started, f"{bench.jtag.state}: access {started} started with TCK held")
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
@@ -1177,7 +1229,7 @@ async def pins_with_tck_stopped(dut):
         bench.expect(not bench.accesses_of(request), f"{request} started before its update edge")
         await jtag.rise(0)
         if level:
-            await wiggle(bench, 60_000)
+            await wiggle(bench, 60_000, quiet=False)
         await jtag.fall()
         await jtag.idle(3)
         captured = await bench.access_scan(bench.none_update())
