@@ -172,7 +172,12 @@ module mbst_jtag_bridge_core
   ));
 
   ack_rises_with_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(ack_r) |-> $past(request_sync));
+  // an access already presented is answered even when its request has fallen since
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      ack_r
+  ) |-> $past(
+      request_sync || o_dbg_valid
+  ));
 
   ack_held_until_request_low :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_r && request_sync |=> ack_r);
