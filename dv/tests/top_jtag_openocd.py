@@ -12,6 +12,7 @@ from cocotb.utils import get_sim_time
 from env import offline
 from env.bench import Bench
 from env.bitbang import BitbangError, BitbangServer, OpenOcd, TckReset
+from env.monitors import Session
 from env.scenario import MbistEntry, Scenario
 from env.scoreboard import compare
 from model import debug
@@ -25,23 +26,45 @@ IDCODE = debug.IDCODE_DEFAULT
 log = logging.getLogger("cocotb.openocd")
 
 
+# parts of the script, with the scans and testbench actions that each must show
+SECTIONS = {
+    "identification": (("id", "build"), ()),
+    "locked": (("locked/budget", "locked/budget_back"), ()),
+    "unlock": (("key/lock", "threshold"), ("apb_threshold",)),
+    "disabled": (("disabled/budget", "disabled/budget_after", "disabled/faults"), ("dbg_off", "dbg_on")),
+    "busy": (("busy", "busy/ignored", "busy/late", "busy/threshold"), ()),
+    "online": (("online/start", "online/poll", "online/rq_status", "online/data3", "online/pop_other", "online/pop",
+                "online/rq_status_after"), ("online_start", "online_end")),
+    "trst": (("trst/result", "trst/id"), ()),
+    "reset": (("reset", "reset/id", "reset/lock"), ("arm_core_reset",)),
+}
+
+
 @dataclass(frozen=True)
 class Form:
     name: str
     half_period_ns: int
     poll_idle: int
+    sections: tuple
 
     @property
     def khz(self):
         return round(1e6 / (2 * self.half_period_ns))
 
+    def labels(self):
+        return [label for section in self.sections for label in SECTIONS[section][0]]
 
-FAST = Form("50mhz", 10, 100)
-SLOW = Form("5mhz", 100, 10)
+    def actions(self):
+        return [action for section in self.sections for action in SECTIONS[section][1]]
+
+
+# The slow form leaves out the parts that do not depend on the TCK rate, to keep its run short.
+FAST = Form("50mhz", 10, 20, tuple(SECTIONS))
+SLOW = Form("10mhz", 50, 10, ("identification", "busy", "trst", "reset"))
 
 # edges in Run-Test/Idle asked of OpenOCD with runtest; it adds one, the edge that leaves
 WAIT = 3
-RESET_WAIT = 10
+RESET_WAIT = 16
 WAITS = {"busy": 0, "reset": RESET_WAIT}
 POLL_LIMIT = 100
 
@@ -59,6 +82,8 @@ MARKER_BITS = 16
 ACTIONS = ("apb_threshold", "dbg_off", "dbg_on", "online_start", "online_end", "arm_core_reset")
 
 CORE_RESET_CYCLES = 8
+# cycles after the core reset ends at which a request struck by it is answered
+RESET_ANSWER_CYCLES = 24
 ONLINE_TARGET = 6
 OFFLINE_GROUP = 2
 BUDGET = 0x80
@@ -68,19 +93,13 @@ THRESHOLD = 0x2A
 IGNORED_THRESHOLD = 0x15
 
 OPENOCD_SECONDS = 240
-COMMAND_LIMIT = 600_000
+COMMAND_LIMIT = 100_000
 
 ALLOWED_WARNINGS = (
     'Warn : Transport "jtag" was already selected',
     "Warn : gdb services need one or more targets defined",
 )
 FOUND = re.compile(r"Info : JTAG tap: mbst\.tap tap/device found: (0x[0-9a-f]{8}) ")
-REQUIRED_LABELS = (
-    "id", "build", "locked/budget", "locked/budget_back", "key/lock", "threshold", "disabled/budget",
-    "disabled/budget_after", "disabled/faults", "busy", "busy/ignored", "busy/late", "busy/threshold",
-    "online/start", "online/poll", "online/rq_status", "online/data3", "online/pop_other", "online/pop",
-    "online/rq_status_after", "trst/result", "trst/id", "reset", "reset/id", "reset/lock",
-)
 
 
 class Problems(list):
@@ -92,7 +111,7 @@ class Problems(list):
 def session_scenario():
     scenario = Scenario(rec.DEFAULT_BUILD, budget=BUDGET)
     scenario.add(MbistEntry(OFFLINE_GROUP, last_macro=0, address_bits=2, column_bits=0, memory_seed=5))
-    scenario.add(MbistEntry(ONLINE_TARGET, last_macro=0, address_bits=2, column_bits=0, memory_seed=7,
+    scenario.add(MbistEntry(ONLINE_TARGET, last_macro=0, address_bits=8, column_bits=0, memory_seed=7,
                             offline=False, online=True))
     return scenario
 
@@ -142,7 +161,8 @@ def script_settings(form):
     settings.update({f"mbst_ir({name})": f"{value:#x}" for name, value in instructions.items()})
     settings.update({f"mbst_action({name})": code for code, name in enumerate(ACTIONS, 1)})
     settings.update(mbst_marker=f"{MARKER_TAG:#x}", mbst_wait=WAIT, mbst_reset_wait=RESET_WAIT,
-                    mbst_poll_limit=POLL_LIMIT, mbst_poll_idle=form.poll_idle)
+                    mbst_poll_limit=POLL_LIMIT, mbst_poll_idle=form.poll_idle,
+                    mbst_sections="{" + " ".join(form.sections) + "}")
     return tcl_settings(settings)
 
 
@@ -178,6 +198,10 @@ class Hooks:
             bench.dut.i_dbg_en.value = 1
         elif action == "online_start":
             bench.online_mask = 1 << ONLINE_TARGET
+            # the port monitor learns of sessions from APB writes only
+            monitors = bench.monitors
+            monitors.sessions.append(Session(1, ONLINE_TARGET, monitors.boot.online_entries(ONLINE_TARGET), bench.cycle))
+            monitors.last_start = bench.cycle
         elif action == "online_end":
             bench.online_mask = 0
         elif action == "arm_core_reset":
@@ -371,7 +395,8 @@ class SessionCheck:
     """Replays the scans seen on the pins, in order, against the script's lines and the
     models."""
 
-    def __init__(self, mirror, hooks, online_record, problems):
+    def __init__(self, form, mirror, hooks, online_record, problems):
+        self.form = form
         self.mirror = mirror
         self.hooks = hooks
         self.online_record = online_record
@@ -409,7 +434,7 @@ class SessionCheck:
                 previous = (line.label, event.update_edge)
         for line in scan_lines:
             problems.append(f"{line.label}: no such scan seen on the pins")
-        missing = [label for label in REQUIRED_LABELS if label not in self.labels]
+        missing = [label for label in self.form.labels() if label not in self.labels]
         self.problems.expect(not missing, f"scans missing from the session: {missing}")
 
     def ctrl(self, line, scan):
@@ -483,7 +508,9 @@ async def openocd_session(dut, form, seed):
 
     # off-line record popped over APB, so that the on-line one has sequence number 1
     expected = scenario.expected(bench)
+    await bench.apb.unlock()
     records = await bench.apb.drain()
+    await bench.apb.lock()
     problems += compare(records, expected)
     registers = register_model(scenario, [expected[index] for index in sorted(expected)])
     online_record = replace(scenario.entries[1].expect(1, scenario), online=1)
@@ -518,24 +545,29 @@ async def openocd_session(dut, form, seed):
     # OpenOCD's output
     output = openocd.output()
     lines, found = parse_output(output, problems)
-    problems.expect(found == [IDCODE, IDCODE],
+    trst = "trst" in form.sections
+    chain_scans = 2 if trst else 1
+    problems.expect(found == [IDCODE] * chain_scans,
                     f"IDCODEs found by OpenOCD's chain scans {[hex(code) for code in found]}, expected "
-                    f"{IDCODE:#010x} at init and after TRST")
+                    f"{IDCODE:#010x} {chain_scans} times")
     for line in lines:
         if line.kind == "idcode":
             problems.expect(line.captured == IDCODE, f"IDCODE scan {line.label}: {line.captured:#010x}")
     idcodes = [line.label for line in lines if line.kind == "idcode"]
-    problems.expect(idcodes == ["first", "trst"], f"IDCODE scans {idcodes}")
-    problems.expect(any(line.kind == "trst" for line in lines), "no TRST in the session")
+    problems.expect(idcodes == ["first", "trst"][:chain_scans], f"IDCODE scans {idcodes}")
+    problems.expect(any(line.kind == "trst" for line in lines) == trst, "TRST lines of the script")
     problems.expect(lines and lines[-1].kind == "end", "the script did not reach its end")
-    problems.expect(hooks.actions == list(ACTIONS), f"testbench actions {hooks.actions}, expected {list(ACTIONS)}")
-    problems.expect(len(hooks.reset_struck) == 1, "the armed core reset did not strike a request")
+    problems.expect(hooks.actions == form.actions(), f"testbench actions {hooks.actions}, expected {form.actions()}")
+    struck = 1 if "reset" in form.sections else 0
+    problems.expect(len(hooks.reset_struck) == struck, "the armed core reset did not strike a request")
 
     # every scan against the models
-    reset_edge = RESULT_EDGE + math.ceil((CORE_RESET_CYCLES + 2) * CYCLE_NS / (2 * form.half_period_ns))
+    # the reset starts within 2 cycles of the request
+    reset_cycles = 2 + CORE_RESET_CYCLES + RESET_ANSWER_CYCLES
+    reset_edge = RESULT_EDGE + math.ceil(reset_cycles * CYCLE_NS / (2 * form.half_period_ns))
     assert RESET_WAIT + 3 >= reset_edge, "RESET_WAIT too short for the core reset"
     mirror = DebugMirror(registers, reset_edge)
-    SessionCheck(mirror, hooks, online_record, problems).run(server.events, lines)
+    SessionCheck(form, mirror, hooks, online_record, problems).run(server.events, lines)
     record = record_from_lines(lines)
     if record is not None:
         problems += [f"on-line record read over JTAG: {problem}" for problem in compare([record], {1: online_record})]
@@ -550,7 +582,7 @@ async def openocd_50mhz(dut):
     await openocd_session(dut, FAST, seed=81)
 
 
-@cocotb.test(timeout_time=20_000_000, timeout_unit="ns")
-async def openocd_5mhz(dut):
-    """OpenOCD at 5 MHz TCK, where the core answers within the first TCK period."""
+@cocotb.test(timeout_time=6_000_000, timeout_unit="ns")
+async def openocd_10mhz(dut):
+    """OpenOCD at 10 MHz TCK, where the core answers well within the first TCK period."""
     await openocd_session(dut, SLOW, seed=82)

@@ -63,80 +63,100 @@ proc mbst_tb {action} {
     echo "mbst tb $action"
 }
 
-# identification
+proc mbst_section {name} {
+    global mbst_sections
+    return [expr {[lsearch $mbst_sections $name] >= 0}]
+}
+
 mbst_idcode first
 mbst_ctrl first 0
-mbst_read id $mbst_reg(id)
-mbst_read build $mbst_reg(build)
+
+if {[mbst_section identification]} {
+    mbst_read id $mbst_reg(id)
+    mbst_read build $mbst_reg(build)
+}
 
 # writes while locked are refused
-mbst_write locked/budget $mbst_reg(budget) $mbst_value(locked_budget)
-mbst_read locked/budget_back $mbst_reg(budget)
+if {[mbst_section locked]} {
+    mbst_write locked/budget $mbst_reg(budget) $mbst_value(locked_budget)
+    mbst_read locked/budget_back $mbst_reg(budget)
+}
 
 # unlock, then a configuration write that the testbench reads back over APB
-mbst_write key/first $mbst_reg(key) $mbst_value(key_first)
-mbst_write key/second $mbst_reg(key) $mbst_value(key_second)
-mbst_read key/lock $mbst_reg(lock)
-mbst_write threshold $mbst_reg(rq_threshold) $mbst_value(threshold)
-mbst_tb apb_threshold
+if {[mbst_section unlock]} {
+    mbst_write key/first $mbst_reg(key) $mbst_value(key_first)
+    mbst_write key/second $mbst_reg(key) $mbst_value(key_second)
+    mbst_read key/lock $mbst_reg(lock)
+    mbst_write threshold $mbst_reg(rq_threshold) $mbst_value(threshold)
+    mbst_tb apb_threshold
+}
 
 # with i_dbg_en low nothing is performed, and the key sequence goes on across the refusals
-mbst_write disabled/key_first $mbst_reg(key) $mbst_value(key_first)
-mbst_tb dbg_off
-mbst_write disabled/budget $mbst_reg(budget) $mbst_value(disabled_budget)
-mbst_read disabled/budget_back $mbst_reg(budget)
-mbst_tb dbg_on
-mbst_write disabled/key_second $mbst_reg(key) $mbst_value(key_second)
-mbst_read disabled/budget_after $mbst_reg(budget)
-mbst_read disabled/faults $mbst_reg(fault_status)
+if {[mbst_section disabled]} {
+    mbst_write disabled/key_first $mbst_reg(key) $mbst_value(key_first)
+    mbst_tb dbg_off
+    mbst_write disabled/budget $mbst_reg(budget) $mbst_value(disabled_budget)
+    mbst_read disabled/budget_back $mbst_reg(budget)
+    mbst_tb dbg_on
+    mbst_write disabled/key_second $mbst_reg(key) $mbst_value(key_second)
+    mbst_read disabled/budget_after $mbst_reg(budget)
+    mbst_read disabled/faults $mbst_reg(fault_status)
+}
 
 # too few edges in Run-Test/Idle: busy, and sticky busy until cleared
-mbst_access busy 1 $mbst_reg(id) 0 0
-mbst_ctrl busy/sticky 0
-mbst_write busy/ignored $mbst_reg(rq_threshold) $mbst_value(ignored_threshold)
-mbst_ctrl busy/clear $mbst_value(ctrl_clear)
-mbst_ctrl busy/cleared 0
-mbst_result busy/late
-mbst_read busy/threshold $mbst_reg(rq_threshold)
+if {[mbst_section busy]} {
+    mbst_access busy 1 $mbst_reg(id) 0 0
+    mbst_ctrl busy/sticky 0
+    mbst_write busy/ignored $mbst_reg(rq_threshold) $mbst_value(ignored_threshold)
+    mbst_ctrl busy/clear $mbst_value(ctrl_clear)
+    mbst_ctrl busy/cleared 0
+    mbst_result busy/late
+    mbst_read busy/threshold $mbst_reg(rq_threshold)
+}
 
-# on-line session started and polled over JTAG
-mbst_tb online_start
-mbst_write online/start $mbst_reg(session_ctrl) $mbst_value(session_start)
-for {set poll 0} {$poll < $mbst_poll_limit} {incr poll} {
-    runtest $mbst_poll_idle
-    set status [mbst_read online/poll $mbst_reg(session_status)]
-    if {($status & 7) == $mbst_value(session_idle)} {
-        break
+# on-line session started and polled over JTAG, its record popped with the head sequence number
+if {[mbst_section online]} {
+    mbst_tb online_start
+    mbst_write online/start $mbst_reg(session_ctrl) $mbst_value(session_start)
+    for {set poll 0} {$poll < $mbst_poll_limit} {incr poll} {
+        runtest $mbst_poll_idle
+        set status [mbst_read online/poll $mbst_reg(session_status)]
+        if {($status & 7) == $mbst_value(session_idle)} {
+            break
+        }
     }
-}
-mbst_tb online_end
+    mbst_tb online_end
 
-# its record, popped with the head sequence number
-set rq_status [mbst_read online/rq_status $mbst_reg(rq_status)]
-set sequence [expr {($rq_status >> 16) & 0xff}]
-for {set word 0} {$word < 4} {incr word} {
-    mbst_read online/data$word [expr {$mbst_reg(rq_data0) + 4 * $word}]
+    set rq_status [mbst_read online/rq_status $mbst_reg(rq_status)]
+    set sequence [expr {($rq_status >> 16) & 0xff}]
+    for {set word 0} {$word < 4} {incr word} {
+        mbst_read online/data$word [expr {$mbst_reg(rq_data0) + 4 * $word}]
+    }
+    mbst_write online/pop_other $mbst_reg(rq_pop) [expr {($sequence + 1) & 0xff}]
+    mbst_write online/pop $mbst_reg(rq_pop) $sequence
+    mbst_read online/rq_status_after $mbst_reg(rq_status)
 }
-mbst_write online/pop_other $mbst_reg(rq_pop) [expr {($sequence + 1) & 0xff}]
-mbst_write online/pop $mbst_reg(rq_pop) $sequence
-mbst_read online/rq_status_after $mbst_reg(rq_status)
 
 # TRST in mid-session, then OpenOCD's own IDCODE check again
-adapter assert trst
-adapter deassert trst
-echo "mbst trst"
-mbst_result trst/result
-jtag arp_init
-mbst_idcode trst
-mbst_ctrl trst 0
-mbst_read trst/id $mbst_reg(id)
+if {[mbst_section trst]} {
+    adapter assert trst
+    adapter deassert trst
+    echo "mbst trst"
+    mbst_result trst/result
+    jtag arp_init
+    mbst_idcode trst
+    mbst_ctrl trst 0
+    mbst_read trst/id $mbst_reg(id)
+}
 
 # a core reset strikes the next request
-mbst_tb arm_core_reset
-mbst_access reset 1 $mbst_reg(id) 0 $mbst_reset_wait
-mbst_ctrl reset 0
-mbst_read reset/id $mbst_reg(id)
-mbst_read reset/lock $mbst_reg(lock)
+if {[mbst_section reset]} {
+    mbst_tb arm_core_reset
+    mbst_access reset 1 $mbst_reg(id) 0 $mbst_reset_wait
+    mbst_ctrl reset 0
+    mbst_read reset/id $mbst_reg(id)
+    mbst_read reset/lock $mbst_reg(lock)
+}
 
 echo "mbst end"
 shutdown
