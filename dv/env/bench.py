@@ -123,10 +123,8 @@ class Bench:
                              ("i_osc_clk", "i_osc_rst_n"), ("i_pll_obs_clk", "i_pll_obs_rst_n")):
             getattr(dut, clock).value = Immediate(0)
             getattr(dut, reset).value = Immediate(0)
-        # TRST starts high and falls at the first write below: the TAP takes it as an
-        # asynchronous reset, which the simulator applies only at a falling edge while TCK stops.
         if hasattr(dut, JTAG_RESET):
-            getattr(dut, JTAG_RESET).value = Immediate(1)
+            getattr(dut, JTAG_RESET).value = Immediate(0)
             dut.i_tck.value = Immediate(0)
         self.seed = seed
         self.rng = random.Random(seed)
@@ -205,6 +203,14 @@ class Bench:
             getattr(dut, name).value = JTAG_IDLE.get(name, 0)
         dut.i_fuse_trim.value = fuse_trim
         await Timer(1, "ns")
+
+        # The simulator applies the TAP's asynchronous reset only at a falling edge of TRST,
+        # so TRST is pulsed once with TCK stopped, where no TAP assertion is sampled.
+        if JTAG_RESET in self.jtag_pins:
+            getattr(dut, JTAG_RESET).value = 1
+            await Timer(1, "ns")
+            getattr(dut, JTAG_RESET).value = 0
+            await Timer(1, "ns")
 
         self.clocks["core"] = Clock(dut.i_clk, CORE_PERIOD_PS, unit="ps")
         self.clocks["ref"] = Clock(dut.i_ref_clk, REF_PERIOD_PS, unit="ps")
