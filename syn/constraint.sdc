@@ -2,7 +2,7 @@
 # constrains a single unit taken as the top, so every port lookup tolerates
 # ports that the current top does not have.
 
-set clock_ports {i_clk i_ref_clk i_osc_clk i_pll_obs_clk}
+set clock_ports {i_clk i_ref_clk i_osc_clk i_pll_obs_clk i_tck}
 
 # clocks
 proc add_clock {name port period} {
@@ -20,6 +20,9 @@ add_clock pll i_pll_obs_clk 2500
 # at the top trim codes. Its domain holds only the Gray-coded counter, the same
 # design that meets the 2.5 ns PLL clock, so 40 ns leaves room for any trim.
 add_clock osc i_osc_clk 40000
+
+# JTAG runs at 50 MHz at most and may stop at either level.
+add_clock tck i_tck 20000
 
 # port delays
 # The maximum delays leave 70% of the cycle to the block, and the minimum
@@ -62,9 +65,11 @@ proc port_delays {clock ports max_in min_in max_out min_out} {
 }
 
 set counter_resets {i_ref_rst_n i_osc_rst_n i_pll_obs_rst_n}
+set tck_ports {i_tms i_tdi i_trst_n o_tdo o_tdo_en}
 set core_ports {}
 foreach port [get_ports *] {
-  if {[lsearch -exact $counter_resets [get_full_name $port]] < 0} {
+  set name [get_full_name $port]
+  if {[lsearch -exact $counter_resets $name] < 0 && [lsearch -exact $tck_ports $name] < 0} {
     lappend core_ports $port
   }
 }
@@ -74,13 +79,20 @@ port_delays ref i_ref_rst_n 3000 90 3000 0
 port_delays osc i_osc_rst_n 12000 90 12000 0
 port_delays pll i_pll_obs_rst_n 750 90 750 0
 
+# TMS and TDI are sampled at the rising edge of TCK. TDO and its enable are
+# launched at the falling edge and the debugger samples them at the next
+# rising edge, so the output delays refer to the rising edge and leave the
+# block half a period less the delay.
+port_delays tck $tck_ports 6000 90 6000 0
+
 # clock domain crossings
-# The four clocks come from independent sources. The only crossings are the
+# The five clocks come from independent sources. The only crossings are the
 # per-bit synchronizers of the Gray-coded counts and running flags and the
-# four-phase request and acknowledge between core and ref, whose data is held
-# stable while the request is up, so no path between the domains is timed.
+# four-phase requests and acknowledges between core and ref and between core
+# and tck, whose data is held stable while the request is up, so no path
+# between the domains is timed.
 set groups {}
-foreach clock {core ref osc pll} {
+foreach clock {core ref osc pll tck} {
   if {[llength [get_clocks -quiet $clock]] > 0} {
     lappend groups -group [get_clocks $clock]
   }
@@ -90,10 +102,21 @@ if {[llength $groups] > 2} {
 }
 
 # asynchronous inputs
-# Quiesce acknowledge, capture done, PLL lock and clock-select acknowledge
-# change at any time and enter two-stage synchronizers, so the path from the
-# port to the first stage is not timed.
-set async_inputs [get_ports -quiet {i_quiesce_ack* i_cap_done* i_pll_lock i_clk_sel_ack}]
+# Quiesce acknowledge, capture done, PLL lock, clock-select acknowledge and
+# debug enable change at any time and enter two-stage synchronizers, so the
+# path from the port to the first stage is not timed.
+set async_inputs [get_ports -quiet {i_quiesce_ack* i_cap_done* i_pll_lock i_clk_sel_ack i_dbg_en}]
 if {[llength $async_inputs] > 0} {
   set_false_path -from $async_inputs
+}
+
+# TRST is an asynchronous reset that the debugger drives without regard to
+# TCK, so its paths are not timed. The bridge flops see its release through a
+# reset synchronizer on TCK. The TAP state and instruction flops take it
+# directly, and a release close to a TCK edge is harmless, because TMS is high
+# at the release and Test-Logic-Reset with TMS high loads the reset values
+# again.
+set tck_reset [get_ports -quiet i_trst_n]
+if {[llength $tck_reset] > 0} {
+  set_false_path -from $tck_reset
 }

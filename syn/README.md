@@ -27,6 +27,7 @@ current top does not have.
 | `ref` | `i_ref_clk` | 10 ns | PCIe reference |
 | `osc` | `i_osc_clk` | 40 ns | RC oscillator, nominally 25 MHz |
 | `pll` | `i_pll_obs_clk` | 2.5 ns | divided PLL observation clock, at most 400 MHz |
+| `tck` | `i_tck` | 20 ns | JTAG test clock, at most 50 MHz |
 
 The oscillator runs faster than 25 MHz at the fast corner and at the top trim
 codes. Its domain holds only the Gray-coded counter, the same design that
@@ -34,8 +35,9 @@ meets the 2.5 ns PLL clock (0.74 ns of logic at the slow corner before
 placement), so the 40 ns period leaves room for any trim setting.
 
 Every port other than a clock has separate minimum and maximum delays against
-the clock of its domain. The counter-domain resets use their own clocks, and
-every other port, including the asynchronous inputs, uses `core`.
+the clock of its domain. The counter-domain resets use their own clocks, the
+JTAG ports (`i_tms`, `i_tdi`, `i_trst_n`, `o_tdo` and `o_tdo_en`) use `tck`,
+and every other port, including the asynchronous inputs, uses `core`.
 
 | Delay | Maximum | Minimum |
 |---|---|---|
@@ -52,17 +54,29 @@ buffers. The 90 ps are 60 ps of insertion, below the 70 ps of the shallowest
 unit tree at the fast corner (`mbst_clk`), and 30 ps of clock-to-output,
 below the 32 ps of `DFFHQNx1` at the fast corner.
 
+All JTAG delays refer to the rising edge of TCK. TMS and TDI are sampled
+there, and the debugger samples TDO at the rising edge that follows the
+falling edge at which `o_tdo` and `o_tdo_en` change. The path from those
+falling-edge flops to the pins is therefore a half-cycle path, which leaves
+4 ns to the block at 50 MHz.
+
 The zero minimum output delay leaves out the receiving flop's insertion in the
 same way, so a reported output hold slack is optimistic by that insertion.
 With balanced trees the real margin is the clock-to-output and path delay of
 the unit less the receiver's hold time and the skew.
 
-There are two exceptions. The four clock groups are asynchronous, because the
-only crossings are per-bit synchronizers of Gray-coded counts and running
-flags and a four-phase handshake whose data is held stable while the request
-is up. The paths from `i_quiesce_ack`, `i_cap_done`, `i_pll_lock` and
-`i_clk_sel_ack` are false paths, because these inputs change at any time and
-enter two-stage synchronizers.
+There are three exceptions. The five clock groups are asynchronous, because
+the only crossings are per-bit synchronizers of Gray-coded counts and running
+flags and the four-phase handshakes between core and ref and between core and
+tck, whose data is held stable while the request is up. The paths from
+`i_quiesce_ack`, `i_cap_done`, `i_pll_lock`, `i_clk_sel_ack` and `i_dbg_en`
+are false paths, because these inputs change at any time and enter two-stage
+synchronizers. The paths from `i_trst_n` are false paths too, because TRST is
+an asynchronous reset that the debugger drives without regard to TCK. The
+bridge flops see its release through a reset synchronizer on TCK. The TAP
+state and instruction flops take it directly, which is safe because TMS is
+high at the release and Test-Logic-Reset with TMS high loads their reset
+values again.
 
 ## Synthesis
 
