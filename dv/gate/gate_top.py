@@ -12,6 +12,8 @@ from model import records as rec
 
 CYCLE_NS = 2.5
 OSC_PERIOD_PS = 40_000
+TCK_PERIOD_PS = 20_000
+TCK_RESET_EDGES = 6
 RESET_OSC_CYCLES = 6
 SETTLE_CYCLES = 64
 log = logging.getLogger("cocotb.gate")
@@ -34,6 +36,16 @@ DATA_OUTPUTS = {
     "o_mem_wdata": "o_mem_we",
     "o_rep_data": "o_rep_shift",
     "o_fuse_prog_data": "o_fuse_prog_valid",
+    "o_tdo": "o_tdo_en",
+}
+
+# The debug port between the bridge and the register block is checked like the
+# top-level outputs, as the ports of the two unit instances.
+DEBUG_PORTS = {
+    "u_jtag.o_dbg_valid": None,
+    "u_jtag.o_dbg_request": "u_jtag.o_dbg_valid",
+    "u_regs.o_dbg_ready": None,
+    "u_regs.o_dbg_response": "u_regs.o_dbg_ready",
 }
 
 
@@ -42,11 +54,18 @@ async def osc_cycles(dut, count):
         await RisingEdge(dut.i_osc_clk)
 
 
-async def reset_from_x(dut, osc_cycles_held=RESET_OSC_CYCLES):
-    """Drive every input low and toggle the clocks by hand with every reset asserted. The
-    testbench agents sample outputs from the first edge, so they start only after this."""
+def drive_inputs_for_reset(dut):
+    """Every input low, which asserts every reset, except TMS. TCK stays stopped at 0 and
+    TRST low, and TMS is high so that the TAP may leave reset at the release."""
     for handle in ports(dut, "i_"):
         handle.value = 0
+    dut.i_tms.value = 1
+
+
+async def reset_from_x(dut, osc_cycles_held=RESET_OSC_CYCLES):
+    """Drive the inputs as for reset and toggle the clocks by hand with every reset asserted.
+    The testbench agents sample outputs from the first edge, so they start only after this."""
+    drive_inputs_for_reset(dut)
     half_periods = {
         dut.i_clk: CORE_PERIOD_PS // 2,
         dut.i_ref_clk: REF_PERIOD_PS // 2,
@@ -72,14 +91,29 @@ def unknown_bits(handle):
     return sum(1 for bit in str(handle.value) if bit not in "01")
 
 
+def debug_ports(dut):
+    """The debug port nets by name. A missing net fails the test, so the check cannot pass
+    unseen on a netlist whose instances were renamed."""
+    handles = {}
+    for name in DEBUG_PORTS:
+        handle = dut
+        for part in name.split("."):
+            handle = getattr(handle, part, None)
+            assert handle is not None, f"{name} not found in the netlist"
+        handles[name] = handle
+    return handles
+
+
 def unknown_outputs(dut):
     """Control outputs with X or Z bits, and the same count for the data outputs."""
     control = {}
     data = {}
-    for handle in ports(dut, "o_"):
+    named = [(handle._name, handle, handle._name in DATA_OUTPUTS) for handle in ports(dut, "o_")]
+    named += [(name, handle, DEBUG_PORTS[name] is not None) for name, handle in debug_ports(dut).items()]
+    for name, handle, is_data in named:
         count = unknown_bits(handle)
         if count:
-            (data if handle._name in DATA_OUTPUTS else control)[handle._name] = count
+            (data if is_data else control)[name] = count
     return control, data
 
 
@@ -89,8 +123,7 @@ async def outputs_known_after_reset(dut):
     and stays known after they are released."""
     started = time.monotonic()
     inputs = ports(dut, "i_")
-    for handle in inputs:
-        handle.value = 0
+    drive_inputs_for_reset(dut)
     assert len(inputs) > 30 and len(ports(dut, "o_")) > 30, "top-level ports not found in the netlist"
     initial, _ = unknown_outputs(dut)
 
@@ -117,20 +150,44 @@ async def outputs_known_after_reset(dut):
         getattr(dut, reset).value = 1
     await RisingEdge(dut.i_clk)
     dut.i_rst_n.value = 1
+    dut.i_trst_n.value = 1
     for _ in range(SETTLE_CYCLES):
         await RisingEdge(dut.i_clk)
     await FallingEdge(dut.i_clk)
     released, data_released = unknown_outputs(dut)
+
+    # TCK started with TMS high keeps the TAP in Test-Logic-Reset, so TDO stays disabled and
+    # no debug access is raised
+    tck = Clock(dut.i_tck, TCK_PERIOD_PS, unit="ps")
+    tck.start(start_high=False)
+    clocked = {}
+    tdo_enabled = 0
+    debug_raised = 0
+    debug = debug_ports(dut)
+    for _ in range(TCK_RESET_EDGES):
+        await FallingEdge(dut.i_tck)
+        await Timer(TCK_PERIOD_PS // 4, "ps")
+        control, _ = unknown_outputs(dut)
+        clocked.update(control)
+        tdo_enabled += str(dut.o_tdo_en.value) == "1"
+        debug_raised += str(debug["u_jtag.o_dbg_valid"].value) == "1"
+    tck.stop()
+    dut.i_tck.value = 0
 
     log.info("control outputs with unknown bits: %d before reset, %d at the end of reset, %d after release",
              len(initial), len(in_reset), len(released))
     log.info("control outputs known from core cycle %s of %d in reset", first_known, cycle)
     log.info("data outputs with unknown bits in reset: %s", data_in_reset or "none")
     log.info("data outputs with unknown bits after release: %s", data_released or "none")
+    log.info("control outputs with unknown bits over %d TCK cycles with TMS high: %d",
+             TCK_RESET_EDGES, len(clocked))
     log.info("reset check took %.0f s", time.monotonic() - started)
     assert initial, "no output was unknown before reset, so the simulation did not start from X"
     assert not in_reset, f"control outputs unknown in reset (unknown bits): {in_reset}"
     assert not released, f"control outputs unknown after reset (unknown bits): {released}"
+    assert not clocked, f"control outputs unknown with TCK running in Test-Logic-Reset: {clocked}"
+    assert not tdo_enabled, f"o_tdo_en high at {tdo_enabled} TCK falling edges in Test-Logic-Reset"
+    assert not debug_raised, f"o_dbg_valid high at {debug_raised} TCK falling edges without an access"
 
 
 @cocotb.test(timeout_time=40_000 * CYCLE_NS, timeout_unit="ns")
