@@ -1,6 +1,7 @@
 module mbst_formal_regs_tb
   import mbst_pkg::*;
 #(
+    parameter bit DEBUG_PORT = 1'b0,
     parameter int CYCLES = 400000
 );
 
@@ -18,8 +19,12 @@ module mbst_formal_regs_tb
   result_record_t                    token;
   logic                              pick_want;
   logic                              token_pick;
+  logic                              dbg_valid;
+  dbg_request_t                      dbg_request;
 
-  mbst_formal_regs u_harness (
+  mbst_formal_regs #(
+      .DEBUG_PORT(DEBUG_PORT)
+  ) u_harness (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
       .i_psel             (psel),
@@ -29,6 +34,8 @@ module mbst_formal_regs_tb
       .i_pwdata           (pwdata),
       .i_pstrb            (pstrb),
       .i_pprot            (3'd0),
+      .i_dbg_valid        (dbg_valid),
+      .i_dbg_request      (dbg_request),
       .i_fault_status     ('0),
       .i_inject_status    (2'd0),
       .i_session_event    (1'b0),
@@ -81,10 +88,10 @@ module mbst_formal_regs_tb
   // stimulus
   // After each reset the firmware unlocks the block and drains the queue as
   // the interface specifies: the status, the four record words, then the
-  // pop. It sometimes pops without looking, reads out of turn or locks the
-  // block again, so pops of an empty queue and refused pops occur too. The
-  // push rate changes every few thousand cycles, so the queue swings between
-  // empty and full.
+  // pop with the head sequence number from the status. It sometimes pops
+  // without looking, reads out of turn or locks the block again, so pops of an
+  // empty queue and refused pops occur too. The push rate changes every few
+  // thousand cycles, so the queue swings between empty and full.
   logic                  counting;
   int                    push_rate;
   int                    tokens;
@@ -94,6 +101,7 @@ module mbst_formal_regs_tb
   int                    refused_pops;
   logic [APB_DATA_W-1:0] rdata;
   logic                  error;
+  logic [  RQ_SEQ_W-1:0] head_seq;
   logic                  unused_rdata;
 
   assign unused_rdata = ^rdata;
@@ -141,14 +149,55 @@ module mbst_formal_regs_tb
         default: begin
           transfer(1'b0, REG_RQ_STATUS, '0, rdata, error);
           if (!rdata[8] || $urandom_range(9) == 0) begin
+            head_seq = rdata[RQ_SEQ_LSB+:RQ_SEQ_W];
             for (int word = 0; word < 4; word++) begin
               transfer(1'b0, REG_RQ_DATA0 + APB_ADDR_W'(4 * word), '0, rdata, error);
             end
-            transfer(1'b1, REG_RQ_POP, $urandom(), rdata, error);
+            transfer(1'b1, REG_RQ_POP, APB_DATA_W'(head_seq), rdata, error);
+            refused_pops += int'(error);
           end
         end
       endcase
       repeat ($urandom_range(3)) @(posedge clk);
+    end
+  end
+
+  // debug port
+  // With DEBUG_PORT set, a debugger reads the queue registers and pops the
+  // head, mostly with the right sequence number, holding each request until
+  // the ready and leaving at least the next cycle idle.
+  logic debug_answered;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dbg_valid      <= 1'b0;
+      dbg_request    <= '0;
+      debug_answered <= 1'b0;
+    end else if (dbg_valid) begin
+      dbg_valid      <= !u_harness.dbg_ready;
+      debug_answered <= u_harness.dbg_ready;
+    end else if (DEBUG_PORT && !debug_answered && $urandom_range(7) == 0) begin
+      dbg_valid <= 1'b1;
+      case ($urandom_range(
+          3
+      ))
+        0: dbg_request <= '{write: 1'b0, address: REG_RQ_STATUS, data: '0};
+        1:
+        dbg_request <= '{
+            write: 1'b0,
+            address: REG_RQ_DATA0 + APB_ADDR_W'(4 * $urandom_range(3)),
+            data: '0
+        };
+        default: begin
+          dbg_request <= '{
+              write: 1'b1,
+              address: REG_RQ_POP,
+              data: $urandom_range(3) == 0 ? $urandom() : APB_DATA_W'(u_harness.u_dut.rq_head_seq)
+          };
+        end
+      endcase
+    end else begin
+      debug_answered <= 1'b0;
     end
   end
 
@@ -171,6 +220,8 @@ module mbst_formal_regs_tb
 
   // case counts and the end of the run
   int cycle;
+  int debug_pops;
+  int meetings;
 
   always_ff @(posedge clk) begin
     if (!counting) begin
@@ -179,6 +230,8 @@ module mbst_formal_regs_tb
       head_reads  <= 0;
       empty_pops  <= 0;
       full_cycles <= 0;
+      debug_pops  <= 0;
+      meetings    <= 0;
     end else begin
       cycle <= cycle + 1;
       if (rst_n) begin
@@ -186,12 +239,16 @@ module mbst_formal_regs_tb
         head_reads  <= head_reads + int'(u_harness.data_read && u_harness.token_head_r);
         empty_pops  <= empty_pops + int'(u_harness.pop_write && u_harness.empty_r);
         full_cycles <= full_cycles + int'(u_harness.rq_level == RQ_LEVEL_W'(RQ_DEPTH));
+        debug_pops  <= debug_pops + int'(u_harness.debug_pop_done);
+        meetings    <= meetings + int'(u_harness.u_dut.apb_wait && u_harness.u_dut.debug_wait);
       end
       if (cycle == CYCLES) begin
         $display("registers: %0d tokens, %0d head reads, %0d empty pops, %0d refused, %0d full",
                  tokens, head_reads, empty_pops, refused_pops, full_cycles);
+        $display("registers: %0d debug pops, %0d cycles with both requesters waiting", debug_pops,
+                 meetings);
         if (tokens == 0 || head_reads == 0 || empty_pops == 0 || refused_pops == 0 ||
-            full_cycles == 0) begin
+            full_cycles == 0 || (DEBUG_PORT && (debug_pops == 0 || meetings == 0))) begin
           $fatal(1, "registers: stimulus missed a case");
         end
         $finish;

@@ -88,6 +88,7 @@ simulations=(
   "part online|mbst_formal_part_tb||${part_rtl[*]}"
   "part offline|mbst_formal_part_tb|-GONLINE_EN=0|${part_rtl[*]}"
   "regs|mbst_formal_regs_tb||${regs_sources[*]}"
+  "regs debug|mbst_formal_regs_tb|-GDEBUG_PORT=1|${regs_sources[*]}"
   "sched_eval|mbst_formal_sched_eval_tb||$root/rtl/sched/mbst_sched_eval.sv"
   "sched|mbst_formal_sched_tb||${sched_rtl[*]}"
 )
