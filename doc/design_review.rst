@@ -250,6 +250,88 @@ reseeding.
        170, read over APB), ``tb_boot.test_seed_block_errors``,
        ``test_model_image`` seed block cases
 
+Review of the JTAG access plan
+------------------------------
+
+The plan for a TAP of the block's own and a debug access port into the
+register block was reviewed before its design work in the same way, with
+OpenOCD's reset and scan paths worked through.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - JR-1
+     - With one idle cycle too few, the Capture-DR after a read of the
+       queue status came before its acknowledge and captured the previous
+       access's result with status done, so the debugger took another
+       register's value as the queue status.
+     - high
+     - The Update-DR that starts an access marks its result pending. A
+       Capture-DR while it is pending captures busy with zero data and sets
+       a sticky busy status, and the idle count an access needs is
+       specified.
+     - ``tb_jtag.idle_counts`` (0 to 4 edges), ``tb_jtag.sticky_busy``,
+       ``tb_jtag.slow_tck``, ``top_jtag_openocd.openocd_50mhz`` and
+       ``openocd_10mhz`` (busy with too few edges)
+   * - JR-2
+     - A core reset after the core performed a write but before any TCK
+       edge saw the acknowledge made the core answer the still-high request
+       with "not performed". A core reset just after the acknowledge was
+       seen let the tck side load answer flops that the reset had cleared,
+       and a TRST cleared the request payload while the core synchronizer
+       still sampled it.
+     - high
+     - Request and answer payloads have no reset and are loaded only when
+       their request or acknowledge rises. A request found high after a
+       core reset is answered with a reset status that means "may have been
+       performed", after a wait that lets the tck side finish taking an
+       answer the reset cut.
+     - ``tb_jtag.reset_trst``, ``tb_jtag.reset_tms``, ``tb_jtag.reset_core``
+       (each reset at every phase, TCK running and stopped),
+       ``top_debug_mix.core_reset_during_debug_access``,
+       ``top_debug_mix.debug_access_at_reset_release``, formal
+       ``jtag_bridge``
+   * - JR-3
+     - Firmware read the first word of a failing record, the debugger
+       popped it, and firmware read the rest of the next record and popped
+       that, so one record's header was logged with another's detail and
+       the next record was never seen.
+     - medium
+     - The queue keeps a head sequence number, and a pop must write the
+       number of the record it read, or it returns an error and pops
+       nothing.
+     - ``top_debug_mix.queue_drain_by_both``, ``tb_regs.tagged_pop``
+       (repeated pop), ``tb_regs.sequence_wrap``,
+       ``top_jtag_openocd.openocd_50mhz`` (record popped with its tag)
+   * - JR-4
+     - OpenOCD's default never asserts TRST, and five TMS-high clocks moved
+       only the TAP state, so the bridge's busy flag and request kept their
+       power-up values, which from X reached ``o_pready`` through the
+       register arbiter.
+     - medium
+     - The chip asserts ``i_trst_n`` at power-on, the synchronized TRST
+       clears the tck-side bridge control at once, and Test-Logic-Reset
+       clears it too.
+     - ``tb_jtag.sticky_tms_recovery``, gate-level
+       ``outputs_known_after_reset`` (TRST held with TCK stopped,
+       ``make gate``)
+   * - JR-5
+     - A TRST release through a two-flop synchronizer held the TAP in
+       Test-Logic-Reset for two more TCK edges, so an SVF sequence of TRST
+       off, one idle clock and an instruction scan ended in Run-Test/Idle
+       with the instruction not loaded.
+     - low
+     - The TAP state and the instruction register take TRST as a plain
+       asynchronous reset, released with TMS high. Only the bridge control
+       uses the synchronized release.
+     - ``tb_jtag.trst_first_edge``
+
 Code review
 -----------
 
