@@ -142,6 +142,41 @@ The seeds of the default build also draw seed tables into the image and
 reseeded LBISTs, each keeping its drawn pattern count as N + S·P, from a
 generator of their own.
 
+Debug access
+------------
+
+``dv/env/jtag.py`` drives the TAP pins as a debugger does and follows the
+TAP with the model in ``dv/model/tap.py``, checking ``o_tdo_en`` and every
+known TDO bit at each TCK cycle. ``dv/model/debug.py`` holds the field layout
+of the debug registers and the outcome of a debug access under the register
+rules, including the tagged pop.
+
+``tb_jtag`` tests ``mbst_jtag`` alone, pin by pin, with a register-block
+responder that answers after one or two cycles and logs every access
+presented to it. Every presented access must equal exactly one access the
+debugger started, field for field. It walks all 32 TAP transitions, the IR
+capture value, IDCODE after TRST and after five TMS-high clocks, BYPASS and
+unused codes, every idle count from 0 to 4 edges, the sticky busy rules,
+each reset alone (TRST, Test-Logic-Reset, core) at every phase of the
+handshake with TCK running and stopped, the recovery of a set busy flag with
+TMS alone, an instruction scan on the first TCK edge after TRST, a
+chattering ``i_dbg_en`` and pins toggled with TCK stopped.
+
+``top_jtag_openocd`` runs OpenOCD 0.12 as a subprocess against the simulated
+block over its ``remote_bitbang`` adapter. The server in ``dv/env/bitbang.py``
+listens on the loopback address on a port chosen by the system, turns each
+command into pin changes half a TCK period apart and fails the test on a
+command it does not know, and every exchange is bounded in count and time.
+The configuration and the Tcl script are in ``dv/tests/cases``. Every scan
+seen on the pins is replayed against the register model. The test fails when
+``openocd`` is missing.
+
+``top_debug_mix`` runs firmware APB traffic and debug accesses at once. It
+checks every access of both against the model, the APB wait states against
+the debug accesses that met them, the key sequence across the two
+requesters, and a shared drain of the result queue in which every record is
+read once and whole and stale pops are refused.
+
 Builds
 ------
 
