@@ -35,6 +35,7 @@ TESTS = {
     "regs": "dv/unit/regs/test_regs.py",
     "resp": "dv/unit/resp/test_resp.py::test_resp",
     "sched": "dv/unit/sched_model/test_sched_model.py dv/unit/sched/test_sched_smoke.py",
+    "jtag": "dv/unit/jtag/test_jtag.py",
 }
 
 # Fixed operator list. A binary operator only matches after an operand, so
