@@ -111,11 +111,13 @@ class Bench:
     """Top-level testbench of mbst_top: clocks, resets, bus agents, partition and memory models,
     and the protocol checks that run in every cycle."""
 
-    def __init__(self, dut, seed=1, build=rec.DEFAULT_BUILD, debugger=False):
+    def __init__(self, dut, seed=1, build=rec.DEFAULT_BUILD, debugger=False, dbg_en=0):
         self.dut = dut
         # With a debugger attached, the testbench sets the JTAG pins once at power-on and
         # leaves them to the test's driver, and the APB checks allow debug accesses between.
+        # A netlist synthesized before the JTAG port has none of its pins.
         self.debugger = debugger
+        self.jtag_levels = {**JTAG_IDLE, "i_dbg_en": dbg_en}
         self.jtag_pins = [name for name in (*JTAG_IDLE, JTAG_RESET) if hasattr(dut, name)]
         # Written before the first evaluation: a random clock of 1 at time 0 would be seen as
         # an edge, and the assertions would be checked against the random state before reset.
@@ -123,9 +125,11 @@ class Bench:
                              ("i_osc_clk", "i_osc_rst_n"), ("i_pll_obs_clk", "i_pll_obs_rst_n")):
             getattr(dut, clock).value = Immediate(0)
             getattr(dut, reset).value = Immediate(0)
-        # TRST starts high and falls at the first write below: the TAP takes it as an
-        # asynchronous reset, which the simulator applies only at a falling edge while TCK stops.
+        # TCK starts low like the other clocks. TRST starts high and falls in power_on: the TAP
+        # takes it as an asynchronous reset, which the simulator applies only at a falling edge
+        # while TCK stops.
         if hasattr(dut, JTAG_RESET):
+            dut.i_tck.value = Immediate(0)
             getattr(dut, JTAG_RESET).value = Immediate(1)
         self.seed = seed
         self.rng = random.Random(seed)
@@ -201,7 +205,7 @@ class Bench:
         for name in IDLE_INPUTS:
             getattr(dut, name).value = 0
         for name in self.jtag_pins:
-            getattr(dut, name).value = JTAG_IDLE.get(name, 0)
+            getattr(dut, name).value = self.jtag_levels.get(name, 0)
         dut.i_fuse_trim.value = fuse_trim
         await Timer(1, "ns")
 
