@@ -165,10 +165,11 @@ class Registers:
     """Contents of the register block and the rules of one access, taken one at a time in the
     order the access path takes them.
 
-    The attributes below the configuration mirror what other units drive into the block (fault
-    and event status, boot and session state, fuse and trim status); a caller keeps them up to
-    date. write() and debug_access() apply an access at once. The unit testbench applies the
-    operations of write_operations() itself, at the cycle the access takes effect.
+    The attributes set in __init__ mirror what other units drive into the block, such as fault
+    and event status, boot and session state, and fuse and trim status. A caller keeps them up
+    to date, and set_session() also ends a pending start. write() and debug_access() apply an
+    access at once. The unit testbench applies the operations of write_operations() itself, at
+    the cycle the access takes effect.
     """
 
     STATE = ("locked", "armed", "config", "stored_parity", "queue", "popped", "fault_status", "inject_status",
