@@ -121,15 +121,15 @@ class Bench:
         self.jtag_pins = [name for name in (*JTAG_IDLE, JTAG_RESET) if hasattr(dut, name)]
         # Written before the first evaluation: a random clock of 1 at time 0 would be seen as
         # an edge, and the assertions would be checked against the random state before reset.
+        if hasattr(dut, "i_tck"):
+            dut.i_tck.value = Immediate(0)
         for clock, reset in (("i_clk", "i_rst_n"), ("i_ref_clk", "i_ref_rst_n"),
                              ("i_osc_clk", "i_osc_rst_n"), ("i_pll_obs_clk", "i_pll_obs_rst_n")):
             getattr(dut, clock).value = Immediate(0)
             getattr(dut, reset).value = Immediate(0)
-        # TCK starts low like the other clocks. TRST starts high and falls in power_on: the TAP
-        # takes it as an asynchronous reset, which the simulator applies only at a falling edge
-        # while TCK stops.
+        # TRST starts high and falls in power_on: the TAP takes it as an asynchronous reset,
+        # which the simulator applies only at a falling edge while TCK stops.
         if hasattr(dut, JTAG_RESET):
-            dut.i_tck.value = Immediate(0)
             getattr(dut, JTAG_RESET).value = Immediate(1)
         self.seed = seed
         self.rng = random.Random(seed)
