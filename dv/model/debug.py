@@ -167,7 +167,7 @@ class Registers:
 
     The attributes set in __init__ mirror what other units drive into the block, such as fault
     and event status, boot and session state, and fuse and trim status. A caller keeps them up
-    to date, and set_session() also ends a pending start. write() and debug_access() apply an
+    to date, and a new session state ends a pending start. write() and debug_access() apply an
     access at once. The unit testbench applies the operations of write_operations() itself, at
     the cycle the access takes effect.
     """
@@ -211,11 +211,19 @@ class Registers:
             setattr(copy, name, value)
         return copy
 
+    @property
+    def session_state(self):
+        return self._session_state
+
+    @session_state.setter
+    def session_state(self, state):
+        # the scheduler's state takes over from a pending start
+        self._session_state = state
+        self.starting = False
+
     def set_session(self, state, target=0):
-        """Session state and target as the scheduler reports them; ends a pending start."""
         self.session_state = state
         self.session_target = target
-        self.starting = False
 
     # derived values
     def config_word(self):
