@@ -121,16 +121,13 @@ class Bench:
         self.jtag_pins = [name for name in (*JTAG_IDLE, JTAG_RESET) if hasattr(dut, name)]
         # Written before the first evaluation: a random clock of 1 at time 0 would be seen as
         # an edge, and the assertions would be checked against the random state before reset.
-        if hasattr(dut, "i_tck"):
-            dut.i_tck.value = Immediate(0)
         for clock, reset in (("i_clk", "i_rst_n"), ("i_ref_clk", "i_ref_rst_n"),
                              ("i_osc_clk", "i_osc_rst_n"), ("i_pll_obs_clk", "i_pll_obs_rst_n")):
             getattr(dut, clock).value = Immediate(0)
             getattr(dut, reset).value = Immediate(0)
-        # TRST starts high and falls in power_on: the TAP takes it as an asynchronous reset,
-        # which the simulator applies only at a falling edge while TCK stops.
         if hasattr(dut, JTAG_RESET):
-            getattr(dut, JTAG_RESET).value = Immediate(1)
+            getattr(dut, JTAG_RESET).value = Immediate(0)
+            dut.i_tck.value = Immediate(0)
         self.seed = seed
         self.rng = random.Random(seed)
         self.build = build
@@ -208,6 +205,14 @@ class Bench:
             getattr(dut, name).value = self.jtag_levels.get(name, 0)
         dut.i_fuse_trim.value = fuse_trim
         await Timer(1, "ns")
+
+        # The simulator applies the TAP's asynchronous reset only at a falling edge of TRST,
+        # so TRST is pulsed once with TCK stopped, where no TAP assertion is sampled.
+        if JTAG_RESET in self.jtag_pins:
+            getattr(dut, JTAG_RESET).value = 1
+            await Timer(1, "ns")
+            getattr(dut, JTAG_RESET).value = 0
+            await Timer(1, "ns")
 
         self.clocks["core"] = Clock(dut.i_clk, CORE_PERIOD_PS, unit="ps")
         self.clocks["ref"] = Clock(dut.i_ref_clk, REF_PERIOD_PS, unit="ps")
