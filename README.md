@@ -7,10 +7,10 @@ of the switch carries traffic. It is written in SystemVerilog for 400 MHz on
 ASAP7 and verified with cocotb on Verilator against a Python reference model.
 
 ```
-             APB4 (firmware)                      AXI4 read (boot flash)
-                   |                                      |
-             +-----------+   config, status     +-----------+
-             | mbst_regs |<-------------------->| mbst_boot |--- tables ---+
+  JTAG       APB4 (firmware)                      AXI4 read (boot flash)
+    |              |                                      |
+ mbst_jtag   +-----------+   config, status     +-----------+
+    +------->| mbst_regs |<-------------------->| mbst_boot |--- tables ---+
              +-----------+   result queue       +-----------+              |
                    ^                                  | schedule           |
                    | records                          v                    |
@@ -61,6 +61,12 @@ ASAP7 and verified with cocotb on Verilator against a Python reference model.
   exactly one record per test in a 64-entry result queue.
 - Key-protected APB registers with parity, fault classes and injection,
   boot and per-test watchdogs.
+- JTAG access: a TAP of the block's own (IDCODE, BYPASS and two debug
+  registers) and a debug access port into the same register path as APB,
+  with the key and lock applied to both, busy and reset statuses for a
+  debugger that scans too fast or meets a reset, and a tagged pop of the
+  result queue so firmware and a debugger can drain it together. TCK up to
+  50 MHz, asynchronous to every other clock.
 - Build options: `ONLINE_EN`, `REPAIR_EN` and `OSC_EN` (all set by default;
   the reduced build clears all three).
 
