@@ -29,13 +29,15 @@ class BitbangError(AssertionError):
 class Scan:
     """A DR scan as seen on the pins, complete at its Update-DR. Edges are counted over the
     whole session, so capture_edge minus the update_edge of an earlier scan is the edge of
-    this capture after that update."""
+    this capture after that update. idle_edges is the number of rising edges in Run-Test/Idle
+    between the last Update-DR before this scan and its capture."""
 
-    __slots__ = ("instruction", "length", "tdi", "tdo", "capture_edge", "update_edge")
+    __slots__ = ("instruction", "length", "tdi", "tdo", "capture_edge", "update_edge", "idle_edges")
 
     def __repr__(self):
         return (f"Scan(ir={self.instruction:#07b}, {self.length} bits, tdi={self.tdi:#x}, tdo={self.tdo:#x}, "
-                f"capture at edge {self.capture_edge}, update at edge {self.update_edge})")
+                f"capture at edge {self.capture_edge} after {self.idle_edges} in Run-Test/Idle, "
+                f"update at edge {self.update_edge})")
 
 
 class TckReset:
@@ -58,6 +60,7 @@ class PinTracker:
     def __init__(self, idcode):
         self.tap = tapmodel.Tap(idcode)
         self.edges = 0
+        self.idle_edges = 0
         self.events = []
         self.scan = None
 
@@ -75,24 +78,29 @@ class PinTracker:
         this edge updates, if any."""
         state = self.tap.state
         done = None
-        if state == tapmodel.CAPTURE_DR:
+        if state == tapmodel.IDLE:
+            self.idle_edges += 1
+        elif state == tapmodel.CAPTURE_DR:
             scan = Scan()
             scan.instruction = self.tap.instruction
             scan.length = 0
             scan.tdi = 0
             scan.tdo = 0
             scan.capture_edge = self.edges
+            scan.idle_edges = self.idle_edges
             self.scan = scan
         elif state == tapmodel.SHIFT_DR and self.scan is not None:
             scan = self.scan
             scan.tdi |= tdi << scan.length
             scan.tdo |= tdo << scan.length
             scan.length += 1
-        elif state == tapmodel.UPDATE_DR and self.scan is not None:
-            done = self.scan
-            done.update_edge = self.edges
-            self.events.append(done)
-            self.scan = None
+        elif state == tapmodel.UPDATE_DR:
+            self.idle_edges = 0
+            if self.scan is not None:
+                done = self.scan
+                done.update_edge = self.edges
+                self.events.append(done)
+                self.scan = None
         self.tap.step(tms, tdi)
         if self.tap.state == tapmodel.RESET and state != tapmodel.RESET:
             self.scan = None

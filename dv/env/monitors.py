@@ -384,6 +384,12 @@ class PortMonitors:
             if empty and self.last_idle > self.last_start:
                 self._all_recorded()
 
+    def external_start(self, target):
+        """An on-line session started outside APB, by a debugger."""
+        entries = self.boot.online_entries(target) if self.boot is not None else []
+        self.sessions.append(Session(1, target, entries, self.bench.cycle))
+        self.last_start = self.bench.cycle
+
     def external_pop(self, record=None):
         """A pop made outside APB, by a debugger, with its record when the test read it."""
         self.sequence = (self.sequence + 1) % rec.RQ_SEQ_MODULO

@@ -12,7 +12,6 @@ from cocotb.utils import get_sim_time
 from env import offline
 from env.bench import Bench
 from env.bitbang import BitbangError, BitbangServer, OpenOcd, TckReset
-from env.monitors import Session
 from env.scenario import MbistEntry, Scenario
 from env.scoreboard import compare
 from model import debug
@@ -26,6 +25,12 @@ IDCODE = debug.IDCODE_DEFAULT
 log = logging.getLogger("cocotb.openocd")
 
 
+# edges in Run-Test/Idle that an access needs at 50 MHz between its request and its capture
+IDLE_NEEDED = 4
+IDLE_COUNTS = tuple(range(IDLE_NEEDED + 1))
+IDLE_LABELS = {f"idle{count}": count for count in IDLE_COUNTS}
+IDLE_THRESHOLD = 0x60
+
 # parts of the script, with the scans and testbench actions that each must show
 SECTIONS = {
     "identification": (("id", "build"), ()),
@@ -33,6 +38,7 @@ SECTIONS = {
     "unlock": (("key/lock", "threshold"), ("apb_threshold",)),
     "disabled": (("disabled/budget", "disabled/budget_after", "disabled/faults"), ("dbg_off", "dbg_on")),
     "busy": (("busy", "busy/ignored", "busy/late", "busy/threshold"), ()),
+    "idle": (tuple(f"{label}{part}" for label in IDLE_LABELS for part in ("/before", "", "/clear", "/late")), ()),
     "online": (("online/start", "online/poll", "online/rq_status", "online/data3", "online/pop_other", "online/pop",
                 "online/rq_status_after"), ("online_start", "online_end")),
     "trst": (("trst/result", "trst/id"), ()),
@@ -63,7 +69,7 @@ FAST = Form("50mhz", 10, 20, tuple(SECTIONS))
 SLOW = Form("10mhz", 50, 10, ("identification", "busy", "trst", "reset"))
 
 # edges in Run-Test/Idle asked of OpenOCD with runtest; it adds one, the edge that leaves
-WAIT = 3
+WAIT = IDLE_NEEDED - 1
 RESET_WAIT = 16
 WAITS = {"busy": 0, "reset": RESET_WAIT}
 POLL_LIMIT = 100
@@ -73,7 +79,7 @@ POLL_LIMIT = 100
 # is taken, so a capture at the third edge still sees busy, and 4 edges in Run-Test/Idle
 # (capture at the sixth) always suffice. Outstanding has cleared long before the 30th.
 BUSY_EDGE = 3
-RESULT_EDGE = 6
+RESULT_EDGE = IDLE_NEEDED + 2
 SETTLED_EDGE = 30
 
 # testbench actions asked for by BYPASS scans of MARKER_BITS bits, tag in the top byte
@@ -141,6 +147,14 @@ def tcl_settings(values):
     return "; ".join([f"set {name} {value}" for name, value in values.items()] + ["list"])
 
 
+def idle_edges(label):
+    """Edges in Run-Test/Idle that the script puts between the request of an access and the
+    capture of its result."""
+    if label in IDLE_LABELS:
+        return IDLE_LABELS[label]
+    return WAITS.get(label, WAIT) + 1
+
+
 def script_settings(form):
     registers = {
         "id": rec.REG_ID, "build": rec.REG_BUILD, "key": rec.REG_KEY, "lock": rec.REG_LOCK,
@@ -153,6 +167,7 @@ def script_settings(form):
         "key_second": rec.KEY_SECOND, "threshold": THRESHOLD, "ignored_threshold": IGNORED_THRESHOLD,
         "ctrl_clear": debug.ctrl_clear_value(), "session_idle": rec.SESSION_IDLE,
         "session_start": rec.SESSION_CTRL_LAYOUT.pack(target=ONLINE_TARGET, start=1),
+        **{f"idle{count}": IDLE_THRESHOLD + count for count in IDLE_COUNTS},
     }
     instructions = {"idcode": debug.IR_IDCODE, "ctrl": debug.IR_DBG_CTRL, "access": debug.IR_DBG_ACCESS,
                     "bypass": debug.IR_BYPASS}
@@ -162,6 +177,7 @@ def script_settings(form):
     settings.update({f"mbst_action({name})": code for code, name in enumerate(ACTIONS, 1)})
     settings.update(mbst_marker=f"{MARKER_TAG:#x}", mbst_wait=WAIT, mbst_reset_wait=RESET_WAIT,
                     mbst_poll_limit=POLL_LIMIT, mbst_poll_idle=form.poll_idle,
+                    mbst_idle_counts="{" + " ".join(map(str, IDLE_COUNTS)) + "}",
                     mbst_sections="{" + " ".join(form.sections) + "}")
     return tcl_settings(settings)
 
@@ -198,10 +214,7 @@ class Hooks:
             bench.dut.i_dbg_en.value = 1
         elif action == "online_start":
             bench.online_mask = 1 << ONLINE_TARGET
-            # the port monitor learns of sessions from APB writes only
-            monitors = bench.monitors
-            monitors.sessions.append(Session(1, ONLINE_TARGET, monitors.boot.online_entries(ONLINE_TARGET), bench.cycle))
-            monitors.last_start = bench.cycle
+            bench.monitors.external_start(ONLINE_TARGET)
         elif action == "online_end":
             bench.online_mask = 0
         elif action == "arm_core_reset":
@@ -271,6 +284,8 @@ class Pending:
 
 
 SESSION_RUNNING = "session running"
+# a capture that may see busy or the pending result
+OPEN = "busy or the result"
 
 
 class DebugMirror:
@@ -320,8 +335,7 @@ class DebugMirror:
             self.sticky = False
 
     def capture_access(self, edge):
-        """Expected (status, data) or SESSION_RUNNING; None where the specification leaves
-        it open."""
+        """Expected (status, data), SESSION_RUNNING or OPEN."""
         self.settle(edge)
         if self.sticky:
             return debug.STATUS_BUSY, 0
@@ -329,8 +343,16 @@ class DebugMirror:
             if edge - self.pending.edge <= BUSY_EDGE:
                 self.sticky = True
                 return debug.STATUS_BUSY, 0
-            return None
+            return OPEN
         return self.result
+
+    def resolve(self, busy):
+        """An OPEN capture as it was seen."""
+        if busy:
+            self.sticky = True
+        else:
+            self.result = self.pending.outcome
+            self.pending = None
 
     def update_access(self, edge, value):
         """Returns False where the specification leaves open whether the access starts."""
@@ -402,6 +424,7 @@ class SessionCheck:
         self.online_record = online_record
         self.problems = problems
         self.labels = set()
+        self.idle_seen = {}
 
     def run(self, events, lines):
         problems = self.problems
@@ -448,21 +471,50 @@ class SessionCheck:
 
     def access(self, line, scan, previous):
         problems = self.problems
-        if previous is not None and previous[0] == f"{line.label}/start":
-            wait = WAITS.get(line.label, WAIT)
+        mirror = self.mirror
+        label = line.label
+        started = previous is not None and previous[0] == f"{label}/start"
+        if started:
+            idle = idle_edges(label)
             edge = scan.capture_edge - previous[1]
-            problems.expect(edge == wait + 3, f"{line.label}: capture at edge {edge} after the request, "
-                                              f"expected {wait + 3} from runtest {wait}")
-        expected = self.mirror.capture_access(scan.capture_edge)
-        if expected is None:
-            problems.append(f"{line.label}: DBG_ACCESS captured at a point the specification leaves open")
+            problems.expect(edge == idle + 2 and scan.idle_edges == idle,
+                            f"{label}: capture at edge {edge} after the request, {scan.idle_edges} of them in "
+                            f"Run-Test/Idle, expected edge {idle + 2} after {idle} in Run-Test/Idle")
+        else:
+            problems.expect(label not in IDLE_LABELS, f"{label}: no request scan just before the capture")
+        expected = mirror.capture_access(scan.capture_edge)
+        if expected == OPEN:
+            self.open_capture(label, scan.tdo)
         elif expected == SESSION_RUNNING:
-            check_session_status(line.label, scan.tdo, self.mirror, problems)
+            check_session_status(label, scan.tdo, mirror, problems)
         elif scan.tdo != debug.pack_access_capture(*expected):
-            problems.append(f"{line.label}: captured {describe_capture(scan.tdo)}, "
+            problems.append(f"{label}: captured {describe_capture(scan.tdo)}, "
                             f"expected {describe_capture(debug.pack_access_capture(*expected))}")
-        if not self.mirror.update_access(scan.update_edge, scan.tdi):
-            problems.append(f"{line.label}: request at a point the specification leaves open")
+        if started and label in IDLE_LABELS:
+            self.idle_seen[label] = (scan.idle_edges, describe_capture(scan.tdo))
+        earlier = mirror.pending.outcome if mirror.pending is not None else mirror.result
+        if not mirror.update_access(scan.update_edge, scan.tdi):
+            problems.append(f"{label}: request at a point the specification leaves open")
+        if label.endswith("/start") and label.removesuffix("/start") in IDLE_LABELS:
+            # a stale capture shows only if the result differs from the one before
+            problems.expect(mirror.pending is not None and mirror.pending.outcome != earlier,
+                            f"{label}: same result as the access before it, {earlier}, so a stale capture "
+                            f"would pass")
+
+    def open_capture(self, label, captured):
+        mirror = self.mirror
+        outcome = mirror.pending.outcome
+        if captured == debug.pack_access_capture(debug.STATUS_BUSY, 0):
+            mirror.resolve(True)
+        elif outcome != SESSION_RUNNING and captured == debug.pack_access_capture(*outcome):
+            mirror.resolve(False)
+        elif outcome == SESSION_RUNNING:
+            self.problems.append(f"{label}: SESSION_STATUS captured at a point the specification leaves open")
+        else:
+            stale = mirror.result != SESSION_RUNNING and captured == debug.pack_access_capture(*mirror.result)
+            stale = " (the earlier result)" if stale else ""
+            self.problems.append(f"{label}: captured {describe_capture(captured)}{stale}, expected busy or "
+                                 f"{describe_capture(debug.pack_access_capture(*outcome))}")
 
     def action(self, name):
         mirror = self.mirror
@@ -567,7 +619,10 @@ async def openocd_session(dut, form, seed):
     reset_edge = RESULT_EDGE + math.ceil(reset_cycles * CYCLE_NS / (2 * form.half_period_ns))
     assert RESET_WAIT + 3 >= reset_edge, "RESET_WAIT too short for the core reset"
     mirror = DebugMirror(registers, reset_edge)
-    SessionCheck(form, mirror, hooks, online_record, problems).run(server.events, lines)
+    check = SessionCheck(form, mirror, hooks, online_record, problems)
+    check.run(server.events, lines)
+    for label, (edges, seen) in check.idle_seen.items():
+        log.info("%s: %d edges in Run-Test/Idle, captured %s", label, edges, seen)
     record = record_from_lines(lines)
     if record is not None:
         problems += [f"on-line record read over JTAG: {problem}" for problem in compare([record], {1: online_record})]

@@ -19,9 +19,9 @@ proc mbst_ctrl {label value} {
     echo "mbst ctrl $label $request 0x$captured"
 }
 
-proc mbst_scan {label op address data} {
+proc mbst_scan {label op address data args} {
     set request [format 0x%012x [expr {$op | ($address << 2) | ($data << 14)}]]
-    set captured [drscan mbst.tap 46 $request]
+    set captured [drscan mbst.tap 46 $request {*}$args]
     echo "mbst access $label $request 0x$captured"
     set value [expr "0x$captured"]
     return [expr {($value >> 14) & 0xffffffff}]
@@ -34,6 +34,23 @@ proc mbst_access {label op address data wait} {
     mbst_scan $label/start $op $address $data
     if {$wait > 0} {
         runtest $wait
+    }
+    return [mbst_scan $label 0 0 0]
+}
+
+# The same with exactly idle edges in Run-Test/Idle. drscan always ends there, so for none
+# the request ends in Pause-DR and Update-DR is left straight for Select-DR-Scan.
+proc mbst_access_idle {label op address data idle} {
+    global mbst_ir
+    irscan mbst.tap $mbst_ir(access)
+    if {$idle == 0} {
+        mbst_scan $label/start $op $address $data -endstate DRPAUSE
+        pathmove DRPAUSE DREXIT2 DRUPDATE DRSELECT DRCAPTURE DRSHIFT
+    } else {
+        mbst_scan $label/start $op $address $data
+        if {$idle > 1} {
+            runtest [expr {$idle - 1}]
+        }
     }
     return [mbst_scan $label 0 0 0]
 }
@@ -112,6 +129,17 @@ if {[mbst_section busy]} {
     mbst_ctrl busy/cleared 0
     mbst_result busy/late
     mbst_read busy/threshold $mbst_reg(rq_threshold)
+}
+
+# a read at every idle count up to the required one, after a read of another value
+if {[mbst_section idle]} {
+    foreach idle $mbst_idle_counts {
+        mbst_write idle$idle/set $mbst_reg(rq_threshold) $mbst_value(idle$idle)
+        mbst_read idle$idle/before $mbst_reg(id)
+        mbst_access_idle idle$idle 1 $mbst_reg(rq_threshold) 0 $idle
+        mbst_ctrl idle$idle/clear $mbst_value(ctrl_clear)
+        mbst_result idle$idle/late
+    }
 }
 
 # on-line session started and polled over JTAG, its record popped with the head sequence number
