@@ -1288,9 +1288,11 @@ register. The
 acknowledge synchronizer then needs up to 3 edges, one of them for a
 metastable first stage, and the result is taken at the edge after it. With
 n edges in Run-Test/Idle the capture is at the (n + 2)th edge after the
-update, so 3 edges would just suffice, and the fourth is margin. With fewer
-the capture returns either the result of this access or busy, never the
-result of an earlier one. When a TCK period is longer than 8 core cycles,
+update, so 3 edges would just suffice, and the fourth is margin. With 2 or
+3 edges the capture returns either the result of this access or busy, never
+the result of an earlier one. With 1 edge or none it always returns busy,
+because the acknowledge synchronizer needs two edges before the result can
+be taken. When a TCK period is longer than 8 core cycles,
 the acknowledge is sampled cleanly at the first edge after it rises, so 3
 edges suffice. The handshake itself holds at any ratio of the two clocks,
 also with either clock stopped for a time, and only the idle count depends
