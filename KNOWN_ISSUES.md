@@ -24,7 +24,7 @@ yet built, or a weakness found by review, with its reason.
 - Test time: `make test` took 21 min 18 s for 436 items with 8 workers in the last `.ci/run` (3,092 s in all), on a machine shared with a layout, against the aim of about 10 minutes, and the whole run is past the half-hour aim by about 22 minutes. This session added a third Verilator build of `mbst_top` (the narrow build, about 6 to 10 minutes of compile on one worker), the reseeding and repair contention tests, and 12 mutant rows. The longest items are the unit and top-level builds, the march and trim unit runs, and the seeds of `top_random`.
 - Launch-on-shift first pattern: the launch of a test's first pattern in launch-on-shift mode starts from what the chains held before the test, so the transition it launches depends on earlier activity (specified under LBIST). The model predicts every run from the partition state it is given and does not carry the chain content of one run into the next, so the top-level tests start partitions with transition faults from the model's own state, and `top_random` never starts a test with a launch-on-shift pattern on a partition with transition faults.
 - Partition model: the testbench keeps one chain length per partition model, so a partition whose tests use different chain lengths is not exercised with transition faults at the top.
-- Later work of the requirements not yet built: JTAG access, MBIST for two-port register files and TCAMs, and failing-pattern scan dumps over AXI writes.
+- Later work of the requirements not yet built: MBIST for two-port register files and TCAMs, and failing-pattern scan dumps over AXI writes.
 - Fuse status after boot: with many fuse words, `FUSE_STATUS` can still read "load not done" after `BOOT_STATUS` reads done, which the interface specification allows. `top_fuse` and `top_fuse_words` read it right after boot and so depend on the fuse load ending first. `top_repair_contention` waits for the chains. Found by a verifier, no failure seen.
 - Reseeding at the top: a seed that is late at its shift stalls the sequencer, and the assertion that this never happens in a legal configuration is exercised negatively only by the unit test `tb_prpg.late_seed_stalls` (a seed port held by boot writes), because the boot unit cannot load an illegal configuration. The reduced build draws no reseeded tests in `top_random`, the reseeded watchdog abort of `top_reseed` lands while a capture handshake is held rather than in a shift, and the seed RAM contents after a failed boot cannot be seen at the ports and are not tested.
 - Stored scan seeds: `dv/tests/cases/seeds_march.txt` and `seeds_sched.txt` were solved against the netlists of the present RTL and lose their effect when a unit's RTL changes, until `make seeds` is run again. The generator has no full test generation, so most faults it targets find no propagation path, and `mbst_march` used all 512 seeds from its first round of candidates. The generator and `make fault-coverage` count 886 and 888 faults left in `mbst_sched`; the cause of the difference was not found.
@@ -33,3 +33,7 @@ yet built, or a weakness found by review, with its reason.
 - Fault CAM size: each engine's 8-entry fault CAM is about 11,500 cells, nearly the same at 72-bit and 144-bit data, and with the allocator and engine it is 88% of `mbst_bira` at full size. Its cost is not in the column masks, and it was not reduced; the repair RAM and the fuse unit's per-macro clear vector were.
 - Partition unit testbench: `tb_part` lets every edge of the partition controller lie up to two cycles from its model, so a small latency error in the quiesce or debounce path can pass unseen. Mutant m48 (a debounce compare against all ones) survived that tolerance for ordinary counts and is killed only by the largest debounce count (`online_debounce_limit`).
 - Mutant m31 (a record write pushed for a unit that has not passed its checks) is stopped by the boot unit's own assertion on the slot reservation, not by a testbench comparison.
+- OpenOCD after TRST: OpenOCD 0.12 treats the TAP as bypassed after it drives TRST, and a `drscan` without an `irscan` then stops OpenOCD on an internal assertion, so `top_jtag_openocd` reads the IDCODE after TRST through `jtag arp_init` and an explicit IDCODE `irscan`. That the instruction becomes IDCODE on TRST alone is checked by `tb_jtag` only.
+- OpenOCD slow form: `openocd_10mhz` runs the identification, busy, TRST and core reset sections of the script at 10 MHz TCK, not the whole script, because the whole script took 376 s at that rate. The idle counts from 0 to 4 edges run at 50 MHz only.
+- Debug bridge phases reached only with a stopped core clock: an Update-DR while an access is outstanding, and a Test-Logic-Reset while the request is raised but not yet taken, cannot occur with a 400 MHz core clock and a 46-bit scan at 50 MHz TCK. `tb_jtag` reaches them by stopping `i_clk`, which the specification allows, and the top-level tests do not.
+- Reset answer after a core reset: a debug request that rises in the first cycles after a core reset ends is answered with the reset status and not performed, and the answer comes 24 core cycles after the reset ends (specified under Debug access). A debugger therefore repeats such an access.
