@@ -1344,7 +1344,10 @@ reset ends, when its synchronizer has filled. A request that is high then
 not performed. It is answered with the reset status 24 cycles after the
 reset ends if it is still high then, and is owed nothing if it has fallen.
 The wait lets the tck side finish taking an answer whose acknowledge the
-reset cut, so that answer is never replaced while it is read. A request
+reset cut. The reset answer changes a single flag of the answer and keeps
+the status and data of the one before, so a tck side that takes the answer
+while the flag changes, at any TCK rate, takes either the earlier answer
+whole or the reset status, never a mix of the two. A request
 that is low at that look is served normally when it rises.
 
 .. list-table::

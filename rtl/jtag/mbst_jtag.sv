@@ -35,6 +35,7 @@ module mbst_jtag
   dbg_request_t request_payload;
   logic ack;
   dbg_answer_t answer;
+  logic answer_reset;
 
   mbst_jtag_tap u_tap (
       .i_tck        (i_tck),
@@ -81,7 +82,8 @@ module mbst_jtag
       .o_request        (request),
       .o_request_payload(request_payload),
       .i_ack            (ack),
-      .i_answer         (answer)
+      .i_answer         (answer),
+      .i_answer_reset   (answer_reset)
   );
 
   mbst_jtag_bridge_core u_bridge_core (
@@ -92,6 +94,7 @@ module mbst_jtag
       .i_request_payload(request_payload),
       .o_ack            (ack),
       .o_answer         (answer),
+      .o_answer_reset   (answer_reset),
       .o_dbg_valid      (o_dbg_valid),
       .o_dbg_request    (o_dbg_request),
       .i_dbg_ready      (i_dbg_ready),

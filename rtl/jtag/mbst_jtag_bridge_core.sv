@@ -12,6 +12,7 @@ module mbst_jtag_bridge_core
     input  dbg_request_t  i_request_payload,
     output logic          o_ack,
     output dbg_answer_t   o_answer,
+    output logic          o_answer_reset,
     // register block
     output logic          o_dbg_valid,
     output dbg_request_t  o_dbg_request,
@@ -38,6 +39,8 @@ module mbst_jtag_bridge_core
   logic valid_r;
   logic ack_r;
   logic answer_load;
+  logic reset_load;
+  logic answer_reset_r;
   dbg_answer_t answer_nxt;
   dbg_answer_t answer_r;
   dbg_request_t request_r;
@@ -67,10 +70,9 @@ module mbst_jtag_bridge_core
 
   // The synchronizer shows 0 for its depth after reset, so a request already
   // up is recognized only once it has filled. Such a request gets the reset
-  // answer, which waits until HOLDOFF_CYCLES after the reset. By then the tck
-  // side has finished taking any answer whose acknowledge the reset cut, and
-  // the answer it read is not overwritten under it (three TCK periods at the
-  // fastest TCK). A request that falls meanwhile is owed nothing.
+  // answer HOLDOFF_CYCLES after the reset, three TCK periods at the fastest
+  // TCK, which lets the tck side take an answer whose acknowledge the reset
+  // cut. A request that falls meanwhile is owed nothing.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= CORE_SETTLE;
@@ -125,11 +127,8 @@ module mbst_jtag_bridge_core
   // answer, loaded with the rising acknowledge
   always_comb begin
     answer_load = 1'b0;
-    answer_nxt  = '{status: DBG_STATUS_RESET, data: '0};
+    answer_nxt  = '0;
     case (state_r)
-      CORE_HOLD: begin
-        answer_load = request_sync && count_r == HOLDOFF_END;
-      end
       CORE_IDLE: begin
         answer_load = request_sync && !dbg_en_sync;
         answer_nxt  = '{status: DBG_STATUS_DISABLED, data: '0};
@@ -143,6 +142,12 @@ module mbst_jtag_bridge_core
     endcase
   end
 
+  // The reset answer changes one flop of the answer and keeps the rest. A
+  // core reset can cut an acknowledge that the tck side has already sampled,
+  // and at a slow TCK the tck side takes the answer at any time after that,
+  // so it takes either the first answer whole or the reset status.
+  assign reset_load = state_r == CORE_HOLD && request_sync && count_r == HOLDOFF_END;
+
   // payloads
   always_ff @(posedge i_clk) begin
     if (state_r == CORE_IDLE && request_sync) begin
@@ -151,10 +156,14 @@ module mbst_jtag_bridge_core
     if (answer_load) begin
       answer_r <= answer_nxt;
     end
+    if (answer_load || reset_load) begin
+      answer_reset_r <= reset_load;
+    end
   end
 
   assign o_ack         = ack_r;
   assign o_answer      = answer_r;
+  assign o_answer_reset = answer_reset_r;
   assign o_dbg_valid   = valid_r;
   assign o_dbg_request = request_r;
 

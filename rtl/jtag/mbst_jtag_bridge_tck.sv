@@ -19,7 +19,8 @@ module mbst_jtag_bridge_tck
     output logic                            o_request,
     output dbg_request_t                    o_request_payload,
     input  logic                            i_ack,
-    input  dbg_answer_t                     i_answer
+    input  dbg_answer_t                     i_answer,
+    input  logic                            i_answer_reset
 );
 
   logic trst_sync_n;
@@ -101,7 +102,7 @@ module mbst_jtag_bridge_tck
       end
 
       if (take) begin
-        status_r <= i_answer.status;
+        status_r <= i_answer_reset ? DBG_STATUS_RESET : i_answer.status;
       end
     end
   end

@@ -8,3 +8,7 @@ lint_off -rule VARHIDDEN -file "*rtl/top/mbst_top.sv"
 
 // the last stage of the reset synchronizer is the asynchronous reset of the flops it serves
 lint_off -rule SYNCASYNCNET -file "*rtl/common/mbst_reset_sync.sv" -match "*stage_r*"
+
+// TRST only disables the TAP's output assertions, which Verilator counts as a synchronous use
+lint_off -rule SYNCASYNCNET -file "*rtl/jtag/mbst_jtag.sv" -match "*'i_trst_n'*"
+lint_off -rule SYNCASYNCNET -file "*rtl/top/mbst_top.sv" -match "*'i_trst_n'*"
