@@ -6,7 +6,7 @@ build=$root/build/formal
 jobs=${NUM_CORES:-$(nproc)}
 export TMPDIR=/tmp
 
-for tool in sby yosys yosys-smtbmc yices-smt2 verilator; do
+for tool in sby yosys yosys-smtbmc yosys-abc yices-smt2 boolector verilator; do
   command -v "$tool" > /dev/null || { echo "error: $tool is not on PATH" >&2; exit 1; }
 done
 
@@ -76,6 +76,10 @@ queue_sources=(
   "$root/formal/mbst_formal_queue_token.sv"
 )
 regs_sources=("${queue_sources[@]}" "$root/rtl/regs/mbst_regs.sv")
+bridge_rtl=(
+  "$root/rtl/common/mbst_sync.sv" "$root/rtl/common/mbst_reset_sync.sv"
+  "$root/rtl/jtag/mbst_jtag_bridge_tck.sv" "$root/rtl/jtag/mbst_jtag_bridge_core.sv"
+)
 simulations=(
   "result_queue contract|mbst_formal_result_queue_tb||${queue_sources[*]}"
   "result_queue free|mbst_formal_result_queue_tb|-GCONTRACT_ENV=0 +define+SYNTHESIS|${queue_sources[*]}"
@@ -91,6 +95,8 @@ simulations=(
   "regs debug|mbst_formal_regs_tb|-GDEBUG_PORT=1|${regs_sources[*]}"
   "sched_eval|mbst_formal_sched_eval_tb||$root/rtl/sched/mbst_sched_eval.sv"
   "sched|mbst_formal_sched_tb||${sched_rtl[*]}"
+  "jtag_bridge|mbst_formal_jtag_bridge_tb|-GCHECK_TRST=0|${bridge_rtl[*]}"
+  "jtag_bridge trst|mbst_formal_jtag_bridge_tb||${bridge_rtl[*]}"
 )
 # The simulations are built and run side by side, up to one per core, and
 # their lines are printed in list order once all have finished.
