@@ -97,18 +97,18 @@ module mbst_formal_jtag_bridge
   end
 
   // the two bridge halves
-  logic                 sticky_busy;
-  logic                 outstanding;
-  dbg_status_e          capture_status;
-  logic          [31:0] capture_data;
-  logic                 request;
-  dbg_request_t         request_payload;
-  logic                 ack;
-  dbg_answer_t          answer;
-  logic                 dbg_valid;
-  dbg_request_t         dbg_request;
-  logic                 dbg_ready_r;
-  dbg_response_t        dbg_response_r;
+  logic                           sticky_busy;
+  logic                           outstanding;
+  dbg_status_e                    capture_status;
+  logic          [APB_DATA_W-1:0] capture_data;
+  logic                           request;
+  dbg_request_t                   request_payload;
+  logic                           ack;
+  dbg_answer_t                    answer;
+  logic                           dbg_valid;
+  dbg_request_t                   dbg_request;
+  logic                           dbg_ready_r;
+  dbg_response_t                  dbg_response_r;
 
   mbst_jtag_bridge_tck u_tck (
       .i_tck            (i_tck),

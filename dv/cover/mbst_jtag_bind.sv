@@ -1,0 +1,1 @@
+bind mbst_jtag mbst_jtag_cover u_cover (.*);

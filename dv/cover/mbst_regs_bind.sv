@@ -1,0 +1,1 @@
+bind mbst_regs mbst_regs_cover u_cover (.*);
