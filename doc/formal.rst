@@ -1,10 +1,11 @@
 Formal verification
 ===================
 
-Seven blocks are proved with SymbiYosys where simulation reaches their corner
+Eight blocks are proved with SymbiYosys where simulation reaches their corner
 cases poorly: the result queue, its pop path through the register block, the
-slot watchdog, the capture channel, the scheduler, the partition channel and
-the partition unit around the channels. Each proof runs on a small harness in
+slot watchdog, the capture channel, the scheduler, the partition channel, the
+partition unit around the channels and the debug bridge between TCK and the
+core clock. Each proof runs on a small harness in
 ``formal/`` (``mbst_formal_<unit>.sv``) that instantiates one unit, keeps a
 reference model of it written from the interface specification, and states
 every property twice. The immediate assertion is what Yosys proves. The same
@@ -30,7 +31,8 @@ others. On a machine loaded by layouts, ``sched_eval`` ``prove`` ran past
 Method
 ------
 
-Every task uses the ``smtbmc`` engine with Yices 2. The unbounded proofs are
+Every task except those of the debug bridge uses the ``smtbmc`` engine with
+Yices 2. The unbounded proofs are
 by k-induction. Their harnesses also assert how the unit's registers relate
 to the reference model (read through hierarchical references); these helper
 assertions are proved along with the properties and are what makes the
@@ -71,6 +73,29 @@ of the package in a narrowed environment, given in the table of sizes below,
 which can be checked deep enough for a complete retry and the session end
 after it. ``formal/run.sh`` writes that copy to ``build/formal/reduced/``
 before the proofs and stops if any constant it rewrites is not found.
+
+The debug bridge is checked with both clocks as inputs of the solver
+(``multiclock on``), so each solver step is one toggle of the core clock and
+may also move TCK, TRST and the core reset. A small module read by the Yosys
+Verilog front end (``mbst_formal_jtag_bridge_clocks``) keeps the values of
+the previous step, because the slang front end has no global clock. TCK rises
+only after at least ``RATIO`` core clock edges since its last rise and may
+run slower or stop. The harness instantiates the two halves of the bridge,
+``mbst_jtag_bridge_tck`` and ``mbst_jtag_bridge_core``, with a model of the
+TAP in front of the tck half and a model of the register block behind the
+core half. Each rise of the request is numbered, and the harness keeps the
+payload of the update that raised it, the number current at each access the
+core presents, at each rise of the acknowledge and at each core reset, and
+the response of each completed access. An answer is taken when the request
+falls without a tck reset at that edge. The answer must then carry the
+response of that request's own access (done or error), or follow an access
+that never took place (disabled), or follow a core reset after the request
+rose (reset).
+
+These tasks use ``abc bmc3``, which reaches 64 steps in under a minute,
+where ``smtbmc`` with Yices 2 took several seconds a step beyond step 50. The
+cover task uses ``smtbmc`` with Boolector, several times faster than Yices 2
+on this harness.
 
 Properties
 ----------
@@ -295,6 +320,82 @@ full-size check and the second the check of the reduced configuration.
      - smtbmc, Yices
      - unbounded
      - pass
+   * - ``one_access_a_cycle``
+     - APB and the debug port are never answered in the same cycle
+     - ``mbst_regs``
+     - smtbmc, Yices
+     - unbounded
+     - pass
+   * - ``apb_two_waits``, ``debug_two_waits``
+     - an APB access has at most two wait states, and a debug access is
+       answered one or two cycles after it is presented
+     - ``mbst_regs``
+     - smtbmc, Yices
+     - unbounded
+     - pass
+   * - ``debug_read_at_head``
+     - a debug read of ``RQ_DATA0`` to ``RQ_DATA3`` returns the head record's
+       word, and the queue properties above hold with pops from both ports
+     - ``mbst_regs``
+     - smtbmc, Yices
+     - unbounded
+     - pass
+   * - ``answer_once``, ``answer_own_ack``
+     - the tck side takes an answer only for a request that is up and was
+       not cut by a tck reset, so at most one for each request, and only
+       with an acknowledge raised after that request rose
+     - debug bridge
+     - abc bmc3
+     - bounded, 64 steps
+     - pass
+   * - ``answer_value``
+     - the answer taken is the response of the request's own access, the
+       disabled status only without an access, or the reset status only
+       after a core reset
+     - debug bridge
+     - abc bmc3
+     - bounded, 64 steps
+     - pass
+   * - ``answer_in_bound``
+     - a request that meets no reset of either side is answered within 8
+       TCK edges
+     - debug bridge
+     - abc bmc3
+     - bounded, 64 steps
+     - pass
+   * - ``request_payload_loaded``, ``request_payload_kept``
+     - the request rises only at an update, with the payload of that update,
+       and keeps it while it is up
+     - debug bridge
+     - abc bmc3
+     - bounded, 64 steps
+     - pass
+   * - ``access_after_request``, ``access_once``, ``access_payload``
+     - the core presents an access only for a request, at most one for each,
+       and always with that request's payload
+     - debug bridge
+     - abc bmc3
+     - bounded, 64 steps
+     - pass
+   * - ``payload_held``
+     - the payload does not change while the core sees the request
+     - debug bridge
+     - abc bmc3
+     - bounded, 64 steps
+     - pass
+   * - ``answer_held``
+     - the answer does not change while the tck side is to take it at its
+       next edge
+     - debug bridge
+     - abc bmc3
+     - bounded, 64 steps
+     - fail
+   * - ``request_low_in_trst``
+     - the request is low while TRST is low, also with TCK stopped
+     - debug bridge
+     - abc bmc3
+     - bounded, 12 steps
+     - fail
    * - ``weight_within_budget``
      - the weights of the tests in progress, from start to record, never
        exceed the budget
@@ -396,6 +497,23 @@ Sizes and environments
      - Reset first, and free after it. The requester holds an access until
        ``o_pready``. The scheduler never pushes into a full queue, as the
        scheduler proof shows. Keys, locks and all other inputs are free.
+   * - ``mbst_regs``, debug tasks
+     - as built
+     - As above, with a debug requester that holds each request until
+       ``o_dbg_ready`` and drops it in the next cycle. It reads and pops like
+       APB, so pops of both ports enter the reference queue.
+   * - debug bridge
+     - TCK at most half the core clock (``RATIO`` 2) and a holdoff of 6 core
+       cycles, three TCK periods as the built 24 cycles are at 8 to 1. The
+       testbench runs the built ratio and holdoff.
+     - Both resets at power-on, then TRST, Test-Logic-Reset and the core
+       reset at any time. TRST and the core reset are held over one TCK edge
+       at power-on, except in the ``trst`` task. A capture of ``DBG_ACCESS`` comes at least 4 edges
+       after Test-Logic-Reset or a busy clear, and an update that starts an
+       access at least 1 edge after a capture, against 13 and 46 edges for a
+       real TAP, which needs an instruction scan and 45 shifts. The register
+       block answers each access one or two cycles after it is presented,
+       with any data and error flag. ``i_dbg_en`` is free.
    * - ``mbst_sched_eval``
      - as built, 4 candidates, pass limit 4
      - Reset first. The running weight is within the budget, as the
@@ -432,6 +550,17 @@ end after it at cycle 21. The 22-cycle check therefore includes a complete
 retry, its record and the ``records_before_end`` check at the session end
 that follows.
 
+The bridge tasks count solver steps from power-on, two to a core cycle, so
+64 steps are 32 core cycles and at most 16 TCK edges. The cover task reaches
+an answer taken with each of the done, error, disabled and reset statuses
+between steps 50 and 58, the reset status of a request whose access was
+performed at step 62, an access presented after a tck reset dropped its
+request at step 41 and the answer to a second request after a tck reset at
+step 50. The 64-step check therefore covers the first request with a reset
+of either side in each phase of its handshake, but not a long series of
+requests, which the bridge testbench runs for 2,000,000 core cycles at the
+built ratio.
+
 Run time
 --------
 
@@ -464,6 +593,17 @@ Every proof task not listed below took 22 s or less, and every testbench
    * - ``sched`` ``retry_cover``
      - reduced reachability, 22 cycles
      - 54 s
+   * - ``jtag_bridge`` ``cover``
+     - bridge reachability, 64 steps
+     - 124 s
+   * - ``jtag_bridge`` ``protocol``
+     - answer and access properties, 64 steps
+     - 64 s
+
+The two bridge rows come from a later run of ``formal/run.sh`` with
+``NUM_CORES=3`` on a machine shared with synthesis and layouts, which took
+809 s in all. In that run the ``held`` task failed at step 57 after 18 s, the
+``trst`` task failed after 3 s and each bridge testbench took 46 s or less.
 
 Defect found by the proofs
 --------------------------
@@ -499,6 +639,51 @@ handshake state, and the property passes.
 After the fix every capture task passes, with the progress proof at a
 timeout of 9 cycles against a handshake of at most 9.
 
+Open defects of the debug bridge
+--------------------------------
+
+Two bridge properties fail on the present RTL. The testbench of the
+``jtag_bridge trst`` run fails on the first, and the ``jtag_bridge`` run on
+the second.
+
+.. list-table:: ``request_low_in_trst``
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Case
+     - Description
+   * - Stimulus
+     - TRST is low at power-on, or falls later, while TCK is stopped.
+   * - Expected
+     - The control flops of the tck half are reset at once, so the request
+       is low (interface specification, Debug access, Resets).
+   * - Seen
+     - The control reset of ``mbst_jtag_bridge_tck`` is synchronous to TCK,
+       so the request keeps its value until the next TCK edge. At power-on
+       with TCK stopped it can start high, and the core then performs an
+       access with an unknown payload.
+
+.. list-table:: ``answer_held``
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Case
+     - Description
+   * - Stimulus
+     - The core raises the acknowledge, the tck synchronizer samples it, and
+       a core reset drops it before the tck side takes the answer. TCK runs
+       slower than its maximum, so the tck side takes the answer more than
+       the holdoff after the reset. In the testbench, at the built ratio and
+       holdoff, TCK has a period of 26 core cycles.
+   * - Expected
+     - The answer is held while the tck side may sample it.
+   * - Seen
+     - The core answers the request again with the reset status when the
+       holdoff ends and loads the answer register in the TCK period before
+       the take edge. Depending on the TCK rate and phase, the take can fall
+       on the change and capture a mix of the two answers. The holdoff
+       covers the take only at the fastest TCK.
+
 Not covered
 -----------
 
@@ -508,4 +693,9 @@ retry deferred by a lock event, a retry cancelled by a quiesce loss and a
 retry that meets a second entry are covered by the random testbench only. The capture channel is proved at a small timeout, and
 the timer width is the only part that depends on it. The partition unit is
 proved with 2 partitions, and its channels do not interact except through
-the shared session phase.
+the shared session phase. The debug bridge is proved at a TCK of at most half
+the core clock, with the holdoff scaled to it, and up to the bound, so a
+second request after a reset is checked only by the testbench. The solver
+steps do not model metastability, so ``answer_held`` and ``payload_held``
+stand in for the data stability that the synchronizers need. The TAP and the
+data registers are not in the harness.
