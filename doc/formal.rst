@@ -395,7 +395,7 @@ full-size check and the second the check of the reduced configuration.
      - debug bridge
      - abc bmc3
      - bounded, 12 steps
-     - fail
+     - pass
    * - ``weight_within_budget``
      - the weights of the tests in progress, from start to record, never
        exceed the budget
@@ -555,8 +555,7 @@ The bridge tasks count solver steps from power-on, two to a core cycle, so
 an answer taken with each of the done, error, disabled and reset statuses
 between steps 50 and 58, the reset status of a request whose access was
 performed at step 62, an access presented after a tck reset dropped its
-request at step 41 and the answer to a second request after a tck reset at
-step 50. The 64-step check therefore covers the first request with a reset
+request at step 41 and the start of a second request at step 58. The 64-step check therefore covers the first request with a reset
 of either side in each phase of its handshake, but not a long series of
 requests, which the bridge testbench runs for 2,000,000 core cycles at the
 built ratio.
@@ -603,7 +602,7 @@ Every proof task not listed below took 22 s or less, and every testbench
 The two bridge rows come from a later run of ``formal/run.sh`` with
 ``NUM_CORES=3`` on a machine shared with synthesis and layouts, which took
 809 s in all. In that run the ``held`` task failed at step 57 after 18 s, the
-``trst`` task failed after 3 s and each bridge testbench took 46 s or less.
+``trst`` task took 3 s and each bridge testbench 46 s or less.
 
 Defect found by the proofs
 --------------------------
@@ -639,29 +638,11 @@ handshake state, and the property passes.
 After the fix every capture task passes, with the progress proof at a
 timeout of 9 cycles against a handshake of at most 9.
 
-Open defects of the debug bridge
---------------------------------
+Open defect of the debug bridge
+-------------------------------
 
-Two bridge properties fail on the present RTL. The testbench of the
-``jtag_bridge trst`` run fails on the first, and the ``jtag_bridge`` run on
-the second.
-
-.. list-table:: ``request_low_in_trst``
-   :header-rows: 1
-   :widths: 18 82
-
-   * - Case
-     - Description
-   * - Stimulus
-     - TRST is low at power-on, or falls later, while TCK is stopped.
-   * - Expected
-     - The control flops of the tck half are reset at once, so the request
-       is low (interface specification, Debug access, Resets).
-   * - Seen
-     - The control reset of ``mbst_jtag_bridge_tck`` is synchronous to TCK,
-       so the request keeps its value until the next TCK edge. At power-on
-       with TCK stopped it can start high, and the core then performs an
-       access with an unknown payload.
+``answer_held`` fails, and so does the ``jtag_bridge`` testbench, which
+reaches the same case at the built ratio and holdoff.
 
 .. list-table:: ``answer_held``
    :header-rows: 1
@@ -673,8 +654,8 @@ the second.
      - The core raises the acknowledge, the tck synchronizer samples it, and
        a core reset drops it before the tck side takes the answer. TCK runs
        slower than its maximum, so the tck side takes the answer more than
-       the holdoff after the reset. In the testbench, at the built ratio and
-       holdoff, TCK has a period of 26 core cycles.
+       the holdoff after the reset. In the testbench TCK has a period of 26
+       core cycles there.
    * - Expected
      - The answer is held while the tck side may sample it.
    * - Seen
@@ -683,6 +664,12 @@ the second.
        the take edge. Depending on the TCK rate and phase, the take can fall
        on the change and capture a mix of the two answers. The holdoff
        covers the take only at the fastest TCK.
+
+``request_low_in_trst`` fails on a version of ``mbst_jtag_bridge_tck`` whose
+control reset is synchronous to TCK. There the request keeps its power-on
+value while TRST is held with TCK stopped, and the core performs an access
+with an unknown payload. It passes on the present version, whose control
+flops take the synchronizer output as an asynchronous reset.
 
 Not covered
 -----------

@@ -182,33 +182,32 @@ module mbst_formal_jtag_bridge
   assign tck_checking = CHECK_TRST || trst_clocked_r;
 
   // requests at the tck side
-  // Each rise of the request is a new request with the next number, and its
-  // payload is decoded from the update that the tck half sampled. A fall
-  // outside a tck reset is the answer being taken.
-  logic                            request_r = 1'b0;
-  logic                            update_sampled_r = 1'b0;
-  logic         [DBG_ACCESS_W-1:0] value_sampled_r;
-  logic                            control_reset_r = 1'b1;
-  dbg_answer_t                     answer_sampled_r;
-  logic                            started;
-  logic                            taken;
-  dbg_request_t                    value_payload;
+  // Each start of the tck half is a new request with the next number, and its
+  // payload is decoded from the update that the tck half sampled. The record
+  // is taken at the edge of the start, because TRST may drop the request
+  // again before the next edge. A fall of the request outside a tck reset is
+  // the answer being taken, where the reset is either applied at the edge or
+  // held by TRST at once.
+  logic        request_r = 1'b0;
+  logic        update_sampled_r = 1'b0;
+  logic        control_reset_r = 1'b1;
+  dbg_answer_t answer_sampled_r;
+  logic        started;
+  logic        taken;
+
+  logic        start_now;
+
+  assign start_now = u_tck.start && u_tck.control_rst_n;
 
   always_ff @(posedge i_tck) begin
     request_r        <= request;
     update_sampled_r <= update_r;
-    value_sampled_r  <= access_value_r;
     control_reset_r  <= !u_tck.control_rst_n;
     answer_sampled_r <= answer;
   end
 
   assign started = request && !request_r;
-  assign taken = !request && request_r && !control_reset_r;
-  assign value_payload = '{
-          write: value_sampled_r[DBG_OP_LSB+:2] == DBG_OP_WRITE,
-          address: value_sampled_r[DBG_ADDR_LSB+:APB_ADDR_W],
-          data: value_sampled_r[DBG_DATA_LSB+:APB_DATA_W]
-      };
+  assign taken   = !request && request_r && !control_reset_r && u_tck.trst_sync_n;
 
   // request record, kept across every reset
   // Requests are numbered from 1 and the count skips 0 when it wraps, so
@@ -217,29 +216,27 @@ module mbst_formal_jtag_bridge
   logic                     live_r = 1'b0;
   dbg_request_t             payload_r;
   logic         [AGE_W-1:0] age_r = '0;
-  logic         [ ID_W-1:0] id;
-  logic                     live;
-  dbg_request_t             payload;
-  logic         [AGE_W-1:0] age;
-  logic         [ ID_W-1:0] id_next;
+  dbg_request_t             update_payload;
 
-  assign id_next = id_r == '1 ? ID_W'(1) : id_r + 1'b1;
+  assign update_payload = '{
+          write: access_value_r[DBG_OP_LSB+:2] == DBG_OP_WRITE,
+          address: access_value_r[DBG_ADDR_LSB+:APB_ADDR_W],
+          data: access_value_r[DBG_DATA_LSB+:APB_DATA_W]
+      };
 
   always_ff @(posedge i_tck) begin
-    if (started) begin
-      id_r      <= id_next;
-      payload_r <= value_payload;
+    if (start_now) begin
+      id_r      <= id_r == '1 ? ID_W'(1) : id_r + 1'b1;
+      payload_r <= update_payload;
+      age_r     <= '0;
+      live_r    <= 1'b1;
+    end else begin
+      if (age_r != AGE_MAX) begin
+        age_r <= age_r + 1'b1;
+      end
+      live_r <= live_r && !taken && u_tck.control_rst_n;
     end
-    if (age != AGE_MAX) begin
-      age_r <= age + 1'b1;
-    end
-    live_r <= live && !taken && !control_reset_r;
   end
-
-  assign id      = started ? id_next : id_r;
-  assign live    = started || live_r;
-  assign payload = started ? value_payload : payload_r;
-  assign age     = started ? '0 : age_r;
 
   // accesses, acknowledges and resets at the core side
   // A request meets a core reset when the core was in reset at its first core
@@ -264,15 +261,15 @@ module mbst_formal_jtag_bridge
     ack_r           <= ack;
     core_in_reset_r <= !i_rst_n;
     core_started_r  <= core_started_r || !i_rst_n;
-    if (id != core_id_r) begin
-      core_id_r    <= id;
+    if (id_r != core_id_r) begin
+      core_id_r    <= id_r;
       reset_near_r <= core_in_reset_r;
     end
     if (!i_rst_n) begin
-      reset_id_r <= id;
+      reset_id_r <= id_r;
     end
     if (presented) begin
-      access_id_r      <= id;
+      access_id_r      <= id_r;
       access_pending_r <= 1'b1;
     end
     if (dbg_valid && dbg_ready_r && i_rst_n) begin
@@ -284,7 +281,7 @@ module mbst_formal_jtag_bridge
 
   assign presented = dbg_valid && !valid_r;
   assign ack_rose  = ack && !ack_r;
-  assign ack_id    = ack_rose ? id : ack_id_r;
+  assign ack_id    = ack_rose ? id_r : ack_id_r;
 
   // data held for the other side
   // The answer must not change while the tck side will take it at its next
@@ -309,8 +306,8 @@ module mbst_formal_jtag_bridge
   logic accessed;
   logic reset_struck;
 
-  assign accessed = access_id_r == id && !access_pending_r;
-  assign reset_struck = (reset_near_r && core_id_r == id) || reset_id_r == id;
+  assign accessed = access_id_r == id_r && !access_pending_r;
+  assign reset_struck = (reset_near_r && core_id_r == id_r) || reset_id_r == id_r;
 
   always_comb begin
     case (answer_sampled_r.status)
@@ -322,7 +319,7 @@ module mbst_formal_jtag_bridge
         answer_matches = accessed && access_response_r.error;
       end
       DBG_STATUS_DISABLED: begin
-        answer_matches = access_id_r != id;
+        answer_matches = access_id_r != id_r;
       end
       DBG_STATUS_RESET: begin
         answer_matches = reset_struck;
@@ -335,24 +332,28 @@ module mbst_formal_jtag_bridge
 
   // immediate properties for the proof
   always_comb begin
-    // TRST resets the tck half at once, also with TCK stopped
+    // TRST resets the tck half at once, also with TCK stopped. Simulation
+    // checks only the clocked form, because there TRST reaches this check
+    // before the reset it causes.
+`ifdef FORMAL
     if (CHECK_TRST) begin
       request_low_in_trst : assert (!(!i_trst_n && request));
     end
+`endif
 
     if (tck_checking) begin
       // the tck side takes an answer only for a live request, so at most one
       // for each, and only the answer raised for it
       answer_once : assert (!(taken && !live_r));
-      answer_own_ack : assert (!(taken && ack_id != id));
+      answer_own_ack : assert (!(taken && ack_id != id_r));
       answer_value : assert (!(taken && !answer_matches));
 
       // a request raised without a reset is answered within ANSWER_BOUND edges
-      answer_in_bound : assert (!(live && !reset_struck && age > AGE_W'(ANSWER_BOUND)));
+      answer_in_bound : assert (!(live_r && !reset_struck && age_r > AGE_W'(ANSWER_BOUND)));
 
       // the payload is loaded with the request and kept while it is up
       request_payload_loaded : assert (!(started && !update_sampled_r));
-      request_payload_kept : assert (!(request && request_payload != payload));
+      request_payload_kept : assert (!(request && request_payload != payload_r));
     end
 
     // crossing data held while the other side samples it
@@ -362,9 +363,9 @@ module mbst_formal_jtag_bridge
     // the core presents one access for each request, with its payload,
     // from its first reset on
     if (core_started_r) begin
-      access_after_request : assert (!(presented && id == '0));
-      access_once : assert (!(presented && access_id_r == id && id != '0));
-      access_payload : assert (!(dbg_valid && dbg_request != payload));
+      access_after_request : assert (!(presented && id_r == '0));
+      access_once : assert (!(presented && access_id_r == id_r && id_r != '0));
+      access_payload : assert (!(dbg_valid && dbg_request != payload_r));
     end
   end
 
@@ -417,7 +418,7 @@ module mbst_formal_jtag_bridge
       cover (taken && answer_sampled_r.status == DBG_STATUS_RESET);
       cover (taken && answer_sampled_r.status == DBG_STATUS_RESET && accessed);
       cover (presented && !request);
-      cover (taken && id == ID_W'(2));
+      cover (start_now && id_r == ID_W'(1));
     end
   end
 `else
@@ -431,16 +432,16 @@ module mbst_formal_jtag_bridge
   answer_once_a :
   assert property (@(posedge i_tck) disable iff (!tck_checking) taken |-> live_r);
   answer_own_ack_a :
-  assert property (@(posedge i_tck) disable iff (!tck_checking) taken |-> ack_id == id);
+  assert property (@(posedge i_tck) disable iff (!tck_checking) taken |-> ack_id == id_r);
   answer_value_a :
   assert property (@(posedge i_tck) disable iff (!tck_checking) taken |-> answer_matches);
   answer_in_bound_a :
   assert property (@(posedge i_tck) disable iff (!tck_checking)
-    live && !reset_struck |-> age <= AGE_W'(ANSWER_BOUND));
+    live_r && !reset_struck |-> age_r <= AGE_W'(ANSWER_BOUND));
   request_payload_loaded_a :
   assert property (@(posedge i_tck) disable iff (!tck_checking) started |-> update_sampled_r);
   request_payload_kept_a :
-  assert property (@(posedge i_tck) disable iff (!tck_checking) request |-> request_payload == payload);
+  assert property (@(posedge i_tck) disable iff (!tck_checking) request |-> request_payload == payload_r);
 
   // crossing data
   answer_held_a :
@@ -450,12 +451,12 @@ module mbst_formal_jtag_bridge
 
   // accesses at the core side
   access_after_request_a :
-  assert property (@(posedge i_clk) disable iff (!core_started_r) presented |-> id != '0);
+  assert property (@(posedge i_clk) disable iff (!core_started_r) presented |-> id_r != '0);
   access_once_a :
   assert property (@(posedge i_clk) disable iff (!core_started_r)
-    presented && id != '0 |-> access_id_r != id);
+    presented && id_r != '0 |-> access_id_r != id_r);
   access_payload_a :
-  assert property (@(posedge i_clk) disable iff (!core_started_r) dbg_valid |-> dbg_request == payload);
+  assert property (@(posedge i_clk) disable iff (!core_started_r) dbg_valid |-> dbg_request == payload_r);
 `endif
 
 endmodule

@@ -142,7 +142,7 @@ module mbst_formal_jtag_bridge_tb
       core_resets <= 0;
     end else begin
       core_cycle <= core_cycle + 1;
-      if (!rst_n && !u_harness.core_in_reset_r && u_harness.live) begin
+      if (!rst_n && !u_harness.core_in_reset_r && u_harness.live_r) begin
         core_resets <= core_resets + 1;
       end
     end

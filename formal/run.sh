@@ -77,7 +77,7 @@ queue_sources=(
 )
 regs_sources=("${queue_sources[@]}" "$root/rtl/regs/mbst_regs.sv")
 bridge_rtl=(
-  "$root/rtl/common/mbst_sync.sv" "$root/rtl/common/mbst_reset_sync.sv"
+  "$root/rtl/lint/verilator.vlt" "$root/rtl/common/mbst_sync.sv" "$root/rtl/common/mbst_reset_sync.sv"
   "$root/rtl/jtag/mbst_jtag_bridge_tck.sv" "$root/rtl/jtag/mbst_jtag_bridge_core.sv"
 )
 simulations=(
