@@ -594,15 +594,15 @@ Every proof task not listed below took 22 s or less, and every testbench
      - 54 s
    * - ``jtag_bridge`` ``cover``
      - bridge reachability, 64 steps
-     - 124 s
+     - 145 s
    * - ``jtag_bridge`` ``protocol``
      - answer and access properties, 64 steps
-     - 64 s
+     - 71 s
 
 The two bridge rows come from a later run of ``formal/run.sh`` with
 ``NUM_CORES=3`` on a machine shared with synthesis and layouts, which took
-809 s in all. In that run the ``held`` task failed at step 57 after 18 s, the
-``trst`` task took 3 s and each bridge testbench 46 s or less.
+670 s in all. In that run the ``held`` task failed at step 57 after 21 s, the
+``trst`` task took 5 s and each bridge testbench 46 s or less.
 
 Defect found by the proofs
 --------------------------
