@@ -105,6 +105,8 @@ module mbst_formal_jtag_bridge
   dbg_request_t                   request_payload;
   logic                           ack;
   dbg_answer_t                    answer;
+  logic                           answer_reset;
+  dbg_answer_t                    answer_view;
   logic                           dbg_valid;
   dbg_request_t                   dbg_request;
   logic                           dbg_ready_r;
@@ -125,7 +127,8 @@ module mbst_formal_jtag_bridge
       .o_request        (request),
       .o_request_payload(request_payload),
       .i_ack            (ack),
-      .i_answer         (answer)
+      .i_answer         (answer),
+      .i_answer_reset   (answer_reset)
   );
 
   mbst_jtag_bridge_core #(
@@ -138,6 +141,7 @@ module mbst_formal_jtag_bridge
       .i_request_payload(request_payload),
       .o_ack            (ack),
       .o_answer         (answer),
+      .o_answer_reset   (answer_reset),
       .o_dbg_valid      (dbg_valid),
       .o_dbg_request    (dbg_request),
       .i_dbg_ready      (dbg_ready_r),
@@ -197,13 +201,17 @@ module mbst_formal_jtag_bridge
 
   logic        start_now;
 
+  // the answer as the tck half takes it, the reset flag over the status
+  assign answer_view.status = answer_reset ? DBG_STATUS_RESET : answer.status;
+  assign answer_view.data   = answer.data;
+
   assign start_now = u_tck.start && u_tck.control_rst_n;
 
   always_ff @(posedge i_tck) begin
     request_r        <= request;
     update_sampled_r <= update_r;
     control_reset_r  <= !u_tck.control_rst_n;
-    answer_sampled_r <= answer;
+    answer_sampled_r <= answer_view;
   end
 
   assign started = request && !request_r;

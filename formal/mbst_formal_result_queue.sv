@@ -16,6 +16,8 @@ module mbst_formal_result_queue
   localparam logic [RQ_LEVEL_W-1:0] DEPTH = RQ_LEVEL_W'(RQ_DEPTH);
 
   result_record_t                  head;
+  result_record_t                  next_record;
+  logic           [  RQ_SEQ_W-1:0] head_seq;
   logic           [RQ_LEVEL_W-1:0] level;
   logic                            empty;
   logic                            full;
@@ -27,6 +29,8 @@ module mbst_formal_result_queue
       .i_push_record(i_push_record),
       .i_pop        (i_pop),
       .o_head       (head),
+      .o_next_record(next_record),
+      .o_head_seq   (head_seq),
       .o_level      (level),
       .o_empty      (empty),
       .o_full       (full)
@@ -79,7 +83,18 @@ module mbst_formal_result_queue
 
   logic unused_token;
 
-  assign unused_token = ^{token_in, ahead, token_head};
+  assign unused_token = ^{token_in, ahead, token_head, next_record};
+
+  // head sequence number, pops since reset
+  logic [RQ_SEQ_W-1:0] model_seq;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_seq <= '0;
+    end else if (i_pop) begin
+      model_seq <= model_seq + 1'b1;
+    end
+  end
 
   // previous cycle
   logic                  push_r;
@@ -112,6 +127,9 @@ module mbst_formal_result_queue
 
       // a push and a pop in one cycle both take effect
       push_and_pop : assert (!(push_r && pop_r && level_r != '0 && level != level_r));
+
+      // the head sequence number counts the pops
+      head_seq_counts_pops : assert (head_seq == model_seq);
     end
   end
 
@@ -158,6 +176,8 @@ module mbst_formal_result_queue
   assert property (full && i_push_valid && !i_pop |=> level == DEPTH);
   push_and_pop_a :
   assert property (i_push_valid && i_pop && !empty |=> $stable(level));
+  head_seq_counts_pops_a :
+  assert property (head_seq == model_seq);
 `endif
 
 endmodule
