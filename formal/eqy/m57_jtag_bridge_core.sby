@@ -7,7 +7,8 @@
 # eqy cannot match the answer register, whose data differs at the ports of
 # the core half. This miter runs both versions of the core half on the same
 # inputs and proves, for every input sequence from reset on, that the
-# acknowledge, the register block port and the answer status are equal and
+# acknowledge, the register block port and the answer status (the reset
+# flag standing for the reset status) are equal and
 # that the answer data is equal whenever the status is done.
 # Run from the repository root:
 # python3 formal/eqy/mutant.py m57 build/eqy/gates/m57/mbst_jtag_bridge_core.sv && sby -f --prefix build/eqy/m57 formal/eqy/m57_jtag_bridge_core.sby
