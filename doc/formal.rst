@@ -389,7 +389,7 @@ full-size check and the second the check of the reduced configuration.
      - debug bridge
      - abc bmc3
      - bounded, 64 steps
-     - fail
+     - pass
    * - ``request_low_in_trst``
      - the request is low while TRST is low, also with TCK stopped
      - debug bridge
@@ -638,10 +638,10 @@ handshake state, and the property passes.
 After the fix every capture task passes, with the progress proof at a
 timeout of 9 cycles against a handshake of at most 9.
 
-Open defect of the debug bridge
--------------------------------
+Defects of the debug bridge found by the proofs
+-----------------------------------------------
 
-``answer_held`` fails, and so does the ``jtag_bridge`` testbench, which
+``answer_held`` failed, and so did the ``jtag_bridge`` testbench, which
 reaches the same case at the built ratio and holdoff.
 
 .. list-table:: ``answer_held``
@@ -658,18 +658,24 @@ reaches the same case at the built ratio and holdoff.
        core cycles there.
    * - Expected
      - The answer is held while the tck side may sample it.
-   * - Seen
-     - The core answers the request again with the reset status when the
-       holdoff ends and loads the answer register in the TCK period before
-       the take edge. Depending on the TCK rate and phase, the take can fall
-       on the change and capture a mix of the two answers. The holdoff
-       covers the take only at the fastest TCK.
+   * - Seen before the fix
+     - The core answered the request again with the reset status when the
+       holdoff ended and loaded the answer register in the TCK period before
+       the take edge. Depending on the TCK rate and phase, the take could
+       fall on the change and capture a mix of the two answers. The holdoff
+       covered the take only at the fastest TCK.
 
-``request_low_in_trst`` fails on a version of ``mbst_jtag_bridge_tck`` whose
-control reset is synchronous to TCK. There the request keeps its power-on
-value while TRST is held with TCK stopped, and the core performs an access
-with an unknown payload. It passes on the present version, whose control
-flops take the synchronizer output as an asynchronous reset.
+The reset answer now sets a single flag next to the answer register and
+leaves the status and data of the earlier answer in place. The tck side
+takes the reset status when the flag is set, so a take that meets the
+change gets either the earlier answer whole or the reset status, and
+``answer_held`` passes on the status and data.
+
+``request_low_in_trst`` failed on a version of ``mbst_jtag_bridge_tck``
+whose control reset was synchronous to TCK. There the request kept its
+power-on value while TRST was held with TCK stopped, and the core performed
+an access with an unknown payload. It passes on the present version, whose
+control flops take the synchronizer output as an asynchronous reset.
 
 Not covered
 -----------

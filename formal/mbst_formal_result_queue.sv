@@ -85,13 +85,13 @@ module mbst_formal_result_queue
 
   assign unused_token = ^{token_in, ahead, token_head, next_record};
 
-  // head sequence number, pops since reset
+  // head sequence number, pops taken since reset
   logic [RQ_SEQ_W-1:0] model_seq;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       model_seq <= '0;
-    end else if (i_pop) begin
+    end else if (pop_taken) begin
       model_seq <= model_seq + 1'b1;
     end
   end

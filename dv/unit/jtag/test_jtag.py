@@ -6,7 +6,7 @@ import pytest
 import runner
 
 HERE = Path(__file__).resolve().parent
-SOURCES = ("rtl/common/common.f", "rtl/jtag/jtag.f")
+SOURCES = ("rtl/common/common.f", "rtl/jtag/jtag.f", "dv/cover/mbst_jtag_cover.sv", "dv/cover/mbst_jtag_bind.sv")
 OTHER_IDCODE = 0x3C5A9E17
 
 TESTS = [
