@@ -3,7 +3,6 @@ from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, Timer
 
-from model import records as rec
 
 
 async def reset(dut, inputs, cycles=4):
@@ -20,15 +19,6 @@ async def reset(dut, inputs, cycles=4):
     for _ in range(cycles):
         await FallingEdge(dut.i_clk)
     dut.i_rst_n.value = 1
-
-
-def fault_class_reset():
-    """Fault classes out of reset: the parity source unrecoverable, every other recoverable."""
-    classes = 0
-    for source in range(rec.NUM_FAULT_SOURCES):
-        code = rec.CLASS_UNRECOVERABLE if source == rec.FAULT_PARITY else rec.CLASS_RECOVERABLE
-        classes |= code << (2 * source)
-    return classes
 
 
 def check_outputs(dut, cycle, expected):

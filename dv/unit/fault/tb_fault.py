@@ -6,6 +6,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from env import unit_bench
+from model.debug import fault_class_reset
 from model import records as rec
 from model.records import (CLASS_NONE, CLASS_RECOVERABLE, CLASS_UNRECOVERABLE, FAULT_BOOT_WATCHDOG,
                            FAULT_PARITY, NUM_SLOTS)
@@ -106,7 +107,7 @@ class FaultModel:
 
 
 def default_config():
-    return {"fault_class": unit_bench.fault_class_reset(), "fault_irq_enable": 0, "session_irq_enable": 0,
+    return {"fault_class": fault_class_reset(), "fault_irq_enable": 0, "session_irq_enable": 0,
             "queue_irq_enable": 0, "budget": 0xFFF}
 
 
