@@ -141,6 +141,13 @@ full-size check and the second the check of the reduced configuration.
      - smtbmc, Yices
      - unbounded
      - pass
+   * - ``head_seq_counts_pops``
+     - the head sequence number equals the number of pops taken since
+       reset, modulo 256
+     - ``mbst_result_queue``
+     - smtbmc, Yices
+     - unbounded
+     - pass
    * - ``expiry_exact``
      - ``o_expired`` pulses exactly bound × 1,024 cycles after the start
        pulse (a bound of 0 counts as 65,536), unless done was seen before
@@ -599,10 +606,14 @@ Every proof task not listed below took 22 s or less, and every testbench
      - answer and access properties, 64 steps
      - 71 s
 
-The two bridge rows come from a later run of ``formal/run.sh`` with
-``NUM_CORES=3`` on a machine shared with synthesis and layouts, which took
-670 s in all. In that run the ``held`` task failed at step 57 after 21 s, the
-``trst`` task took 5 s and each bridge testbench 46 s or less.
+The two bridge rows come from an earlier run of ``formal/run.sh`` with
+``NUM_CORES=3``. The last run on the present RTL, with ``NUM_CORES=4`` on a
+machine shared with synthesis, layouts and tests, took 618 s in all, with
+the bridge ``protocol`` task at 38 s, ``held`` 5 s, ``trst`` 2 s, ``cover``
+117 s and each bridge testbench 43 s or less. Every task and testbench
+passed in it except ``result_queue`` ``free``, whose new sequence property
+counted pops of an empty queue in its model. The model was corrected to
+count the pops taken, and that task then passed alone.
 
 Defect found by the proofs
 --------------------------
