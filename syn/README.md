@@ -268,28 +268,34 @@ registers (`weight_r` 154, `slot_entry` 129) lead the 888 faults left.
 ## Results
 
 The last `make synth` of the whole default design ran on the present RTL,
-with launch-on-shift, the stuck capture channel and the fuse word checks.
-Its Yosys runs took 2,040 seconds with `SYN_JOBS=2` on 8 cores shared with
-a layout, formal runs and tests. The design has 635,889 cells, of which
-90,532 are flops, and 92,926.8 µm² of cell and macro area. Every unit meets
-setup at the slow corner and 2.5 ns with zero total negative slack, and every
-hold check passes with ideal clocks (worst 47.3 ps, at an address pin of the
-signature RAM macro of `mbst_resp`). The paths to the top-level outputs have
-1,642.2 ps of slack.
+with reseeding, the repair unit's reduction and JTAG access. Its Yosys runs
+took about 55 minutes with `SYN_JOBS=3` on 8 cores shared with layouts,
+formal runs and tests. The JTAG unit was mapped again after the bridge's
+reset flag was added, and the joined netlist was timed again with it. The
+design has 657,145 cells, of which 93,896 are flops, and 96,922.9 µm² of
+cell and macro area. Every unit meets setup at the slow corner and 2.5 ns
+with zero total negative slack, and every hold check passes with ideal
+clocks (worst 47.3 ps, at an address pin of the signature RAM macro of
+`mbst_resp`). The paths to the top-level outputs have 1,643.5 ps of slack
+in the core domain and 3,910.9 ps in the tck domain.
 
 | Unit | Cells | Flops | Area (µm²) | Worst setup slack (ps) |
 |---|---|---|---|---|
-| `mbst_regs` | 3,846 | 698 | 1,023.0 | 1,164.5 |
-| `mbst_boot` | 15,092 | 3,301 | 2,375.9 | 925.7 |
-| `mbst_sched` | 31,975 | 5,468 | 7,624.6 | 1,087.3 |
+| `mbst_regs` | 4,713 | 741 | 1,108.9 | 1,065.3 |
+| `mbst_boot` | 16,064 | 3,391 | 2,503.7 | 949.1 |
+| `mbst_sched` | 32,012 | 5,468 | 7,630.6 | 1,024.8 |
 | `mbst_fault` | 4,663 | 747 | 654.0 | 1,995.2 |
 | `mbst_part` | 6,733 | 1,153 | 960.9 | 1,499.5 |
 | `mbst_clk` | 2,726 | 628 | 427.3 | 1,522.7 |
-| `mbst_prpg` | 32,144 | 6,208 | 4,932.3 | 1,764.4 |
-| `mbst_resp` | 137,754 | 17,834 | 19,625.8 | 1,230.9 |
+| `mbst_prpg` | 50,662 | 9,452 | 8,968.4 | 1,121.0 |
+| `mbst_resp` | 137,645 | 17,834 | 19,590.0 | 1,077.8 |
 | `mbst_march` | 208,221 | 33,641 | 28,937.2 | 810.5 |
-| `mbst_bira` | 184,498 | 19,504 | 25,180.6 | 398.5 |
+| `mbst_bira` | 184,547 | 19,233 | 24,802.6 | 465.0 |
 | `mbst_osc` | 8,237 | 1,350 | 1,185.2 | 1,037.7 |
+| `mbst_jtag` | 922 | 258 | 154.1 | 2,104.8 |
+
+The JTAG unit's worst path in the tck domain has 3.9 ns of slack in the
+half period from the falling-edge TDO flops to the output.
 
 The units changed by launch-on-shift were also timed alone with `make
 synth-<unit>` on the same RTL before the scheduler and repair changes were
