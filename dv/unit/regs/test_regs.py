@@ -13,7 +13,7 @@ def test_regs(build):
     run(
         HERE / "tb_regs.py",
         toplevel="mbst_regs",
-        sources=["rtl/common/common.f", "rtl/regs/regs.f"],
+        sources=["rtl/common/common.f", "rtl/regs/regs.f", "dv/cover/mbst_regs_cover.sv", "dv/cover/mbst_regs_bind.sv"],
         parameters=parameters,
         env={name: str(value) for name, value in parameters.items()},
     )
