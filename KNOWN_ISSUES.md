@@ -6,7 +6,7 @@ yet built, or a weakness found by review, with its reason.
 - Long forms outside `make test`: `top_fallback.fallback_fails_faulty_group` (DR-1) and `top_review.fallback_trace_requests_pll` (SR-3) march all 16 groups of 4,096-word macros and run only with `make test-slow`. Their short forms run in `make test`. The long forms were not rerun after the top-level environment was made faster.
 - Simulation speed: the Verilator model runs at about 900 cycles per CPU second with all four clocks, most of it in logic driven by the inputs, which Verilator evaluates again at every clock edge. The environment adds under 10%. Tests that measure neither counter clock run the oscillator at 25 MHz and the PLL observation clock at 50 MHz (`Bench.unmeasured_counter_clocks`), which raised the idle simulation speed by about half; `top_fuse`, `top_fuse_words` and `top_random` do not use it yet.
 - Undriven nets: Yosys `read_slang` ties undriven nets to x, so `make elab` cannot see them. They are caught by `make lint` (Verilator UNDRIVEN and the slang checks in `rtl/lint/slang.f`).
-- Formal depth: the scheduler proof is bounded, at 15 cycles from reset at full size (14 for the record properties), and at 22 cycles on a reduced package (4 partitions, 2 engines, 16 entries) with one entry per session, no clock or quiesce events and an unpopped queue, which includes one complete retry. Deferred and cancelled retries, and retries beside other entries, are covered by simulation only. The capture channel is proved at a small timeout and the partition unit at 2 partitions.
+- Formal depth: the scheduler proof is bounded, at 15 cycles from reset at full size (14 for the record properties), and at 22 cycles on a reduced package (4 partitions, 2 engines, 16 entries) with one entry per session, no clock or quiesce events and an unpopped queue, which includes one complete retry. Deferred and cancelled retries, and retries beside other entries, are covered by simulation only. The capture channel is proved at a small timeout and the partition unit at 2 partitions. The debug bridge is proved for 64 solver steps (32 core cycles) with TCK at most half the core clock and the reset-answer wait scaled to 6 cycles, which covers the first request with a reset of either side in each phase but not a long series of requests; its Verilator testbench runs the built 8:1 ratio and 24-cycle wait. The TAP and the data registers are not in the proof.
 - Repair throughput: a failing read that writes the fault CAM holds the fail queue for up to 9 cycles, plus 5 for the first read of a macro, and the repair RAM port can add up to 24 cycles under contention. `top_repair_contention` runs eight groups with failing reads beside chain shifts and program requests, but March C- alternates reads and writes, so the eight engines read in the same cycle in only a few cycles of the run (24 in its present seed), and at most seven engines can take failing reads while a chain loads, because an engine waits for its own group's chain.
 - First-run detail of the scheduler: the detail kept between the runs of a retried test is a 25 by 96 RAM that the wrapper builds from about 2,400 flops.
 - Port monitors: the oscillator unit's weight counts only in cycles where the trim codes change, and a trace is not seen at the ports. An MBIST counts at the lowest weight its session gives the group.
@@ -14,8 +14,8 @@ yet built, or a weakness found by review, with its reason.
 - Memory fault classes at the top: the 252 cases of `top_memory_faults` run on the default build with fuse programming off. The 51 cases of one boot, which cover every class, also run on the reduced build with repair cleared. With fuse programming on, `top_fuse` runs all 36 variants of the SRAM model's fault classes, three to a group on 32- and 64-word macros, not every placement.
 - Fuse row check: the fuse unit knows only the build's largest macro, so a valid spare row past a smaller macro's words is loaded, takes a spare row and never matches a used address (specified under Repair word). The check of row bits at or above `MEM_ADDR_WIDTH` cannot fire in the default build. It runs at the top only on the narrow build (`MEM_ADDR_WIDTH` 10, `top_narrow`), which reaches `cp_fuse_reject_row`. The reference model's range check of a march record assumes 12 address bits, so records asking for 11 or 12 address bits on the narrow build are not modelled, and `top_narrow` uses none.
 - Fuse load during a RAM upset: a stored word that reads back with bad parity during the fuse load raises the parity fault and counts as no word, so the next word for that macro loads as if it were the first. Found by reading, no test.
-- Layout (`make pnr`): on the present RTL and constraints `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core), `mbst_fault` and `mbst_part` have completed layouts that meet every check. `mbst_bira` did not complete in two attempts at larger sizes: at 4 groups and 2 engines on a 40% core it stopped with 4,417 detailed routing violations, and at 2 groups and 2 engines on a 25% core (63,074 cells) it reached 15,559 violations at 80% of the first detailed routing pass at 20.6 GB. After the repair RAM and the fuse unit's clear vector were reduced, a third attempt at 1 group, 1 engine and 72-bit data (32,722 cells in `make synth-bira`) passed placement, clock tree synthesis and global routing (689.8 ps of setup slack at the slow corner with estimated parasitics), ended the first detailed routing pass with 12,595 violations at a peak of 13.2 GB, and was still in the router's optimization passes (45 violations at 80% of the third, from 12,595 after the first pass) when the session ended, so it has no result yet. `mbst_sched`, `mbst_prpg`, `mbst_resp` and `mbst_boot` have no layout of the present RTL (a start on `mbst_sched` was stopped to give the machine to `mbst_bira`). `mbst_clk` and `mbst_regs` were laid out before the launch-on-shift changes (both met every check then), and `mbst_osc` before the trace's lock-loss handling and with the earlier minimum input delay of 50 ps.
-- Gate-level check: `make gate` runs two tests from an all-X start (reset to known control outputs, and a bypass boot with ID and BUILD reads), on the netlist of the RTL before reseeding; neither it nor the full `make synth` was rerun after reseeding, and the changed units were timed alone with `make synth-<unit>`. It covers no test session and no run with random flop start values. `o_fuse_prog_data` and `o_scan_in` stay X until first written, because their registers have no reset and are written before their valid or enable output is raised.
+- Layout (`make pnr`): on the present RTL and constraints `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core), `mbst_fault`, `mbst_part`, `mbst_clk`, `mbst_osc` and `mbst_jtag` have completed layouts that meet every check. `mbst_bira` did not complete in two attempts at larger sizes: at 4 groups and 2 engines on a 40% core it stopped with 4,417 detailed routing violations, and at 2 groups and 2 engines on a 25% core (63,074 cells) it reached 15,559 violations at 80% of the first detailed routing pass at 20.6 GB. A third attempt at 1 group, 1 engine and 72-bit data (32,722 cells) passed placement, clock tree synthesis and global routing (689.8 ps of setup slack at the slow corner with estimated parasitics) and was down to 45 violations in the router's third optimization pass when an earlier session ended; it was not run again. `mbst_regs` (changed for the debug port) and `mbst_boot` were in detailed routing of their layouts of the present RTL when this session ended, and their last completed layouts are of earlier RTL. `mbst_sched`, `mbst_resp` (2 partitions) and `mbst_prpg` have no layout of the present RTL; `mbst_prpg` has grown to 50,662 cells with the seed RAM, past the 40,000 cells above which a unit is laid out at a reduced size, and has no reduced size in `syn/config.mk` yet.
+- Gate-level check: `make gate` runs two tests from an all-X start (reset to known control outputs with TRST held low and TCK stopped, and a bypass boot with ID and BUILD reads). GATE_RESULT It covers no test session, no debug access and no run with random flop start values. `o_fuse_prog_data` and `o_scan_in` stay X until first written, because their registers have no reset and are written before their valid or enable output is raised.
 - Output hold: the minimum output delay of zero leaves out the receiving flop's clock insertion, so the reported output hold slack is optimistic by that amount.
 - Response testbench constant: `tb_resp` keeps the shift strobe period of four cycles as a local number, because the package has no constant for it.
 - eqy proofs of the equivalent mutants (m04, m13, m19, m24, m36, m37, configs in `formal/eqy/`) are not rerun by CI. m24 was proved again after its file changed for the capture table registers, and m36 and m37 were proved on the present RTL; the files of m04, m13 and m19 have not changed since their proofs.

@@ -111,7 +111,7 @@ as separate groups, `SYN_PATHS` of each (by default 3), in
 
 ## Layout
 
-`make pnr` takes every unit in `PNR_UNITS` (by default all eleven) through the
+`make pnr` takes every unit in `PNR_UNITS` (by default all twelve) through the
 stock flow from `config.mk` and `constraint.sdc`, with `DESIGN_NAME` set to the
 unit. The top level is not laid out as a whole. Each unit is built in
 `build/syn/pnr/<unit>` from a copy of `rtl/` and `syn/`, so edits made during a
@@ -314,14 +314,17 @@ violation and meets setup and hold at both corners.
 |---|---|---|---|---|---|---|---|
 | `mbst_march`, 2 groups, 2 engines, 72-bit data, 25% core | present | 83 min | 33,240 | 783.9 | 64.5 | 1,318.5 | 32.1 |
 | `mbst_regs` | before the capture table registers | 46 min | 5,902 | 1,008.1 | 0.7 | 1,375.0 | 5.4 |
-| `mbst_clk` | before launch-on-shift | 73 min | 3,036 | 1,311.4 | 10.3 | 1,564.4 | 47.1 |
+| `mbst_clk` | present | 10 min | 3,611 | 634.5 | 11.6 | 830.0 | 45.0 |
 | `mbst_fault` | present | 22 min | 5,172 | 1,247.0 | 12.8 | 1,511.6 | 46.6 |
-| `mbst_osc`, 50 ps minimum input delay | before the trace's lock-loss handling | 34 min | 10,195 | 1,234.5 | 14.0 | 1,506.8 | 19.4 |
+| `mbst_osc` | present | 70 min | 9,721 | 1,194.9 | 15.3 | 1,544.0 | 36.6 |
 | `mbst_part` | present | 54 min | 7,294 | 1,040.6 | 23.9 | 1,429.9 | 44.2 |
+| `mbst_jtag` | present | 45 min | 1,076 | 1,502.1 | 20.4 | 1,634.0 | 26.8 |
 
 The layouts of `mbst_fault` and `mbst_part` ran on the present constraints
 and on the RTL before reseeding. Their RTL has since changed only in the
-names of widths and of unused descriptor fields.
+names of widths and of unused descriptor fields. The layouts of `mbst_clk`,
+`mbst_osc` and `mbst_jtag` ran on the present RTL and constraints, with the
+tck clock and its port delays in the constraints.
 | `mbst_boot`, 50 ps minimum input delay | before its CRC state reset | 44 min | 17,781 | 1,125.9 | 69.2 | 1,542.1 | 38.9 |
 
 `mbst_march` at 2 groups has 32,369 cells and a design area of 4,705 µm² on
