@@ -308,7 +308,9 @@ the registered program clears and the pipelined allocator removed.
 Layouts were run with `make pnr PNR_UNITS=<unit>`, one unit at a time on a
 machine shared with test runs and synthesis, so the run times are wall-clock
 figures of a loaded machine. Each finished unit routes every net with no DRC
-violation and meets setup and hold at both corners.
+violation and meets setup and hold at both corners, except the layout of
+`mbst_regs` on the present RTL, which misses hold at the fast corner by
+1.8 ps on the write address of the result queue's register file macro.
 
 | Unit | RTL | Run time | Nets | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
 |---|---|---|---|---|---|---|---|
@@ -319,6 +321,7 @@ violation and meets setup and hold at both corners.
 | `mbst_osc` | present | 70 min | 9,721 | 1,194.9 | 15.3 | 1,544.0 | 36.6 |
 | `mbst_part` | present | 54 min | 7,294 | 1,040.6 | 23.9 | 1,429.9 | 44.2 |
 | `mbst_jtag` | present | 45 min | 1,076 | 1,502.1 | 20.4 | 1,634.0 | 26.8 |
+| `mbst_regs`, fails hold at BC | present | 82 min | 6,841 | 873.9 | 2.7 | 1,367.5 | -1.8 |
 
 The layouts of `mbst_fault` and `mbst_part` ran on the present constraints
 and on the RTL before reseeding. Their RTL has since changed only in the
@@ -351,21 +354,23 @@ of the third) when the session ended. `mbst_sched`,
 `mbst_prpg` (20% core, for its 5,708 ports), `mbst_resp` (2 partitions) and
 `mbst_boot` have no completed layout of the present RTL.
 
-`make gate` ran on the netlist of that `make synth` run. The Icarus compile
-took 71 seconds and the two tests 1,160 seconds of simulation on the shared
-machine. The first run of `bypass_boot_and_id` on this netlist failed in the
-testbench, not in the netlist: the partition model's scan-in watcher, added
-for the launch-on-shift checks, read the unknown scan-in word as an integer.
-It now compares bit strings, and both tests pass.
+`make gate` ran on the netlist of that `make synth` run, with the JTAG unit
+mapped again. The two tests took 1,478 seconds of simulation on the shared
+machine. The reset test holds TRST low with TCK stopped and TMS high through
+the reset, checks `o_tdo_en` and the debug port between `u_jtag` and
+`u_regs` with the other control outputs, and then runs six TCK cycles with
+TMS high, over which no control output may be unknown.
 
 | Test | Result |
 |---|---|
-| `outputs_known_after_reset` | passed, every control output known from the second core cycle in reset and 64 cycles after release |
-| `bypass_boot_and_id` | passed, boot seen done by cycle 31 of the testbench, test ended at cycle 1,041 (1.3 cycles per second) |
+| `outputs_known_after_reset` | passed, every control output known from core cycle 2 of 89 in reset, after release and over the six TCK cycles |
+| `bypass_boot_and_id` | passed, boot seen done by cycle 31 of the testbench, test ended at cycle 1,041 (1.0 cycles per second) |
 
 At the end of the reset the data outputs `o_araddr` (29 bits), `o_arlen`,
-`o_fuse_prog_data` and `o_scan_in` are X, and 64 cycles after the release
-`o_fuse_prog_data` and `o_scan_in` still are. Their registers have no reset
+`o_fuse_prog_data`, `o_scan_in` and the debug request payload of `u_jtag` are
+X, and after the release `o_fuse_prog_data`, `o_scan_in` and the debug
+request payload still are. The payload has no reset by design and is loaded
+when a request rises. Their registers have no reset
 and are written before their qualifier is asserted. The fuse unit loads
 `prog_data_r` from the repair RAM before it raises `o_fuse_prog_valid`, and a
 PRPG channel loads its scan-in word at the first shift of a test.
