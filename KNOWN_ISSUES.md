@@ -21,7 +21,7 @@ yet built, or a weakness found by review, with its reason.
 - eqy proofs of the equivalent mutants (m04, m13, m19, m24, m36, m37, configs in `formal/eqy/`) are not rerun by CI. m24 was proved again after its file changed for the capture table registers, and m36 and m37 were proved on the present RTL; the files of m04, m13 and m19 have not changed since their proofs.
 - The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its first four runs run in `make test` as `test_top_trim_short`.
 - LBIST verdict next to a lock loss: an at-speed LBIST that reports its own mismatch a few cycles after a lock loss is recorded as fail with cause mismatch and retried. The LBIST section of the interface specification keeps a mismatch found while a capture is in flight over a later abort, and `top_review.capture_done_never_comes` and `completions_meet_watchdog` rely on that. Whether the mismatch was found before the loss is not told apart. Found by reading and one exploratory run, no test kept.
-- Test time: `make test` took 21 min 18 s for 436 items with 8 workers in the last `.ci/run` (3,092 s in all), on a machine shared with a layout, against the aim of about 10 minutes, and the whole run is past the half-hour aim by about 22 minutes. This session added a third Verilator build of `mbst_top` (the narrow build, about 6 to 10 minutes of compile on one worker), the reseeding and repair contention tests, and 12 mutant rows. The longest items are the unit and top-level builds, the march and trim unit runs, and the seeds of `top_random`.
+- Test time: `make test` took 28 min 50 s for 472 items with 8 workers in the last `.ci/run`, on a machine shared with three layouts and a gate-level simulation, against the aim of about 10 minutes, and the whole run is past the half-hour aim (CIWALL). JTAG access added the OpenOCD test (about 3.5 minutes for its 10 MHz form), the mixed traffic test and the unit testbench, and `make formal` grew to 470 s with the bridge proof. The longest items are the unit and top-level builds, the trace, trim and march runs, and the seeds of `top_random`.
 - Launch-on-shift first pattern: the launch of a test's first pattern in launch-on-shift mode starts from what the chains held before the test, so the transition it launches depends on earlier activity (specified under LBIST). The model predicts every run from the partition state it is given and does not carry the chain content of one run into the next, so the top-level tests start partitions with transition faults from the model's own state, and `top_random` never starts a test with a launch-on-shift pattern on a partition with transition faults.
 - Partition model: the testbench keeps one chain length per partition model, so a partition whose tests use different chain lengths is not exercised with transition faults at the top.
 - Later work of the requirements not yet built: MBIST for two-port register files and TCAMs, and failing-pattern scan dumps over AXI writes.
@@ -37,3 +37,5 @@ yet built, or a weakness found by review, with its reason.
 - OpenOCD slow form: `openocd_10mhz` runs the identification, busy, TRST and core reset sections of the script at 10 MHz TCK, not the whole script, because the whole script took 376 s at that rate. The idle counts from 0 to 4 edges run at 50 MHz only.
 - Debug bridge phases reached only with a stopped core clock: an Update-DR while an access is outstanding, and a Test-Logic-Reset while the request is raised but not yet taken, cannot occur with a 400 MHz core clock and a 46-bit scan at 50 MHz TCK. `tb_jtag` reaches them by stopping `i_clk`, which the specification allows, and the top-level tests do not.
 - Reset answer after a core reset: a debug request that rises in the first cycles after a core reset ends is answered with the reset status and not performed, and the answer comes 24 core cycles after the reset ends (specified under Debug access). A debugger therefore repeats such an access.
+- Back-to-back register accesses: an access taken in the cycle after one from the other requester is decided on forwarded views of the first one's effects (lock, key, configuration, queue, status clears, accepted start), a wide multiplexer in front of the read data and the checks. It meets timing in `make synth` (1,065.3 ps in `mbst_regs`) and is exercised by `tb_regs` and `top_debug_mix`, but its layout on the present RTL misses fast-corner hold elsewhere (above).
+- Repeated code in the proofs: the bridge proof harness restates the unit's wiring of the two bridge halves, and the miter of m57 keeps its own copies of the done and reset status codes, because it is read with the plain Verilog front end after flattening. A change of the package encoding must be made there too.
