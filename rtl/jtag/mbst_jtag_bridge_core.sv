@@ -93,7 +93,7 @@ module mbst_jtag_bridge_core
         CORE_HOLD: begin
           if (!request_sync) begin
             state_r <= CORE_IDLE;
-          end else if (count_r == HOLDOFF_END) begin
+          end else if (reset_load) begin
             ack_r   <= 1'b1;
             state_r <= CORE_ACK;
           end
@@ -161,11 +161,11 @@ module mbst_jtag_bridge_core
     end
   end
 
-  assign o_ack         = ack_r;
-  assign o_answer      = answer_r;
+  assign o_ack          = ack_r;
+  assign o_answer       = answer_r;
   assign o_answer_reset = answer_reset_r;
-  assign o_dbg_valid   = valid_r;
-  assign o_dbg_request = request_r;
+  assign o_dbg_valid    = valid_r;
+  assign o_dbg_request  = request_r;
 
   // parameter checks
   if (HOLDOFF_CYCLES <= SYNC_STAGES) begin : g_holdoff_check
@@ -180,8 +180,8 @@ module mbst_jtag_bridge_core
       answer_r
   ));
 
-  ack_rises_with_request :
   // an access already presented is answered even when its request has fallen since
+  ack_rises_with_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       ack_r
   ) |-> $past(
