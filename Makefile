@@ -106,6 +106,7 @@ SYN_JOBS ?= $(shell nproc)
 RTL := $(shell find rtl -name '*.sv' -o -name '*.f')
 PNR_UNITS ?= $(UNITS)
 PNR_BUILD := $(SYN_BUILD)/pnr
+PNR_CORES ?= $(shell nproc)
 
 need_flow = $(if $(wildcard $(ASAP7)/config.mk),,$(error FLOW_HOME does not point to OpenROAD-flow-scripts with the asap7 platform))
 
@@ -165,7 +166,7 @@ pnr-%:
 	cp -r rtl syn $(PNR_BUILD)/$*/src
 	TMPDIR=/tmp nice $(MAKE) -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(PNR_BUILD)/$*/src/syn/config.mk) \
 		MBST_SRC=$(abspath $(PNR_BUILD)/$*/src) UNIT=$* WORK_HOME=$(abspath $(PNR_BUILD)/$*) \
-		NUM_CORES=$$(nproc) > $(PNR_BUILD)/$*/flow.log 2>&1 \
+		NUM_CORES=$(PNR_CORES) > $(PNR_BUILD)/$*/flow.log 2>&1 \
 		|| { tail -n 30 $(PNR_BUILD)/$*/flow.log; exit 1; }
 	PNR_RESULTS=$(PNR_BUILD)/$*/results/asap7/mbst_$*/base PNR_REPORTS=$(PNR_BUILD)/$*/reports/asap7/mbst_$*/base \
 		PNR_WC_LIBS="$(call corner_libs,SS) $(MACRO_LIBS)" PNR_BC_LIBS="$(call corner_libs,FF) $(MACRO_LIBS)" \

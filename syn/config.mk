@@ -12,6 +12,7 @@ export SDC_FILE = $(MBST_SRC)/syn/constraint.sdc
 
 # Units past 40,000 cells are laid out at reduced sizes.
 PARAMS_resp = NUM_PARTITIONS 2
+PARAMS_prpg = NUM_PARTITIONS 8
 PARAMS_march = NUM_GROUPS 2 NUM_ENGINES 2 MEM_DATA_WIDTH 72
 PARAMS_bira = NUM_GROUPS 1 NUM_ENGINES 1 MEM_DATA_WIDTH 72
 export VERILOG_TOP_PARAMS = $(PARAMS_$(UNIT))
@@ -48,3 +49,12 @@ export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
+
+# timing repair
+# The write address of the result queue's register file in mbst_regs has a
+# 50 ps hold time at the macro, and routing took back the last few picoseconds
+# that hold repair left at the fast corner, so its repair aims higher.
+HOLD_MARGIN_regs = 20
+ifneq ($(HOLD_MARGIN_$(UNIT)),)
+export HOLD_SLACK_MARGIN = $(HOLD_MARGIN_$(UNIT))
+endif
