@@ -124,6 +124,14 @@ MBIST of its group, every scheduled test yields one record and runs at most
 twice, and on-line scan activity happens only while quiesce is acknowledged
 and the clamps are on.
 
+A session in which no trim or trace runs to a checked result (every one is
+skipped or ended by its watchdog) runs the oscillator at 25 MHz and the PLL
+observation clock at 50 MHz, as the directed tests that measure neither do.
+The testbench changes the oscillator only while the block is idle between
+sessions. In the other sessions the PLL observation clock runs at its
+measured rate only while ``o_pll_req`` is high, because a trace counts it
+only in PLL windows, which wait for the request and a qualified lock.
+
 Seeds 101 to 107 also draw a PLL behaviour for every PLL request: lock lost
 right after the clock-select acknowledge or later, no lock, chattering lock
 that holds or never qualifies, a slow acknowledge or none. The records of

@@ -172,6 +172,28 @@ class Bench:
             self.osc.unmeasured_period = UNMEASURED_OSC_PERIOD_PS
         self.pll_obs_period_ps = UNMEASURED_PLL_OBS_PERIOD_PS
 
+    def counter_clocks(self, measured, pll_obs=None):
+        """Run the oscillator, and the PLL observation clock unless pll_obs is given, at their
+        measured or unmeasured periods, from one session to the next. Called with the session
+        idle."""
+        osc = self.osc
+        osc.unmeasured_period = None if measured else UNMEASURED_OSC_PERIOD_PS
+        if "pll" in self.clocks:
+            osc._retune(*osc._read_codes())
+        self.pll_obs_clock(measured if pll_obs is None else pll_obs)
+
+    def pll_obs_clock(self, measured):
+        """Run the PLL observation clock at its measured or unmeasured period. Called while no
+        PLL window is open."""
+        period = PLL_OBS_PERIOD_PS if measured else UNMEASURED_PLL_OBS_PERIOD_PS
+        if "pll" not in self.clocks:
+            self.pll_obs_period_ps = period
+        elif period != self.pll_obs_period_ps:
+            self.clocks["pll"].stop()
+            self.clocks["pll"] = Clock(self.dut.i_pll_obs_clk, period, unit="ps")
+            self.clocks["pll"].start(start_high=False)
+            self.pll_obs_period_ps = period
+
     def start_task(self, coroutine):
         return cocotb.start_soon(coroutine)
 

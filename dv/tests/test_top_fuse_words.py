@@ -6,8 +6,10 @@ import pytest
 from env import builds
 from model import bira
 from model import records as rec
+from test_top_memory_faults import run_variant
 from top_fuse import macro_id, model
 from top_fuse_words import (
+    FUSE_CTRL_CASES,
     column_scenario,
     field_repair_scenario,
     program_scenario,
@@ -17,6 +19,8 @@ from top_fuse_words import (
 )
 
 MODULE = Path(__file__).resolve().parent / "top_fuse_words.py"
+# its five cases run as items of their own
+FUSE_CTRL = "fuse_ctrl_around_verifying_run"
 
 
 def summary(outcome):
@@ -120,6 +124,11 @@ def test_program_case_model():
         assert repair.rows[1] == 9 and repair.columns[0] == 99
 
 
-@pytest.mark.parametrize("tests", builds.items(MODULE))
+@pytest.mark.parametrize("tests", [item for item in builds.items(MODULE) if item.id != FUSE_CTRL])
 def test_top_fuse_words(tests):
     builds.run(MODULE, seed=29, tests=tests)
+
+
+@pytest.mark.parametrize("case", range(len(FUSE_CTRL_CASES)), ids=FUSE_CTRL_CASES)
+def test_top_fuse_ctrl(case):
+    run_variant(MODULE, f"{FUSE_CTRL}/case={case}", seed=29)

@@ -1,5 +1,8 @@
+import re
 from collections import Counter
 from pathlib import Path
+
+import pytest
 
 from env import builds
 from model import records as rec
@@ -7,6 +10,7 @@ from model import march
 from top_memory_faults import (
     BUILTIN,
     PROGRAMS,
+    boots,
     coverage,
     covering_fuse_word,
     draw_cases,
@@ -97,8 +101,21 @@ def test_reduced_share_model():
     assert len(hidden) * 4 >= len(detected) * 3
 
 
-def test_top_memory_faults():
-    builds.run(MODULE, seed=17, tests=["memory_faults"])
+def run_variant(module, name, seed, build="default"):
+    """Run one variant of a parametrized cocotb test (name/option=value) on its own, so that
+    the variants spread over the workers, and check that exactly this variant ran."""
+    import runner
+
+    parameters, _ = builds.BUILDS[build]
+    runner.run([module], parameters=parameters, name=f"top/{build}", seed=seed,
+               env={"COCOTB_TEST_FILTER": rf"\.{re.escape(name)}$"})
+    ran = builds.tests_run(runner.BUILD_ROOT / "top" / build / Path(module).stem)
+    assert ran == {name}, f"cocotb ran {sorted(ran)}, not {name}"
+
+
+@pytest.mark.parametrize("boot", boots())
+def test_top_memory_faults(boot):
+    run_variant(MODULE, f"memory_faults/boot={boot}", seed=17)
 
 
 def test_top_memory_faults_reduced():

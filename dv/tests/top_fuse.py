@@ -328,6 +328,7 @@ def collar_problems(bench, scenario, outcomes):
 
 async def run_fuse_boot(dut, scenario, notes, seed, program_delay=None):
     bench = Bench(dut, seed=seed)
+    bench.unmeasured_counter_clocks()
     if program_delay:
         bench.fuses.program_delay = program_delay
     outcomes = {index: model(entry, scenario) for index, entry in enumerate(scenario.entries)}

@@ -277,6 +277,7 @@ async def field_repair_second_word(dut):
     and the test passes without a new repair or program request."""
     scenario, _ = field_repair_scenario()
     bench = Bench(dut, seed=75)
+    bench.unmeasured_counter_clocks()
     bench.fuses.burn = True
     problems = []
     await offline.start(bench, scenario, fuse_program=True)
@@ -312,6 +313,7 @@ async def core_reset_while_program_waits(dut):
     the earlier word, the test repairs the macro again, and its request is then taken."""
     scenario = program_scenario()
     bench = Bench(dut, seed=76)
+    bench.unmeasured_counter_clocks()
     bench.fuses.hold_ready = True
     problems = []
     await offline.start(bench, scenario, fuse_program=True)
@@ -375,6 +377,7 @@ async def fuse_ctrl_around_verifying_run(dut, case):
     scenario = program_scenario(group, macros=(0, 7))
     enabled_first = case.startswith("cleared")
     bench = Bench(dut, seed=77)
+    bench.unmeasured_counter_clocks()
     bench.fuses.hold_ready = case == "cleared_after"
     problems = []
     await offline.start(bench, scenario, fuse_program=enabled_first)

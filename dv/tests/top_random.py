@@ -309,6 +309,7 @@ class Plan:
         self.running_groups = set()
         self.sig_next = 0
         self.trim_used = False
+        self.measuring = False
         self.online = []
         self.flash_rates = (rng.uniform(0, 0.8), rng.uniform(0, 0.8))
 
@@ -463,6 +464,12 @@ class Plan:
                            offline=not online, online=online, retry=retry)
         entry.passing = passing
         return entry
+
+    def measures_counters(self, indexes):
+        """Whether a session has a trim or trace whose counts are checked. A skipped entry never
+        runs, and the detail of a run that its watchdog ends is not checked."""
+        items = [self.items[index] for index in indexes]
+        return any(item.entry.kind in (rec.KIND_TRIM, rec.KIND_TRACE) and item.role == "normal" for item in items)
 
     def add(self, entry, role="normal", session=None):
         index = self.scenario.add(entry)
@@ -1123,6 +1130,23 @@ async def state_problems(bench, codes):
     return problems
 
 
+def session_clocks(bench, plan, indexes):
+    """Counter clocks of a session, set while the block is idle. The PLL observation clock
+    starts slow, because o_pll_req is low between sessions."""
+    plan.measuring = plan.measures_counters(indexes)
+    bench.counter_clocks(plan.measuring, pll_obs=False)
+
+
+async def pll_obs_on_request(bench, plan):
+    """In a session that checks trace counts, run the PLL observation clock at its measured
+    rate only while o_pll_req is high. A trace counts it in PLL windows, which open only after
+    the request and a qualified lock."""
+    dut = bench.dut
+    while True:
+        await ValueChange(dut.o_pll_req)
+        bench.pll_obs_clock(plan.measuring and bool(int(dut.o_pll_req.value)))
+
+
 async def online_session(bench, plan, session, traffic, prediction):
     scan = bench.scan
     saved_delay = scan.ack_delay
@@ -1151,6 +1175,7 @@ async def online_session(bench, plan, session, traffic, prediction):
         scan.drop_ack(target)
         dropped.append(bench.cycle)
 
+    session_clocks(bench, plan, session.indexes)
     dropper = cocotb.start_soon(drop()) if session.mode == "drop" else None
     since = bench.cycle
     if plan.events:
@@ -1221,13 +1246,15 @@ async def random_sessions(dut):
              [(session.target, session.mode) for session in plan.online], plan.lock_units, plan.clksel_timeout)
 
     traffic = Traffic(bench, random.Random(seed + 1))
+    offline_entries = [index for index, item in enumerate(plan.items) if item.session is None]
+    session_clocks(bench, plan, offline_entries)
+    bench.start_task(pll_obs_on_request(bench, plan))
     await offline.start(bench, plan.scenario)
     await offline.wait_boot(bench, 60_000)
     popped = await traffic.run(pops=False)
     assert not popped, "records popped during the off-line session"
 
     prediction = Prediction(plan, plan.scenario.fuse_codes)
-    offline_entries = [index for index, item in enumerate(plan.items) if item.session is None]
     prediction.session(offline_entries, False)
     extra = 1 << rec.FAULT_KEY_SEQUENCE if traffic.key_fault else 0
     if bira.load_fuses(plan.scenario.fuse_words).corrupt:
