@@ -178,7 +178,7 @@ class Bench:
         idle."""
         osc = self.osc
         osc.unmeasured_period = None if measured else UNMEASURED_OSC_PERIOD_PS
-        if "pll" in self.clocks:
+        if osc.clock is not None:
             osc._retune(*osc._read_codes())
         self.pll_obs_clock(measured if pll_obs is None else pll_obs)
 
