@@ -1,3 +1,5 @@
+import re
+import sys
 from pathlib import Path
 
 import pytest
@@ -5,11 +7,51 @@ import pytest
 from env import builds
 
 MODULE = Path(__file__).resolve().parent / "top_review.py"
+SEED = 9
 # the summary reads the results of every offset
 TOGETHER = [("completions_meet_watchdog", "completions_meet_watchdog_summary")]
 SLOW = ("fallback_trace_requests_pll",)
 
 
-@pytest.mark.parametrize("tests", builds.items(MODULE, together=TOGETHER, slow=SLOW))
+def variants(name):
+    """Names that cocotb gives the variants of a parametrized test, or the test's own name."""
+    sys.path.insert(0, str(MODULE.parent))
+    try:
+        module = __import__(MODULE.stem)
+    finally:
+        sys.path.remove(str(MODULE.parent))
+    test = getattr(module, name)
+    if hasattr(test, "generate_tests"):
+        return [variant.name for variant in test.generate_tests()]
+    return [name]
+
+
+def items():
+    """The items of builds.items, with the variants of a parametrized test outside the groups
+    split into items of their own, so that the workers share them."""
+    result = []
+    for item in builds.items(MODULE, together=TOGETHER, slow=SLOW):
+        group = item.values[0]
+        names = variants(group[0]) if len(group) == 1 else []
+        if len(names) < 2:
+            result.append(item)
+            continue
+        for name in names:
+            result.append(pytest.param([name], id=name.replace("/", "-"), marks=item.marks))
+    return result
+
+
+@pytest.mark.parametrize("tests", items())
 def test_top_review(tests):
-    builds.run(MODULE, seed=9, tests=tests)
+    if "/" not in tests[0]:
+        builds.run(MODULE, seed=SEED, tests=tests)
+        return
+
+    # one variant, named exactly
+    import runner
+
+    parameters, _ = builds.BUILDS["default"]
+    env = {"COCOTB_TEST_FILTER": r"\.(" + "|".join(re.escape(name) for name in tests) + r")$"}
+    runner.run([MODULE], parameters=parameters, name="top/default", seed=SEED, env=env)
+    ran = builds.tests_run(runner.BUILD_ROOT / "top" / "default" / MODULE.stem)
+    assert set(tests) <= ran, f"cocotb ran {sorted(ran)}, not {sorted(set(tests) - ran)}"

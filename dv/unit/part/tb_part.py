@@ -3,13 +3,15 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, First, ReadOnly, RisingEdge, Timer, ValueChange
+from cocotb.utils import get_sim_steps, get_sim_time
 
 from model import records as rec
 from model.records import (FAULT_QUIESCE_LOSS, FAULT_QUIESCE_TIMEOUT, GLOBAL_RESET_CYCLES, NUM_PARTITIONS,
                            POLICY_ALWAYS, POLICY_NONE, POLICY_ON_FAIL)
 
 TIMEOUT_UNIT = 1024
+CLOCK_PS = 2500
 SYNC_STAGES = 2
 ALL = (1 << NUM_PARTITIONS) - 1
 
@@ -20,6 +22,7 @@ LAG = range(-2, 3)
 PART_SIGNALS = ["part_rst_req", "clamp", "quiesce_req", "window_open", "quiesce_lost",
                 "quiesce_timeout"]
 GLOBAL_SIGNALS = ["global_rst_req", "release_done"]
+OUTPUTS = PART_SIGNALS + GLOBAL_SIGNALS + ["fault_events"]
 
 
 def pack_config(**values):
@@ -139,6 +142,9 @@ class PartitionModel:
             "quiesce_timeout": self.timed_out,
         }
 
+    def key(self):
+        return self.state, self.dead_quiesced and self.state == "dead", self.lost, self.timed_out
+
 
 class PartModel:
     """Session end hand-off: close every window, release, global reset, release done."""
@@ -151,6 +157,8 @@ class PartModel:
         self.reset()
 
     def reset(self):
+        self._last_key = None
+        self._last_outputs = None
         self.phase = "run"
         self.online_end = False
         self.count = 0
@@ -200,25 +208,51 @@ class PartModel:
             self.phase = "run"
 
     def outputs(self):
-        out = {name: sum(part.outputs()[name] << p for p, part in enumerate(self.parts))
-               for name in PART_SIGNALS}
+        # most cycles repeat the outputs of the cycle before, so they are packed once per state
+        key = (self.phase, tuple(part.key() for part in self.parts))
+        if key == self._last_key:
+            return self._last_outputs
+        parts = [part.outputs() for part in self.parts]
+        out = {name: sum(values[name] << p for p, values in enumerate(parts)) for name in PART_SIGNALS}
         out["global_rst_req"] = int(self.phase == "global")
         out["release_done"] = int(self.phase == "done")
         out["fault_events"] = (int(out["quiesce_timeout"] != 0) << FAULT_QUIESCE_TIMEOUT) | (
             int(out["quiesce_lost"] != 0) << FAULT_QUIESCE_LOSS)
+        self._last_key = key
+        self._last_outputs = out
         return out
 
 
-def edges(trace, key, bit=None):
-    """Cycles at which a signal changes, with its new value."""
+def word_changes(trace, key):
+    """The first value of a signal and every later change, as (cycle, value)."""
     result = []
     previous = None
     for cycle, sample in enumerate(trace):
-        value = sample[key] if bit is None else (sample[key] >> bit) & 1
+        value = sample[key]
+        if value != previous or cycle == 0:
+            result.append((cycle, value))
+            previous = value
+    return result
+
+
+def bit_edges(changes, bit=None):
+    result = []
+    previous = None
+    for cycle, word in changes:
+        value = word if bit is None else (word >> bit) & 1
         if previous is not None and value != previous:
             result.append((cycle, value))
         previous = value
     return result
+
+
+def edges(trace, key, bit=None):
+    """Cycles at which a signal changes, with its new value."""
+    return bit_edges(word_changes(trace, key), bit)
+
+
+def lowest(bits):
+    return (bits & -bits).bit_length() - 1
 
 
 def compare_edges(label, expected, observed):
@@ -248,7 +282,7 @@ class Bench:
         dut.i_config.value = pack_config(quiesce_debounce=debounce, quiesce_timeout=timeout,
                                          reset_policy=policy)
         self.drive()
-        Clock(dut.i_clk, 2500, unit="ps").start()
+        Clock(dut.i_clk, CLOCK_PS, unit="ps").start()
 
     def drive(self):
         dut = self.dut
@@ -289,6 +323,41 @@ class Bench:
             self.in_trace.append(dict(self.inputs))
             self.cycle += 1
 
+    async def steady(self, cycles):
+        """The same trace as run(cycles) over a stretch in which no input changes, with the
+        clock running alone. The agents step on the last sample, and the first output change
+        ends the stretch in the cycle that shows it, so the trace stays exact."""
+        dut = self.dut
+        out = self.out_trace[-1]
+        inputs = dict(self.inputs)
+        period = get_sim_steps(CLOCK_PS, "ps")
+        start = get_sim_time("step")
+        end = Timer(cycles * period - period // 4, "step")
+        fired = await First(end, *[ValueChange(getattr(dut, f"o_{name}")) for name in OUTPUTS])
+        quiet = cycles if fired is end else (get_sim_time("step") - start - period // 2) // period
+        for _ in range(quiet):
+            for agent in self.agents:
+                agent.step(self, out)
+            assert self.inputs == inputs, f"cycle {self.cycle}: an input changed in a steady stretch"
+            self.out_trace.append(out)
+            self.in_trace.append(dict(self.inputs))
+            self.cycle += 1
+        if fired is end:
+            await FallingEdge(dut.i_clk)
+            assert self.sample() == out, f"cycle {self.cycle}: outputs changed at the end of a steady stretch"
+            return
+
+        # the rest of the changing cycle as run() takes it
+        await ReadOnly()
+        changed = self.sample()
+        self.out_trace.append(changed)
+        await FallingEdge(dut.i_clk)
+        for agent in self.agents:
+            agent.step(self, changed)
+        self.drive()
+        self.in_trace.append(dict(self.inputs))
+        self.cycle += 1
+
     async def run_until(self, condition, limit):
         for _ in range(limit):
             await self.run(1)
@@ -315,16 +384,17 @@ class Bench:
         for inputs in self.in_trace[:-1]:
             model.step(inputs)
             expected.append(model.outputs())
+        model = {name: word_changes(expected, name) for name in OUTPUTS}
+        rtl = {name: word_changes(self.out_trace, name) for name in OUTPUTS}
         for name in GLOBAL_SIGNALS:
-            compare_edges(name, edges(expected, name), edges(self.out_trace, name))
+            compare_edges(name, bit_edges(model[name]), bit_edges(rtl[name]))
         for bit in (FAULT_QUIESCE_TIMEOUT, FAULT_QUIESCE_LOSS):
-            compare_edges(f"fault {bit}", edges(expected, "fault_events", bit),
-                          edges(self.out_trace, "fault_events", bit))
+            compare_edges(f"fault {bit}", bit_edges(model["fault_events"], bit), bit_edges(rtl["fault_events"], bit))
         other = 0x1FFFF & ~((1 << FAULT_QUIESCE_TIMEOUT) | (1 << FAULT_QUIESCE_LOSS))
-        assert all(out["fault_events"] & other == 0 for out in self.out_trace)
+        assert all(value & other == 0 for _, value in rtl["fault_events"])
         for p in range(NUM_PARTITIONS):
             for name in PART_SIGNALS:
-                compare_edges(f"{name}[{p}]", edges(expected, name, p), edges(self.out_trace, name, p))
+                compare_edges(f"{name}[{p}]", bit_edges(model[name], p), bit_edges(rtl[name], p))
         self.check_invariants()
 
     def check_invariants(self):
@@ -340,21 +410,27 @@ class Bench:
             assert out["window_open"] & ~out["clamp"] == 0, cycle
             if in_reset:
                 continue
+
+            # an on-line window is open only on an acknowledge the unit has seen
+            online_open = out["window_open"] & out["quiesce_req"]
+            if online_open and cycle > 1 + SYNC_STAGES:
+                missing = online_open & ~self.in_trace[cycle - 1 - SYNC_STAGES]["quiesce_ack"]
+                assert not missing, (lowest(missing), cycle)
+
+            # the order rules, on every partition at once
             before = trace[cycle - 1]
-            for p in range(NUM_PARTITIONS):
-                def bit(sample, name):
-                    return (sample[name] >> p) & 1
-                if bit(out, "clamp") and not bit(before, "clamp"):
-                    assert bit(out, "part_rst_req") or bit(out, "quiesce_req"), (p, cycle)
-                if bit(before, "clamp") and not bit(out, "clamp"):
-                    assert bit(out, "part_rst_req"), (p, cycle)
-                if bit(before, "part_rst_req") and not bit(out, "part_rst_req") and bit(out, "clamp"):
-                    assert bit(before, "clamp"), (p, cycle)
-                if bit(before, "quiesce_req") and not bit(out, "quiesce_req"):
-                    assert not bit(out, "clamp") and not bit(out, "part_rst_req"), (p, cycle)
-                if bit(out, "window_open") and bit(out, "quiesce_req") and cycle > 1 + SYNC_STAGES:
-                    # an on-line window is open only on an acknowledge the unit has seen
-                    assert (self.in_trace[cycle - 1 - SYNC_STAGES]["quiesce_ack"] >> p) & 1, (p, cycle)
+            if out == before:
+                continue
+            clamp, reset, quiesce = out["clamp"], out["part_rst_req"], out["quiesce_req"]
+            clamp_before, reset_before = before["clamp"], before["part_rst_req"]
+            wrong = clamp & ~clamp_before & ~(reset | quiesce)
+            assert not wrong, (lowest(wrong), cycle)
+            wrong = clamp_before & ~clamp & ~reset
+            assert not wrong, (lowest(wrong), cycle)
+            wrong = reset_before & ~reset & clamp & ~clamp_before
+            assert not wrong, (lowest(wrong), cycle)
+            wrong = before["quiesce_req"] & ~quiesce & (clamp | reset)
+            assert not wrong, (lowest(wrong), cycle)
 
     def released_at(self):
         """First cycle at which a partition reset falls without its clamps (the release)."""
@@ -581,8 +657,13 @@ async def online_debounce_limit(dut):
     """The largest debounce count holds the window shut until the acknowledge has been high that long."""
     debounce = (1 << 16) - 1
     bench = await released(dut, debounce=debounce, timeout=65)
-    bench.agents = [QuiescePort(15, delay=5)]
-    await offline_session(bench, Scheduler(online=True, requests={15: 2}), limit=debounce + 3000)
+    scheduler = Scheduler(online=True, requests={15: 2})
+    bench.agents = [scheduler, QuiescePort(15, delay=5)]
+
+    # the count runs with every input held once the acknowledge is through the synchronizer
+    await bench.run(64)
+    await bench.steady(debounce - 128)
+    await offline_session(bench, scheduler, limit=3000)
     bench.check()
     request = [c for c, v in edges(bench.out_trace, "quiesce_req", 15) if v][0]
     clamp = [c for c, v in edges(bench.out_trace, "clamp", 15) if v][0]
