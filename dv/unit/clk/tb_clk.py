@@ -26,6 +26,17 @@ LAG = range(-2, 3)
 PLL_SIGNALS = ["pll_req", "pll_ready", "clk_sel_req", "clock_ready", "lock_lost", "lock_timeout",
                "clksel_timeout"]
 CAPTURE_SIGNALS = ["cap_req", "capture_ack", "capture_busy", "capture_stuck"]
+INPUT_PORTS = {
+    "rst_n": "i_rst_n",
+    "at_speed": "i_at_speed",
+    "osc_need": "i_osc_pll_need",
+    "pll_lock": "i_pll_lock",
+    "clk_sel_ack": "i_clk_sel_ack",
+    "capture_req": "i_capture_req",
+    "capture_mask": "i_capture_mask",
+    "capture_los": "i_capture_los",
+    "cap_done": "i_cap_done",
+}
 MASK_W = 4
 
 
@@ -218,10 +229,10 @@ class ClockModel:
         for bit, name in CLK_FAULTS.items():
             fault |= self.pulses[name] << bit
         out["fault_events"] = fault
+        channels = [channel.outputs() for channel in self.channels]
         for name in CAPTURE_SIGNALS + ["cap_los"]:
-            out[name] = sum(channel.outputs()[name] << p for p, channel in enumerate(self.channels))
-        out["cap_mask"] = sum(channel.outputs()["cap_mask"] << (MASK_W * p)
-                              for p, channel in enumerate(self.channels))
+            out[name] = sum(values[name] << p for p, values in enumerate(channels))
+        out["cap_mask"] = sum(values["cap_mask"] << (MASK_W * p) for p, values in enumerate(channels))
         return out
 
     def launch_samples(self):
@@ -229,16 +240,57 @@ class ClockModel:
         return sum(channel.launch_sample << p for p, channel in enumerate(self.channels))
 
 
-def edges(trace, key, bit=None):
-    """Cycles at which a signal changes, with its new value."""
+def word_changes(trace, key):
+    """The first value of a signal and every later change, as (cycle, value)."""
     result = []
     previous = None
     for cycle, sample in enumerate(trace):
-        value = sample[key] if bit is None else (sample[key] >> bit) & 1
+        value = sample[key]
+        if value != previous or cycle == 0:
+            result.append((cycle, value))
+            previous = value
+    return result
+
+
+def bit_edges(changes, bit=None):
+    result = []
+    previous = None
+    for cycle, word in changes:
+        value = word if bit is None else (word >> bit) & 1
         if previous is not None and value != previous:
             result.append((cycle, value))
         previous = value
     return result
+
+
+def edges(trace, key, bit=None):
+    """Cycles at which a signal changes, with its new value."""
+    return bit_edges(word_changes(trace, key), bit)
+
+
+def set_bits(word):
+    while word:
+        low = word & -word
+        yield low.bit_length() - 1
+        word ^= low
+
+
+def lowest(bits):
+    return (bits & -bits).bit_length() - 1
+
+
+def expand(request):
+    """The cap_mask bits of the partitions in request."""
+    return sum(((1 << MASK_W) - 1) << (MASK_W * p) for p in set_bits(request))
+
+
+def bit_counts(words):
+    """How often each bit is set over a list of words."""
+    counts = [0] * NUM_PARTITIONS
+    for word in words:
+        for bit in set_bits(word):
+            counts[bit] += 1
+    return counts
 
 
 def compare_edges(label, expected, observed):
@@ -263,21 +315,17 @@ class Bench:
         self.out_trace = []
         self.agents = []
         self.cycle = 0
+        self.driven = {}
+        self.started = False
         dut.i_config.value = pack_config(lock_timeout=lock_timeout, clksel_timeout=clksel_timeout)
         self.drive()
         Clock(dut.i_clk, 2500, unit="ps").start()
 
     def drive(self):
-        dut = self.dut
-        dut.i_rst_n.value = self.inputs["rst_n"]
-        dut.i_at_speed.value = self.inputs["at_speed"]
-        dut.i_osc_pll_need.value = self.inputs["osc_need"]
-        dut.i_pll_lock.value = self.inputs["pll_lock"]
-        dut.i_clk_sel_ack.value = self.inputs["clk_sel_ack"]
-        dut.i_capture_req.value = self.inputs["capture_req"]
-        dut.i_capture_mask.value = self.inputs["capture_mask"]
-        dut.i_capture_los.value = self.inputs["capture_los"]
-        dut.i_cap_done.value = self.inputs["cap_done"]
+        for name, value in self.inputs.items():
+            if self.driven.get(name) != value:
+                getattr(self.dut, INPUT_PORTS[name]).value = value
+                self.driven[name] = value
 
     def sample(self):
         dut = self.dut
@@ -300,12 +348,15 @@ class Bench:
         }
 
     async def run(self, cycles):
-        for _ in range(cycles):
+        # The outputs of a rising edge hold until the next one, so they are read at the falling
+        # edge that follows it, before the inputs change.
+        if not self.started and cycles:
             await RisingEdge(self.dut.i_clk)
-            await ReadOnly()
+            self.started = True
+        for _ in range(cycles):
+            await FallingEdge(self.dut.i_clk)
             out = self.sample()
             self.out_trace.append(out)
-            await FallingEdge(self.dut.i_clk)
             for agent in self.agents:
                 agent.step(self, out)
             self.drive()
@@ -340,27 +391,30 @@ class Bench:
             model.step(inputs)
             samples.append(model.launch_samples())
             expected.append(model.outputs())
+        keys = PLL_SIGNALS + CAPTURE_SIGNALS + ["fault_events"]
+        model = {key: word_changes(expected, key) for key in keys}
+        rtl = {key: word_changes(self.out_trace, key) for key in keys}
         for name in PLL_SIGNALS:
-            compare_edges(name, edges(expected, name), edges(self.out_trace, name))
+            compare_edges(name, bit_edges(model[name]), bit_edges(rtl[name]))
         for bit, name in CLK_FAULTS.items():
-            compare_edges(f"fault {name}", edges(expected, "fault_events", bit),
-                          edges(self.out_trace, "fault_events", bit))
+            compare_edges(f"fault {name}", bit_edges(model["fault_events"], bit), bit_edges(rtl["fault_events"], bit))
         other = ~sum(1 << bit for bit in CLK_FAULTS)
-        assert all(out["fault_events"] & other == 0 for out in self.out_trace)
+        assert all(value & other == 0 for _, value in rtl["fault_events"])
+        model_samples = bit_counts(samples)
+        rtl_samples = bit_counts(out["launch_sample"] for out, inputs in zip(self.out_trace, self.in_trace)
+                                 if inputs["rst_n"])
         for p in range(NUM_PARTITIONS):
             for name in CAPTURE_SIGNALS:
-                compare_edges(f"{name}[{p}]", edges(expected, name, p), edges(self.out_trace, name, p))
+                compare_edges(f"{name}[{p}]", bit_edges(model[name], p), bit_edges(rtl[name], p))
             model_fields = [(field(expected[c]["cap_mask"], p, MASK_W), (expected[c]["cap_los"] >> p) & 1)
-                            for c, value in edges(expected, "cap_req", p) if value]
+                            for c, value in bit_edges(model["cap_req"], p) if value]
             rtl_fields = [(field(self.out_trace[c]["cap_mask"], p, MASK_W),
                            (self.out_trace[c]["cap_los"] >> p) & 1)
-                          for c, value in edges(self.out_trace, "cap_req", p) if value]
+                          for c, value in bit_edges(rtl["cap_req"], p) if value]
             assert model_fields == rtl_fields, f"request fields[{p}]: model {model_fields}, RTL {rtl_fields}"
             # one launch sample per launch-on-shift request, as many as the model has
-            model_samples = sum((sample >> p) & 1 for sample in samples)
-            rtl_samples = sum((out["launch_sample"] >> p) & 1 for out, inputs in zip(self.out_trace, self.in_trace)
-                              if inputs["rst_n"])
-            assert model_samples == rtl_samples, f"launch samples[{p}]: model {model_samples}, RTL {rtl_samples}"
+            assert model_samples[p] == rtl_samples[p], (
+                f"launch samples[{p}]: model {model_samples[p]}, RTL {rtl_samples[p]}")
         self.check_invariants()
 
     def check_invariants(self):
@@ -373,26 +427,28 @@ class Bench:
             assert not out["pll_ready"] or out["pll_req"], cycle
             assert out["cap_req"] & out["capture_stuck"] == 0, cycle
         # request fields held with the request and 0 without it, and the launch sample in the cycle
-        # whose ending edge raises a launch-on-shift request
-        for p in range(NUM_PARTITIONS):
-            for cycle, out in enumerate(self.out_trace):
-                mask = field(out["cap_mask"], p, MASK_W)
-                los = (out["cap_los"] >> p) & 1
-                if (out["cap_req"] >> p) & 1:
-                    assert mask != 0, (p, cycle)
-                    before = self.out_trace[cycle - 1]
-                    if (before["cap_req"] >> p) & 1:
-                        assert (mask, los) == (field(before["cap_mask"], p, MASK_W), (before["cap_los"] >> p) & 1)
-                else:
-                    assert mask == 0 and los == 0, (p, cycle)
-                sample = (out["launch_sample"] >> p) & 1
-                if cycle + 1 < len(self.out_trace) and self.in_trace[cycle]["rst_n"]:
-                    after = self.out_trace[cycle + 1]
-                    rising = (after["cap_req"] >> p) & 1 and not (out["cap_req"] >> p) & 1
-                    assert sample == int(bool(rising and (after["cap_los"] >> p) & 1)), (p, cycle)
+        # whose ending edge raises a launch-on-shift request, on every partition at once
+        trace = self.out_trace
+        for cycle, out in enumerate(trace):
+            request = out["cap_req"]
+            masks = out["cap_mask"]
+            los = out["cap_los"]
+            held = expand(request)
+            assert masks & ~held == 0 and los & ~request == 0, (cycle, hex(masks), hex(los))
+            before = trace[cycle - 1]
+            for p in set_bits(request):
+                mask = field(masks, p, MASK_W)
+                assert mask != 0, (p, cycle)
+                if (before["cap_req"] >> p) & 1:
+                    assert (mask, (los >> p) & 1) == (field(before["cap_mask"], p, MASK_W), (before["cap_los"] >> p) & 1)
+            if cycle + 1 < len(trace) and self.in_trace[cycle]["rst_n"]:
+                after = trace[cycle + 1]
+                wanted = after["cap_req"] & ~request & after["cap_los"]
+                assert out["launch_sample"] == wanted, (lowest(out["launch_sample"] ^ wanted), cycle)
         # a request is raised only when the synchronized done is low
+        changes = word_changes(trace, "cap_req")
         for p in range(NUM_PARTITIONS):
-            for cycle, value in edges(self.out_trace, "cap_req", p):
+            for cycle, value in bit_edges(changes, p):
                 if value and cycle >= 1 + SYNC_STAGES:
                     assert not (self.in_trace[cycle - 1 - SYNC_STAGES]["cap_done"] >> p) & 1, (p, cycle)
 

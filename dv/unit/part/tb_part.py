@@ -3,7 +3,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, First, ReadOnly, RisingEdge, Timer, ValueChange
+from cocotb.triggers import FallingEdge, First, RisingEdge, Timer, ValueChange
 from cocotb.utils import get_sim_steps, get_sim_time
 
 from model import records as rec
@@ -23,6 +23,17 @@ PART_SIGNALS = ["part_rst_req", "clamp", "quiesce_req", "window_open", "quiesce_
                 "quiesce_timeout"]
 GLOBAL_SIGNALS = ["global_rst_req", "release_done"]
 OUTPUTS = PART_SIGNALS + GLOBAL_SIGNALS + ["fault_events"]
+INPUT_PORTS = {
+    "rst_n": "i_rst_n",
+    "session_online": "i_session_online",
+    "window_request": "i_window_request",
+    "busy": "i_partition_busy",
+    "stuck": "i_capture_stuck",
+    "session_end": "i_session_end",
+    "failed": "i_partition_failed",
+    "tested": "i_partition_tested",
+    "quiesce_ack": "i_quiesce_ack",
+}
 
 
 def pack_config(**values):
@@ -279,22 +290,18 @@ class Bench:
         self.out_trace = []
         self.agents = []
         self.cycle = 0
+        self.driven = {}
+        self.started = False
         dut.i_config.value = pack_config(quiesce_debounce=debounce, quiesce_timeout=timeout,
                                          reset_policy=policy)
         self.drive()
         Clock(dut.i_clk, CLOCK_PS, unit="ps").start()
 
     def drive(self):
-        dut = self.dut
-        dut.i_rst_n.value = self.inputs["rst_n"]
-        dut.i_session_online.value = self.inputs["session_online"]
-        dut.i_window_request.value = self.inputs["window_request"]
-        dut.i_partition_busy.value = self.inputs["busy"]
-        dut.i_capture_stuck.value = self.inputs["stuck"]
-        dut.i_session_end.value = self.inputs["session_end"]
-        dut.i_partition_failed.value = self.inputs["failed"]
-        dut.i_partition_tested.value = self.inputs["tested"]
-        dut.i_quiesce_ack.value = self.inputs["quiesce_ack"]
+        for name, value in self.inputs.items():
+            if self.driven.get(name) != value:
+                getattr(self.dut, INPUT_PORTS[name]).value = value
+                self.driven[name] = value
 
     def sample(self):
         dut = self.dut
@@ -311,12 +318,15 @@ class Bench:
         }
 
     async def run(self, cycles):
-        for _ in range(cycles):
+        # The outputs of a rising edge hold until the next one, so they are read at the falling
+        # edge that follows it, before the inputs change.
+        if not self.started and cycles:
             await RisingEdge(self.dut.i_clk)
-            await ReadOnly()
+            self.started = True
+        for _ in range(cycles):
+            await FallingEdge(self.dut.i_clk)
             out = self.sample()
             self.out_trace.append(out)
-            await FallingEdge(self.dut.i_clk)
             for agent in self.agents:
                 agent.step(self, out)
             self.drive()
@@ -348,10 +358,9 @@ class Bench:
             return
 
         # the rest of the changing cycle as run() takes it
-        await ReadOnly()
+        await FallingEdge(dut.i_clk)
         changed = self.sample()
         self.out_trace.append(changed)
-        await FallingEdge(dut.i_clk)
         for agent in self.agents:
             agent.step(self, changed)
         self.drive()
