@@ -5,6 +5,7 @@ import time
 
 from cocotb.triggers import Timer
 
+from model import debug
 from model import tap as tapmodel
 
 HOST = "127.0.0.1"
@@ -20,6 +21,7 @@ RESET_LAST = ord("u")
 LED_ON = ord("B")
 LED_OFF = ord("b")
 QUIT = ord("Q")
+DEBUG_INSTRUCTIONS = (debug.IR_DBG_CTRL, debug.IR_DBG_ACCESS)
 
 
 class BitbangError(AssertionError):
@@ -162,11 +164,17 @@ class BitbangServer:
     Each pin write lasts half a TCK period of simulated time. Simulated time stands still
     while the server waits for OpenOCD, so reads block, with a timeout. on_update, when
     given, is awaited at the Update-DR edge of every DR scan, with the pins still at that
-    edge. Every check failure ends in a BitbangError raised by serve or check."""
+    edge. Every check failure ends in a BitbangError raised by serve or check.
 
-    def __init__(self, dut, half_period_ns, idcode, on_update=None, command_limit=2_000_000, quiet_seconds=30):
+    With other_half_period_ns, pin writes take that long while the instruction is neither
+    DBG_CTRL nor DBG_ACCESS. IDCODE and BYPASS scans stay in the TCK domain, so their rate
+    changes nothing in the design."""
+
+    def __init__(self, dut, half_period_ns, idcode, on_update=None, command_limit=2_000_000, quiet_seconds=30,
+                 other_half_period_ns=None):
         self.dut = dut
         self.half_period_ns = half_period_ns
+        self.other_half_period_ns = other_half_period_ns or half_period_ns
         self.on_update = on_update
         self.command_limit = command_limit
         self.quiet_seconds = quiet_seconds
@@ -184,6 +192,11 @@ class BitbangServer:
 
     def close(self):
         self.listener.close()
+
+    def half_period(self):
+        if self.tracker.tap.instruction in DEBUG_INSTRUCTIONS:
+            return self.half_period_ns
+        return self.other_half_period_ns
 
     def error(self, message):
         if len(self.errors) < 50:
@@ -279,7 +292,7 @@ class BitbangServer:
                 self.pins[name] = value
         if done is not None and self.on_update is not None:
             await self.on_update(done)
-        await Timer(self.half_period_ns, "ns")
+        await Timer(self.half_period(), "ns")
 
     async def _reset(self, bits):
         trst, srst = bits >> 1 & 1, bits & 1
@@ -288,4 +301,4 @@ class BitbangServer:
         self.dut.i_trst_n.value = 0 if trst else 1
         if trst:
             self.tracker.trst()
-        await Timer(self.half_period_ns, "ns")
+        await Timer(self.half_period(), "ns")

@@ -308,6 +308,12 @@ class Debugger:
     async def read(self, address):
         return await self.access(debug.OP_READ, address)
 
+    async def read_all(self, addresses):
+        """Reads back to back, each scan capturing the result of the one before."""
+        accesses = [await self.issue(debug.OP_READ, address) for address in addresses]
+        await self.flush()
+        return accesses
+
     async def write(self, address, data):
         return await self.access(debug.OP_WRITE, address, data)
 
@@ -475,13 +481,15 @@ async def firmware_and_debugger_traffic(dut):
     check_firmware(problems, history, firmware_log)
     check_debugger_reads(problems, history, debug_accesses)
 
-    # final values from both sides
+    # final values from both sides, the debug reads back to back
     model = history.model
-    for address in sorted(history.values):
+    finals = sorted(history.values)
+    for address in finals:
         want = model.read_value(address)
         seen = (await apb_read(bench, address)).read_data
         problems.expect(seen == want, f"final APB read of {address:#x}: {seen:#x}, model {want:#x}")
-        expect_answer(problems, await debugger.read(address), model.predict_debug(debug.OP_READ, address), "final")
+    for address, access in zip(finals, await debugger.read_all(finals)):
+        expect_answer(problems, access, model.predict_debug(debug.OP_READ, address), "final")
     await debugger.expect_quiet("after the streams")
 
     transfers = [transfer for _, transfer in firmware_log]
@@ -996,10 +1004,10 @@ async def after_boot(bench, debugger, problems, what, level, locked=True):
     """Debug accesses once the boot that follows a core reset is over."""
     await offline.wait_boot(bench, 20_000)
     await offline.wait_idle(bench, 100_000)
-    expect_answer(problems, await debugger.read(rec.REG_ID), (debug.STATUS_DONE, rec.ID_VALUE), what)
-    expect_answer(problems, await debugger.read(rec.REG_LOCK), (debug.STATUS_DONE, int(locked)), what)
     status = rec.RQ_STATUS_LAYOUT.pack(level=level, empty=int(level == 0))
-    expect_answer(problems, await debugger.read(rec.REG_RQ_STATUS), (debug.STATUS_DONE, status), what)
+    answers = {rec.REG_ID: rec.ID_VALUE, rec.REG_LOCK: int(locked), rec.REG_RQ_STATUS: status}
+    for access in await debugger.read_all(list(answers)):
+        expect_answer(problems, access, (debug.STATUS_DONE, answers[access.address]), what)
     await debugger.expect_quiet(what)
 
 

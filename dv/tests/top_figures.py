@@ -15,7 +15,10 @@ LBIST_PARTITION = 0
 LENGTH = 16
 PATTERNS = 40
 LATENCY_GROUPS = {1: 1, 2: 2, 3: 3}
-WORDS = 4096
+# The cycles beyond 10N do not depend on the macro size, which the unit test of the engine
+# measures at 4,096 words, so the figure at the top level is taken on 1,024 words.
+ADDRESS_BITS = 10
+WORDS = 1 << ADDRESS_BITS
 log = logging.getLogger("cocotb.top")
 
 
@@ -23,7 +26,7 @@ def figures_scenario():
     scenario = Scenario(rec.DEFAULT_BUILD)
     scenario.add(LbistEntry(LBIST_PARTITION, patterns=PATTERNS, length=LENGTH, interval_log=3, sig_base=0))
     for group, latency in LATENCY_GROUPS.items():
-        scenario.add(MbistEntry(group, first_macro=0, last_macro=0, address_bits=12, column_bits=2, latency=latency, watchdog=128))
+        scenario.add(MbistEntry(group, first_macro=0, last_macro=0, address_bits=ADDRESS_BITS, column_bits=2, latency=latency, watchdog=128))
     return scenario
 
 
@@ -63,7 +66,7 @@ async def measured_figures(dut):
     if worst > OVERHEAD_TARGET:
         problems.append(f"LBIST per-pattern overhead {worst} cycles, target {OVERHEAD_TARGET}")
 
-    # March C- on one 4,096-word macro per read latency
+    # March C- on one macro per read latency
     target = march.march_c_minus_budget(WORDS)
     for group, latency in LATENCY_GROUPS.items():
         memory = bench.memory

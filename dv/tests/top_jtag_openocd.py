@@ -52,6 +52,8 @@ class Form:
     half_period_ns: int
     poll_idle: int
     sections: tuple
+    # half period while neither debug register is selected
+    other_half_period_ns: int = None
 
     @property
     def khz(self):
@@ -64,9 +66,10 @@ class Form:
         return [action for section in self.sections for action in SECTIONS[section][1]]
 
 
-# The slow form leaves out the parts that do not depend on the TCK rate, to keep its run short.
+# The slow form leaves out the parts that do not depend on the TCK rate, to keep its run short,
+# and runs OpenOCD's chain scans and the other IDCODE and BYPASS scans at the fast rate.
 FAST = Form("50mhz", 10, 20, tuple(SECTIONS))
-SLOW = Form("10mhz", 50, 10, ("identification", "busy", "trst", "reset"))
+SLOW = Form("10mhz", 50, 10, ("identification", "busy", "trst", "reset"), other_half_period_ns=FAST.half_period_ns)
 
 # edges in Run-Test/Idle asked of OpenOCD with runtest; it adds one, the edge that leaves
 WAIT = IDLE_NEEDED - 1
@@ -569,7 +572,8 @@ async def openocd_session(dut, form, seed):
 
     # session
     hooks = Hooks(bench)
-    server = BitbangServer(dut, form.half_period_ns, IDCODE, on_update=hooks.on_update, command_limit=COMMAND_LIMIT)
+    server = BitbangServer(dut, form.half_period_ns, IDCODE, on_update=hooks.on_update, command_limit=COMMAND_LIMIT,
+                           other_half_period_ns=form.other_half_period_ns)
     arguments = [
         "-c", tcl_settings({"mbst_port": server.port, "mbst_idcode": f"{IDCODE:#010x}", "mbst_khz": form.khz}),
         "-f", str(CONFIG),
@@ -639,5 +643,6 @@ async def openocd_50mhz(dut):
 
 @cocotb.test(timeout_time=6_000_000, timeout_unit="ns")
 async def openocd_10mhz(dut):
-    """OpenOCD at 10 MHz TCK, where the core answers well within the first TCK period."""
+    """OpenOCD at 10 MHz TCK on the debug registers, where the core answers well within the
+    first TCK period."""
     await openocd_session(dut, SLOW, seed=82)
