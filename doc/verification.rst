@@ -169,7 +169,11 @@ command into pin changes half a TCK period apart and fails the test on a
 command it does not know, and every exchange is bounded in count and time.
 The configuration and the Tcl script are in ``dv/tests/cases``. Every scan
 seen on the pins is replayed against the register model. The test fails when
-``openocd`` is missing.
+``openocd`` is missing. It runs the whole script at 50 MHz TCK and the parts
+that depend on the rate at 10 MHz. In the 10 MHz form TCK runs at 10 MHz
+while ``DBG_CTRL`` or ``DBG_ACCESS`` is the instruction, and at 50 MHz
+otherwise, because IDCODE and BYPASS scans (OpenOCD's chain scans among
+them) never leave the TCK domain.
 
 ``top_debug_mix`` runs firmware APB traffic and debug accesses at once. It
 checks every access of both against the model, the APB wait states against
