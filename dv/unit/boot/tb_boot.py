@@ -8,11 +8,12 @@ from collections import deque
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, Event, First, ReadOnly, RisingEdge
 from cocotbext.axi import AxiReadBus
 from cocotbext.axi.axi_ram import AxiRamRead
 
 from env.flash import FlashArBus, FlashRBus
+from env.ports import reader
 from model import image
 from model import records as rec
 from model.records import (
@@ -37,6 +38,13 @@ WRITE_PORTS = {
     "trim": ("o_trim_table_write", None, "o_trim_table_data"),
     "seed": ("o_seed_write", "o_seed_write_addr", "o_seed_write_data"),
 }
+AR_FIXED = ("o_arid", "o_arsize", "o_arburst", "o_arlock", "o_arcache", "o_arprot")
+MONITORED = (
+    ("i_rst_n", "i_rvalid", "o_rready", "o_arvalid", "i_arready", "o_araddr", "o_arlen", "o_capture_table",
+     "o_boot_status", "o_boot_config_valid", "o_boot_config", "o_fault_events")
+    + AR_FIXED
+    + tuple(name for ports in WRITE_PORTS.values() for name in ports if name)
+)
 
 
 def build_from_env():
@@ -101,6 +109,7 @@ class Env:
         self.base = int(os.environ.get("FLASH_BASE", "0"))
         self.rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")))
         self.obs = Observation()
+        self.done = Event()
         self.in_reset = True
         dut.i_rst_n.value = Immediate(0)
         dut.i_watchdog_expired.value = Immediate(0)
@@ -124,13 +133,14 @@ class Env:
         self.dut.i_watchdog_expired.value = 0
         await ClockCycles(self.dut.i_clk, 4)
         self.obs = Observation()
+        self.done.clear()
         self.dut.i_rst_n.value = 1
 
     async def wait_done(self, limit=BOOT_CYCLES):
-        for _ in range(limit):
-            await RisingEdge(self.dut.i_clk)
-            if self.obs.done_cycle is not None:
-                break
+        """Returns SETTLE_CYCLES after the edge that follows done."""
+        if self.obs.done_cycle is None:
+            await First(self.done.wait(), ClockCycles(self.dut.i_clk, limit))
+        await RisingEdge(self.dut.i_clk)
         assert self.obs.done_cycle is not None, f"boot not done after {limit} cycles"
         await ClockCycles(self.dut.i_clk, SETTLE_CYCLES)
         return self.obs
@@ -146,6 +156,12 @@ class Env:
 
     async def _monitor(self):
         dut = self.dut
+        # raw reads, because the monitor looks at every port in every cycle
+        port = {name: reader(getattr(dut, name)) for name in MONITORED}
+        writes = [(kind, port[strobe], port[address] if address else None, port[data])
+                  for kind, (strobe, address, data) in WRITE_PORTS.items()]
+        rst_n, rvalid, rready, arvalid, arready = (port[name] for name in
+                                                   ("i_rst_n", "i_rvalid", "o_rready", "o_arvalid", "i_arready"))
         previous_ar = None
         cycles_after_reset = 0
         while True:
@@ -153,27 +169,23 @@ class Env:
             await ReadOnly()
             obs = self.obs
             obs.cycle += 1
-            if not dut.i_rst_n.value:
+            if not rst_n():
                 cycles_after_reset = 0
                 previous_ar = None
                 continue
             cycles_after_reset += 1
 
             # read channel
-            if cycles_after_reset >= 2 and not dut.o_rready.value:
+            if cycles_after_reset >= 2 and not rready():
                 obs.errors.append(f"cycle {obs.cycle}: rready low after reset")
-            if dut.i_rvalid.value and dut.o_rready.value:
+            if rvalid() and rready():
                 obs.beats += 1
 
             # read address channel
-            arvalid = bool(dut.o_arvalid.value)
-            if previous_ar is not None and not arvalid:
-                obs.errors.append(f"cycle {obs.cycle}: arvalid dropped before arready")
-            if arvalid:
-                address = int(dut.o_araddr.value)
-                length = int(dut.o_arlen.value) + 1
-                fixed = (int(dut.o_arid.value), int(dut.o_arsize.value), int(dut.o_arburst.value),
-                         int(dut.o_arlock.value), int(dut.o_arcache.value), int(dut.o_arprot.value))
+            if arvalid():
+                address = port["o_araddr"]()
+                length = port["o_arlen"]() + 1
+                fixed = tuple(port[name]() for name in AR_FIXED)
                 if fixed != (0, 3, 1, 0, 0, 0):
                     obs.errors.append(f"cycle {obs.cycle}: ar id/size/burst/lock/cache/prot {fixed}")
                 if length > 16:
@@ -182,38 +194,40 @@ class Env:
                     obs.errors.append(f"cycle {obs.cycle}: burst at {address:#x} of {length} crosses 4 KB")
                 if previous_ar is not None and previous_ar != (address, length):
                     obs.errors.append(f"cycle {obs.cycle}: ar changed before arready")
-                if dut.i_arready.value:
+                if arready():
                     obs.bursts.append((address, length))
                     previous_ar = None
                 else:
                     previous_ar = (address, length)
             else:
+                if previous_ar is not None:
+                    obs.errors.append(f"cycle {obs.cycle}: arvalid dropped before arready")
                 previous_ar = None
 
             # table writes
             strobes = 0
-            for kind, (strobe, address, data) in WRITE_PORTS.items():
-                if getattr(dut, strobe).value:
+            for kind, strobe, address, data in writes:
+                if strobe():
                     strobes += 1
-                    index = int(getattr(dut, address).value) if address else 0
-                    obs.writes.append((kind, index, int(getattr(dut, data).value)))
+                    obs.writes.append((kind, address() if address else 0, data()))
                     obs.write_cycles.append(obs.cycle)
             if strobes > 1:
                 obs.errors.append(f"cycle {obs.cycle}: {strobes} table writes at once")
 
             # capture table, every change with its cycle
-            table = int(dut.o_capture_table.value)
+            table = port["o_capture_table"]()
             if not obs.capture_tables or obs.capture_tables[-1][1] != table:
                 obs.capture_tables.append((obs.cycle, table))
 
             # status, configuration and fault
-            status = int(dut.o_boot_status.value)
+            status = port["o_boot_status"]()
             obs.statuses.append(status)
             if status & 1 and obs.done_cycle is None:
                 obs.done_cycle = obs.cycle
-            if dut.o_boot_config_valid.value:
-                obs.config_pulses.append((obs.cycle, int(dut.o_boot_config.value)))
-            faults = int(dut.o_fault_events.value)
+                self.done.set()
+            if port["o_boot_config_valid"]():
+                obs.config_pulses.append((obs.cycle, port["o_boot_config"]()))
+            faults = port["o_fault_events"]()
             if faults:
                 obs.fault_pulses.append((obs.cycle, faults))
 
