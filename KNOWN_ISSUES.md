@@ -22,6 +22,7 @@ yet built, or a weakness found by review, with its reason.
 - The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its first four runs run in `make test` as `test_top_trim_short`.
 - LBIST verdict next to a lock loss: an at-speed LBIST that reports its own mismatch a few cycles after a lock loss is recorded as fail with cause mismatch and retried. The LBIST section of the interface specification keeps a mismatch found while a capture is in flight over a later abort, and `top_review.capture_done_never_comes` and `completions_meet_watchdog` rely on that. Whether the mismatch was found before the loss is not told apart. Found by reading and one exploratory run, no test kept.
 - Test time: `make test` took 28 min 50 s for 472 items with 8 workers in the last `.ci/run`, on a machine shared with three layouts and a gate-level simulation, against the aim of about 10 minutes, and the whole run is past the half-hour aim (about 68 minutes, run in two parts after a coverage fix). JTAG access added the OpenOCD test (about 3.5 minutes for its 10 MHz form), the mixed traffic test and the unit testbench, and `make formal` grew to 470 s with the bridge proof. The longest items are the unit and top-level builds, the trace, trim and march runs, and the seeds of `top_random`.
+- Long waits in single items: a few top-level items spend most of their simulated time in waits that a test cannot shorten. `top_boot.boot_watchdog_with_stalled_slave` waits out the boot watchdog of 50,000 cycles that every top-level test build is given, and `top_reset.ref_reset_in_window`, `osc_reset_in_window` and `top_main.main_path_pass` each run a trim of 30 windows at the shortest legal window of 256 reference cycles. `top_jtag_openocd` spends its time in the scans of the script and OpenOCD's chain scans of 21 words, and its 10 MHz form runs only the scans of the debug registers at 10 MHz.
 - Launch-on-shift first pattern: the launch of a test's first pattern in launch-on-shift mode starts from what the chains held before the test, so the transition it launches depends on earlier activity (specified under LBIST). The model predicts every run from the partition state it is given and does not carry the chain content of one run into the next, so the top-level tests start partitions with transition faults from the model's own state, and `top_random` never starts a test with a launch-on-shift pattern on a partition with transition faults.
 - Partition model: the testbench keeps one chain length per partition model, so a partition whose tests use different chain lengths is not exercised with transition faults at the top.
 - Later work of the requirements not yet built: MBIST for two-port register files and TCAMs, and failing-pattern scan dumps over AXI writes.
