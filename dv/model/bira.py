@@ -108,6 +108,79 @@ def run_outcome(analyses):
     return (rec.REPAIR_REPAIRED if new_repair else rec.REPAIR_NONE), new_repair
 
 
+class CamTrace:
+    """The fault CAM of one macro under the repair rules, read by read. A read is a CAM write when
+    it changes the CAM state (entries, free spares, must-repair rows or columns, unrepairable),
+    and the first failing read of the macro is one because it loads the repair word. Reads after
+    the macro is made unrepairable change nothing."""
+
+    def __init__(self, existing=None, column_bits=0):
+        existing = existing if existing is not None else rec.Repair.empty()
+        self.column_bits = column_bits
+        self.free_rows = existing.rows.count(None)
+        self.free_columns = existing.columns.count(None)
+        self.used = set(existing.used_columns())
+        self.must_rows = []
+        self.must_columns = []
+        self.entries = []
+        self.unrepairable = False
+        self.overflow = False
+        self.reads = 0
+
+    def state(self):
+        return (
+            self.free_rows,
+            self.free_columns,
+            tuple(self.must_rows),
+            tuple(self.must_columns),
+            tuple(self.entries),
+            self.unrepairable,
+        )
+
+    def read(self, address, bits):
+        """Applies one failing read; True when it is a CAM write."""
+        before = self.state()
+        if not self.unrepairable:
+            self._apply(address >> self.column_bits, bits)
+        self.reads += 1
+        return self.reads == 1 or self.state() != before
+
+    def _apply(self, row, bits):
+        left = [b for b in range(bits.bit_length()) if bits >> b & 1 and b not in self.used]
+        if row in self.must_rows or not left:
+            return
+        held = {b for r, b in self.entries if r == row}
+        if len(held | set(left)) > self.free_columns:
+            if self.free_rows == 0:
+                self.unrepairable = True
+                return
+            self.free_rows -= 1
+            self.must_rows.append(row)
+            self.entries = [(r, b) for r, b in self.entries if r != row]
+            return
+        for b in left:
+            if (row, b) not in self.entries:
+                if len(self.entries) == rec.CAM_ENTRIES:
+                    self.unrepairable = self.overflow = True
+                    return
+                self.entries.append((row, b))
+            if sum(1 for _, c in self.entries if c == b) > self.free_rows:
+                if self.free_columns == 0:
+                    self.unrepairable = True
+                    return
+                self.free_columns -= 1
+                self.must_columns.append(b)
+                self.used.add(b)
+                self.entries = [(r, c) for r, c in self.entries if c != b]
+
+
+def cam_writes(existing, reads, column_bits):
+    """Positions of the CAM writes among the failing reads of one macro, given as (address, bits)
+    in arrival order. Their number times the write allowance is what the reads may add to a run."""
+    trace = CamTrace(existing, column_bits)
+    return [index for index, (address, bits) in enumerate(reads) if trace.read(address, bits)]
+
+
 # collar chain of a group, macro 0 in the lowest bits
 CHAIN_BITS = rec.GROUP_MACROS * rec.REPAIR_W
 

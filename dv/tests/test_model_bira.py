@@ -100,6 +100,64 @@ def test_unrepairable_keeps_the_word():
     assert analysis.outcome == rec.REPAIR_UNREPAIRABLE and analysis.repair == existing
 
 
+def quiet_read(trace, address, bits):
+    """The specification's test for a read that changes nothing in the CAM, on the state before it."""
+    if trace.unrepairable:
+        return True
+    row = address >> trace.column_bits
+    left = [b for b in range(bits.bit_length()) if bits >> b & 1 and b not in trace.used]
+    if row in trace.must_rows or not left:
+        return True
+    row_entries = [b for r, b in trace.entries if r == row]
+    return (
+        all((row, b) in trace.entries for b in left)
+        and len(row_entries) <= trace.free_columns
+        and all(sum(1 for _, c in trace.entries if c == b) <= trace.free_rows for b in left)
+    )
+
+
+def test_cam_writes_of_a_stuck_column():
+    # four rows of four words, bit 77 failing everywhere: the first read, the entry of row 1 and
+    # the must-repair column of row 2
+    reads = [(address, 1 << 77) for address in range(16)] * 2
+    assert bira.cam_writes(rec.Repair.empty(), reads, 2) == [0, 4, 8]
+    # one free spare row left: row 1 makes the column
+    assert bira.cam_writes(rec.Repair([9, None], [None] * 4), reads, 2) == [0, 4]
+    # under a fuse spare column only the first read counts, as it loads the word
+    assert bira.cam_writes(rec.Repair([None, None], [None, 77, None, None]), reads, 2) == [0]
+    # a read that fails again on a held bit changes nothing
+    assert bira.cam_writes(rec.Repair.empty(), [(5, 1 << 3), (5, 1 << 3), (5, 1 << 3 | 1 << 4)], 0) == [0, 2]
+
+
+def test_cam_writes_against_the_rules():
+    rng = random.Random(11)
+    writes = quiet = unrepairable = overflows = 0
+    for _ in range(1500):
+        existing, reads, column_bits = random_case(rng)
+        trace = bira.CamTrace(existing, column_bits)
+        positions = []
+        for index, (address, bits) in enumerate(reads):
+            expected = index == 0 or not quiet_read(trace, address, bits)
+            assert trace.read(address, bits) == expected, (existing, reads[: index + 1])
+            if expected:
+                positions.append(index)
+
+            # the must-repair decisions so far are the analysis's
+            if not trace.unrepairable:
+                analysis = bira.analyse(existing, reads[: index + 1], column_bits)
+                assert (trace.must_rows, trace.must_columns) == (analysis.must_rows, analysis.must_columns)
+        analysis = bira.analyse(existing, reads, column_bits)
+        if trace.unrepairable:
+            unrepairable += 1
+            overflows += trace.overflow
+            assert analysis.outcome == rec.REPAIR_UNREPAIRABLE and analysis.overflow == trace.overflow
+        else:
+            assert not analysis.overflow
+        assert bira.cam_writes(existing, reads, column_bits) == positions
+        writes += len(positions)
+        quiet += len(reads) - len(positions)
+    assert writes > 3000 and quiet > 1000 and unrepairable > 50 and overflows > 10
+
 def test_run_outcome():
     repaired = bira.Analysis(rec.REPAIR_REPAIRED, rec.Repair.empty())
     clean = bira.Analysis(rec.REPAIR_NONE, rec.Repair.empty())

@@ -141,39 +141,6 @@ def contention_scenario(seed=CASE_SEED):
     return scenario, patterns
 
 
-def cam_writes(existing, reads, column_bits):
-    """Failing reads of one macro that change its CAM under the repair rules, the first read
-    counted as one because it loads the repair word. Only repairable macros are counted."""
-    free_rows = existing.rows.count(None)
-    free_columns = existing.columns.count(None)
-    used = set(existing.used_columns())
-    must_rows, entries = [], []
-    writes = 0
-    for index, (address, failing) in enumerate(reads):
-        row = address >> column_bits
-        before = (free_rows, free_columns, tuple(entries))
-        left = [bit for bit in range(failing.bit_length()) if failing >> bit & 1 and bit not in used]
-        if row not in must_rows and left:
-            if len({bit for entry_row, bit in entries if entry_row == row} | set(left)) > free_columns:
-                assert free_rows, "unrepairable macro"
-                free_rows -= 1
-                must_rows.append(row)
-                entries = [(entry_row, bit) for entry_row, bit in entries if entry_row != row]
-            else:
-                for bit in left:
-                    if (row, bit) not in entries:
-                        assert len(entries) < rec.CAM_ENTRIES, "CAM overflow"
-                        entries.append((row, bit))
-                    if sum(1 for _, entry_bit in entries if entry_bit == bit) > free_rows:
-                        assert free_columns, "unrepairable macro"
-                        free_columns -= 1
-                        used.add(bit)
-                        entries = [(entry_row, entry_bit) for entry_row, entry_bit in entries if entry_bit != bit]
-        if index == 0 or (free_rows, free_columns, tuple(entries)) != before:
-            writes += 1
-    return writes
-
-
 def run_budgets(entry, outcome, repairs):
     """Target of each run from its first access to its last read data: 10N + 32 per macro, 16
     more per CAM write, and the longest repair RAM wait for each macro with a failing read.
@@ -186,7 +153,7 @@ def run_budgets(entry, outcome, repairs):
         for number in existing:
             reads = result.run.failures_of(number)
             if reads:
-                writes += cam_writes(existing[number], reads, entry.column_bits)
+                writes += len(bira.cam_writes(existing[number], reads, entry.column_bits))
                 loads += 1
         macros = entry.last_macro - entry.first_macro + 1
         budget = macros * march.march_c_minus_budget(1 << entry.address_bits) + WRITE_ALLOWANCE * writes

@@ -5,7 +5,7 @@ import cocotb
 from env import offline
 from env.bench import Bench
 from env.scenario import MbistEntry, Scenario
-from model import march
+from model import bira, march
 from model import records as rec
 
 CYCLE_NS = 2.5
@@ -18,37 +18,6 @@ WRITE_ALLOWANCE = 16
 # the two runs of a repaired test are separated by the chain shift
 RUN_GAP = 256
 log = logging.getLogger("cocotb.top")
-
-
-def cam_writes(reads, column_bits):
-    """Failing reads that change the CAM under the repair rules, the first read of the macro
-    counted as one because it loads the repair word. A macro without spares in use is assumed."""
-    free_rows, free_columns = rec.SPARE_ROWS, rec.SPARE_COLUMNS
-    used, must_rows, entries = set(), [], []
-    writes = 0
-    for index, (address, bits) in enumerate(reads):
-        row = address >> column_bits
-        before = (free_rows, free_columns, tuple(must_rows), tuple(entries))
-        left = [b for b in range(bits.bit_length()) if bits >> b & 1 and b not in used]
-        if row not in must_rows and left:
-            if len({b for r, b in entries if r == row} | set(left)) > free_columns:
-                assert free_rows, "unrepairable case not covered here"
-                free_rows -= 1
-                must_rows.append(row)
-                entries = [(r, b) for r, b in entries if r != row]
-            else:
-                for b in left:
-                    if (row, b) not in entries:
-                        assert len(entries) < rec.CAM_ENTRIES, "overflow case not covered here"
-                        entries.append((row, b))
-                    if sum(1 for _, c in entries if c == b) > free_rows:
-                        assert free_columns, "unrepairable case not covered here"
-                        free_columns -= 1
-                        used.add(b)
-                        entries = [(r, c) for r, c in entries if c != b]
-        if index == 0 or (free_rows, free_columns, tuple(must_rows), tuple(entries)) != before:
-            writes += 1
-    return writes
 
 
 def split_runs(cycles):
@@ -97,7 +66,7 @@ async def stuck_column_at_line_rate(dut):
 
     outcome = entry.outcome(scenario, rec.DEFAULT_BUILD)
     first_run = outcome["run_results"][0]
-    writes = cam_writes(first_run.run.failures_of(0), COLUMN_BITS)
+    writes = len(bira.cam_writes(rec.Repair.empty(), first_run.run.failures_of(0), COLUMN_BITS))
     target = march.march_c_minus_budget(WORDS)
     runs = split_runs(accesses) if accesses else []
     if len(runs) != 2:

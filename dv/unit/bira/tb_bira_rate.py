@@ -23,69 +23,6 @@ def field(bus, index, width):
     return (bus >> (index * width)) & ((1 << width) - 1)
 
 
-def bit_list(bits):
-    return [b for b in range(bits.bit_length()) if bits >> b & 1]
-
-
-class CamTrace:
-    """The repair rules of the specification applied read by read, to tell the reads that change
-    the CAM from those that leave it as it was."""
-
-    def __init__(self, existing):
-        self.free_rows = existing.rows.count(None)
-        self.free_columns = existing.columns.count(None)
-        self.used = set(existing.used_columns())
-        self.must_rows = []
-        self.must_columns = []
-        self.entries = []
-        self.unrepairable = False
-
-    def state(self):
-        return (
-            self.free_rows,
-            self.free_columns,
-            tuple(self.must_rows),
-            tuple(self.must_columns),
-            tuple(self.entries),
-            self.unrepairable,
-        )
-
-    def read(self, row, bits):
-        """Applies one failing read; True when it changed the CAM."""
-        before = self.state()
-        if not self.unrepairable:
-            self._apply(row, bits)
-        return self.state() != before
-
-    def _apply(self, row, bits):
-        left = [b for b in bit_list(bits) if b not in self.used]
-        if row in self.must_rows or not left:
-            return
-        held = {b for r, b in self.entries if r == row}
-        if len(held | set(left)) > self.free_columns:
-            if self.free_rows == 0:
-                self.unrepairable = True
-                return
-            self.free_rows -= 1
-            self.must_rows.append(row)
-            self.entries = [(r, b) for r, b in self.entries if r != row]
-            return
-        for b in left:
-            if (row, b) not in self.entries:
-                if len(self.entries) == rec.CAM_ENTRIES:
-                    self.unrepairable = True
-                    return
-                self.entries.append((row, b))
-            if sum(1 for _, c in self.entries if c == b) > self.free_rows:
-                if self.free_columns == 0:
-                    self.unrepairable = True
-                    return
-                self.free_columns -= 1
-                self.must_columns.append(b)
-                self.used.add(b)
-                self.entries = [(r, c) for r, c in self.entries if c != b]
-
-
 class Bench:
     def __init__(self, dut, group, test, macros, seed=1):
         self.dut = dut
@@ -242,16 +179,14 @@ async def measure(dut, group, test, faults, desc, program=None, seed=1, limit=40
     writes = []
     traces = {}
     for cycle, macro, address, bits in words:
-        trace = traces.get(macro)
-        first = trace is None
-        if first:
-            trace = traces[macro] = CamTrace(rec.Repair.empty())
-        if trace.read(address >> test.column_bits, bits) or first:
+        if macro not in traces:
+            traces[macro] = bira.CamTrace(rec.Repair.empty(), test.column_bits)
+        if traces[macro].read(address, bits):
             writes.append(cycle)
 
     # the trace agrees with the model's analysis
     for number, analysis in expected.outcomes.items():
-        trace = traces.get(number, CamTrace(rec.Repair.empty()))
+        trace = traces.get(number, bira.CamTrace())
         if (trace.must_rows, trace.must_columns) != (analysis.must_rows, analysis.must_columns):
             problems.append(f"macro {number}: trace must-repair {trace.must_rows} {trace.must_columns}, "
                             f"model {analysis.must_rows} {analysis.must_columns}")
