@@ -5,12 +5,14 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import Event, First, ReadOnly, RisingEdge, Timer
 
+from env.ports import reader
 from model import bira, march
 from model import records as rec
 
 Repair = rec.Repair
+CLOCK_PS = 2500
 REPAIR_EN = int(os.environ.get("BIRA_REPAIR_EN", "1"))
 
 
@@ -48,6 +50,7 @@ class Bench:
         self.fail_queues = {engine: [] for engine in range(rec.NUM_ENGINES)}
         self.fail_taken = {engine: [] for engine in range(rec.NUM_ENGINES)}
         self.responses = {engine: [] for engine in range(rec.NUM_ENGINES)}
+        self.response_events = {engine: Event() for engine in range(rec.NUM_ENGINES)}
         self.start_queue = []
         self.chain = [0] * rec.NUM_GROUPS
         self.strobes = [0] * rec.NUM_GROUPS
@@ -68,7 +71,7 @@ class Bench:
 
     async def reset(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.i_clk, 2500, unit="ps").start())
+        cocotb.start_soon(Clock(dut.i_clk, CLOCK_PS, unit="ps").start())
         dut.i_rst_n.value = 0
         dut.i_config.value = 0
         dut.i_start_valid.value = 0
@@ -98,6 +101,17 @@ class Bench:
         fuse_valid = False
         current = {engine: None for engine in range(rec.NUM_ENGINES)}
         next_start = 0
+        driven = {}
+        configs = {}
+        outputs = ("o_fail_ready", "o_fault_events", "o_fuse_prog_data", "o_fuse_prog_valid", "o_fuse_ready", "o_rep_data",
+                   "o_rep_shift", "o_rep_update", "o_repair", "o_repair_ready", "o_repair_valid")
+        port = {name: reader(getattr(dut, name)) for name in outputs}
+
+        def drive(handle, value):
+            if driven.get(handle) != value:
+                handle.value = value
+                driven[handle] = value
+
         while True:
             await RisingEdge(dut.i_clk)
             self.cycle += 1
@@ -122,12 +136,14 @@ class Bench:
             # fuse controller: hold a word until it is taken
             if not fuse_valid and self.fuse_index < len(self.fuse_words) and self.rng.random() >= self.fuse_gap:
                 fuse_valid = True
-            dut.i_fuse_valid.value = int(fuse_valid)
+            drive(dut.i_fuse_valid, int(fuse_valid))
             if fuse_valid:
-                dut.i_fuse_data.value = self.fuse_words[self.fuse_index]
-            dut.i_fuse_done.value = int(self.fuse_done and self.fuse_index >= len(self.fuse_words) and not self.reset_low)
-            dut.i_boot_watchdog_expired.value = int(self.watchdog_cycle is not None and cycle >= self.watchdog_cycle)
-            dut.i_config.value = rec.CONFIG_LAYOUT.pack(fuse_program_enable=self.fuse_program_enable)
+                drive(dut.i_fuse_data, self.fuse_words[self.fuse_index])
+            drive(dut.i_fuse_done, int(self.fuse_done and self.fuse_index >= len(self.fuse_words) and not self.reset_low))
+            drive(dut.i_boot_watchdog_expired, int(self.watchdog_cycle is not None and cycle >= self.watchdog_cycle))
+            if self.fuse_program_enable not in configs:
+                configs[self.fuse_program_enable] = rec.CONFIG_LAYOUT.pack(fuse_program_enable=self.fuse_program_enable)
+            drive(dut.i_config, configs[self.fuse_program_enable])
 
             # starts
             start_valid = 0
@@ -136,7 +152,7 @@ class Bench:
                 dut.i_start.value = word
                 start_valid = 1 << engine
                 next_start = cycle + 2
-            dut.i_start_valid.value = start_valid
+            drive(dut.i_start_valid, start_valid)
 
             # fail streams, each entry held until taken
             valid = 0
@@ -147,51 +163,52 @@ class Bench:
                 if current[engine] is not None:
                     valid |= 1 << engine
                     bus |= current[engine] << (engine * rec.FAIL_W)
-            dut.i_fail_valid.value = valid
-            dut.i_fail.value = bus
+            drive(dut.i_fail_valid, valid)
+            drive(dut.i_fail, bus)
             program_ready = int(self.rng.random() < self.program_ready_probability)
-            dut.i_fuse_prog_ready.value = program_ready
+            drive(dut.i_fuse_prog_ready, program_ready)
 
             await ReadOnly()
 
             # fuse handshake
             if self.check_idle and (
-                int(dut.o_fuse_ready.value)
-                or int(dut.o_rep_shift.value)
-                or int(dut.o_rep_update.value)
-                or int(dut.o_fail_ready.value)
-                or int(dut.o_repair_valid.value)
-                or int(dut.o_repair_ready.value)
-                or int(dut.o_fuse_prog_valid.value)
+                port["o_fuse_ready"]()
+                or port["o_rep_shift"]()
+                or port["o_rep_update"]()
+                or port["o_fail_ready"]()
+                or port["o_repair_valid"]()
+                or port["o_repair_ready"]()
+                or port["o_fuse_prog_valid"]()
             ):
                 self.errors.append(f"cycle {cycle}: output active in reset")
-            if fuse_valid and int(dut.o_fuse_ready.value):
+            if fuse_valid and port["o_fuse_ready"]():
                 self.fuse_accepted.append((cycle, self.fuse_words[self.fuse_index]))
                 self.fuse_index += 1
                 fuse_valid = False
 
             # fail handshakes
-            ready = int(dut.o_fail_ready.value)
+            ready = port["o_fail_ready"]()
             for engine in range(rec.NUM_ENGINES):
                 if current[engine] is not None and (ready >> engine) & 1:
                     self.fail_taken[engine].append((cycle, current[engine]))
                     current[engine] = None
 
             # responses
-            response_valid = int(dut.o_repair_valid.value)
+            response_valid = port["o_repair_valid"]()
             if response_valid:
-                bus = int(dut.o_repair.value)
+                bus = port["o_repair"]()
                 for engine in range(rec.NUM_ENGINES):
                     if (response_valid >> engine) & 1:
                         payload = (bus >> (engine * rec.REPAIR_RESPONSE_W)) & ((1 << rec.REPAIR_RESPONSE_W) - 1)
                         response = rec.REPAIR_RESPONSE_LAYOUT.unpack(payload)
                         self.responses[engine].append({"cycle": cycle, **response})
+                        self.response_events[engine].set()
 
             # collar chains
-            shift = int(dut.o_rep_shift.value)
-            update = int(dut.o_rep_update.value)
+            shift = port["o_rep_shift"]()
+            update = port["o_rep_update"]()
             if shift or update:
-                data = int(dut.o_rep_data.value)
+                data = port["o_rep_data"]()
                 for group in range(rec.NUM_GROUPS):
                     if (shift >> group) & 1:
                         bit = (data >> group) & 1
@@ -208,10 +225,10 @@ class Bench:
                         self.strobes[group] = 0
 
             # program requests
-            if int(dut.o_fuse_prog_valid.value) and program_ready:
-                self.programs.append((cycle, int(dut.o_fuse_prog_data.value)))
+            if port["o_fuse_prog_valid"]() and program_ready:
+                self.programs.append((cycle, port["o_fuse_prog_data"]()))
 
-            events = int(dut.o_fault_events.value)
+            events = port["o_fault_events"]()
             if events:
                 self.fault_events.append((cycle, events))
 
@@ -235,6 +252,16 @@ class Bench:
     def start(self, engine, word):
         self.start_queue.append((engine, word))
 
+    async def wait_response(self, engine, count, limit, what):
+        """Returns at the clock edge after the engine's count-th response."""
+        event = self.response_events[engine]
+        timeout = Timer(limit * CLOCK_PS, "ps")
+        while len(self.responses[engine]) < count:
+            event.clear()
+            if await First(event.wait(), timeout) is timeout:
+                raise AssertionError(f"timeout waiting for {what}")
+        await RisingEdge(self.dut.i_clk)
+
     async def run_test(self, engine, group, macros, run=0, column_bits=2, repair_enable=1, limit=100_000,
                        aborted=False, parity_error=False):
         """Sends one run as a march engine would: the failing reads of each
@@ -253,15 +280,13 @@ class Bench:
                 any_fail = True
             before = len(self.responses[engine])
             self.fail_queues[engine].append(fail_entry(rec.FAIL_MACRO_END, macro))
-            await self.wait_for(
-                lambda: len(self.responses[engine]) > before, limit, what=f"engine {engine} macro {macro} end"
-            )
+            await self.wait_response(engine, before + 1, limit, f"engine {engine} macro {macro} end")
             answers[macro] = self.responses[engine][-1]
         before = len(self.responses[engine])
         failed = any_fail or parity_error
         passed = not (failed or aborted)
         self.fail_queues[engine].append(fail_entry(rec.FAIL_RUN_END, run_passed=int(passed), run_failed=int(failed)))
-        await self.wait_for(lambda: len(self.responses[engine]) > before, 2 * limit, what=f"engine {engine} run end")
+        await self.wait_response(engine, before + 1, 2 * limit, f"engine {engine} run end")
         return answers, self.responses[engine][-1]
 
 
@@ -531,7 +556,8 @@ if REPAIR_EN:
 
     @cocotb.test()
     async def allocation_against_model(dut):
-        """Random fault sets without CAM overflow, against the exhaustive allocator."""
+        """Random fault sets without CAM overflow, against the exhaustive allocator. The trials
+        run eight at a time on distinct engines and groups, so that their chain shifts overlap."""
         bench = await new_bench(dut, seed=int(os.environ.get("BIRA_SEED", "5")))
         rng = bench.rng
         ram = {}
@@ -543,16 +569,24 @@ if REPAIR_EN:
                 ram[macro_id] = repair
         await bench.load_fuses(words)
 
+        trials = 40
         checked = 0
         outcomes = {}
-        for trial in range(40):
-            engine = rng.randrange(rec.NUM_ENGINES)
-            group = rng.randrange(rec.NUM_GROUPS)
-            column_bits = rng.randint(0, 4)
-            macros, expected = draw_faults(rng, ram, group, column_bits)
-            answers, run_end = await bench.run_test(engine, group, macros, column_bits=column_bits)
-            check_run(bench, f"trial {trial}", group, expected, answers, run_end, ram, outcomes)
-            checked += len(expected)
+        for first in range(0, trials, rec.NUM_ENGINES):
+            count = min(rec.NUM_ENGINES, trials - first)
+            plans = []
+            for engine, group in zip(rng.sample(range(rec.NUM_ENGINES), count), rng.sample(range(rec.NUM_GROUPS), count)):
+                column_bits = rng.randint(0, 4)
+                macros, expected = draw_faults(rng, ram, group, column_bits)
+                plans.append((engine, group, column_bits, macros, expected))
+            runs = [
+                cocotb.start_soon(bench.run_test(engine, group, macros, column_bits=column_bits))
+                for engine, group, column_bits, macros, _ in plans
+            ]
+            for trial, ((_, group, _, _, expected), run) in enumerate(zip(plans, runs), first):
+                answers, run_end = await run
+                check_run(bench, f"trial {trial}", group, expected, answers, run_end, ram, outcomes)
+                checked += len(expected)
         dut._log.info("%d macros checked, outcomes %s", checked, outcomes)
         assert outcomes.get(rec.REPAIR_REPAIRED, 0) >= 10 and outcomes.get(rec.REPAIR_UNREPAIRABLE, 0) >= 1
         assert_clean(bench)
