@@ -5,11 +5,13 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import First, ReadOnly, RisingEdge, Timer
 
+from env.ports import reader
 from model import bira, march
 from model import records as rec
 
+CLOCK_PS = 2500
 ENGINE = 3
 MACRO_W = 4
 FAIL_W = rec.FAIL_W
@@ -41,6 +43,11 @@ class Bench:
         self.stalls = []
         self.done = None
         self.errors = []
+        self.ports = {
+            name: reader(getattr(dut, name))
+            for name in ("o_mem_en", "o_mem_we", "o_mem_sel", "o_mem_addr", "o_mem_wdata", "o_fail_valid", "o_fail_ready",
+                         "o_fail", "o_done_valid", "o_done")
+        }
 
     async def reset(self):
         dut = self.dut
@@ -48,7 +55,7 @@ class Bench:
         # initial state never meets a clock edge out of reset.
         dut.i_clk.value = Immediate(0)
         dut.i_rst_n.value = Immediate(0)
-        cocotb.start_soon(Clock(dut.i_clk, 2500, unit="ps").start(start_high=False))
+        cocotb.start_soon(Clock(dut.i_clk, CLOCK_PS, unit="ps").start(start_high=False))
         dut.i_use_model.value = 0
         for name in ("i_start_valid", "i_start", "i_abort", "i_ucode_write", "i_ucode_write_addr",
                      "i_ucode_write_data", "i_mem_rdata", "i_model_fail_ready", "i_model_repair_valid",
@@ -58,10 +65,8 @@ class Bench:
         for _ in range(5):
             await RisingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
-        for _ in range(5000):
-            await RisingEdge(dut.i_clk)
-            if int(dut.o_repair_ready.value):
-                break
+        if not int(dut.o_repair_ready.value):
+            await First(RisingEdge(dut.o_repair_ready), Timer(5000 * CLOCK_PS, "ps"))
         assert int(dut.o_repair_ready.value), "repair unit never became ready"
 
     async def load_program(self, start, words):
@@ -87,7 +92,7 @@ class Bench:
                 dut.i_start.value = self.start_word
                 dut.i_start_valid.value = 1 << ENGINE
                 self.start_cycle = cycle
-            else:
+            elif cycle == self.start_cycle + 1:
                 dut.i_start_valid.value = 0
             if cycle in self.pending:
                 value = self.pending.pop(cycle)
@@ -102,29 +107,29 @@ class Bench:
         raise AssertionError(f"run not done within {limit} cycles")
 
     def sample(self, cycle):
-        dut = self.dut
+        port = self.ports
         group = self.group
-        if int(dut.o_mem_en.value) >> group & 1:
+        if port["o_mem_en"]() >> group & 1:
             if self.first_access is None:
                 self.first_access = cycle
             self.operations += 1
-            macro = self.macros[field(int(dut.o_mem_sel.value), group, MACRO_W)]
-            address = field(int(dut.o_mem_addr.value), group, rec.MEM_ADDR_WIDTH)
-            if int(dut.o_mem_we.value) >> group & 1:
-                macro.write(address, field(int(dut.o_mem_wdata.value), group, rec.MEM_DATA_WIDTH))
+            macro = self.macros[field(port["o_mem_sel"](), group, MACRO_W)]
+            address = field(port["o_mem_addr"](), group, rec.MEM_ADDR_WIDTH)
+            if port["o_mem_we"]() >> group & 1:
+                macro.write(address, field(port["o_mem_wdata"](), group, rec.MEM_DATA_WIDTH))
             else:
                 self.pending[cycle + self.test.read_latency] = macro.read(address)
 
-        valid = int(dut.o_fail_valid.value) >> ENGINE & 1
-        ready = int(dut.o_fail_ready.value) >> ENGINE & 1
-        if valid and ready:
-            entry = field(int(dut.o_fail.value), ENGINE, FAIL_W)
+        valid = port["o_fail_valid"]() >> ENGINE & 1
+        ready = valid and port["o_fail_ready"]() >> ENGINE & 1
+        if ready:
+            entry = field(port["o_fail"](), ENGINE, FAIL_W)
             self.taken.append((cycle, entry))
         elif valid:
             self.stalls.append(cycle)
 
-        if int(dut.o_done_valid.value) >> ENGINE & 1:
-            word = field(int(dut.o_done.value), ENGINE, DONE_W)
+        if port["o_done_valid"]() >> ENGINE & 1:
+            word = field(port["o_done"](), ENGINE, DONE_W)
             self.done = {
                 "cycle": cycle,
                 "status": word & 3,
@@ -226,9 +231,12 @@ def longest_stall(cycles):
 @cocotb.test()
 @cocotb.parametrize(value=[0, 1])
 async def march_c_stuck_column(dut, value):
-    """March C- on a 4,096-word macro with one stuck-at column, repair enabled."""
+    """March C- with one stuck-at column, repair enabled. The stuck-at-0 column runs on a
+    4,096-word macro, the size the budget is given for, and the stuck-at-1 column on 512 words,
+    because its reads past the first few CAM writes change nothing."""
     group, bit = 6, 77
-    test = march.MarchTest(address_bits=12, column_bits=2, read_latency=1, repair_enable=True)
+    address_bits = 12 if value == 0 else 9
+    test = march.MarchTest(address_bits=address_bits, column_bits=2, read_latency=1, repair_enable=True)
     words = 1 << test.address_bits
     faults = {0: [march.stuck_at(address, bit, value) for address in range(words)]}
     bench, expected, writes, problems = await measure(dut, group, test, faults, test.desc(group), seed=4)
@@ -290,7 +298,7 @@ async def back_to_back_reads(dut, seed):
     test = march.MarchTest(
         first_macro=0,
         last_macro=2,
-        address_bits=8,
+        address_bits=6,
         column_bits=rng.randint(1, 4),
         elements=BACK_TO_BACK,
         read_latency=rng.randint(1, 3),

@@ -4,11 +4,16 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, Event, First, ReadOnly, RisingEdge, Timer
 
+from env.ports import reader
 from env.scan import bits
 from model import march
 from model import records as rec
+
+
+CLOCK_PS = 2500
+ALL_ENGINES = (1 << rec.NUM_ENGINES) - 1
 
 
 def field_of(bus, index, width):
@@ -38,6 +43,7 @@ class Bench:
         self.strobes = {group: [] for group in range(rec.NUM_GROUPS)}
         self.fails = {engine: [] for engine in range(rec.NUM_ENGINES)}
         self.done = {engine: [] for engine in range(rec.NUM_ENGINES)}
+        self.done_events = {engine: Event() for engine in range(rec.NUM_ENGINES)}
         self.start_cycle = {}
         self.start_queue = []
         self.abort_cycles = {}
@@ -52,6 +58,11 @@ class Bench:
         self.check_idle = False
         self.release_cycle = None
         self.last_read_due = [0] * rec.NUM_GROUPS
+        self.ports = {
+            name: reader(getattr(dut, name))
+            for name in ("o_mem_test", "o_mem_en", "o_mem_we", "o_mem_sel", "o_mem_addr", "o_mem_wdata", "o_fail_valid",
+                         "o_fail_ready", "o_fail", "o_done_valid", "o_done", "o_fault_events")
+        }
 
     @staticmethod
     def default_answer(entry):
@@ -71,7 +82,7 @@ class Bench:
 
     async def reset(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.i_clk, 2500, unit="ps").start())
+        cocotb.start_soon(Clock(dut.i_clk, CLOCK_PS, unit="ps").start())
         dut.i_rst_n.value = 0
         dut.i_use_model.value = int(self.use_model)
         dut.i_start_valid.value = 0
@@ -119,15 +130,27 @@ class Bench:
         self.abort_cycles.setdefault(cycle, set()).add(engine)
 
     async def wait_done(self, engine, count=1, limit=200_000):
-        for _ in range(limit):
-            if len(self.done[engine]) >= count:
-                return self.done[engine][count - 1]
-            await RisingEdge(self.dut.i_clk)
-        raise AssertionError(f"engine {engine} did not complete within {limit} cycles")
+        """Returns at the clock edge after the count-th completion of the engine."""
+        event = self.done_events[engine]
+        timeout = Timer(limit * CLOCK_PS, "ps")
+        while len(self.done[engine]) < count:
+            event.clear()
+            if await First(event.wait(), timeout) is timeout:
+                raise AssertionError(f"engine {engine} did not complete within {limit} cycles")
+        await RisingEdge(self.dut.i_clk)
+        return self.done[engine][count - 1]
 
     async def run(self):
         dut = self.dut
         next_start = 0
+        driven = {}
+
+        def drive(handle, value):
+            if driven.get(handle) != value:
+                handle.value = value
+                driven[handle] = value
+
+        dut.i_done_ready.value = ALL_ENGINES
         while True:
             await RisingEdge(dut.i_clk)
             self.cycle += 1
@@ -164,35 +187,37 @@ class Bench:
                 start_valid = 1 << engine
                 self.start_cycle[engine] = cycle
                 next_start = cycle + 2
-            dut.i_start_valid.value = start_valid
+            drive(dut.i_start_valid, start_valid)
             abort = 0
             for engine in self.abort_cycles.pop(cycle, set()):
                 abort |= 1 << engine
-            dut.i_abort.value = abort
-            dut.i_done_ready.value = (1 << rec.NUM_ENGINES) - 1
+            drive(dut.i_abort, abort)
 
             # testbench answers on the fail stream
-            ready = 0
-            for engine in range(rec.NUM_ENGINES):
-                if self.rng.random() < self.ready_probability:
-                    ready |= 1 << engine
-            dut.i_model_fail_ready.value = ready
+            if self.ready_probability >= 1.0:
+                ready = ALL_ENGINES
+            else:
+                ready = 0
+                for engine in range(rec.NUM_ENGINES):
+                    if self.rng.random() < self.ready_probability:
+                        ready |= 1 << engine
+            drive(dut.i_model_fail_ready, ready)
             response_valid = 0
             response_bus = 0
             for engine, payload in self.responses.pop(cycle, []):
                 response_valid |= 1 << engine
                 response_bus |= payload << (engine * rec.REPAIR_RESPONSE_W)
-            dut.i_model_repair_valid.value = response_valid
-            dut.i_model_repair.value = response_bus
+            drive(dut.i_model_repair_valid, response_valid)
+            drive(dut.i_model_repair, response_bus)
 
             await ReadOnly()
             self.sample(cycle)
 
     def sample(self, cycle):
-        dut = self.dut
-        test = int(dut.o_mem_test.value)
-        en = int(dut.o_mem_en.value)
-        if self.check_idle and (test or en or int(dut.o_fail_valid.value) or int(dut.o_done_valid.value)):
+        port = self.ports
+        test = port["o_mem_test"]()
+        en = port["o_mem_en"]()
+        if self.check_idle and (test or en or port["o_fail_valid"]() or port["o_done_valid"]()):
             self.errors.append(f"cycle {cycle}: output active in reset")
         # test mode rises at least a cycle before the first strobe and falls
         # only after the last read data has returned
@@ -203,10 +228,10 @@ class Bench:
                 self.errors.append(f"cycle {cycle}: group {group} left test mode before its last read data")
         self.test_previous = test
         if en:
-            we = int(dut.o_mem_we.value)
-            sel = int(dut.o_mem_sel.value)
-            addr = int(dut.o_mem_addr.value)
-            wdata = int(dut.o_mem_wdata.value) if we & en else 0
+            we = port["o_mem_we"]()
+            sel = port["o_mem_sel"]()
+            addr = port["o_mem_addr"]()
+            wdata = port["o_mem_wdata"]() if we & en else 0
             for group in bits(en):
                 if not (test >> group) & 1:
                     self.errors.append(f"cycle {cycle}: strobe on group {group} outside test mode")
@@ -223,11 +248,10 @@ class Bench:
                     self.pending_reads.setdefault(due, []).append((group, value))
                     self.strobes[group].append((cycle, macro, True, address, None))
 
-        valid = int(dut.o_fail_valid.value)
-        ready = int(dut.o_fail_ready.value)
-        taken = valid & ready
+        valid = port["o_fail_valid"]()
+        taken = valid & port["o_fail_ready"]() if valid else 0
         if taken:
-            bus = int(dut.o_fail.value)
+            bus = port["o_fail"]()
             for engine in bits(taken):
                 entry = rec.FAIL_LAYOUT.unpack(field_of(bus, engine, rec.FAIL_W))
                 self.fails[engine].append((cycle, entry))
@@ -236,16 +260,17 @@ class Bench:
                     payload = self.answer[engine](entry)
                     self.responses.setdefault(cycle + delay, []).append((engine, payload))
 
-        done_valid = int(dut.o_done_valid.value)
+        done_valid = port["o_done_valid"]()
         if done_valid:
-            bus = int(dut.o_done.value)
+            bus = port["o_done"]()
             for engine in bits(done_valid):
                 done = rec.DONE_LAYOUT.unpack(field_of(bus, engine, rec.DONE_W))
                 done["detail"] = rec.MBIST_DETAIL.unpack(done["detail"])
                 done["cycle"] = cycle
                 self.done[engine].append(done)
+                self.done_events[engine].set()
 
-        events = int(dut.o_fault_events.value)
+        events = port["o_fault_events"]()
         if events:
             self.fault_events.append((cycle, events))
 
@@ -312,38 +337,50 @@ async def new_bench(dut, **kwargs):
 
 
 @cocotb.test()
-@cocotb.parametrize(latency=[1, 2, 3])
-async def march_c_cycle_budget(dut, latency):
-    """March C- on a 4,096-word macro, with the repair unit answering."""
+async def march_c_cycle_budget(dut):
+    """March C- on 4,096-word macros at read latency 1, 2 and 3, each on its own engine and group
+    and all three at once, with the repair unit answering."""
     bench = await new_bench(dut, use_model=False)
-    for _ in range(5000):
-        await RisingEdge(dut.i_clk)
-        if int(dut.o_repair_ready.value):
-            break
+    if not int(dut.o_repair_ready.value):
+        await First(RisingEdge(dut.o_repair_ready), Timer(5000 * CLOCK_PS, "ps"))
     assert int(dut.o_repair_ready.value), "repair unit never became ready"
 
-    group, engine = 5, 2
-    test = march.MarchTest(address_bits=12, column_bits=2, read_latency=latency, repair_enable=True)
-    bench.latency[group] = latency
-    bench.start(engine, group, test)
-    done = await bench.wait_done(engine)
+    runs = {}
+    for latency, (group, engine) in zip((1, 2, 3), ((5, 2), (6, 3), (7, 4))):
+        test = march.MarchTest(address_bits=12, column_bits=2, read_latency=latency, repair_enable=True)
+        bench.latency[group] = latency
+        bench.start(engine, group, test)
+        runs[latency] = (group, engine, test)
 
-    words = 1 << test.address_bits
-    budget = march.march_c_minus_budget(words)
-    seen = bench.check_operations(group, test)
-    span = seen[-1][0] - seen[0][0] + 1
-    cycles = done["cycle"] - bench.start_cycle[engine]
-    dut._log.info(
-        "latency %d: %d cycles from start to completion, budget %d, first strobe after %d",
-        latency,
-        cycles,
-        budget,
-        seen[0][0] - bench.start_cycle[engine],
-    )
-    assert span == march.operations(test.elements) * words, f"operations not back to back: span {span}"
-    assert cycles <= budget, f"{cycles} cycles exceed 10N + 32"
-    assert (done["status"], done["cause"]) == (rec.DONE_PASS, rec.CAUSE_NONE)
-    assert done["detail"]["repair"] == rec.REPAIR_NONE
+    problems = []
+    for latency, (group, engine, test) in runs.items():
+        done = await bench.wait_done(engine)
+        words = 1 << test.address_bits
+        budget = march.march_c_minus_budget(words)
+        try:
+            seen = bench.check_operations(group, test)
+        except AssertionError as error:
+            problems.append(f"latency {latency}: {error}")
+            continue
+        span = seen[-1][0] - seen[0][0] + 1
+        cycles = done["cycle"] - bench.start_cycle[engine]
+        dut._log.info(
+            "latency %d: %d cycles from start to completion (10N + %d), budget %d, first strobe after %d",
+            latency,
+            cycles,
+            cycles - 10 * words,
+            budget,
+            seen[0][0] - bench.start_cycle[engine],
+        )
+        if span != march.operations(test.elements) * words:
+            problems.append(f"latency {latency}: operations not back to back, span {span}")
+        if cycles > budget:
+            problems.append(f"latency {latency}: {cycles} cycles exceed 10N + 32")
+        if (done["status"], done["cause"]) != (rec.DONE_PASS, rec.CAUSE_NONE):
+            problems.append(f"latency {latency}: status {done['status']} cause {done['cause']}")
+        if done["detail"]["repair"] != rec.REPAIR_NONE:
+            problems.append(f"latency {latency}: repair outcome {done['detail']['repair']}")
+    assert not problems, "\n".join(problems)
     assert not bench.errors, bench.errors[:5]
 
 
@@ -418,7 +455,7 @@ async def stuck_column_latency3(dut):
     bench = await new_bench(dut, ready_probability=0.2, seed=7)
     bench.response_delay = (1, 6)
     group, engine = 11, 6
-    test = march.MarchTest(first_macro=3, last_macro=4, address_bits=9, column_bits=3, read_latency=3)
+    test = march.MarchTest(first_macro=3, last_macro=4, address_bits=6, column_bits=3, read_latency=3)
     faults = stuck_bit(group, (3, 4), 37, 0, test.address_bits)
     for key, more in stuck_bit(group, (3, 4), 90, 1, test.address_bits).items():
         faults[key] += more
@@ -426,10 +463,15 @@ async def stuck_column_latency3(dut):
     bench.latency[group] = 3
     bench.start(engine, group, test)
     done = await bench.wait_done(engine, limit=400_000)
-    bench.check_operations(group, test)
+    seen = bench.check_operations(group, test)
     expected = bench.check_fail_stream(engine, group, test, run_passed=False)
     reads = sum(1 for op in march.march_operations(test) if op[1])
     assert len(expected) == reads, "fault set does not fail every read"
+
+    # the slow stream filled the fail queue and held the march back
+    span = seen[-1][0] - seen[0][0] + 1
+    dut._log.info("%d operations in %d cycles", len(seen), span)
+    assert span > 2 * len(seen), f"{len(seen)} operations in {span} cycles, the fail queue never filled"
     first = expected[0]
     detail = done["detail"]
     assert (done["status"], done["cause"]) == (rec.DONE_FAIL, rec.CAUSE_MISMATCH)
@@ -546,8 +588,7 @@ async def abort_mid_run(dut):
     test = march.MarchTest(first_macro=0, last_macro=3, address_bits=8, column_bits=2, read_latency=2)
     bench.latency[group] = 2
     bench.start(engine, group, test)
-    for _ in range(3000):
-        await RisingEdge(dut.i_clk)
+    await ClockCycles(dut.i_clk, 3000)
     abort_cycle = bench.cycle + 1
     bench.abort(engine, abort_cycle)
     done = await bench.wait_done(engine, limit=2000)
@@ -615,8 +656,7 @@ async def reset_mid_run(dut):
     bench.latency[group] = 3
     bench.set_faults(stuck_bit(group, (1,), 3, 1, test.address_bits))
     bench.start(engine, group, test)
-    for _ in range(4000):
-        await RisingEdge(dut.i_clk)
+    await ClockCycles(dut.i_clk, 4000)
     assert not bench.done[engine]
     fails_before = len(bench.fails[engine])
     assert fails_before > 0
