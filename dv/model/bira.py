@@ -10,6 +10,16 @@ ROW_COUNT_UNION = "union"
 ROW_COUNT_SUM = "sum"
 
 
+def set_bits(value):
+    """Positions of the ones of a value, lowest first."""
+    positions = []
+    while value:
+        low = value & -value
+        positions.append(low.bit_length() - 1)
+        value ^= low
+    return positions
+
+
 @dataclass
 class Analysis:
     outcome: int
@@ -39,9 +49,9 @@ def analyse(existing, reads, column_bits, cam_size=rec.CAM_ENTRIES, row_count=RO
 
     for address, bits in reads:
         row = address >> column_bits
-        left = [b for b in range(bits.bit_length()) if bits >> b & 1 and b not in columns_in_use]
         if row in must_rows:
             continue
+        left = [b for b in set_bits(bits) if b not in columns_in_use]
         if not left:
             continue
 
@@ -146,8 +156,10 @@ class CamTrace:
         return self.reads == 1 or self.state() != before
 
     def _apply(self, row, bits):
-        left = [b for b in range(bits.bit_length()) if bits >> b & 1 and b not in self.used]
-        if row in self.must_rows or not left:
+        if row in self.must_rows:
+            return
+        left = [b for b in set_bits(bits) if b not in self.used]
+        if not left:
             return
         held = {b for r, b in self.entries if r == row}
         if len(held | set(left)) > self.free_columns:

@@ -1,5 +1,6 @@
 import random
 from dataclasses import dataclass, field
+from functools import lru_cache
 
 from . import records as rec
 
@@ -64,21 +65,25 @@ def address_sequence(address_bits, column_bits, fast_row, down=False):
     return order[::-1] if down else order
 
 
+@lru_cache(maxsize=None)
+def _bit_masks(data_width):
+    """The even and the odd bits of a word, and all of its bits."""
+    ones = (1 << data_width) - 1
+    even = int("01" * ((data_width + 1) // 2), 2) & ones
+    return even, ones & ~even, ones
+
+
 def background_word(address, column_bits, background, data_width):
     row = address >> column_bits
     column = address & ((1 << column_bits) - 1)
-    word = 0
-    for bit in range(data_width):
-        if background == rec.BG_SOLID:
-            value = 0
-        elif background == rec.BG_CHECKERBOARD:
-            value = (row ^ column ^ bit) & 1
-        elif background == rec.BG_ROW_STRIPE:
-            value = row & 1
-        else:
-            value = (column ^ bit) & 1
-        word |= value << bit
-    return word
+    even, odd, ones = _bit_masks(data_width)
+    if background == rec.BG_SOLID:
+        return 0
+    if background == rec.BG_CHECKERBOARD:
+        return even if (row ^ column) & 1 else odd
+    if background == rec.BG_ROW_STRIPE:
+        return ones if row & 1 else 0
+    return even if column & 1 else odd
 
 
 # fault kinds

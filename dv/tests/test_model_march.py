@@ -73,6 +73,24 @@ def fault_set(rng, words, width):
     ]
 
 
+
+def test_backgrounds_bit_by_bit():
+    # the pattern of every bit from its definition, at odd and even widths
+    for data_width in (1, 17, 72, 143, 144):
+        for column_bits in (0, 1, 3):
+            for address in range(32):
+                row = address >> column_bits
+                column = address & ((1 << column_bits) - 1)
+                patterns = {
+                    rec.BG_SOLID: lambda bit: 0,
+                    rec.BG_CHECKERBOARD: lambda bit: (row ^ column ^ bit) & 1,
+                    rec.BG_ROW_STRIPE: lambda bit: row & 1,
+                    rec.BG_COLUMN_STRIPE: lambda bit: (column ^ bit) & 1,
+                }
+                for background, pattern in patterns.items():
+                    word = sum(pattern(bit) << bit for bit in range(data_width))
+                    assert march.background_word(address, column_bits, background, data_width) == word
+
 @pytest.mark.parametrize("background", range(4))
 @pytest.mark.parametrize("fast_row", [False, True])
 def test_march_c_minus_detects_every_fault_kind(background, fast_row):
