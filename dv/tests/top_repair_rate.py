@@ -1,6 +1,7 @@
 import logging
 
 import cocotb
+from cocotb.triggers import First, RisingEdge, Timer
 
 from env import offline
 from env.bench import Bench
@@ -18,6 +19,14 @@ WRITE_ALLOWANCE = 16
 # the two runs of a repaired test are separated by the chain shift
 RUN_GAP = 256
 log = logging.getLogger("cocotb.top")
+
+
+async def session_done(bench, limit):
+    """Waits for the session-done interrupt, which offline.start enables, then reads the session
+    state once; returns the cycle it was seen idle."""
+    if not bench.lines.level("o_irq"):
+        await First(RisingEdge(bench.dut.o_irq), Timer(limit * CYCLE_NS, "ns"))
+    return await offline.wait_idle(bench, limit)
 
 
 def split_runs(cycles):
@@ -61,7 +70,7 @@ async def stuck_column_at_line_rate(dut):
 
     await offline.start(bench, scenario)
     await offline.wait_boot(bench, 20_000)
-    await offline.wait_idle(bench, 300_000)
+    await session_done(bench, 300_000)
     records, problems = await offline.finish_session(bench, scenario, scenario.expected(bench))
 
     outcome = entry.outcome(scenario, rec.DEFAULT_BUILD)
