@@ -80,6 +80,10 @@ bridge_rtl=(
   "$root/rtl/lint/verilator.vlt" "$root/rtl/common/mbst_sync.sv" "$root/rtl/common/mbst_reset_sync.sv"
   "$root/rtl/jtag/mbst_jtag_bridge_tck.sv" "$root/rtl/jtag/mbst_jtag_bridge_core.sv"
 )
+tap_rtl=(
+  "$root/rtl/lint/verilator.vlt" "$root/rtl/common/mbst_sync.sv" "$root/rtl/common/mbst_reset_sync.sv"
+  "$root/rtl/jtag/mbst_jtag_tap.sv" "$root/rtl/jtag/mbst_jtag_dr.sv" "$root/rtl/jtag/mbst_jtag_bridge_tck.sv"
+)
 simulations=(
   "result_queue contract|mbst_formal_result_queue_tb||${queue_sources[*]}"
   "result_queue free|mbst_formal_result_queue_tb|-GCONTRACT_ENV=0 +define+SYNTHESIS|${queue_sources[*]}"
@@ -97,6 +101,8 @@ simulations=(
   "sched|mbst_formal_sched_tb||${sched_rtl[*]}"
   "jtag_bridge|mbst_formal_jtag_bridge_tb|-GCHECK_TRST=0|${bridge_rtl[*]}"
   "jtag_bridge trst|mbst_formal_jtag_bridge_tb||${bridge_rtl[*]}"
+  "jtag_tap|mbst_formal_jtag_tap_tb||${tap_rtl[*]}"
+  "jtag_tap idcode|mbst_formal_jtag_tap_tb|-GIDCODE=32'h2BAD5A43|${tap_rtl[*]}"
 )
 # The simulations are built and run side by side, up to one per core, and
 # their lines are printed in list order once all have finished.
