@@ -1,11 +1,11 @@
 Formal verification
 ===================
 
-Eight blocks are proved with SymbiYosys where simulation reaches their corner
+Nine blocks are proved with SymbiYosys where simulation reaches their corner
 cases poorly: the result queue, its pop path through the register block, the
 slot watchdog, the capture channel, the scheduler, the partition channel, the
-partition unit around the channels and the debug bridge between TCK and the
-core clock. Each proof runs on a small harness in
+partition unit around the channels, the debug bridge between TCK and the
+core clock, and the TAP controller with the JTAG data registers. Each proof runs on a small harness in
 ``formal/`` (``mbst_formal_<unit>.sv``) that instantiates one unit, keeps a
 reference model of it written from the interface specification, and states
 every property twice. The immediate assertion is what Yosys proves. The same
@@ -31,8 +31,8 @@ others. On a machine loaded by layouts, ``sched_eval`` ``prove`` ran past
 Method
 ------
 
-Every task except those of the debug bridge uses the ``smtbmc`` engine with
-Yices 2. The unbounded proofs are
+Every task except those of the debug bridge and the TAP uses the ``smtbmc``
+engine with Yices 2. The unbounded proofs are
 by k-induction. Their harnesses also assert how the unit's registers relate
 to the reference model (read through hierarchical references); these helper
 assertions are proved along with the properties and are what makes the
@@ -96,6 +96,31 @@ These tasks use ``abc bmc3``, which reaches 64 steps in under a minute,
 where ``smtbmc`` with Yices 2 took several seconds a step beyond step 50. The
 cover task uses ``smtbmc`` with Boolector, several times faster than Yices 2
 on this harness.
+
+The TAP harness instantiates ``mbst_jtag_tap`` and ``mbst_jtag_dr`` as
+``mbst_jtag`` connects them and compares them with a reference written from
+the IEEE 1149.1 state table and the interface specification, without
+reference to the units' internals. The reference keeps the state, the
+instruction, the instruction shift register and one data shift register
+whose length follows the instruction, with TDI entering its top bit. TDO is
+compared at every step, so the proof also checks the register lengths, the
+capture values and the order in which the bits leave. The debugger side runs
+with ``multiclock on`` and TCK toggling at every solver step, so two steps
+are one TCK period, and a small module read by the Yosys Verilog front end
+(``mbst_formal_jtag_tap_clock``) keeps the previous TCK value. TRST, TMS, TDI
+and the bridge status are free at every step.
+
+The properties are proved for every depth with ``abc pdr``, which needs no
+induction helpers and so no names inside the units. ABC first simplifies the
+model (``dc2``) and merges the registers it proves equal by induction
+(``scorr``), which shortens the TDO task. The TDO and update value
+properties take most of the effort, so each has its own task and the three
+run in parallel. The data registers pass the bridge status into DBG_ACCESS
+unchanged, and the tck half of the bridge forces the busy status with zero
+data while sticky busy is set and zero data unless the status is done. The
+harness assumes this rule of the free status inputs and proves it on an
+instance of ``mbst_jtag_bridge_tck`` driven by the data registers, with its
+core side free. The cover task uses ``smtbmc`` with Boolector to 40 steps.
 
 Properties
 ----------
@@ -403,6 +428,57 @@ full-size check and the second the check of the reduced configuration.
      - abc bmc3
      - bounded, 12 steps
      - pass
+   * - ``bridge_status_rule``
+     - the tck half reports busy with zero data while sticky busy is set,
+       and zero data unless the status is done
+     - debug bridge
+     - abc pdr
+     - unbounded
+     - pass
+   * - ``state_match``, ``reset_in_trst``, ``reset_after_five``
+     - the TAP state follows the IEEE 1149.1 state table at each rising edge
+       of TCK, is Test-Logic-Reset at once while TRST is low, and after
+       five rising edges with TMS high from any state
+     - TAP
+     - abc pdr
+     - unbounded
+     - pass
+   * - ``instruction_match``
+     - the instruction is loaded from the instruction shift register at the
+       edge that leaves Update-IR, and is IDCODE throughout
+       Test-Logic-Reset
+     - TAP
+     - abc pdr
+     - unbounded
+     - pass
+   * - ``tdo_match``, ``tdo_en_match``, ``tdo_off_in_trst``
+     - TDO and its enable change at the falling edge, carry bit 0 of the
+       instruction or selected data register in Shift-IR and Shift-DR, and
+       are 0 in every other state and while TRST is low. With the reference
+       registers this fixes the capture value ``00001`` and length of the
+       instruction register, and the capture value and length of each data
+       register: IDCODE, DBG_CTRL, DBG_ACCESS, and BYPASS for ``11111`` and
+       every unused code
+     - TAP
+     - abc pdr
+     - unbounded
+     - pass
+   * - ``capture_match``, ``update_match``, ``value_match``,
+       ``busy_clear_match``
+     - the capture and update commands to the bridge are high exactly in
+       Capture-DR and Update-DR of DBG_ACCESS, the update carries the 46
+       shifted bits, and a busy clear is given exactly in Update-DR of
+       DBG_CTRL with bit 31 set
+     - TAP
+     - abc pdr
+     - unbounded
+     - pass
+   * - ``idcode_default``
+     - the built ``JTAG_IDCODE`` is 0x14D42001
+     - TAP
+     - abc pdr
+     - unbounded
+     - pass
    * - ``weight_within_budget``
      - the weights of the tests in progress, from start to record, never
        exceed the budget
@@ -521,6 +597,12 @@ Sizes and environments
        real TAP, which needs an instruction scan and 45 shifts. The register
        block answers each access one or two cycles after it is presented,
        with any data and error flag. ``i_dbg_en`` is free.
+   * - TAP and data registers
+     - as built, ``JTAG_IDCODE`` 0x14D42001. The testbench also runs
+       0x2BAD5A43.
+     - TRST at power-on, then TRST, TMS and TDI free at every step. The
+       bridge status is free within the rule that ``bridge_status_rule``
+       proves, and the core side of the bridge instance is free.
    * - ``mbst_sched_eval``
      - as built, 4 candidates, pass limit 4
      - Reset first. The running weight is within the budget, as the
@@ -566,6 +648,18 @@ request at step 41 and the start of a second request at step 58. The 64-step che
 of either side in each phase of its handshake, but not a long series of
 requests, which the bridge testbench runs for 2,000,000 core cycles at the
 built ratio.
+
+The TAP cover task counts steps in the same way, two to a TCK period. It
+reaches each of the sixteen states by step 15, a data register shift under
+IDCODE, DBG_CTRL, DBG_ACCESS, BYPASS and the unused code ``00000`` by step
+29, Test-Logic-Reset by five TMS-high edges from Shift-DR and from Pause-IR,
+a busy clear and a capture of DBG_ACCESS by step 27, and an update of
+DBG_ACCESS at step 35. A complete scan of DBG_ACCESS from TRST takes 62 TCK
+edges, 124 steps, which neither ``smtbmc`` with Boolector (step 81 after 4
+minutes) nor ``btormc`` (step 100 after 5 minutes) reached within the time
+limit. The proof holds at every depth, so it covers such scans, and the
+testbench runs about 760 of them among 40,000 scans of random length,
+over 1,000,000 TCK periods in all.
 
 Run time
 --------
@@ -701,5 +795,9 @@ the shared session phase. The debug bridge is proved at a TCK of at most half
 the core clock, with the holdoff scaled to it, and up to the bound, so a
 second request after a reset is checked only by the testbench. The solver
 steps do not model metastability, so ``answer_held`` and ``payload_held``
-stand in for the data stability that the synchronizers need. The TAP and the
-data registers are not in the harness.
+stand in for the data stability that the synchronizers need. The TAP proof
+repeats the connections of ``mbst_jtag`` instead of instantiating it, and
+runs with the built ``JTAG_IDCODE`` only, while the testbench also runs a
+second value. Its
+cover task stops short of a complete DBG_ACCESS scan, which only the
+testbench reaches.

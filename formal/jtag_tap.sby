@@ -13,8 +13,8 @@ multiclock on
 timeout 300
 
 [engines]
-pdr: abc pdr
-reach: btor btormc
+pdr: abc dc2; scorr; pdr
+reach: smtbmc boolector
 
 [script]
 read_verilog -formal -sv mbst_formal_jtag_tap_clock.sv
