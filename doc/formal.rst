@@ -125,9 +125,10 @@ core side free. The cover task uses ``smtbmc`` with Boolector to 40 steps.
 Properties
 ----------
 
-The result column gives the outcome of the last run of ``make formal``.
-Unbounded proofs are by k-induction, and bounded ones count clock cycles
-from reset. Of the two bounds given for the scheduler, the first is the
+The result column gives the outcome of the last run of ``make formal``, and
+for the TAP rows of the run described under Run time. Unbounded proofs are
+by k-induction with ``smtbmc`` and by property-directed reachability with
+``abc pdr``, and bounded ones count clock cycles from reset. Of the two bounds given for the scheduler, the first is the
 full-size check and the second the check of the reduced configuration.
 
 .. list-table::
@@ -708,6 +709,12 @@ the bridge ``protocol`` task at 38 s, ``held`` 5 s, ``trst`` 2 s, ``cover``
 passed in it except ``result_queue`` ``free``, whose new sequence property
 counted pops of an empty queue in its model. The model was corrected to
 count the pops taken, and that task then passed alone.
+
+The TAP tasks and testbenches were added after that run and were timed
+alone through the same script with ``NUM_CORES=4``, on the machine under a
+load of about 17. The ``tdo`` task took 65 s, ``cover`` 35 s, ``value``
+17 s, ``control`` 8 s and ``bridge`` 4 s, each testbench 18 s with its
+build, and the whole 70 s.
 
 Defect found by the proofs
 --------------------------
