@@ -104,9 +104,9 @@ reference to the units' internals. The reference keeps the state, the
 instruction, the instruction shift register and one data shift register
 whose length follows the instruction, with TDI entering its top bit. TDO is
 compared at every step, so the proof also checks the register lengths, the
-capture values and the order in which the bits leave. The debugger side runs
-with ``multiclock on`` and TCK toggling at every solver step, so two steps
-are one TCK period, and a small module read by the Yosys Verilog front end
+capture values and the order in which the bits leave. The proof runs with
+``multiclock on`` and TCK toggling at every solver step, so two steps are
+one TCK period, and a small module read by the Yosys Verilog front end
 (``mbst_formal_jtag_tap_clock``) keeps the previous TCK value. TRST, TMS, TDI
 and the bridge status are free at every step.
 
@@ -114,8 +114,8 @@ The properties are proved for every depth with ``abc pdr``, which needs no
 induction helpers and so no names inside the units. ABC first simplifies the
 model (``dc2``) and merges the registers it proves equal by induction
 (``scorr``), which shortens the TDO task. The TDO and update value
-properties take most of the effort, so each has its own task and the three
-run in parallel. The data registers pass the bridge status into DBG_ACCESS
+properties take most of the effort, so each has a task of its own, and the
+three tasks run in parallel. The data registers pass the bridge status into DBG_ACCESS
 unchanged, and the tck half of the bridge forces the busy status with zero
 data while sticky busy is set and zero data unless the status is done. The
 harness assumes this rule of the free status inputs and proves it on an
