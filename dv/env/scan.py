@@ -9,6 +9,8 @@ from model import records as rec
 from .ports import reader
 
 SHIFT_SPACING = 4
+# per-pattern overhead limit beyond the strobes and the capture handshake
+OVERHEAD_TARGET = 4
 # cycles from capture-done falling to the sequencer seeing it low
 SYNC_CYCLES = 2
 # cycles the controller may still shift after the quiesce acknowledge falls (synchronizer and abort)
@@ -473,6 +475,31 @@ class ScanBank:
             result.append((end - start - (fall + SYNC_CYCLES - start) - SHIFT_SPACING * strobes, strobes,
                            procs[number + 1]))
         return result
+
+    def overhead_problems(self, test, since=0):
+        """Overheads of the patterns after the first of one run of a model LbistTest, from a
+        cycle on: each within the target, with the table's procedure and L or L - 1 strobes.
+        Patterns that load a seed are named in the messages."""
+        partition = test.partition_index
+        total = test.total_patterns
+        overheads = self.pattern_overheads(partition, since, total)
+        if len(overheads) != total - 1:
+            return [f"partition {partition}: {len(overheads)} pattern overheads measured, {total - 1} expected"]
+        problems = []
+        for pattern, (overhead, strobes, (mask, los)) in enumerate(overheads, start=1):
+            procedure = test.procedure(pattern)
+            name = f"partition {partition} pattern {pattern}"
+            if (mask, los) != (procedure.mask, procedure.los):
+                problems.append(f"{name}: request {mask:#06b} los {int(los)}, table {procedure}")
+            want = test.length - 1 if procedure.los else test.length
+            if strobes != want:
+                problems.append(f"{name}: {strobes} strobes, {want} expected")
+            if overhead > OVERHEAD_TARGET:
+                reload = test.seed_count and pattern >= test.patterns and \
+                    (pattern - test.patterns) % test.seed_period == 0
+                problems.append(f"{name} ({procedure}{', reload' if reload else ''}): overhead {overhead} cycles, "
+                                f"target {OVERHEAD_TARGET}")
+        return problems
 
     def _sample_quiesce(self, s):
         rising = s.quiesce_req & ~self.prev_quiesce_req

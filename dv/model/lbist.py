@@ -16,6 +16,33 @@ MISR_FEEDBACK = 0x1B
 PHASE_MASKS = tuple(sum(1 << tap for tap in taps) for taps in PHASE_TAPS)
 
 
+def _phase_tables():
+    """Scan-in word of each value of each state byte, so that a phase shift is eight lookups."""
+    columns = [sum(1 << chain for chain, mask in enumerate(PHASE_MASKS) if mask >> bit & 1) for bit in range(WIDTH)]
+    tables = []
+    for byte in range(WIDTH // 8):
+        table = [0] * 256
+        for value in range(1, 256):
+            low = value & -value
+            table[value] = table[value ^ low] ^ columns[8 * byte + low.bit_length() - 1]
+        tables.append(tuple(table))
+    return tuple(tables)
+
+
+PHASE_TABLES = _phase_tables()
+ALL_CHAINS = (1 << len(PHASE_MASKS)) - 1
+# even bits of a 128-bit word gathered into the low 64, one stage per line
+COMPACT_STAGES = (
+    (1, 0x3333_3333_3333_3333_3333_3333_3333_3333),
+    (2, 0x0F0F_0F0F_0F0F_0F0F_0F0F_0F0F_0F0F_0F0F),
+    (4, 0x00FF_00FF_00FF_00FF_00FF_00FF_00FF_00FF),
+    (8, 0x0000_FFFF_0000_FFFF_0000_FFFF_0000_FFFF),
+    (16, 0x0000_0000_FFFF_FFFF_0000_0000_FFFF_FFFF),
+    (32, MASK64),
+)
+EVEN_BITS = 0x5555_5555_5555_5555_5555_5555_5555_5555
+
+
 def prpg_step(state):
     return ((state << 1) & MASK64) ^ (PRPG_FEEDBACK if state >> 63 else 0)
 
@@ -32,10 +59,10 @@ def prpg_states(seed, count, reloads=None):
 
 def phase_shift(state, chains=rec.NUM_CHAINS):
     """Scan-in bits of every chain for one PRPG state, bit c for chain c."""
-    word = 0
-    for c in range(chains):
-        word |= (bin(state & PHASE_MASKS[c]).count("1") & 1) << c
-    return word
+    t = PHASE_TABLES
+    word = (t[0][state & 0xFF] ^ t[1][state >> 8 & 0xFF] ^ t[2][state >> 16 & 0xFF] ^ t[3][state >> 24 & 0xFF]
+            ^ t[4][state >> 32 & 0xFF] ^ t[5][state >> 40 & 0xFF] ^ t[6][state >> 48 & 0xFF] ^ t[7][state >> 56 & 0xFF])
+    return word if chains == len(PHASE_MASKS) else word & (1 << chains) - 1
 
 
 def scan_in_stream(seed, strobes, chains=rec.NUM_CHAINS, reloads=None):
@@ -57,12 +84,10 @@ def prpg_patterns(seed, patterns, length, chains=rec.NUM_CHAINS, reloads=None):
 
 def compact(response):
     """128 response bits (int, bit c for chain c) to 64: bit i is chain 2i XOR chain 2i+1."""
-    even = 0
-    odd = 0
-    for i in range(rec.NUM_CHAINS // 2):
-        even |= ((response >> (2 * i)) & 1) << i
-        odd |= ((response >> (2 * i + 1)) & 1) << i
-    return even ^ odd
+    word = (response ^ response >> 1) & EVEN_BITS
+    for shift, mask in COMPACT_STAGES:
+        word = (word | word >> shift) & mask
+    return word
 
 
 def misr_step(misr, value):
@@ -115,11 +140,7 @@ class Partition:
         self.faults = {}
         self.transitions = {}
         self.before_launch = None
-        rng = random.Random(seed)
-        flops = [(c, i) for c in range(chains) for i in range(int(self.lengths[c]))]
-        flat = [c * self.depth + i for c, i in flops]
-        self.flops = np.array(flat, dtype=np.int64)
-        self.inputs = np.array([[rng.choice(flat) for _ in range(3)] for _ in flat], dtype=np.int64)
+        self.flops, self.inputs = _wiring(tuple(int(length) for length in self.lengths), seed)
 
     def copy(self):
         other = object.__new__(Partition)
@@ -163,7 +184,7 @@ class Partition:
         rows = np.arange(self.chains)
         out = self.state[rows, self.lengths - 1]
         self.state[:, 1:] = self.state[:, :-1]
-        self.state[:, 0] = [(scan_in >> c) & 1 for c in range(self.chains)]
+        self.state[:, 0] = _unpack(scan_in, self.chains)
         self._force()
         return _pack(out)
 
@@ -198,6 +219,36 @@ class Partition:
     def capture(self, pulses=1, at_speed=False):
         """Launch-on-capture with adjacent pulses, as in release 1.0."""
         return self.capture_window((1 << pulses) - 1, False, at_speed)
+
+
+_WIRINGS = {}
+
+
+def _wiring(lengths, seed):
+    """Flat index of every flop and the three flops its next-state value reads, the same draws
+    as three random.choice calls per flop. Shared by every partition of the same lengths and seed."""
+    key = (lengths, seed)
+    if key not in _WIRINGS:
+        depth = max(lengths)
+        flat = [c * depth + i for c, length in enumerate(lengths) for i in range(length)]
+        # random.choice(flat) is flat[r] with r drawn by rejection from getrandbits
+        count = len(flat)
+        bits = count.bit_length()
+        draw = random.Random(seed).getrandbits
+        picks = []
+        for _ in range(3 * count):
+            r = draw(bits)
+            while r >= count:
+                r = draw(bits)
+            picks.append(r)
+        flops = np.array(flat, dtype=np.int64)
+        _WIRINGS[key] = (flops, flops[np.array(picks, dtype=np.int64)].reshape(count, 3))
+    return _WIRINGS[key]
+
+
+def _unpack(word, count):
+    raw = np.frombuffer(word.to_bytes((count + 7) // 8, "little"), dtype=np.uint8)
+    return np.unpackbits(raw, bitorder="little")[:count]
 
 
 def _pack(bits):
@@ -445,3 +496,42 @@ def prpg_state_galois(seed, steps):
 
     modulus = galois.Poly.Degrees(list(PRPG_DEGREES))
     return int((galois.Poly.Int(seed) * pow(galois.Poly.Degrees([1]), steps, modulus)) % modulus)
+
+
+_GALOIS = {}
+
+
+def _galois_prpg():
+    """The PRPG field with x^0 to x^(n - 1) kept for the longest run asked for so far."""
+    if not _GALOIS:
+        import galois
+
+        field = galois.GF(2**WIDTH, irreducible_poly=galois.Poly.Degrees(list(PRPG_DEGREES)), primitive_element=2,
+                          verify=False)
+        _GALOIS["field"] = field
+        _GALOIS["powers"] = field([1])
+        taps = np.zeros((WIDTH, len(PHASE_TAPS)), dtype=np.uint8)
+        for chain, chain_taps in enumerate(PHASE_TAPS):
+            taps[list(chain_taps), chain] = 1
+        _GALOIS["taps"] = taps
+    return _GALOIS
+
+
+def scan_in_galois(starts, count, chains=rec.NUM_CHAINS):
+    """Scan-in words of shifts 0 to count - 1 with galois: the state at a shift is the seed of
+    its segment times x^k in GF(2^64), and each chain takes the parity of its tapped bits.
+    starts maps the first shift of each segment, 0 among them, to its seed."""
+    ref = _galois_prpg()
+    field = ref["field"]
+    while len(ref["powers"]) < count:
+        powers = ref["powers"]
+        ref["powers"] = np.concatenate([powers, powers * field(2) ** len(powers)])
+    marks = sorted(shift for shift in starts if shift < count) + [count]
+    segments = [(field(starts[begin]) * ref["powers"][: end - begin]).view(np.ndarray)
+                for begin, end in zip(marks, marks[1:])]
+    if not segments:
+        return []
+    states = np.concatenate(segments).astype(np.uint64)
+    bits = (states[:, None] >> np.arange(WIDTH, dtype=np.uint64) & np.uint64(1)).astype(np.uint8)
+    words = np.packbits((bits @ ref["taps"][:, :chains]) & 1, axis=1, bitorder="little")
+    return [int.from_bytes(row.tobytes(), "little") for row in words]

@@ -31,6 +31,31 @@ def test_phase_shifter_table():
     for chain, taps in enumerate(PHASE_TAPS):
         assert word >> chain & 1 == sum(state >> tap & 1 for tap in taps) % 2
 
+    # the byte tables against the taps, for random states and fewer chains
+    rng = random.Random(7)
+    for state in [0, lbist.MASK64] + [rng.getrandbits(64) for _ in range(300)]:
+        expected = sum((sum(state >> tap & 1 for tap in taps) % 2) << chain for chain, taps in enumerate(PHASE_TAPS))
+        assert lbist.phase_shift(state) == expected
+        assert lbist.phase_shift(state, 37) == expected & ((1 << 37) - 1)
+
+
+def test_scan_in_stream_against_galois():
+    rng = random.Random(11)
+    seed = rng.getrandbits(64) | 1
+    reloads = {40: rng.getrandbits(64) | 1, 41: rng.getrandbits(64) | 1, 300: rng.getrandbits(64) | 1}
+    assert lbist.scan_in_galois({0: seed, **reloads}, 520) == lbist.scan_in_stream(seed, 520, reloads=reloads)
+    assert lbist.scan_in_galois({0: seed}, 7, chains=20) == lbist.scan_in_stream(seed, 7, chains=20)
+    assert lbist.scan_in_galois({0: seed}, 0) == []
+
+
+def test_partition_wiring_draws():
+    for length, lengths, seed in ((3, None, 1), (5, [1, 5, 2, 4], 77), (1, None, 9)):
+        partition = lbist.Partition(length, chains=len(lengths) if lengths else 6, lengths=lengths, seed=seed)
+        rng = random.Random(seed)
+        flat = [c * partition.depth + i for c in range(partition.chains) for i in range(int(partition.lengths[c]))]
+        assert partition.flops.tolist() == flat
+        assert partition.inputs.tolist() == [[rng.choice(flat) for _ in range(3)] for _ in flat]
+
 
 def test_scan_in_stream_starts_from_the_seed():
     seed = 0x0123_4567_89AB_CDEF

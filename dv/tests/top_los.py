@@ -3,7 +3,6 @@ import random
 
 import cocotb
 import galois
-import numpy as np
 
 from env import offline
 from env.bench import Bench
@@ -20,14 +19,13 @@ from env.corner_session import (
     start,
     with_online,
 )
+from env.scan import OVERHEAD_TARGET
 from env.scenario import LbistEntry, Scenario
 from env.scoreboard import compare
 from model import lbist
 from model import records as rec
-from model.phase_taps import PHASE_TAPS
 
 CYCLE_NS = 2.5
-OVERHEAD_TARGET = 4
 SEED = 0x0123_4567_89AB_CDEF
 log = logging.getLogger("cocotb.los")
 
@@ -55,8 +53,6 @@ PROCEDURES = {
 SHAPES = {1: (11, 3), 2: (7, 2), 512: (3, 1)}
 LAUNCH_MODES = {"zero": ((0, 0), (0, 0)), "delayed": ((1, 3), (0, 2))}
 
-PRPG_FIELD = galois.GF(2**64, irreducible_poly=galois.Poly.Degrees(list(lbist.PRPG_DEGREES)), primitive_element=2,
-                       verify=False)
 MISR_POLY = galois.Poly.Degrees(list(lbist.MISR_DEGREES))
 
 
@@ -104,15 +100,7 @@ def detected_transition(entry, scenario, rng, tries=24):
 
 # independent signatures: the PRPG as a power of x in GF(2^64) and the MISR as a remainder, with galois
 def galois_scan_in(seed, count):
-    states = PRPG_FIELD(seed) * PRPG_FIELD(2) ** np.arange(count)
-    words = []
-    for state in states:
-        state = int(state)
-        word = 0
-        for chain, taps in enumerate(PHASE_TAPS[: rec.NUM_CHAINS]):
-            word |= (sum(state >> tap & 1 for tap in taps) & 1) << chain
-        words.append(word)
-    return words
+    return lbist.scan_in_galois({0: seed}, count)
 
 
 def compacted(word):
@@ -172,26 +160,6 @@ def port_problems(bench, entry, scenario, signatures, complete):
             seen.append(galois_misr(values))
     if seen != list(signatures[: len(seen)]) or not seen:
         problems.append(f"{name}: galois signatures {[hex(s) for s in seen]}, model {[hex(s) for s in signatures]}")
-    return problems
-
-
-def overhead_problems(bench, entry, scenario, since=0):
-    """Every pattern's overhead within the target, with L or L - 1 strobes by its procedure."""
-    problems = []
-    procedures = entry.procedures(scenario)
-    overheads = bench.scan.pattern_overheads(entry.partition, since, entry.patterns)
-    if len(overheads) != entry.patterns - 1:
-        return [f"partition {entry.partition}: {len(overheads)} pattern overheads measured, {entry.patterns - 1} expected"]
-    for pattern, (overhead, strobes, (mask, los)) in enumerate(overheads, start=1):
-        procedure = procedures[pattern]
-        if (mask, los) != (procedure.mask, procedure.los):
-            problems.append(f"partition {entry.partition} pattern {pattern}: request {mask:#06b} los {int(los)}, "
-                            f"table {procedure}")
-        want = entry.length - 1 if procedure.los else entry.length
-        if strobes != want:
-            problems.append(f"partition {entry.partition} pattern {pattern}: {strobes} strobes, {want} expected")
-        if overhead > OVERHEAD_TARGET:
-            problems.append(f"partition {entry.partition} pattern {pattern} ({procedure}): overhead {overhead} cycles")
     return problems
 
 
@@ -270,7 +238,7 @@ async def procedures(dut, launch, faults):
             signatures = entry.signatures(scenario)
         problems += port_problems(bench, entry, scenario, signatures, index not in failing)
         if index not in failing:
-            problems += overhead_problems(bench, entry, scenario)
+            problems += bench.scan.overhead_problems(entry.test(scenario))
     log_overheads(bench, scenario.entries, f"{launch} launch")
     offline.conclude(bench, problems)
 
@@ -304,7 +272,7 @@ async def long_chains(dut):
         signatures = lbist.run_lbist(entry.partition_model(), entry.test(scenario)).signatures
         problems += port_problems(bench, entry, scenario, signatures, expected[index].status == rec.STATUS_PASS)
         if not entry.transitions:
-            problems += overhead_problems(bench, entry, scenario)
+            problems += bench.scan.overhead_problems(entry.test(scenario))
     log_overheads(bench, scenario.entries, "length 512")
     offline.conclude(bench, problems)
 
@@ -342,7 +310,7 @@ async def all_partitions_mixed(dut, shape):
     _, problems = await finish_offline(bench, scenario, expected)
     for entry in scenario.entries:
         problems += port_problems(bench, entry, scenario, entry.signatures(scenario), True)
-        problems += overhead_problems(bench, entry, scenario)
+        problems += bench.scan.overhead_problems(entry.test(scenario))
     log_overheads(bench, scenario.entries, f"16 partitions, {shape}")
     offline.conclude(bench, problems)
 
@@ -523,7 +491,7 @@ async def retried_launch_on_shift(dut):
     want = [(proc.mask, proc.los) for proc in entry.procedures(scenario)]
     if procs != want:
         problems.append(f"retry requests {procs}, table gives {want}")
-    problems += overhead_problems(bench, entry, scenario, since=release)
+    problems += bench.scan.overhead_problems(entry.test(scenario), since=release)
     offline.conclude(bench, problems)
 
 
@@ -573,5 +541,5 @@ async def online_launch_on_shift(dut):
     close, _ = online_close_problems(signals, partition, started)
     problems += close
     if expected[0].status == rec.STATUS_PASS:
-        problems += overhead_problems(bench, first, scenario, since=started)
+        problems += bench.scan.overhead_problems(first.test(scenario), since=started)
     offline.conclude(bench, problems)

@@ -4,7 +4,6 @@ from dataclasses import replace
 
 import cocotb
 import galois
-import numpy as np
 
 from env import offline
 from env.corner_models import SignalLog
@@ -13,40 +12,24 @@ from env.scenario import LbistEntry
 from env.seeds import MAX_SEED_PERIOD_LOG, SEED_DEPTH, SeededLbistEntry, SeedScenario, random_seeds, seeded_copy
 from model import lbist
 from model import records as rec
-from model.phase_taps import PHASE_TAPS
 
 CYCLE_NS = 2.5
-OVERHEAD_TARGET = 4
 BOOT_LIMIT = 60_000
 SEED = 0x6A09_E667_F3BC_C908
 log = logging.getLogger("cocotb.reseed")
 
-PRPG_FIELD = galois.GF(2**64, irreducible_poly=galois.Poly.Degrees(list(lbist.PRPG_DEGREES)), primitive_element=2,
-                       verify=False)
 MISR_POLY = galois.Poly.Degrees(list(lbist.MISR_DEGREES))
 CHAIN_MASK = (1 << rec.NUM_CHAINS) - 1
 
 
 # independent reference: PRPG segments as powers of x in GF(2^64), MISR as a remainder
-def phase_word(state):
-    word = 0
-    for chain, taps in enumerate(PHASE_TAPS[: rec.NUM_CHAINS]):
-        word |= (sum(state >> tap & 1 for tap in taps) & 1) << chain
-    return word
-
-
 def galois_scan_in(entry, scenario, count):
     """Scan-in words of the first count shifts, with the record seed at shift 0 and seed b + i
     at shift (N + iP) L."""
     starts = {0: entry.seed}
     for number in range(entry.seed_count):
         starts[(entry.patterns + number * entry.period) * entry.length] = scenario.seed_table[entry.seed_base + number]
-    marks = sorted(shift for shift in starts if shift < count) + [count]
-    words = []
-    for begin, end in zip(marks, marks[1:]):
-        states = PRPG_FIELD(starts[begin]) * PRPG_FIELD(2) ** np.arange(end - begin)
-        words += [phase_word(int(state)) for state in states]
-    return words
+    return lbist.scan_in_galois(starts, count)
 
 
 def compacted(word):
@@ -105,30 +88,6 @@ def port_problems(entry, scenario, words, signatures, complete):
     if seen != list(signatures[: len(seen)]) or (complete and not seen):
         problems.append(f"{name}: galois signatures {[hex(value) for value in seen[:6]]}..., model "
                         f"{[hex(value) for value in signatures[:6]]}... ({len(seen)} and {len(signatures)})")
-    return problems
-
-
-def overhead_problems(bench, entry, scenario, since=0):
-    """Overhead of every pattern after the first within the target, with the pattern numbers at
-    which seeds are loaded reported apart."""
-    total = entry.total_patterns
-    overheads = bench.scan.pattern_overheads(entry.partition, since, total)
-    if len(overheads) != total - 1:
-        return [f"partition {entry.partition}: {len(overheads)} pattern overheads measured, {total - 1} expected"]
-    procedures = entry.procedures(scenario)
-    problems = []
-    for pattern, (overhead, strobes, (mask, los)) in enumerate(overheads, start=1):
-        procedure = procedures[pattern]
-        if (mask, los) != (procedure.mask, procedure.los):
-            problems.append(f"partition {entry.partition} pattern {pattern}: request {mask:#06b} los {int(los)}, "
-                            f"table {procedure}")
-        want = entry.length - 1 if procedure.los else entry.length
-        if strobes != want:
-            problems.append(f"partition {entry.partition} pattern {pattern}: {strobes} strobes, {want} expected")
-        if overhead > OVERHEAD_TARGET:
-            reload = pattern >= entry.patterns and (pattern - entry.patterns) % entry.period == 0
-            problems.append(f"partition {entry.partition} pattern {pattern}{' (reload)' if reload else ''}: overhead "
-                            f"{overhead} cycles, target {OVERHEAD_TARGET}")
     return problems
 
 
@@ -242,7 +201,7 @@ async def seeded_detection(dut):
     seen = faulty.faulty_run(scenario).signatures
     problems += port_problems(faulty, scenario, bench.scan.words[faulty.partition], seen, False)
     problems += port_problems(twin, scenario, bench.scan.words[twin.partition], twin.signatures(scenario), True)
-    problems += overhead_problems(bench, twin, scenario)
+    problems += bench.scan.overhead_problems(twin.test(scenario))
     offline.conclude(bench, problems)
 
 
@@ -278,7 +237,7 @@ async def limits_session(bench, scenario):
     entries = [entry if isinstance(entry, SeededLbistEntry) else seeded_copy(entry) for entry in scenario.entries]
     for entry in entries:
         problems += port_problems(entry, scenario, bench.scan.words[entry.partition], entry.signatures(scenario), True)
-        problems += overhead_problems(bench, entry, scenario)
+        problems += bench.scan.overhead_problems(entry.test(scenario))
     words = bench.scan.words
     if [scan_in for _, scan_in, _ in words[0]] != [scan_in for _, scan_in, _ in words[1]]:
         problems.append("the test with S = 0 presents other scan-in words than its release 1.0 twin")
@@ -363,7 +322,7 @@ async def sixteen_partitions_tight(dut):
         problems.append(f"first capture at {firsts[0]} before the acknowledge at {rises[0]}")
     for entry in scenario.entries:
         problems += port_problems(entry, scenario, bench.scan.words[entry.partition], entry.signatures(scenario), True)
-        problems += overhead_problems(bench, entry, scenario)
+        problems += bench.scan.overhead_problems(entry.test(scenario))
     overhead_summary(bench, scenario.entries, "sixteen partitions")
     offline.conclude(bench, problems)
 
@@ -408,7 +367,7 @@ async def retried_reseeded(dut):
     first_run = (HELD_CAPTURE + 1) * entry.length
     problems += port_problems(entry, scenario, words[:first_run], entry.signatures(scenario), False)
     problems += port_problems(entry, scenario, words[first_run:], entry.signatures(scenario), True)
-    problems += overhead_problems(bench, entry, scenario, since=release)
+    problems += bench.scan.overhead_problems(entry.test(scenario), since=release)
     offline.conclude(bench, problems)
 
 

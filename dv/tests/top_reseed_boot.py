@@ -1,48 +1,18 @@
 import random
-from dataclasses import dataclass
 
 import cocotb
 
 from env import bootcheck, offline
 from env.bench import Bench
 from env.scenario import LbistEntry, MbistEntry, Scenario, TraceEntry, TrimEntry
-from model import image, lbist
+from env.seeds import SeededLbistEntry, SeedScenario
+from model import image
 from model import records as rec
 
 CYCLE_NS = 2.5
 MAX_SEEDS = 512
 BLOCK_SEEDS = 3
 BOOT_LIMIT = 80_000
-
-
-@dataclass
-class ReseedEntry(LbistEntry):
-    """An LBIST entry with top-up patterns from the seed table."""
-
-    seed_base: int = 0
-    seed_count: int = 0
-    seed_period_log: int = 0
-    seed_table: tuple = ()
-
-    def desc(self):
-        return rec.COMMON_LAYOUT.pack(super().desc(), seed_base=self.seed_base, seed_count=self.seed_count,
-                                      seed_period_log=self.seed_period_log)
-
-    def test(self, scenario):
-        return lbist.LbistTest.from_desc(
-            self.desc(),
-            scenario.xmasks.get(self.partition, 0),
-            [word for _, word in sorted(scenario.ranges.items())],
-            scenario.procedures,
-            seed_table=self.seed_table,
-        )
-
-    # the shared model cache is keyed without the seed table, so these are computed here
-    def signatures(self, scenario):
-        return lbist.signatures_for(self.partition_model(faulty=False), self.test(scenario))
-
-    def outcome(self, scenario):
-        return lbist.lbist_outcome(self.partition_model(), self.test(scenario), self.signatures(scenario))
 
 
 def seed_values(count, seed):
@@ -129,9 +99,9 @@ async def power_on_with(bench, scenario, data):
 
 def table_scenario(seeds):
     """A bypass image whose one LBIST uses every seed of the table."""
-    scenario = Scenario(bypass=1)
-    scenario.add(ReseedEntry(2, patterns=8, length=4, interval_log=3, sig_base=0, seed_base=0,
-                             seed_count=len(seeds), seed_period_log=1, seed_table=tuple(seeds)))
+    scenario = SeedScenario(seeds=seeds, bypass=1)
+    scenario.add(SeededLbistEntry(2, patterns=8, length=4, interval_log=3, sig_base=0, seed_base=0,
+                                  seed_count=len(seeds), seed_period_log=1))
     scenario.add(MbistEntry(4, last_macro=1, address_bits=5, column_bits=1))
     return scenario
 
@@ -242,11 +212,13 @@ def range_cases():
     cases = []
 
     # seeds past the loaded count
-    entry = ReseedEntry(2, patterns=8, length=4, interval_log=2, seed_base=290, seed_count=11, seed_period_log=1)
+    entry = SeededLbistEntry(2, patterns=8, length=4, interval_log=2, seed_base=290, seed_count=11,
+                             seed_period_log=1)
     scenario, records, first_test = reserved_scenario(lbist_desc=entry.desc())
     cases.append(("base plus count one past the table", seed_image(scenario.header, records, 300, blocks),
                   rec.BOOT_CAUSE_RANGE, first_test))
-    entry = ReseedEntry(2, patterns=8, length=4, interval_log=2, seed_base=0, seed_count=1, seed_period_log=1)
+    entry = SeededLbistEntry(2, patterns=8, length=4, interval_log=2, seed_base=0, seed_count=1,
+                             seed_period_log=1)
     scenario, records, first_test = reserved_scenario(lbist_desc=entry.desc())
     cases.append(("seeds without a seed table", seed_image(scenario.header, records, 0, []), rec.BOOT_CAUSE_RANGE,
                   first_test))
@@ -261,9 +233,10 @@ def range_cases():
             cases.append((f"{rec.KIND_NAMES[kind]} with bit {bit}", seed_image(scenario.header, records, 300, blocks),
                           rec.BOOT_CAUSE_RANGE, first_test + kind))
     for entry in (LbistEntry(2, patterns=8, length=4, interval_log=2),
-                  ReseedEntry(2, patterns=8, length=4, interval_log=2, seed_base=10, seed_count=5, seed_period_log=1)):
+                  SeededLbistEntry(2, patterns=8, length=4, interval_log=2, seed_base=10, seed_count=5,
+                                   seed_period_log=1)):
         scenario, records, first_test = reserved_scenario(lbist_desc=with_reserved_bit(entry.desc(), 63))
-        name = "lbist with bit 63" + (" and seeds" if isinstance(entry, ReseedEntry) else "")
+        name = "lbist with bit 63" + (" and seeds" if isinstance(entry, SeededLbistEntry) else "")
         cases.append((name, seed_image(scenario.header, records, 300, blocks), rec.BOOT_CAUSE_RANGE, first_test))
 
     # a seed block inside record_count
@@ -304,7 +277,7 @@ def limit_cases():
     cases = []
 
     def lbist_image(name, cause, seeds, blocks=None, **fields):
-        entry = ReseedEntry(3, **fields)
+        entry = SeededLbistEntry(3, **fields)
         scenario, records, first_test = reserved_scenario(lbist_desc=entry.desc())
         data = seed_image(scenario.header, records, len(seeds), image.seed_blocks(seeds) if blocks is None else blocks)
         cases.append((name, data, cause, first_test if cause else 0))
@@ -397,11 +370,11 @@ async def seed_field_limits(dut):
 
 
 def run_scenario(seeds, shapes):
-    scenario = Scenario(rec.DEFAULT_BUILD)
+    scenario = SeedScenario(rec.DEFAULT_BUILD, seeds=seeds)
     for shape in shapes:
         shape = dict(shape)
-        scenario.add(ReseedEntry(shape.pop("partition"), seed=0x0F0F_1234_5678_9ABC + len(scenario.entries),
-                                 seed_table=tuple(seeds), **shape))
+        scenario.add(SeededLbistEntry(shape.pop("partition"), seed=0x0F0F_1234_5678_9ABC + len(scenario.entries),
+                                      **shape))
     return scenario
 
 

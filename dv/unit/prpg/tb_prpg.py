@@ -4,6 +4,7 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from env import unit_bench
+from env.ports import reader
 from model import lbist
 from model import records as rec
 from model.records import (CAUSE_CAPTURE_TIMEOUT, CAUSE_MISMATCH, CAUSE_NONE, DONE_ABORTED, DONE_FAIL,
@@ -15,13 +16,11 @@ ABORT_BOUND = 3
 INPUTS = ("i_start_valid", "i_start", "i_abort", "i_done_ready", "i_resp_fail", "i_resp_pass",
           "i_resp_result", "i_capture_ack", "i_capture_busy", "i_capture_stuck", "i_clock_ready",
           "i_capture_table", "i_seed_write", "i_seed_write_addr", "i_seed_write_data")
+OUTPUTS = ("shift", "absorb", "scan_en", "scan_in", "response_end", "channel_stop", "capture_req", "capture_mask",
+           "capture_los", "launch_absorb", "at_speed", "done_valid", "done")
 SEED_DEPTH = 512
 # common descriptor bits below the seed fields
 COMMON_LOW_W = 40
-
-
-def value(signal):
-    return int(signal.value)
 
 
 def field(word, index, width):
@@ -213,11 +212,16 @@ class Lane:
     def passes(self):
         """Strobes grouped by pattern, each group ending at its capture request, then the unload."""
         groups = []
-        rest = list(self.strobes)
+        strobes = self.strobes
+        position = 0
         for request, _ in self.captures:
-            groups.append([s for s in rest if s[0] < request])
-            rest = [s for s in rest if s[0] > request]
-        groups.append(rest)
+            start = position
+            while position < len(strobes) and strobes[position][0] < request:
+                position += 1
+            groups.append(strobes[start:position])
+            while position < len(strobes) and strobes[position][0] == request:
+                position += 1
+        groups.append(strobes[position:])
         return groups
 
     def events(self):
@@ -242,6 +246,13 @@ class Lane:
         events = self.events()
         assert len(self.shifts()) == shifts, f"{len(self.shifts())} shifts, expected {shifts}"
         assert [e[0] for e in events] == [s.kind for s in steps[:len(events)]], "order of steps"
+        # response of the first shift after each step
+        following = [None] * len(steps)
+        upcoming = None
+        for position in range(len(steps) - 1, -1, -1):
+            following[position] = upcoming
+            if steps[position].kind != "capture":
+                upcoming = (steps[position].response,)
         ends = []
         for position, (event, step) in enumerate(zip(events, steps)):
             kind, cycle, word, absorb = event
@@ -251,8 +262,8 @@ class Lane:
                 f"shift {step.index} ({kind}, cycle {cycle}): scan-in {word:#x}, model {stream[step.index]:#x}"
             assert absorb == int(step.response is not None), f"shift {step.index}: absorb {absorb}"
             # the last word of a response taken by a strobe ends that response a cycle later
-            following = [s for s in steps[position + 1:] if s.kind != "capture"]
-            last = step.response is not None and (not following or following[0].response != step.response)
+            last = step.response is not None and (following[position] is None
+                                                   or following[position][0] != step.response)
             if last and kind == "strobe":
                 ends.append(cycle + 1)
         self.expected_ends = ends
@@ -311,10 +322,12 @@ class Lane:
             if not self.procedure(index).los and len(group) == self.chain_length:
                 following = groups[index + 1] if index + 1 < len(groups) else []
                 windows.append((group[-1][0], following[0][0] if following else end))
+        inside = set()
+        for first, last in windows:
+            inside.update(range(first + 1, last + 1))
         for cycle in range(self.start_cycle + 1, end):
             if not self.trace[cycle]["scan_en"]:
-                assert any(a < cycle <= b for a, b in windows), \
-                    f"scan enable low at cycle {cycle} outside a launch-on-capture capture"
+                assert cycle in inside, f"scan enable low at cycle {cycle} outside a launch-on-capture capture"
         outside = [c for c in self.trace if c <= self.start_cycle or c >= end]
         assert all(self.trace[c]["scan_en"] == 0 for c in outside), "scan enable high outside the test"
         for cycle in range(self.start_cycle + 1, end):
@@ -360,9 +373,18 @@ class Bench:
         self.seed_hold = set()
         # called with the cycle number after every step
         self.watchers = []
+        self.outputs = {name: reader(getattr(dut, f"o_{name}")) for name in OUTPUTS}
+        self.written = {}
 
     async def reset(self):
+        self.written = {}
         await unit_bench.reset(self.dut, INPUTS)
+
+    def drive(self, name, word):
+        """Write an input whose value changed since the last step."""
+        if self.written.get(name) != word:
+            self.written[name] = word
+            getattr(self.dut, name).value = word
 
     async def load_seeds(self):
         """Boot writes of the whole seed table, one a cycle."""
@@ -383,21 +405,7 @@ class Bench:
         dut = self.dut
         await FallingEdge(dut.i_clk)
         self.cycle += 1
-        out = {
-            "shift": value(dut.o_shift),
-            "absorb": value(dut.o_absorb),
-            "scan_en": value(dut.o_scan_en),
-            "scan_in": value(dut.o_scan_in),
-            "response_end": value(dut.o_response_end),
-            "channel_stop": value(dut.o_channel_stop),
-            "capture_req": value(dut.o_capture_req),
-            "capture_mask": value(dut.o_capture_mask),
-            "capture_los": value(dut.o_capture_los),
-            "launch_absorb": value(dut.o_launch_absorb),
-            "at_speed": value(dut.o_at_speed),
-            "done_valid": value(dut.o_done_valid),
-            "done": value(dut.o_done),
-        }
+        out = {name: read() for name, read in self.outputs.items()}
         names = ("abort", "ready", "fail", "pass", "ack", "busy", "stuck")
         vectors = dict.fromkeys(names, 0)
         result = 0
@@ -414,17 +422,19 @@ class Bench:
             lane.start_cycle = self.cycle
             start_valid = 1 << lane.partition
             dut.i_start.value = lane.start_word()
-        dut.i_start_valid.value = start_valid
-        dut.i_abort.value = vectors["abort"]
-        dut.i_done_ready.value = vectors["ready"]
-        dut.i_resp_fail.value = vectors["fail"]
-        dut.i_resp_pass.value = vectors["pass"]
-        dut.i_resp_result.value = result
-        dut.i_capture_ack.value = vectors["ack"]
-        dut.i_capture_busy.value = vectors["busy"]
-        dut.i_capture_stuck.value = vectors["stuck"]
-        dut.i_clock_ready.value = self.clock_ready
-        dut.i_capture_table.value = rec.capture_table_port(self.table)
+        self.drive("i_start_valid", start_valid)
+        self.drive("i_abort", vectors["abort"])
+        self.drive("i_done_ready", vectors["ready"])
+        self.drive("i_resp_fail", vectors["fail"])
+        self.drive("i_resp_pass", vectors["pass"])
+        self.drive("i_resp_result", result)
+        self.drive("i_capture_ack", vectors["ack"])
+        self.drive("i_capture_busy", vectors["busy"])
+        self.drive("i_capture_stuck", vectors["stuck"])
+        self.drive("i_clock_ready", self.clock_ready)
+        if self.written.get("table") != self.table:
+            self.written["table"] = self.table
+            self.drive("i_capture_table", rec.capture_table_port(self.table))
         hold = self.cycle in self.seed_hold
         address = random.randrange(SEED_DEPTH)
         dut.i_seed_write.value = int(hold)
@@ -714,28 +724,36 @@ class SeedProbe:
     """Per-cycle record of each lane's channel: stall cycles, legal flag and buffered seeds."""
 
     def __init__(self, dut, lanes):
-        self.channels = {lane.partition: dut.g_channel[lane.partition].u_channel for lane in lanes}
+        self.channels = {}
+        for lane in lanes:
+            channel = dut.g_channel[lane.partition].u_channel
+            self.channels[lane.partition] = tuple(reader(signal) for signal in (
+                channel.seed_wait_r, channel.seed_active_r, channel.legal_r, channel.seed_count_r))
         self.stalls = dict.fromkeys(self.channels, 0)
         self.legal = {p: set() for p in self.channels}
         self.most_buffered = dict.fromkeys(self.channels, 0)
 
     def __call__(self, cycle):
-        for p, channel in self.channels.items():
-            self.stalls[p] += value(channel.seed_wait_r)
-            if value(channel.seed_active_r):
-                self.legal[p].add(value(channel.legal_r))
-            self.most_buffered[p] = max(self.most_buffered[p], value(channel.seed_count_r))
+        for p, (wait, active, legal, count) in self.channels.items():
+            self.stalls[p] += wait()
+            if active():
+                self.legal[p].add(legal())
+            self.most_buffered[p] = max(self.most_buffered[p], count())
 
 
 def check_reload_cost(lane, overheads):
     """A reloaded pattern has no more overhead than the other patterns of its procedure."""
     period = 1 << lane.seeding["seed_period_log"]
     reloaded = {lane.patterns + i * period for i in range(lane.seeding["seed_count"])}
+    plain = {}
+    for pattern in range(1, lane.total):
+        if pattern not in reloaded:
+            procedure = lane.procedure(pattern)
+            plain[procedure] = max(plain.get(procedure, overheads[pattern]), overheads[pattern])
     for pattern in sorted(reloaded):
-        procedure = lane.procedure(pattern)
-        plain = [overheads[j] for j in range(1, lane.total) if j not in reloaded and lane.procedure(j) == procedure]
-        if plain:
-            assert overheads[pattern] <= max(plain), \
+        worst = plain.get(lane.procedure(pattern))
+        if worst is not None:
+            assert overheads[pattern] <= worst, \
                 f"partition {lane.partition}: reload of pattern {pattern} costs {overheads[pattern]} cycles"
 
 
