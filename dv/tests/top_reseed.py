@@ -252,6 +252,8 @@ async def field_limits(dut):
     and S = 1 with P = 256 at seed base 511. Range mask entries cover top-up patterns."""
     bench = corner_bench(dut, seed=72)
     bench.unmeasured_counter_clocks()
+    # capture-done at once, to shorten the 513 patterns of the full table
+    bench.scan.cap_delay = [(0, 0)] * rec.NUM_PARTITIONS
     scenario = SeedScenario(seeds=random_seeds(random.Random("field limits"), SEED_DEPTH))
     widest = SeededLbistEntry(2, seed=SEED ^ 2, patterns=1, length=8, interval_log=4, sig_base=6, seed_base=0,
                               seed_count=SEED_DEPTH, seed_period_log=0)

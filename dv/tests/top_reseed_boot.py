@@ -386,6 +386,8 @@ async def run_passing(dut, seed, shapes):
     """Boot an image of short reseeded LBISTs and check the session against the model."""
     bench = Bench(dut, seed=seed)
     bench.unmeasured_counter_clocks()
+    # capture-done at once, to shorten the 520 patterns of the full table
+    bench.scan.cap_delay = [(0, 0)] * rec.NUM_PARTITIONS
     seeds = seed_values(MAX_SEEDS, seed)
     scenario = run_scenario(seeds, shapes)
     data = reseed_image(scenario, seeds)

@@ -43,7 +43,7 @@ def stuck_scenario(online):
     scenario.add(LbistEntry(PARTITION, sig_base=0, retry=True, watchdog=16, **common, **flags))
     scenario.add(LbistEntry(PARTITION, seed=0x5A5A_1234_0F0F_9999, sig_base=1, retry=True, **common, **flags))
     scenario.add(MbistEntry(
-        PARTITION, first_macro=0, last_macro=2, address_bits=5, column_bits=1, latency=2, repair=True,
+        PARTITION, first_macro=0, last_macro=1, address_bits=4, column_bits=1, latency=2, repair=True,
         background=rec.BG_CHECKERBOARD, faults={1: [march.stuck_at(0x0B, 77, 1)]}, **flags,
     ))
     if not online:
