@@ -1,4 +1,5 @@
 import heapq
+from bisect import bisect_left, bisect_right
 
 import numpy as np
 from cocotb.handle import Immediate
@@ -460,7 +461,7 @@ class ScanBank:
         capture request to the next, less the capture handshake (request to capture-done seen
         low) and 4 cycles per strobe between them. Returns (overhead, strobes, procedure of the
         later pattern)."""
-        skipped = sum(1 for cycle in self.captures[partition] if cycle < since)
+        skipped = bisect_left(self.captures[partition], since)
         requests = self.captures[partition][skipped:][:count]
         procs = self.capture_procs[partition][skipped:]
         falls = self.done_falls[partition]
@@ -468,10 +469,11 @@ class ScanBank:
         result = []
         for number in range(len(requests) - 1):
             start, end = requests[number], requests[number + 1]
-            fall = next((cycle for cycle in falls if start < cycle < end), None)
-            if fall is None:
+            first = bisect_right(falls, start)
+            if first == len(falls) or falls[first] >= end:
                 continue
-            strobes = sum(1 for cycle in shifts if start < cycle < end)
+            fall = falls[first]
+            strobes = bisect_left(shifts, end) - bisect_right(shifts, start)
             result.append((end - start - (fall + SYNC_CYCLES - start) - SHIFT_SPACING * strobes, strobes,
                            procs[number + 1]))
         return result
