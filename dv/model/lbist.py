@@ -30,7 +30,6 @@ def _phase_tables():
 
 
 PHASE_TABLES = _phase_tables()
-ALL_CHAINS = (1 << len(PHASE_MASKS)) - 1
 # even bits of a 128-bit word gathered into the low 64, one stage per line
 COMPACT_STAGES = (
     (1, 0x3333_3333_3333_3333_3333_3333_3333_3333),
@@ -247,7 +246,7 @@ def _wiring(lengths, seed):
 
 
 def _unpack(word, count):
-    raw = np.frombuffer(word.to_bytes((count + 7) // 8, "little"), dtype=np.uint8)
+    raw = np.frombuffer((word & (1 << count) - 1).to_bytes((count + 7) // 8, "little"), dtype=np.uint8)
     return np.unpackbits(raw, bitorder="little")[:count]
 
 
