@@ -5,7 +5,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, with_timeout
+from cocotb.triggers import FallingEdge, First, ReadOnly, RisingEdge, ValueChange, with_timeout
 
 from model import records as rec
 from model import trace, trim
@@ -180,15 +180,23 @@ class Bench:
                 window.delivered = False
 
     async def watch_completions(self):
+        dut = self.dut
         while True:
-            await RisingEdge(self.dut.i_clk)
-            if int(self.dut.o_done_valid.value) and int(self.dut.i_done_ready.value):
+            # a transfer needs i_done_ready, and only the bench raises it
+            if not int(dut.i_done_ready.value):
+                await RisingEdge(dut.i_done_ready)
+            await RisingEdge(dut.i_clk)
+            if int(dut.o_done_valid.value) and int(dut.i_done_ready.value):
                 self.completions += 1
                 assert self.completions <= self.starts, "completion without a start"
 
     async def pll_model(self):
         dut = self.dut
         while True:
+            # At rest until the unit asks or the test drives ready itself. The edge after the
+            # wake is the first one that samples the new level, as when every edge is polled.
+            if self.pll_auto and not int(dut.o_pll_need.value) and not int(dut.i_pll_ready.value):
+                await First(RisingEdge(dut.o_pll_need), ValueChange(dut.i_pll_ready))
             await RisingEdge(dut.i_clk)
             if not self.pll_auto:
                 continue
