@@ -3,7 +3,8 @@ import logging
 import cocotb
 
 from env import offline
-from env.bench import PLL_OBS_PERIOD_PS, Bench
+from env.bench import Bench
+from env.clocks import small_counts
 from env.corner_session import empty_offline, fault_sources, run_online, start, with_online
 from env.scenario import Scenario, TraceEntry, TrimEntry, osc_detail_check
 from env.scoreboard import compare
@@ -113,9 +114,10 @@ async def online_trace_lock_timeout(dut):
     outputs keep the trimmed codes, because a trace never changes them. A second session with
     a PLL that locks passes both."""
     bench = Bench(dut, seed=72)
+    small_counts(bench)
     bench.pll.mode = "never"
     scenario = lock_scenario()
-    trim = TrimEntry(target_count=1010, window=256, reciprocal=683, tolerance=6, offline=False, online=True)
+    trim = TrimEntry(target_count=400, window=256, reciprocal=683, tolerance=6, offline=False, online=True)
     trace_entry = TraceEntry(window=256, samples=3, watchdog=64, offline=False, online=True)
     scenario.add(trim)
     scenario.add(trace_entry)
@@ -152,9 +154,10 @@ async def online_trace_lock_timeout(dut):
     await run_online(bench, rec.ONLINE_TARGET_CLOCK, 120_000)
     records = await bench.apb.drain()
     expected = with_online(
-        {0: trim.expect(0, scenario, bench.osc, scenario.fuse_codes), 1: trace_entry.expect(1, trimmed, PLL_OBS_PERIOD_PS)}
+        {0: trim.expect(0, scenario, bench.osc, scenario.fuse_codes),
+         1: trace_entry.expect(1, trimmed, bench.pll_obs_period_ps)}
     )
-    checks = {0: trim_detail_check(bench, scenario, trim), 1: trace_entry.check(trimmed, PLL_OBS_PERIOD_PS)}
+    checks = {0: trim_detail_check(bench, scenario, trim), 1: trace_entry.check(trimmed, bench.pll_obs_period_ps)}
     problems += compare(records, expected, checks)
     problems += await trim_output_problems(bench, trimmed, "after the second session")
     sources = await fault_sources(bench)

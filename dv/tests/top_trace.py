@@ -5,7 +5,8 @@ from cocotb.triggers import First, RisingEdge, Timer, ValueChange
 from cocotb.utils import get_sim_time
 
 from env import offline
-from env.bench import PLL_OBS_PERIOD_PS, REF_PERIOD_PS, Bench
+from env.bench import REF_PERIOD_PS, Bench
+from env.clocks import small_counts
 from env.corner_session import aborted_record, empty_offline, fault_sources, skipped_record, start, with_online
 from env.scenario import Scenario, TraceEntry, TrimEntry
 from env.scoreboard import compare
@@ -32,10 +33,11 @@ RECORD_CYCLES = 256
 # the clock unit sees a lock change two or three cycles late; the rest is allowance
 LEARN_CYCLES = 16
 LOCK_DELAY = 150
+LOSS_PARTS = ["in_window", "between"]
 
 
 def nominal_counts(bench, codes):
-    return {trace.OSC: bench.osc.expected_count(*codes), trace.PLL: WINDOW * REF_PERIOD_PS / PLL_OBS_PERIOD_PS}
+    return {trace.OSC: bench.osc.expected_count(*codes), trace.PLL: WINDOW * REF_PERIOD_PS / bench.pll_obs_period_ps}
 
 
 def predict(entry, codes, counts, event=None):
@@ -184,32 +186,36 @@ def pll_windows_bound(offset):
     return max(0, (offset + LEARN_CYCLES - rec.LOCK_STABLE_CYCLES) // WINDOW_CYCLES)
 
 
-@cocotb.test(timeout_time=700_000 * CYCLE_NS, timeout_unit="ns")
-async def trace_lock_loss(dut):
-    """Off-line traces after a passing trim, each losing lock in its PLL phase: while a PLL
-    window is in flight, and just after a PLL window's result, while the trace waits for the
-    next window. Each ends at once as fail with cause lock loss: the PLL request falls, the
-    record is in the queue long before a watchdog, and the next trace runs and gets the PLL
-    afresh. The last trace keeps its lock and passes, and the trim outputs keep the trimmed
-    codes throughout.
+@cocotb.test(timeout_time=600_000 * CYCLE_NS, timeout_unit="ns")
+@cocotb.parametrize(part=LOSS_PARTS)
+async def trace_lock_loss(dut, part):
+    """Off-line traces after a passing trim, each losing lock in its PLL phase. The first
+    trace of both parts loses lock while a PLL window is in flight. In part in_window a trace
+    that keeps its lock and passes follows. In part between the next traces lose lock just
+    after a PLL window's result, while the trace waits for the next window. Each loss ends the
+    trace at once as fail with cause lock loss: the PLL request falls, the record is in the
+    queue long before a watchdog, and the next trace runs and gets the PLL afresh. The trim
+    outputs keep the trimmed codes throughout.
 
     The PLL windows that end before the loss depend on handshake gaps the specification leaves
     open, so each record's window count is taken as the number of PLL windows, checked to be
     no more than the window length allows and to grow with the loss offset, and the model
     gives the rest of the record from it."""
     bench = Bench(dut, seed=91)
+    small_counts(bench)
     bench.pll.mode = "never"
     search = LossSearch()
+    probes = [0] if part == "in_window" else list(range(search.probes))
     scenario = Scenario(rec.DEFAULT_BUILD)
     scenario.fuse_codes = FUSE_CODES
     scenario.trim_table = [7 + coarse % 4 for coarse in range(rec.TRIM_TABLE_ENTRIES)]
-    trim_entry = TrimEntry(target_count=1010, window=WINDOW, reciprocal=683, tolerance=6)
+    trim_entry = TrimEntry(target_count=400, window=WINDOW, reciprocal=683, tolerance=6)
     scenario.add(trim_entry)
     trimmed = robust_trim(bench, scenario, trim_entry)
     samples = search.LOSS_AFTER + 2
-    for _ in range(search.probes):
+    for _ in probes:
         scenario.add(TraceEntry(window=WINDOW, samples=samples, watchdog=16))
-    last = scenario.add(TraceEntry(window=WINDOW, samples=3, watchdog=16))
+    last = scenario.add(TraceEntry(window=WINDOW, samples=3, watchdog=16)) if part == "in_window" else None
     await offline.start(bench, scenario)
     await offline.wait_boot(bench, 20_000)
     counts = nominal_counts(bench, trimmed)
@@ -223,7 +229,6 @@ async def trace_lock_loss(dut):
     first_rise = None
     for index, entry in enumerate(scenario.entries[1:], 1):
         name = f"entry {index}"
-        probe = index - 1
         rise = await wait_request(bench, 1, 60_000)
         if rise is None:
             problems.append(f"{name}: no PLL request")
@@ -243,6 +248,7 @@ async def trace_lock_loss(dut):
             continue
 
         # lose lock
+        probe = probes[index - 1]
         offset = search.offset(probe)
         await bench.cycles(offset)
         bench.pll._set_lock(0)
@@ -269,7 +275,8 @@ async def trace_lock_loss(dut):
         expected[index] = result.record(index)
         checks[index] = detail_check(result, counts)
 
-    problems += search.problems()
+    if part == "between":
+        problems += search.problems()
 
     # the window count grows with the loss offset
     ordered = sorted(seen)
@@ -322,13 +329,23 @@ async def reset_in_pll_window(bench, domain, since, index):
     await reset_in_window(bench, domain, origin, index)
 
 
-@cocotb.test(timeout_time=400_000 * CYCLE_NS, timeout_unit="ns")
-async def trace_invalid_window(dut):
-    """On-line traces in which a reset of the oscillator or PLL observation domain makes one
-    window invalid: in the first oscillator window, in a later one, in the second PLL window
-    (the count is still the oscillator's) and in a later PLL window. Each ends as fail with
-    cause invalid window, the count is the last filtered count before the invalid window and
-    the windows include it. The trim outputs stay at the fuse codes."""
+# counter domain reset, source and index of the window it makes invalid
+INVALID_CASES = {
+    "osc_first": ("osc", trace.OSC, 0),
+    "osc_later": ("osc", trace.OSC, 3),
+    "pll_second": ("pll", trace.PLL, 1),
+    "pll_later": ("pll", trace.PLL, 4),
+}
+
+
+@cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
+@cocotb.parametrize(case=list(INVALID_CASES))
+async def trace_invalid_window(dut, case):
+    """On-line trace in which a reset of the oscillator or PLL observation domain makes one
+    window invalid: the first oscillator window, a later one, the second PLL window (the count
+    is still the oscillator's) or a later PLL window. It ends as fail with cause invalid
+    window, the count is the last filtered count before the invalid window and the windows
+    include it. The trim outputs stay at the fuse codes."""
     bench = Bench(dut, seed=92)
     scenario = Scenario(rec.DEFAULT_BUILD)
     scenario.fuse_codes = FUSE_CODES
@@ -338,38 +355,31 @@ async def trace_invalid_window(dut):
     await empty_offline(bench, scenario)
     counts = nominal_counts(bench, FUSE_CODES)
 
-    cases = [
-        ("osc", trace.OSC, 0),
-        ("osc", trace.OSC, 3),
-        ("pll", trace.PLL, 1),
-        ("pll", trace.PLL, 4),
-    ]
+    domain, source, index = INVALID_CASES[case]
+    name = f"{domain} reset in {('oscillator', 'PLL')[source]} window {index}"
     problems = []
-    for domain, source, index in cases:
-        name = f"{domain} reset in {('oscillator', 'PLL')[source]} window {index}"
-        since = bench.cycle
-        await bench.apb.write(rec.REG_SESSION_CTRL,
-                              rec.SESSION_CTRL_LAYOUT.pack(target=rec.ONLINE_TARGET_CLOCK, start=1))
-        origin = int(get_sim_time("ps"))
-        if source == trace.OSC:
-            resetter = cocotb.start_soon(reset_in_window(bench, domain, origin, index))
-        else:
-            resetter = cocotb.start_soon(reset_in_pll_window(bench, domain, since, index))
-        await offline.wait_idle(bench, 40_000)
-        if not resetter.done():
-            resetter.cancel()
-            problems.append(f"{name}: the trace ended before the reset")
-        result = predict(entry, FUSE_CODES, counts, (source, index, None))
-        records = await bench.apb.drain()
-        problems += [f"{name}: {problem}" for problem in compare(records, with_online({0: result.record(0)}),
-                                                                 {0: detail_check(result, counts)})]
-        sources = await fault_sources(bench)
-        if sources != 1 << rec.FAULT_OSC_FAIL:
-            problems.append(f"{name}: FAULT_STATUS sources {sources:#x}, expected the oscillator test fail")
-        await bench.apb.write(rec.REG_FAULT_STATUS, sources)
-        problems += await trim_output_problems(bench, FUSE_CODES, name)
-        if bench.lines.level("o_pll_req"):
-            problems.append(f"{name}: PLL request up after the trace")
+    since = bench.cycle
+    await bench.apb.write(rec.REG_SESSION_CTRL, rec.SESSION_CTRL_LAYOUT.pack(target=rec.ONLINE_TARGET_CLOCK, start=1))
+    origin = int(get_sim_time("ps"))
+    if source == trace.OSC:
+        resetter = cocotb.start_soon(reset_in_window(bench, domain, origin, index))
+    else:
+        resetter = cocotb.start_soon(reset_in_pll_window(bench, domain, since, index))
+    await offline.wait_idle(bench, 40_000)
+    if not resetter.done():
+        resetter.cancel()
+        problems.append(f"{name}: the trace ended before the reset")
+    result = predict(entry, FUSE_CODES, counts, (source, index, None))
+    records = await bench.apb.drain()
+    problems += [f"{name}: {problem}" for problem in compare(records, with_online({0: result.record(0)}),
+                                                             {0: detail_check(result, counts)})]
+    sources = await fault_sources(bench)
+    if sources != 1 << rec.FAULT_OSC_FAIL:
+        problems.append(f"{name}: FAULT_STATUS sources {sources:#x}, expected the oscillator test fail")
+    await bench.apb.write(rec.REG_FAULT_STATUS, sources)
+    problems += await trim_output_problems(bench, FUSE_CODES, name)
+    if bench.lines.level("o_pll_req"):
+        problems.append(f"{name}: PLL request up after the trace")
     offline.conclude(bench, problems)
 
 
