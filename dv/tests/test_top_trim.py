@@ -5,6 +5,8 @@ from pathlib import Path
 
 import pytest
 
+import runner
+import top_trim
 from env import builds
 from model import records as rec
 from model import trace
@@ -13,6 +15,8 @@ HERE = Path(__file__).resolve().parent
 MODULE = HERE / "top_trim.py"
 RUNS = 40
 SHARES = 2
+SHORT_RUNS = 4
+SHORT_SHARE = 2
 
 
 def test_trace_model_filters_one_outlier():
@@ -40,15 +44,18 @@ def test_trace_model_pll_limit_and_invalid_window():
     assert (result.passed, result.cause, result.windows) == (False, rec.CAUSE_INVALID_WINDOW, 4)
 
 
-def test_top_trace():
-    builds.run(MODULE, seed=8, tests=["trace_outliers_and_limits"])
+@pytest.mark.parametrize("case", list(top_trim.TRACE_CASES))
+def test_top_trace(case):
+    test = f"trace_outliers_and_limits/case={case}"
+    parameters, _ = builds.BUILDS["default"]
+    runner.run([MODULE], parameters=parameters, name="top/default", seed=8, testcase=test)
+    ran = builds.tests_run(runner.BUILD_ROOT / "top" / "default" / MODULE.stem)
+    assert test in ran, f"cocotb ran {sorted(ran)}, not {test}"
 
 
 def run_share(first, count, folder):
     """One share of the trim runs in a simulator process of its own."""
     import sys
-
-    import runner
 
     sys.path.insert(0, str(HERE))
     parameters, _ = builds.BUILDS["default"]
@@ -92,14 +99,14 @@ def test_top_trim_figure(tmp_path):
     assert not any(failures), "; ".join(failure for failure in failures if failure)
 
 
-def test_top_trim_short(tmp_path):
-    # the first runs of the figure, in make test; the 40-run figure is the slow form
-    count = 4
-    failure = run_share(0, count, tmp_path)
-    results = tmp_path / "runs_0.json"
+@pytest.mark.parametrize("first", range(0, SHORT_RUNS, SHORT_SHARE))
+def test_top_trim_short(tmp_path, first):
+    # four runs in make test, two to an item; the 40-run figure is the slow form
+    failure = run_share(first, SHORT_SHARE, tmp_path)
+    results = tmp_path / f"runs_{first}.json"
     assert results.exists(), "no results written"
     share = json.loads(results.read_text())
     print("\n".join(share["lines"]))
-    assert share["runs"] == count
-    assert share["good"] >= 0.95 * count, f"{share['good']} of {count} trims within +-0.5% in at most 32 windows"
+    assert share["runs"] == SHORT_SHARE
+    assert share["good"] >= 0.95 * SHORT_SHARE, f"{share['good']} of {SHORT_SHARE} trims within +-0.5% in at most 32 windows"
     assert failure is None, failure

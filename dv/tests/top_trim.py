@@ -312,18 +312,17 @@ TRACE_STRIDE = WINDOW + 4
 LOCK_QUALIFY_PS = (rec.LOCK_STABLE_CYCLES + 4) * CORE_PS
 
 
-def trace_cases(osc_count, pll_count):
-    """(name, oscillator steps, PLL steps) with steps as {window: cycles}. A step of the whole
-    window from some index on is a frequency change, not an outlier."""
-    shift = 2 * TRACE_MARGIN
-    return [
-        ("clean", {}, {}),
-        ("one outlier in each source", {1: 80}, {2: -80}),
-        ("two oscillator outliers in a row", {1: 80, 2: 90}, {}),
-        ("two PLL outliers in a row", {}, {2: -70, 3: -90}),
-        ("oscillator above its limit from window 2", {index: shift for index in range(2, TRACE_SAMPLES)}, {}),
-        ("PLL below its limit", {}, {index: -shift for index in range(TRACE_SAMPLES)}),
-    ]
+# name, oscillator steps and PLL steps, with steps as {window: cycles}. A step of the whole
+# window from some index on is a frequency change, not an outlier.
+SHIFT = 2 * TRACE_MARGIN
+TRACE_CASES = {
+    "clean": ("clean", {}, {}),
+    "one_each": ("one outlier in each source", {1: 80}, {2: -80}),
+    "osc_pair": ("two oscillator outliers in a row", {1: 80, 2: 90}, {}),
+    "pll_pair": ("two PLL outliers in a row", {}, {2: -70, 3: -90}),
+    "osc_high": ("oscillator above its limit from window 2", {index: SHIFT for index in range(2, TRACE_SAMPLES)}, {}),
+    "pll_low": ("PLL below its limit", {}, {index: -SHIFT for index in range(TRACE_SAMPLES)}),
+}
 
 
 def window_middle(origin, index):
@@ -335,9 +334,10 @@ def nominal_count(clock, origin, index, phase):
     return clock.count(begin, begin + WINDOW * REF_PS)
 
 
-@cocotb.test(timeout_time=300_000 * CYCLE_NS, timeout_unit="ns")
-async def trace_outliers_and_limits(dut):
-    """On-line traces of the clock unit with outlier windows and out-of-limit windows, against
+@cocotb.test(timeout_time=100_000 * CYCLE_NS, timeout_unit="ns")
+@cocotb.parametrize(case=list(TRACE_CASES))
+async def trace_outliers_and_limits(dut, case):
+    """On-line trace of the clock unit with outlier windows or out-of-limit windows, against
     the trace model: status, cause, codes, windows and the last filtered count."""
     bench = Bench(dut, seed=81)
     model = trim.Oscillator(**TRACE_OSCILLATOR)
@@ -370,60 +370,61 @@ async def trace_outliers_and_limits(dut):
     await offline.wait_boot(bench, 20_000)
     await offline.wait_idle(bench, 20_000)
     problems = []
-    for name, osc_steps, pll_steps in trace_cases(osc_count, pll_count):
-        locks = len(bench.pll.lock_changes)
-        await bench.apb.write(rec.REG_SESSION_CTRL, rec.SESSION_CTRL_LAYOUT.pack(target=rec.ONLINE_TARGET_CLOCK, start=1))
-        origin = int(get_sim_time("ps"))
-        for index, step in osc_steps.items():
-            bench.osc.step_at(window_middle(origin, index), step)
+    name, osc_steps, pll_steps = TRACE_CASES[case]
+    locks = len(bench.pll.lock_changes)
+    await bench.apb.write(rec.REG_SESSION_CTRL, rec.SESSION_CTRL_LAYOUT.pack(target=rec.ONLINE_TARGET_CLOCK, start=1))
+    origin = int(get_sim_time("ps"))
+    for index, step in osc_steps.items():
+        bench.osc.step_at(window_middle(origin, index), step)
 
-        # PLL windows open once lock is qualified
-        pll_origin = None
-        for _ in range(200):
-            await bench.cycles(100)
-            rises = [cycle for cycle, value in bench.pll.lock_changes[locks:] if value]
-            if rises and pll_origin is None:
-                pll_origin = int(get_sim_time("ps")) - (bench.cycle - rises[0]) * CORE_PS + LOCK_QUALIFY_PS
-                for index, step in pll_steps.items():
-                    pll.step_at(window_middle(pll_origin, index), step)
-            if await bench.apb.session_state() == rec.SESSION_IDLE:
-                break
-        record = await bench.apb.pop()
+    # PLL windows open once lock is qualified
+    pll_origin = None
+    for _ in range(200):
+        await bench.cycles(100)
+        rises = [cycle for cycle, value in bench.pll.lock_changes[locks:] if value]
+        if rises and pll_origin is None:
+            pll_origin = int(get_sim_time("ps")) - (bench.cycle - rises[0]) * CORE_PS + LOCK_QUALIFY_PS
+            for index, step in pll_steps.items():
+                pll.step_at(window_middle(pll_origin, index), step)
+        if await bench.apb.session_state() == rec.SESSION_IDLE:
+            break
+    record = await bench.apb.pop()
 
-        def count(source, index):
-            if source == trace.OSC:
-                return nominal_count(bench.osc, origin, index, phase)
-            if pll_origin is None:
-                return None
-            return nominal_count(pll, pll_origin, index, phase)
+    def count(source, index):
+        if source == trace.OSC:
+            return nominal_count(bench.osc, origin, index, phase)
+        if pll_origin is None:
+            return None
+        return nominal_count(pll, pll_origin, index, phase)
 
-        result = trace.run_trace_desc(entry.desc(), count, FUSE_CODES)
-        status = rec.STATUS_PASS if result.passed else rec.STATUS_FAIL
-        want = rec.ResultRecord(0, rec.KIND_TRACE, 0, status, 1, result.cause, 1, result.detail())
-        log.info("%s: record %s, model %s", name, record.describe() if record else None, want.describe())
-        if record is None:
-            problems.append(f"{name}: no record")
-            continue
-        seen = record.detail_fields()
-        wanted = want.detail_fields()
-        for field in ("status", "runs", "cause", "online", "kind", "entry"):
-            if getattr(record, field) != getattr(want, field):
-                problems.append(f"{name}: {field} {getattr(record, field)}, model {getattr(want, field)}")
-        for field in ("coarse", "fine", "temp", "windows"):
-            if seen[field] != wanted[field]:
-                problems.append(f"{name}: {field} {seen[field]}, model {wanted[field]}")
-        if abs(seen["count"] - wanted["count"]) > 3:
-            problems.append(f"{name}: filtered count {seen['count']}, model {wanted['count']}")
+    result = trace.run_trace_desc(entry.desc(), count, FUSE_CODES)
+    status = rec.STATUS_PASS if result.passed else rec.STATUS_FAIL
+    want = rec.ResultRecord(0, rec.KIND_TRACE, 0, status, 1, result.cause, 1, result.detail())
+    log.info("%s: record %s, model %s", name, record.describe() if record else None, want.describe())
+    if record is None:
+        problems.append(f"{name}: no record")
+        offline.conclude(bench, problems)
+        return
+    seen = record.detail_fields()
+    wanted = want.detail_fields()
+    for field in ("status", "runs", "cause", "online", "kind", "entry"):
+        if getattr(record, field) != getattr(want, field):
+            problems.append(f"{name}: {field} {getattr(record, field)}, model {getattr(want, field)}")
+    for field in ("coarse", "fine", "temp", "windows"):
+        if seen[field] != wanted[field]:
+            problems.append(f"{name}: {field} {seen[field]}, model {wanted[field]}")
+    if abs(seen["count"] - wanted["count"]) > 3:
+        problems.append(f"{name}: filtered count {seen['count']}, model {wanted['count']}")
 
-        # a failing trace raises the oscillator test source and leaves the trim outputs alone
-        sources = await bench.apb.fault_status()
-        source = 1 << rec.FAULT_OSC_FAIL if status == rec.STATUS_FAIL else 0
-        if sources != source:
-            problems.append(f"{name}: FAULT_STATUS {sources:#x}, expected {source:#x}")
-        if sources:
-            await bench.apb.write(rec.REG_FAULT_STATUS, sources)
-        if trim_outputs(dut) != FUSE_CODES:
-            problems.append(f"{name}: trim outputs {trim_outputs(dut)} after a trace")
-        if int(dut.o_pll_req.value):
-            problems.append(f"{name}: PLL request still up after the trace")
+    # a failing trace raises the oscillator test source and leaves the trim outputs alone
+    sources = await bench.apb.fault_status()
+    source = 1 << rec.FAULT_OSC_FAIL if status == rec.STATUS_FAIL else 0
+    if sources != source:
+        problems.append(f"{name}: FAULT_STATUS {sources:#x}, expected {source:#x}")
+    if sources:
+        await bench.apb.write(rec.REG_FAULT_STATUS, sources)
+    if trim_outputs(dut) != FUSE_CODES:
+        problems.append(f"{name}: trim outputs {trim_outputs(dut)} after a trace")
+    if int(dut.o_pll_req.value):
+        problems.append(f"{name}: PLL request still up after the trace")
     offline.conclude(bench, problems)

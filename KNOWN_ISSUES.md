@@ -19,7 +19,7 @@ yet built, or a weakness found by review, with its reason.
 - Output hold: the minimum output delay of zero leaves out the receiving flop's clock insertion, so the reported output hold slack is optimistic by that amount.
 - Response testbench constant: `tb_resp` keeps the shift strobe period of four cycles as a local number, because the package has no constant for it.
 - eqy proofs of the equivalent mutants (m04, m13, m19, m24, m36, m37, configs in `formal/eqy/`) are not rerun by CI. m24 was proved again after its file changed for the capture table registers, and m36 and m37 were proved on the present RTL; the files of m04, m13 and m19 have not changed since their proofs.
-- The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its first four runs run in `make test` as `test_top_trim_short`.
+- The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its short form in `make test`, `test_top_trim_short`, is two items of two trims in one session each. The first item has the targets and oscillator curves of the figure's runs 0 and 1, and the second draws its two from the seed of run 2, so they differ from the figure's runs 2 and 3.
 - LBIST verdict next to a lock loss: an at-speed LBIST that reports its own mismatch a few cycles after a lock loss is recorded as fail with cause mismatch and retried. The LBIST section of the interface specification keeps a mismatch found while a capture is in flight over a later abort, and `top_review.capture_done_never_comes` and `completions_meet_watchdog` rely on that. Whether the mismatch was found before the loss is not told apart. Found by reading and one exploratory run, no test kept.
 - Test time: `make test` took 28 min 50 s for 472 items with 8 workers in the last `.ci/run`, on a machine shared with three layouts and a gate-level simulation, against the aim of about 10 minutes, and the whole run is past the half-hour aim (about 68 minutes, run in two parts after a coverage fix). JTAG access added the OpenOCD test (about 3.5 minutes for its 10 MHz form), the mixed traffic test and the unit testbench, and `make formal` grew to 470 s with the bridge proof. The longest items are the unit and top-level builds, the trace, trim and march runs, and the seeds of `top_random`.
 - Launch-on-shift first pattern: the launch of a test's first pattern in launch-on-shift mode starts from what the chains held before the test, so the transition it launches depends on earlier activity (specified under LBIST). The model predicts every run from the partition state it is given and does not carry the chain content of one run into the next, so the top-level tests start partitions with transition faults from the model's own state, and `top_random` never starts a test with a launch-on-shift pattern on a partition with transition faults.
