@@ -27,7 +27,7 @@ def items():
     for item in builds.items(MODULE):
         tests = item.values[0]
         if tests[0] in SPLIT:
-            params += [pytest.param([variant], id=variant) for variant in SPLIT[tests[0]]]
+            params += [pytest.param([variant], id=variant.replace("/", "-")) for variant in SPLIT[tests[0]]]
         else:
             params.append(item)
     return params
