@@ -7,9 +7,10 @@ from cocotb.utils import get_sim_time
 
 from model import trim
 
-# Oscillator curve and PLL observation period for trace and lock tests whose cases do not
-# depend on the count size: about 160 MHz at a trim target of 400 and 50 MHz, against about
-# 400 MHz and 250 MHz by default, because every clock edge costs a full evaluation.
+# Counted clocks for trace and lock tests whose cases do not depend on the count size. The
+# oscillator runs at about 160 MHz at a trim target of 400 and the PLL observation clock at
+# 50 MHz, against about 400 MHz and 250 MHz by default, because every clock edge costs a full
+# evaluation of the model.
 SMALL_COUNT_OSCILLATOR = dict(base=240.0, coarse_step=10.0, fine_step=6.0, temp_step=6.0)
 SMALL_COUNT_PLL_PERIOD_PS = 20_000
 

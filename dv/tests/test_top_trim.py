@@ -101,7 +101,7 @@ def test_top_trim_figure(tmp_path):
 
 @pytest.mark.parametrize("first", range(0, SHORT_RUNS, SHORT_SHARE))
 def test_top_trim_short(tmp_path, first):
-    # four runs in make test, two to an item; the 40-run figure is the slow form
+    # four runs in make test, two to an item, and the 40-run figure in make test-slow
     failure = run_share(first, SHORT_SHARE, tmp_path)
     results = tmp_path / f"runs_{first}.json"
     assert results.exists(), "no results written"
