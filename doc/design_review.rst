@@ -330,7 +330,8 @@ OpenOCD's reset and scan paths worked through.
      - The TAP state and the instruction register take TRST as a plain
        asynchronous reset, released with TMS high. Only the bridge control
        uses the synchronized release.
-     - ``tb_jtag.trst_first_edge``
+     - ``tb_jtag.trst_first_edge``, formal ``jtag_tap`` (TAP state and
+       instruction against the state table from the first edge after TRST)
 
 Code review
 -----------

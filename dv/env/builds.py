@@ -67,6 +67,17 @@ def run(module, build="default", seed=1, tests=None):
         assert not missing, f"cocotb ran {sorted(ran)}, not {missing}"
 
 
+def run_case(module, case, build="default", seed=1):
+    """Run one variant of a parametrized cocotb test, named as cocotb names it (test/arg=value)."""
+    import runner
+
+    parameters, _ = BUILDS[build]
+    env = {"COCOTB_TEST_FILTER": r"\." + re.escape(case) + "$"}
+    runner.run([module], parameters=parameters, name=f"top/{build}", seed=seed, env=env)
+    ran = tests_run(runner.BUILD_ROOT / "top" / build / Path(module).stem)
+    assert case in ran, f"cocotb ran {sorted(ran)}, not {case}"
+
+
 def tests_run(folder):
     item = os.environ["PYTEST_CURRENT_TEST"].rsplit(":", 1)[-1].split(" ")[0]
     tree = ElementTree.parse(folder / f"{item}.result.xml")

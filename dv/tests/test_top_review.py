@@ -1,4 +1,3 @@
-import re
 import sys
 from pathlib import Path
 
@@ -43,15 +42,7 @@ def items():
 
 @pytest.mark.parametrize("tests", items())
 def test_top_review(tests):
-    if "/" not in tests[0]:
+    if "/" in tests[0]:
+        builds.run_case(MODULE, tests[0], seed=SEED)
+    else:
         builds.run(MODULE, seed=SEED, tests=tests)
-        return
-
-    # one variant, named exactly
-    import runner
-
-    parameters, _ = builds.BUILDS["default"]
-    env = {"COCOTB_TEST_FILTER": r"\.(" + "|".join(re.escape(name) for name in tests) + r")$"}
-    runner.run([MODULE], parameters=parameters, name="top/default", seed=SEED, env=env)
-    ran = builds.tests_run(runner.BUILD_ROOT / "top" / "default" / MODULE.stem)
-    assert set(tests) <= ran, f"cocotb ran {sorted(ran)}, not {sorted(set(tests) - ran)}"

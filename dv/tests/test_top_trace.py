@@ -2,7 +2,6 @@ from pathlib import Path
 
 import pytest
 
-import runner
 import top_trace
 from env import builds
 
@@ -13,13 +12,6 @@ SPLIT = {
     "trace_lock_loss": [f"trace_lock_loss/part={part}" for part in top_trace.LOSS_PARTS],
     "trace_invalid_window": [f"trace_invalid_window/case={case}" for case in top_trace.INVALID_CASES],
 }
-
-
-def run_variant(test):
-    parameters, _ = builds.BUILDS["default"]
-    runner.run([MODULE], parameters=parameters, name="top/default", seed=SEED, testcase=test)
-    ran = builds.tests_run(runner.BUILD_ROOT / "top" / "default" / MODULE.stem)
-    assert test in ran, f"cocotb ran {sorted(ran)}, not {test}"
 
 
 def items():
@@ -36,6 +28,6 @@ def items():
 @pytest.mark.parametrize("tests", items())
 def test_top_trace(tests):
     if "/" in tests[0]:
-        run_variant(tests[0])
+        builds.run_case(MODULE, tests[0], seed=SEED)
     else:
         builds.run(MODULE, seed=SEED, tests=tests)

@@ -46,11 +46,7 @@ def test_trace_model_pll_limit_and_invalid_window():
 
 @pytest.mark.parametrize("case", list(top_trim.TRACE_CASES))
 def test_top_trace(case):
-    test = f"trace_outliers_and_limits/case={case}"
-    parameters, _ = builds.BUILDS["default"]
-    runner.run([MODULE], parameters=parameters, name="top/default", seed=8, testcase=test)
-    ran = builds.tests_run(runner.BUILD_ROOT / "top" / "default" / MODULE.stem)
-    assert test in ran, f"cocotb ran {sorted(ran)}, not {test}"
+    builds.run_case(MODULE, f"trace_outliers_and_limits/case={case}", seed=8)
 
 
 def run_share(first, count, folder):
