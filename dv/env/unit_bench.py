@@ -25,3 +25,31 @@ def check_outputs(dut, cycle, expected):
     for name, value in expected.items():
         actual = int(getattr(dut, name).value)
         assert actual == value, f"cycle {cycle}: {name} is {actual:#x}, expected {value:#x}"
+
+
+def word_changes(trace, key):
+    """The first value of a signal and every later change, as (cycle, value)."""
+    result = []
+    previous = None
+    for cycle, sample in enumerate(trace):
+        value = sample[key]
+        if value != previous or cycle == 0:
+            result.append((cycle, value))
+            previous = value
+    return result
+
+
+def bit_edges(changes, bit=None):
+    result = []
+    previous = None
+    for cycle, word in changes:
+        value = word if bit is None else (word >> bit) & 1
+        if previous is not None and value != previous:
+            result.append((cycle, value))
+        previous = value
+    return result
+
+
+def edges(trace, key, bit=None):
+    """Cycles at which a signal changes, with its new value."""
+    return bit_edges(word_changes(trace, key), bit)

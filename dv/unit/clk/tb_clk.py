@@ -5,6 +5,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
+from env.unit_bench import bit_edges, edges, word_changes
 from model import records as rec
 from model.records import (CAPTURE_TIMEOUT_CYCLES, FAULT_CAPTURE_TIMEOUT, FAULT_CLKSEL_TIMEOUT,
                            FAULT_LOCK_LOSS, FAULT_LOCK_TIMEOUT, LOCK_STABLE_CYCLES, NUM_PARTITIONS)
@@ -238,34 +239,6 @@ class ClockModel:
     def launch_samples(self):
         """Launch sample of every channel in the cycle of the last step."""
         return sum(channel.launch_sample << p for p, channel in enumerate(self.channels))
-
-
-def word_changes(trace, key):
-    """The first value of a signal and every later change, as (cycle, value)."""
-    result = []
-    previous = None
-    for cycle, sample in enumerate(trace):
-        value = sample[key]
-        if value != previous or cycle == 0:
-            result.append((cycle, value))
-            previous = value
-    return result
-
-
-def bit_edges(changes, bit=None):
-    result = []
-    previous = None
-    for cycle, word in changes:
-        value = word if bit is None else (word >> bit) & 1
-        if previous is not None and value != previous:
-            result.append((cycle, value))
-        previous = value
-    return result
-
-
-def edges(trace, key, bit=None):
-    """Cycles at which a signal changes, with its new value."""
-    return bit_edges(word_changes(trace, key), bit)
 
 
 def set_bits(word):

@@ -6,6 +6,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, First, RisingEdge, Timer, ValueChange
 from cocotb.utils import get_sim_steps, get_sim_time
 
+from env.unit_bench import bit_edges, edges, word_changes
 from model import records as rec
 from model.records import (FAULT_QUIESCE_LOSS, FAULT_QUIESCE_TIMEOUT, GLOBAL_RESET_CYCLES, NUM_PARTITIONS,
                            POLICY_ALWAYS, POLICY_NONE, POLICY_ON_FAIL)
@@ -232,34 +233,6 @@ class PartModel:
         self._last_key = key
         self._last_outputs = out
         return out
-
-
-def word_changes(trace, key):
-    """The first value of a signal and every later change, as (cycle, value)."""
-    result = []
-    previous = None
-    for cycle, sample in enumerate(trace):
-        value = sample[key]
-        if value != previous or cycle == 0:
-            result.append((cycle, value))
-            previous = value
-    return result
-
-
-def bit_edges(changes, bit=None):
-    result = []
-    previous = None
-    for cycle, word in changes:
-        value = word if bit is None else (word >> bit) & 1
-        if previous is not None and value != previous:
-            result.append((cycle, value))
-        previous = value
-    return result
-
-
-def edges(trace, key, bit=None):
-    """Cycles at which a signal changes, with its new value."""
-    return bit_edges(word_changes(trace, key), bit)
 
 
 def lowest(bits):
