@@ -6,7 +6,7 @@ yet built, or a weakness found by review, with its reason.
 - Long forms outside `make test`: `top_fallback.fallback_fails_faulty_group` (DR-1) and `top_review.fallback_trace_requests_pll` (SR-3) march all 16 groups of 4,096-word macros and run only with `make test-slow`. Their short forms run in `make test`. The long forms were not rerun after the top-level environment was made faster.
 - Simulation speed: the Verilator model runs at about 900 cycles per CPU second with all four clocks, most of it in logic driven by the inputs, which Verilator evaluates again at every clock edge. The environment adds under 10%. Tests that measure neither counter clock run the oscillator at 25 MHz and the PLL observation clock at 50 MHz (`Bench.unmeasured_counter_clocks`), which raised the idle simulation speed by about half. `top_random` sets both clocks per session (`Bench.counter_clocks`): the oscillator runs at its measured rate only in sessions with a trim or trace whose counts are checked, and the PLL observation clock only while such a session holds `o_pll_req` high.
 - Undriven nets: Yosys `read_slang` ties undriven nets to x, so `make elab` cannot see them. They are caught by `make lint` (Verilator UNDRIVEN and the slang checks in `rtl/lint/slang.f`).
-- Formal depth: the scheduler proof is bounded, at 15 cycles from reset at full size (14 for the record properties), and at 22 cycles on a reduced package (4 partitions, 2 engines, 16 entries) with one entry per session, no clock or quiesce events and an unpopped queue, which includes one complete retry. Deferred and cancelled retries, and retries beside other entries, are covered by simulation only. The capture channel is proved at a small timeout and the partition unit at 2 partitions. The debug bridge is proved for 64 solver steps (32 core cycles) with TCK at most half the core clock and the reset-answer wait scaled to 6 cycles, which covers the first request with a reset of either side in each phase but not a long series of requests; its Verilator testbench runs the built 8:1 ratio and 24-cycle wait. The TAP and the data registers are not in the proof.
+- Formal depth: the scheduler proof is bounded, at 15 cycles from reset at full size (14 for the record properties), and at 22 cycles on a reduced package (4 partitions, 2 engines, 16 entries) with one entry per session, no clock or quiesce events and an unpopped queue, which includes one complete retry. Deferred and cancelled retries, and retries beside other entries, are covered by simulation only. The capture channel is proved at a small timeout and the partition unit at 2 partitions. The debug bridge is proved for 64 solver steps (32 core cycles) with TCK at most half the core clock and the reset-answer wait scaled to 6 cycles, which covers the first request with a reset of either side in each phase but not a long series of requests; its Verilator testbench runs the built 8:1 ratio and 24-cycle wait. The TAP controller and the JTAG data registers are proved at every depth against an IEEE 1149.1 reference, with the bridge status held to the rule that the bridge is proved to keep, but their cover task reaches only partial DBG_ACCESS scans (a complete scan from TRST is 124 solver steps), and complete scans are run by their Verilator testbench only.
 - Repair throughput: a failing read that writes the fault CAM holds the fail queue for up to 9 cycles, plus 5 for the first read of a macro, and the repair RAM port can add up to 24 cycles under contention. `top_repair_contention` runs eight groups with failing reads beside chain shifts and program requests, but March C- alternates reads and writes, so the eight engines read in the same cycle in only a few cycles of the run (24 in its present seed), and at most seven engines can take failing reads while a chain loads, because an engine waits for its own group's chain.
 - First-run detail of the scheduler: the detail kept between the runs of a retried test is a 25 by 96 RAM that the wrapper builds from about 2,400 flops.
 - Port monitors: the oscillator unit's weight counts only in cycles where the trim codes change, and a trace is not seen at the ports. An MBIST counts at the lowest weight its session gives the group.
@@ -19,9 +19,10 @@ yet built, or a weakness found by review, with its reason.
 - Output hold: the minimum output delay of zero leaves out the receiving flop's clock insertion, so the reported output hold slack is optimistic by that amount.
 - Response testbench constant: `tb_resp` keeps the shift strobe period of four cycles as a local number, because the package has no constant for it.
 - eqy proofs of the equivalent mutants (m04, m13, m19, m24, m36, m37, configs in `formal/eqy/`) are not rerun by CI. m24 was proved again after its file changed for the capture table registers, and m36 and m37 were proved on the present RTL; the files of m04, m13 and m19 have not changed since their proofs.
-- The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its first four runs run in `make test` as `test_top_trim_short`.
+- The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its short form in `make test`, `test_top_trim_short`, is two items of two trims in one session each. The first item has the targets and oscillator curves of the figure's runs 0 and 1, and the second draws its two from the seed of run 2, so they differ from the figure's runs 2 and 3.
 - LBIST verdict next to a lock loss: an at-speed LBIST that reports its own mismatch a few cycles after a lock loss is recorded as fail with cause mismatch and retried. The LBIST section of the interface specification keeps a mismatch found while a capture is in flight over a later abort, and `top_review.capture_done_never_comes` and `completions_meet_watchdog` rely on that. Whether the mismatch was found before the loss is not told apart. Found by reading and one exploratory run, no test kept.
 - Test time: `make test` took 28 min 50 s for 472 items with 8 workers in the last `.ci/run`, on a machine shared with three layouts and a gate-level simulation, against the aim of about 10 minutes, and the whole run is past the half-hour aim (about 68 minutes, run in two parts after a coverage fix). JTAG access added the OpenOCD test (about 3.5 minutes for its 10 MHz form), the mixed traffic test and the unit testbench, and `make formal` grew to 470 s with the bridge proof. The longest items are the unit and top-level builds, the trace, trim and march runs, and the seeds of `top_random`.
+- Long waits in single items: a few top-level items spend most of their simulated time in waits that a test cannot shorten. `top_boot.boot_watchdog_with_stalled_slave` waits out the boot watchdog of 50,000 cycles that every top-level test build is given, and `top_reset.ref_reset_in_window`, `osc_reset_in_window` and `top_main.main_path_pass` each run a trim of 30 windows at the shortest legal window of 256 reference cycles. `top_jtag_openocd` spends its time in the scans of the script and OpenOCD's chain scans of 21 words, and its 10 MHz form runs only the scans of the debug registers at 10 MHz.
 - Launch-on-shift first pattern: the launch of a test's first pattern in launch-on-shift mode starts from what the chains held before the test, so the transition it launches depends on earlier activity (specified under LBIST). The model predicts every run from the partition state it is given and does not carry the chain content of one run into the next, so the top-level tests start partitions with transition faults from the model's own state, and `top_random` never starts a test with a launch-on-shift pattern on a partition with transition faults.
 - Partition model: the testbench keeps one chain length per partition model, so a partition whose tests use different chain lengths is not exercised with transition faults at the top.
 - Later work of the requirements not yet built: MBIST for two-port register files and TCAMs, and failing-pattern scan dumps over AXI writes.
@@ -29,7 +30,7 @@ yet built, or a weakness found by review, with its reason.
 - Reseeding at the top: a seed that is late at its shift stalls the sequencer, and the assertion that this never happens in a legal configuration is exercised negatively only by the unit test `tb_prpg.late_seed_stalls` (a seed port held by boot writes), because the boot unit cannot load an illegal configuration. The reduced build draws no reseeded tests in `top_random`, the reseeded watchdog abort of `top_reseed` lands while a capture handshake is held rather than in a shift, and the seed RAM contents after a failed boot cannot be seen at the ports and are not tested.
 - Stored scan seeds: `dv/tests/cases/seeds_march.txt` and `seeds_sched.txt` were solved against the netlists of the present RTL and lose their effect when a unit's RTL changes, until `make seeds` is run again. The generator has no full test generation, so most faults it targets find no propagation path, and `mbst_march` used all 512 seeds from its first round of candidates. The generator and `make fault-coverage` count 886 and 888 faults left in `mbst_sched`; the cause of the difference was not found.
 
-- Repeated logic: the seed read port of `mbst_prpg` repeats the round-robin read port of the signature RAM in `mbst_resp` (first reads ahead, boot writes hold the port), differing only in that its pointer does not move on a first read. A shared wrapper was not made. The seeded LBIST entry of `dv/env/seeds.py` and the one in `top_reseed_boot` are also near copies, `top_repair_contention` repeats the CAM-write count of `top_repair_rate` (which belongs in the repair model), and `top_reseed` repeats the per-pattern overhead check of `top_los`.
+- Repeated logic: the seed read port of `mbst_prpg` repeats the round-robin read port of the signature RAM in `mbst_resp` (first reads ahead, boot writes hold the port), differing only in that its pointer does not move on a first read. A shared wrapper was not made.
 - Fault CAM size: each engine's 8-entry fault CAM is about 11,500 cells, nearly the same at 72-bit and 144-bit data, and with the allocator and engine it is 88% of `mbst_bira` at full size. Its cost is not in the column masks, and it was not reduced; the repair RAM and the fuse unit's per-macro clear vector were.
 - Partition unit testbench: `tb_part` lets every edge of the partition controller lie up to two cycles from its model, so a small latency error in the quiesce or debounce path can pass unseen. Mutant m48 (a debounce compare against all ones) survived that tolerance for ordinary counts and is killed only by the largest debounce count (`online_debounce_limit`).
 - Mutant m31 (a record write pushed for a unit that has not passed its checks) is stopped by the boot unit's own assertion on the slot reservation, not by a testbench comparison.
