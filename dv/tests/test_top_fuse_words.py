@@ -6,7 +6,6 @@ import pytest
 from env import builds
 from model import bira
 from model import records as rec
-from test_top_memory_faults import run_variant
 from top_fuse import macro_id, model
 from top_fuse_words import (
     FUSE_CTRL_CASES,
@@ -131,4 +130,4 @@ def test_top_fuse_words(tests):
 
 @pytest.mark.parametrize("case", range(len(FUSE_CTRL_CASES)), ids=FUSE_CTRL_CASES)
 def test_top_fuse_ctrl(case):
-    run_variant(MODULE, f"{FUSE_CTRL}/case={case}", seed=29)
+    builds.run_case(MODULE, f"{FUSE_CTRL}/case={case}", seed=29)

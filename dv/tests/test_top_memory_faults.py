@@ -1,4 +1,3 @@
-import re
 from collections import Counter
 from pathlib import Path
 
@@ -101,21 +100,9 @@ def test_reduced_share_model():
     assert len(hidden) * 4 >= len(detected) * 3
 
 
-def run_variant(module, name, seed, build="default"):
-    """Run one variant of a parametrized cocotb test (name/option=value) on its own, so that
-    the variants spread over the workers, and check that exactly this variant ran."""
-    import runner
-
-    parameters, _ = builds.BUILDS[build]
-    runner.run([module], parameters=parameters, name=f"top/{build}", seed=seed,
-               env={"COCOTB_TEST_FILTER": rf"\.{re.escape(name)}$"})
-    ran = builds.tests_run(runner.BUILD_ROOT / "top" / build / Path(module).stem)
-    assert ran == {name}, f"cocotb ran {sorted(ran)}, not {name}"
-
-
 @pytest.mark.parametrize("boot", boots())
 def test_top_memory_faults(boot):
-    run_variant(MODULE, f"memory_faults/boot={boot}", seed=17)
+    builds.run_case(MODULE, f"memory_faults/boot={boot}", seed=17)
 
 
 def test_top_memory_faults_reduced():
