@@ -38,9 +38,10 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # floorplan
-# mbst_prpg has more ports (5,708) than the perimeter of a 40% core has pin
-# positions (4,572), so its core is made larger.
-UTILIZATION_prpg = 20
+# mbst_prpg at 8 partitions has 3,110 ports, close to the pin positions of a
+# 40% core. A 20% core left a clock tree so long that hold repair on its input
+# paths ran out of buffers, so it is placed at 30%.
+UTILIZATION_prpg = 30
 # mbst_march and mbst_bira left thousands of detailed routing violations at
 # 40%, so they are placed on a sparser core.
 UTILIZATION_march = 25
