@@ -46,6 +46,8 @@ UTILIZATION_prpg = 30
 # 40%, so they are placed on a sparser core.
 UTILIZATION_march = 25
 UTILIZATION_bira = 25
+# At 40% the hold buffers on the input paths of mbst_sched could not be legalized.
+UTILIZATION_sched = 30
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
