@@ -1,7 +1,7 @@
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge, First, RisingEdge, Timer
 
 
 
@@ -53,3 +53,14 @@ def bit_edges(changes, bit=None):
 def edges(trace, key, bit=None):
     """Cycles at which a signal changes, with its new value."""
     return bit_edges(word_changes(trace, key), bit)
+
+
+async def wait_count(clock, event, items, count, timeout_ps, message):
+    """Returns at the clock edge after the list holds count entries. The event is set by
+    whatever appends to the list."""
+    timeout = Timer(timeout_ps, "ps")
+    while len(items) < count:
+        event.clear()
+        if await First(event.wait(), timeout) is timeout:
+            raise AssertionError(message)
+    await RisingEdge(clock)

@@ -5,9 +5,10 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, First, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import Event, ReadOnly, RisingEdge
 
 from env.ports import reader
+from env.unit_bench import wait_count
 from model import bira, march
 from model import records as rec
 
@@ -254,13 +255,8 @@ class Bench:
 
     async def wait_response(self, engine, count, limit, what):
         """Returns at the clock edge after the engine's count-th response."""
-        event = self.response_events[engine]
-        timeout = Timer(limit * CLOCK_PS, "ps")
-        while len(self.responses[engine]) < count:
-            event.clear()
-            if await First(event.wait(), timeout) is timeout:
-                raise AssertionError(f"timeout waiting for {what}")
-        await RisingEdge(self.dut.i_clk)
+        await wait_count(self.dut.i_clk, self.response_events[engine], self.responses[engine], count,
+                         limit * CLOCK_PS, f"timeout waiting for {what}")
 
     async def run_test(self, engine, group, macros, run=0, column_bits=2, repair_enable=1, limit=100_000,
                        aborted=False, parity_error=False):

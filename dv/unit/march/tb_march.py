@@ -7,6 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Event, First, ReadOnly, RisingEdge, Timer
 
 from env.ports import reader
+from env.unit_bench import wait_count
 from env.scan import bits
 from model import march
 from model import records as rec
@@ -131,13 +132,8 @@ class Bench:
 
     async def wait_done(self, engine, count=1, limit=200_000):
         """Returns at the clock edge after the count-th completion of the engine."""
-        event = self.done_events[engine]
-        timeout = Timer(limit * CLOCK_PS, "ps")
-        while len(self.done[engine]) < count:
-            event.clear()
-            if await First(event.wait(), timeout) is timeout:
-                raise AssertionError(f"engine {engine} did not complete within {limit} cycles")
-        await RisingEdge(self.dut.i_clk)
+        await wait_count(self.dut.i_clk, self.done_events[engine], self.done[engine], count, limit * CLOCK_PS,
+                         f"engine {engine} did not complete within {limit} cycles")
         return self.done[engine][count - 1]
 
     async def run(self):
