@@ -144,11 +144,11 @@ by a run that is not listed.
 | Stuck-at coverage with 16,384 PRPG patterns, full scan, `mbst_march` / `mbst_sched` | at least 90% | 95.46% / 95.83% on the present RTL, and 97.35% / 98.83% with 512 / 355 stored seeds of one pattern each added | `make fault-coverage` |
 | Debug access over OpenOCD at 50 MHz TCK, Run-Test/Idle edges between an access and the capture of its result | the specification's 4 edges always suffice | busy with 0 and 1 edges, the right result from 2 edges on | `make test` (top_jtag_openocd) |
 | APB wait states beside debug accesses | 1, or 2 when a debug access is taken first (specified) | 7,856 APB transfers beside 80 debug accesses, 11 with 2 wait states, each next to a debug access | `make test` (top_debug_mix) |
-| Line / branch coverage of the RTL, every test of every build merged | at least 90% / 90% | 97.64% / 97.73%, 110 of 110 cover points hit, no exclusion | `make coverage` |
-| Formal proofs | pass, bounded depths stated | every task passes, 470 s in all: result queue with its head sequence number, its pop path through `mbst_regs` with the debug port (one access a cycle, at most two waits), slot watchdog, capture channel, partition channel and partition unit unbounded; scheduler bounded at 15 cycles at full size (14 for the record properties) and 22 cycles on a reduced package; the debug bridge with both clocks and resets of either side bounded at 64 solver steps (32 core cycles) | `make formal` |
+| Line / branch coverage of the RTL, every test of every build merged | at least 90% / 90% | 97.64% / 97.71%, 110 of 110 cover points hit, no exclusion | `make coverage` |
+| Formal proofs | pass, bounded depths stated | every task passes, 441 s in all: result queue with its head sequence number, its pop path through `mbst_regs` with the debug port (one access a cycle, at most two waits), slot watchdog, capture channel, partition channel and partition unit unbounded; scheduler bounded at 15 cycles at full size (14 for the record properties) and 22 cycles on a reduced package; the debug bridge with both clocks and resets of either side bounded at 64 solver steps (32 core cycles); the TAP controller and the JTAG data registers against an IEEE 1149.1 reference at every depth | `make formal` |
 | Mutants, one-line RTL faults | 30, at most 2 waived, and rows added on the lines of each later feature | 63 rows (29 of release 1.0, 10 on the launch-on-shift lines, 12 on the lines of reseeding, the repair unit's reduction and the named widths, 12 on the lines of JTAG access; m22 left the table when its line was rewritten for the debug port): 56 killed, 7 proved equivalent (6 with eqy, m57 with a SymbiYosys miter), none waived | `make mutants` |
-| `make test` wall time, 8 workers | about 10 minutes | 28 min 50 s for 472 items (469 passed, 3 slow forms skipped) in a `.ci/run` on a machine shared with three layouts and a gate-level simulation | `make test` |
-| `.ci/run` wall time | about 30 minutes | about 68 minutes in two parts on one clean clone with an empty HOME, on a machine shared with three layouts and a gate-level simulation: 1,916 s through lint, elaboration, `make test` and the coverage step, which failed on a register block cover point that only the unit testbench reaches, then 2,192 s for the register block unit tests with that point counted, `make coverage`, `make formal` (470 s) and `make mutants` (63 rows), all passing | `.ci/run` |
+| `make test` wall time, 8 workers | about 10 minutes | 18 min 44 s for 502 items (499 passed, 3 slow forms skipped) in a `.ci/run` on a machine shared with four layouts | `make test` |
+| `.ci/run` wall time | about 30 minutes | 57 min (3,422 s) on a clean clone with an empty HOME, on a machine shared with four layouts: lint, elaboration, `make test`, `make coverage`, `make formal` (441 s) and `make mutants` (63 rows), all passing | `.ci/run` |
 | Worst setup slack before placement, slow corner, 2.5 ns, per unit | at least 0 | on the present RTL, 657,145 cells: `mbst_bira` 465.0 ps, `mbst_march` 810.5 ps, `mbst_boot` 949.1 ps, every other unit 1,024.8 ps (`mbst_sched`) to 2,104.8 ps (`mbst_jtag`), worst hold 47.3 ps, and 3,910.9 ps on the tck output paths at 20 ns | `make synth` |
 | Gate-level netlist from X: control outputs known after reset, bypass boot and ID read | pass | both pass on the netlist of the present RTL, TRST held with TCK stopped, control outputs and `o_tdo_en` known from the second core cycle of reset, boot done by cycle 31 | `make gate` |
 | Layout at 2.5 ns: nets routed, no router DRC violation, setup and hold at slow and fast corners | every unit | on the present RTL and constraints, every net routed and no DRC violation: `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) setup 783.9 / 1,318.5 ps and hold 64.5 / 32.1 ps at the slow / fast corner, `mbst_fault` setup 1,247.0 / 1,511.6 ps and hold 12.8 / 46.6 ps, `mbst_part` setup 1,040.6 / 1,429.9 ps and hold 23.9 / 44.2 ps, `mbst_clk` setup 634.5 / 830.0 ps and hold 11.6 / 45.0 ps, `mbst_osc` setup 1,194.9 / 1,544.0 ps and hold 15.3 / 36.6 ps, `mbst_jtag` setup 1,502.1 / 1,634.0 ps and hold 20.4 / 26.8 ps; `mbst_bira` at 1 group, 1 engine and 72-bit data has no completed layout (689.8 ps of setup slack after global routing in its third attempt); `mbst_regs` on the present RTL routes cleanly and meets setup at both corners but misses hold at the fast corner by 1.8 ps (-1.8 ps, 2.7 ps at the slow corner), and met every check on earlier RTL; `mbst_boot` met every check on earlier RTL; `mbst_sched`, `mbst_prpg` and `mbst_resp` have no layout of the present RTL | `make pnr` |
