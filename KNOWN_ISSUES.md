@@ -14,8 +14,9 @@ yet built, or a weakness found by review, with its reason.
 - Memory fault classes at the top: the 252 cases of `top_memory_faults` run on the default build with fuse programming off. The 51 cases of one boot, which cover every class, also run on the reduced build with repair cleared. With fuse programming on, `top_fuse` runs all 36 variants of the SRAM model's fault classes, three to a group on 32- and 64-word macros, not every placement.
 - Fuse row check: the fuse unit knows only the build's largest macro, so a valid spare row past a smaller macro's words is loaded, takes a spare row and never matches a used address (specified under Repair word). The check of row bits at or above `MEM_ADDR_WIDTH` cannot fire in the default build. It runs at the top only on the narrow build (`MEM_ADDR_WIDTH` 10, `top_narrow`), which reaches `cp_fuse_reject_row`. The reference model's range check of a march record assumes 12 address bits, so records asking for 11 or 12 address bits on the narrow build are not modelled, and `top_narrow` uses none.
 - Fuse load during a RAM upset: a stored word that reads back with bad parity during the fuse load raises the parity fault and counts as no word, so the next word for that macro loads as if it were the first. Found by reading, no test.
-- Layout (`make pnr`): on the present RTL and constraints `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core), `mbst_fault`, `mbst_part`, `mbst_clk`, `mbst_osc` and `mbst_jtag` have completed layouts that meet every check. `mbst_bira` did not complete in two attempts at larger sizes: at 4 groups and 2 engines on a 40% core it stopped with 4,417 detailed routing violations, and at 2 groups and 2 engines on a 25% core (63,074 cells) it reached 15,559 violations at 80% of the first detailed routing pass at 20.6 GB. A third attempt at 1 group, 1 engine and 72-bit data (32,722 cells) passed placement, clock tree synthesis and global routing (689.8 ps of setup slack at the slow corner with estimated parasitics) and was down to 45 violations in the router's third optimization pass when an earlier session ended; it was not run again. `mbst_regs` with the debug port, in its first layout of the present RTL, routes every net with no DRC violation and meets setup (873.9 / 1,367.5 ps at the slow / fast corner) and hold at the slow corner (2.7 ps), but misses hold at the fast corner by 1.8 ps, on the write address of the result queue's register file macro from the queue's write pointer flop (50 ps macro hold time, 10 ps of clock skew), which the flow's hold repair left. A second attempt, for example with a hold repair margin for this unit, did not fit in the session. `mbst_boot` was in detailed routing of its layout of the present RTL when the session ended, and its last completed layout is of earlier RTL. `mbst_sched`, `mbst_resp` (2 partitions) and `mbst_prpg` have no layout of the present RTL; `mbst_prpg` has grown to 50,662 cells with the seed RAM, past the 40,000 cells above which a unit is laid out at a reduced size, and has no reduced size in `syn/config.mk` yet.
+- Layout (`make pnr`): on the present RTL and constraints `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core), `mbst_regs` (20 ps hold repair margin), `mbst_boot`, `mbst_fault`, `mbst_part`, `mbst_clk`, `mbst_osc` and `mbst_jtag` have completed layouts that meet every check. `mbst_prpg` (8 partitions, 27,177 cells) did not complete in two attempts: hold repair after clock tree synthesis stopped at the resizer's buffer limit with -306.4 ps of hold slack on a 20% core and -181.0 ps on a 30% core (its best figure), on input paths (see Input hold below). `mbst_bira` did not complete in three attempts; its best, at 1 group, 1 engine and 72-bit data on a 25% core, passed global routing with 689.8 ps of setup slack at the slow corner with estimated parasitics and was down to 45 detailed routing violations in the router's third optimization pass when its session ended. `mbst_sched` has no completed layout: its first attempt (40% core) met hold after 6,468 repair buffers but detailed placement could not legalize them, and its second (30% core) passed clock tree synthesis and global routing and was killed for lack of memory (15.1 GB) in the first detailed routing pass beside another layout. `mbst_resp` (2 partitions) was in its first layout's detailed routing, 4,693 violations into the second pass, when the session ended.
 - Gate-level check: `make gate` runs two tests from an all-X start (reset to known control outputs with TRST held low and TCK stopped, and a bypass boot with ID and BUILD reads). On the netlist of the present RTL both pass: every control output, `o_tdo_en` and the debug port between `u_jtag` and `u_regs` included, is known from core cycle 2 of the reset, after the release and over six TCK cycles with TMS high, and the bypass boot is seen done by cycle 31 (1,478 s of simulation). It covers no test session, no debug access and no run with random flop start values. `o_fuse_prog_data` and `o_scan_in` stay X until first written, because their registers have no reset and are written before their valid or enable output is raised.
+- Input hold in layouts: the minimum input delay of 90 ps stands for a launching flop clocked about 60 ps after the clock port, but the clock trees of the units with about 5,000 flops have four to six levels, and their input paths showed -271.3 to -384.6 ps of hold slack at the slow corner after clock tree synthesis, so hold repair adds thousands of buffers on the input paths (6,745 in `mbst_sched`, 4,667 in `mbst_resp`) and, in `mbst_prpg`, runs out of buffers. At the chip level the launching flops hang from the same balanced tree. A constraint that gives the inputs the insertion of the unit's own tree was not made, because every unit would have to be laid out again.
 - Output hold: the minimum output delay of zero leaves out the receiving flop's clock insertion, so the reported output hold slack is optimistic by that amount.
 - Response testbench constant: `tb_resp` keeps the shift strobe period of four cycles as a local number, because the package has no constant for it.
 - eqy proofs of the equivalent mutants (m04, m13, m19, m24, m36, m37, configs in `formal/eqy/`) are not rerun by CI. m24 was proved again after its file changed for the capture table registers, and m36 and m37 were proved on the present RTL; the files of m04, m13 and m19 have not changed since their proofs.

@@ -111,13 +111,13 @@ register files and TCAMs, and scan dumps over AXI are not built. `KNOWN_ISSUES.m
 known data corruption or hang. Not every sign-off item of a release is met,
 and `KNOWN_ISSUES.md` says why:
 
-- `make pnr` has completed on `mbst_fault`, `mbst_part`, `mbst_clk`,
-  `mbst_osc` and `mbst_jtag` at full size and on `mbst_march` (2 groups, 2
-  engines, 72-bit data, 25% core) on the present RTL and constraints, and
-  earlier on `mbst_regs` and `mbst_boot`. The layout of `mbst_regs` on the
-  present RTL misses hold at the fast corner by 1.8 ps. `mbst_sched`, `mbst_prpg` and
-  `mbst_resp` have no completed layout of the present RTL. The state of
-  `mbst_bira` is given in the synthesis notes.
+- `make pnr` has completed on the present RTL and constraints on
+  `mbst_regs`, `mbst_boot`, `mbst_fault`, `mbst_part`, `mbst_clk`, `mbst_osc`
+  and `mbst_jtag` at full size and on `mbst_march` (2 groups, 2 engines,
+  72-bit data, 25% core). `mbst_prpg` (8 partitions) and `mbst_bira` did not
+  complete in two or more attempts, `mbst_sched` has one failed attempt and
+  one stopped for lack of memory, and `mbst_resp` was still routing. The
+  synthesis notes give each attempt.
 - `make fault-coverage` ran on the RTL before JTAG access, which changed
   neither `mbst_march` nor `mbst_sched`.
 
@@ -151,7 +151,7 @@ by a run that is not listed.
 | `.ci/run` wall time | about 30 minutes | 57 min (3,422 s) on a clean clone with an empty HOME, on a machine shared with four layouts: lint, elaboration, `make test`, `make coverage`, `make formal` (441 s) and `make mutants` (63 rows), all passing | `.ci/run` |
 | Worst setup slack before placement, slow corner, 2.5 ns, per unit | at least 0 | on the present RTL, 657,145 cells: `mbst_bira` 465.0 ps, `mbst_march` 810.5 ps, `mbst_boot` 949.1 ps, every other unit 1,024.8 ps (`mbst_sched`) to 2,104.8 ps (`mbst_jtag`), worst hold 47.3 ps, and 3,910.9 ps on the tck output paths at 20 ns | `make synth` |
 | Gate-level netlist from X: control outputs known after reset, bypass boot and ID read | pass | both pass on the netlist of the present RTL, TRST held with TCK stopped, control outputs and `o_tdo_en` known from the second core cycle of reset, boot done by cycle 31 | `make gate` |
-| Layout at 2.5 ns: nets routed, no router DRC violation, setup and hold at slow and fast corners | every unit | on the present RTL and constraints, every net routed and no DRC violation: `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) setup 783.9 / 1,318.5 ps and hold 64.5 / 32.1 ps at the slow / fast corner, `mbst_fault` setup 1,247.0 / 1,511.6 ps and hold 12.8 / 46.6 ps, `mbst_part` setup 1,040.6 / 1,429.9 ps and hold 23.9 / 44.2 ps, `mbst_clk` setup 634.5 / 830.0 ps and hold 11.6 / 45.0 ps, `mbst_osc` setup 1,194.9 / 1,544.0 ps and hold 15.3 / 36.6 ps, `mbst_jtag` setup 1,502.1 / 1,634.0 ps and hold 20.4 / 26.8 ps; `mbst_bira` at 1 group, 1 engine and 72-bit data has no completed layout (689.8 ps of setup slack after global routing in its third attempt); `mbst_regs` on the present RTL routes cleanly and meets setup at both corners but misses hold at the fast corner by 1.8 ps (-1.8 ps, 2.7 ps at the slow corner), and met every check on earlier RTL; `mbst_boot` met every check on earlier RTL; `mbst_sched`, `mbst_prpg` and `mbst_resp` have no layout of the present RTL | `make pnr` |
+| Layout at 2.5 ns: nets routed, no router DRC violation, setup and hold at slow and fast corners | every unit | on the present RTL and constraints, every net routed and no DRC violation: `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) setup 783.9 / 1,318.5 ps and hold 64.5 / 32.1 ps at the slow / fast corner, `mbst_regs` setup 824.0 / 1,345.3 ps and hold 41.1 / 19.5 ps, `mbst_boot` setup 1,119.9 / 1,545.5 ps and hold 47.6 / 41.8 ps, `mbst_fault` setup 1,247.0 / 1,511.6 ps and hold 12.8 / 46.6 ps, `mbst_part` setup 1,040.6 / 1,429.9 ps and hold 23.9 / 44.2 ps, `mbst_clk` setup 634.5 / 830.0 ps and hold 11.6 / 45.0 ps, `mbst_osc` setup 1,194.9 / 1,544.0 ps and hold 15.3 / 36.6 ps, `mbst_jtag` setup 1,502.1 / 1,634.0 ps and hold 20.4 / 26.8 ps; not completed: `mbst_prpg` at 8 partitions (hold repair stopped at the buffer limit with -181.0 ps left, best of two), `mbst_bira` at 1 group, 1 engine and 72-bit data (689.8 ps of setup slack after global routing, best of three), `mbst_sched` (out of memory in detailed routing in its second attempt) and `mbst_resp` at 2 partitions (in detailed routing) | `make pnr` |
 
 `syn/README.md` gives the synthesis, layout and scan coverage runs in full,
 with the slack of every unit and the reduced sizes used for layout.

@@ -125,6 +125,7 @@ Units past 40,000 cells are laid out at reduced sizes, set in `config.mk`.
 | Unit | Cells, full size | Layout size | Cells, layout size |
 |---|---|---|---|
 | `mbst_resp` | 137,392 | 2 partitions | 22,832 |
+| `mbst_prpg` | 50,662 | 8 partitions | 27,177 |
 | `mbst_march` | 208,221 | 2 groups, 2 engines, 72-bit data | 32,369 |
 | `mbst_bira` | 183,559 | 1 group, 1 engine, 72-bit data | 32,722 |
 | other units | 2,390 to 30,666 | full size | |
@@ -305,30 +306,33 @@ merged, with their ports constrained like top-level ports: `mbst_prpg`
 pipelined, gave -1,871.8 ps in `mbst_bira`, which the registered fuse CRC,
 the registered program clears and the pipelined allocator removed.
 
-Layouts were run with `make pnr PNR_UNITS=<unit>`, one unit at a time on a
-machine shared with test runs and synthesis, so the run times are wall-clock
-figures of a loaded machine. Each finished unit routes every net with no DRC
-violation and meets setup and hold at both corners, except the layout of
-`mbst_regs` on the present RTL, which misses hold at the fast corner by
-1.8 ps on the write address of the result queue's register file macro.
+Layouts were run with `make pnr PNR_UNITS=<unit>` on a machine shared with
+test runs, synthesis and other layouts (`PNR_CORES` threads each, 3 or 6 in the
+last runs), so the run times are wall-clock figures of a loaded machine.
+Each unit in the table routes every net with no DRC violation and meets
+setup and hold at both corners.
 
 | Unit | RTL | Run time | Nets | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
 |---|---|---|---|---|---|---|---|
 | `mbst_march`, 2 groups, 2 engines, 72-bit data, 25% core | present | 83 min | 33,240 | 783.9 | 64.5 | 1,318.5 | 32.1 |
-| `mbst_regs` | before the capture table registers | 46 min | 5,902 | 1,008.1 | 0.7 | 1,375.0 | 5.4 |
+| `mbst_regs`, 20 ps hold repair margin | present | 78 min | 7,182 | 824.0 | 41.1 | 1,345.3 | 19.5 |
+| `mbst_boot` | present | 153 min | 19,145 | 1,119.9 | 47.6 | 1,545.5 | 41.8 |
 | `mbst_clk` | present | 10 min | 3,611 | 634.5 | 11.6 | 830.0 | 45.0 |
 | `mbst_fault` | present | 22 min | 5,172 | 1,247.0 | 12.8 | 1,511.6 | 46.6 |
 | `mbst_osc` | present | 70 min | 9,721 | 1,194.9 | 15.3 | 1,544.0 | 36.6 |
 | `mbst_part` | present | 54 min | 7,294 | 1,040.6 | 23.9 | 1,429.9 | 44.2 |
 | `mbst_jtag` | present | 45 min | 1,076 | 1,502.1 | 20.4 | 1,634.0 | 26.8 |
-| `mbst_regs`, fails hold at BC | present | 82 min | 6,841 | 873.9 | 2.7 | 1,367.5 | -1.8 |
 
 The layouts of `mbst_fault` and `mbst_part` ran on the present constraints
 and on the RTL before reseeding. Their RTL has since changed only in the
-names of widths and of unused descriptor fields. The layouts of `mbst_clk`,
-`mbst_osc` and `mbst_jtag` ran on the present RTL and constraints, with the
-tck clock and its port delays in the constraints.
-| `mbst_boot`, 50 ps minimum input delay | before its CRC state reset | 44 min | 17,781 | 1,125.9 | 69.2 | 1,542.1 | 38.9 |
+names of widths and of unused descriptor fields. Every other layout in the
+table ran on the present RTL and constraints.
+
+The first layout of `mbst_regs` on the present RTL, without a hold margin,
+missed hold at the fast corner by 1.8 ps on the write address of the result
+queue's register file macro, which has a 50 ps hold time. Hold repair with a
+20 ps margin (`HOLD_MARGIN_regs` in `config.mk`) inserted 965 buffers after
+clock tree synthesis and left every path positive after routing.
 
 `mbst_march` at 2 groups has 32,369 cells and a design area of 4,705 µm² on
 a 17,661 µm² core. Its first detailed routing pass left 8,701 violations,
@@ -336,6 +340,41 @@ mostly end-of-line keep-out and spacing on M2, which the optimization passes
 removed, and the router peaked at 13.7 GB. The earlier attempt at 4 groups
 on a 40% core was killed for lack of memory at 12.8 GB in the first
 optimization pass.
+
+### Input hold in the larger units
+
+The minimum input delay of 90 ps stands for a launching flop clocked about
+60 ps after the clock port (see Constraints). In the units with about 5,000
+flops the clock tree has four to six levels and clocks the flops far later,
+so every input that reaches a flop through a few gates violates hold after
+clock tree synthesis. Before hold repair the worst hold slack at the slow
+corner was -271.3 ps in `mbst_sched` (1,216 endpoints), -287.4 ps in
+`mbst_prpg` on a 30% core and -384.6 ps on a 20% core (3,217 endpoints),
+and `mbst_resp` needed 4,667 hold buffers. At the chip level the launching
+flops hang from the same balanced tree and most of these buffers would not
+be needed. The constraints were left as they are, because a change would
+have to be laid out again on every unit.
+
+`mbst_prpg` did not complete in two attempts, both at 8 partitions (27,177
+cells, 3,110 ports). On a 20% core hold repair after clock tree synthesis
+stopped at the resizer's buffer limit (6,211 buffers) with -306.4 ps of
+hold slack left, and on a 30% core it stopped at the same limit (6,041
+buffers) with -181.0 ps left, on the input paths from `i_resp_result` into
+the channels' done registers and into the seed RAM write data. The 30%
+attempt is its best figure. No layout reached routing.
+
+`mbst_sched` on a 40% core met hold after 6,468 repair buffers, but the
+detailed placement that follows hold repair could not legalize them
+(DPL-0036). Its second attempt, on a 30% core, met hold after 6,745 buffers
+and passed global routing, and its router was killed by the kernel for lack
+of memory (15.1 GB) at 40% of the first detailed routing pass, with 3,249
+violations, while `mbst_resp` was routed beside it.
+
+`mbst_resp` at 2 partitions (40% core) met hold after clock tree synthesis
+with 4,667 repair buffers, passed global routing with no setup or hold
+violation, and was in the router's second pass (first optimization
+iteration) when the session ended, with 10,514 violations after the first
+pass and 4,693 at 80% of the second.
 
 `mbst_bira` did not complete in two attempts. The first, at 4 groups and
 2 engines on a 40% core (38,137 cells then), stopped in detailed routing
@@ -346,13 +385,13 @@ slack at the slow corner with estimated parasitics, and reached 15,559
 violations at 80% of the first detailed routing pass at 20.6 GB. It was
 stopped there, because the machine had 1 GB of memory left. A third
 attempt, at 1 group, 1 engine and 72-bit data on the 25% core after the
-repair RAM and the fuse unit were reduced, passed placement, clock tree synthesis and global routing with
-689.8 ps of setup slack at the slow corner with estimated parasitics, ended
-the first detailed routing pass with 12,595 violations at a peak of
-13.2 GB, and was in the router's optimization passes (45 violations at 80%
-of the third) when the session ended. `mbst_sched`,
-`mbst_prpg` (20% core, for its 5,708 ports), `mbst_resp` (2 partitions) and
-`mbst_boot` have no completed layout of the present RTL.
+repair RAM and the fuse unit were reduced, passed placement, clock tree
+synthesis and global routing with 689.8 ps of setup slack at the slow
+corner with estimated parasitics, ended the first detailed routing pass
+with 12,595 violations at a peak of 13.2 GB, and was in the router's
+optimization passes (45 violations at 80% of the third) when its session
+ended. A fourth run of the same size was stopped in clock tree synthesis to free the
+machine for the other units. The third attempt is its best figure.
 
 `make gate` ran on the netlist of that `make synth` run, with the JTAG unit
 mapped again. The two tests took 1,478 seconds of simulation on the shared
