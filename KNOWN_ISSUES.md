@@ -40,4 +40,4 @@ yet built, or a weakness found by review, with its reason.
 - Debug bridge phases reached only with a stopped core clock: an Update-DR while an access is outstanding, and a Test-Logic-Reset while the request is raised but not yet taken, cannot occur with a 400 MHz core clock and a 46-bit scan at 50 MHz TCK. `tb_jtag` reaches them by stopping `i_clk`, which the specification allows, and the top-level tests do not.
 - Reset answer after a core reset: a debug request that rises in the first cycles after a core reset ends is answered with the reset status and not performed, and the answer comes 24 core cycles after the reset ends (specified under Debug access). A debugger therefore repeats such an access.
 - Back-to-back register accesses: an access taken in the cycle after one from the other requester is decided on forwarded views of the first one's effects (lock, key, configuration, queue, status clears, accepted start), a wide multiplexer in front of the read data and the checks. It meets timing in `make synth` (1,065.3 ps in `mbst_regs`) and is exercised by `tb_regs` and `top_debug_mix`, but its layout on the present RTL misses fast-corner hold elsewhere (above).
-- Repeated code in the proofs: the bridge proof harness restates the unit's wiring of the two bridge halves, and the miter of m57 keeps its own copies of the done and reset status codes, because it is read with the plain Verilog front end after flattening. A change of the package encoding must be made there too.
+- Repeated code in the proofs: the bridge proof harness restates the unit's wiring of the two bridge halves, the TAP proof harness restates the wiring of the TAP and the data registers, and its reference holds the IEEE 1149.1 state table that the TAP also holds, and the miter of m57 keeps its own copies of the done and reset status codes, because it is read with the plain Verilog front end after flattening. A change of the package encoding must be made there too.
