@@ -27,6 +27,11 @@ def check_outputs(dut, cycle, expected):
         assert actual == value, f"cycle {cycle}: {name} is {actual:#x}, expected {value:#x}"
 
 
+def lowest(bits):
+    """Position of the lowest one of a nonzero value."""
+    return (bits & -bits).bit_length() - 1
+
+
 def word_changes(trace, key):
     """The first value of a signal and every later change, as (cycle, value)."""
     result = []

@@ -5,7 +5,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from env.unit_bench import bit_edges, edges, word_changes
+from env.unit_bench import bit_edges, edges, lowest, word_changes
+from model.bira import set_bits
 from model import records as rec
 from model.records import (CAPTURE_TIMEOUT_CYCLES, FAULT_CAPTURE_TIMEOUT, FAULT_CLKSEL_TIMEOUT,
                            FAULT_LOCK_LOSS, FAULT_LOCK_TIMEOUT, LOCK_STABLE_CYCLES, NUM_PARTITIONS)
@@ -239,17 +240,6 @@ class ClockModel:
     def launch_samples(self):
         """Launch sample of every channel in the cycle of the last step."""
         return sum(channel.launch_sample << p for p, channel in enumerate(self.channels))
-
-
-def set_bits(word):
-    while word:
-        low = word & -word
-        yield low.bit_length() - 1
-        word ^= low
-
-
-def lowest(bits):
-    return (bits & -bits).bit_length() - 1
 
 
 def expand(request):

@@ -6,7 +6,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, First, RisingEdge, Timer, ValueChange
 from cocotb.utils import get_sim_steps, get_sim_time
 
-from env.unit_bench import bit_edges, edges, word_changes
+from env.unit_bench import bit_edges, edges, lowest, word_changes
 from model import records as rec
 from model.records import (FAULT_QUIESCE_LOSS, FAULT_QUIESCE_TIMEOUT, GLOBAL_RESET_CYCLES, NUM_PARTITIONS,
                            POLICY_ALWAYS, POLICY_NONE, POLICY_ON_FAIL)
@@ -233,10 +233,6 @@ class PartModel:
         self._last_key = key
         self._last_outputs = out
         return out
-
-
-def lowest(bits):
-    return (bits & -bits).bit_length() - 1
 
 
 def compare_edges(label, expected, observed):
