@@ -16,10 +16,6 @@ CLOCK_PS = 2500
 SYNC_STAGES = 2
 ALL = (1 << NUM_PARTITIONS) - 1
 
-# A model output edge may trail or lead the RTL by this many cycles, because the contract
-# fixes the order of steps but not every register stage between them.
-LAG = range(-2, 3)
-
 PART_SIGNALS = ["part_rst_req", "clamp", "quiesce_req", "window_open", "quiesce_lost",
                 "quiesce_timeout"]
 GLOBAL_SIGNALS = ["global_rst_req", "release_done"]
@@ -35,6 +31,13 @@ INPUT_PORTS = {
     "tested": "i_partition_tested",
     "quiesce_ack": "i_quiesce_ack",
 }
+
+
+def clamp_cycle(ack_rise, debounce):
+    """Cycle in which the clamps rise for an acknowledge written in cycle ack_rise and held high.
+    The write lands half a cycle before a rising edge, so the synchronizer shows it SYNC_STAGES
+    cycles later, and a count of 0 needs one high cycle like a count of 1."""
+    return ack_rise + SYNC_STAGES + max(debounce, 1)
 
 
 def pack_config(**values):
@@ -240,7 +243,7 @@ def compare_edges(label, expected, observed):
         f"{label}: model has {len(expected)} edges, RTL {len(observed)}\n"
         f"  model {expected[:12]}\n  rtl   {observed[:12]}")
     for (model_cycle, model_value), (rtl_cycle, rtl_value) in zip(expected, observed):
-        assert model_value == rtl_value and rtl_cycle - model_cycle in LAG, (
+        assert model_value == rtl_value and rtl_cycle == model_cycle, (
             f"{label}: model edge {model_value} at {model_cycle}, RTL {rtl_value} at {rtl_cycle}")
 
 
@@ -418,7 +421,13 @@ class Bench:
         return None
 
     def count(self, name, bit=None):
-        return sum(1 for _, value in edges(self.out_trace, name, bit) if value == 1)
+        return len(self.rises(name, bit))
+
+    def rises(self, name, bit=None):
+        return [cycle for cycle, value in edges(self.out_trace, name, bit) if value]
+
+    def falls(self, name, bit=None):
+        return [cycle for cycle, value in edges(self.out_trace, name, bit) if not value]
 
 
 class Scheduler:
@@ -605,14 +614,13 @@ async def online_window(dut):
     bench.check()
     assert bench.count("window_open", 7) == 1 and bench.count("quiesce_req", 7) == 1
     assert bench.count("global_rst_req") == 0 and bench.count("release_done") == 2
-    request = [c for c, v in edges(bench.out_trace, "quiesce_req", 7) if v][0]
-    opened = [c for c, v in edges(bench.out_trace, "window_open", 7) if v][0]
-    assert opened - request >= 40 + 25
+    request = bench.rises("quiesce_req", 7)[0]
+    assert bench.rises("clamp", 7)[0] == clamp_cycle(request + 40, 25)
     # close: reset, clamps off, reset released, quiesce dropped, one step a cycle
-    reset_on = [c for c, v in edges(bench.out_trace, "part_rst_req", 7) if v][-1]
-    clamp_off = [c for c, v in edges(bench.out_trace, "clamp", 7) if not v][-1]
-    reset_off = [c for c, v in edges(bench.out_trace, "part_rst_req", 7) if not v][-1]
-    quiesce_off = [c for c, v in edges(bench.out_trace, "quiesce_req", 7) if not v][-1]
+    reset_on = bench.rises("part_rst_req", 7)[-1]
+    clamp_off = bench.falls("clamp", 7)[-1]
+    reset_off = bench.falls("part_rst_req", 7)[-1]
+    quiesce_off = bench.falls("quiesce_req", 7)[-1]
     assert clamp_off == reset_on + 1 and reset_off == clamp_off + 1 and quiesce_off == reset_off + 1
 
 
@@ -624,9 +632,9 @@ async def online_debounce_chatter(dut):
     bench.agents = [QuiescePort(11, delay=5, chatter=chatter)]
     await offline_session(bench, Scheduler(online=True, requests={11: 3}))
     bench.check()
-    request = [c for c, v in edges(bench.out_trace, "quiesce_req", 11) if v][0]
-    clamp = [c for c, v in edges(bench.out_trace, "clamp", 11) if v][0]
-    assert clamp - request >= 5 + sum(length for _, length in chatter) + 30
+    request = bench.rises("quiesce_req", 11)[0]
+    last_rise = request + 5 + sum(length for _, length in chatter)
+    assert bench.rises("clamp", 11)[0] == clamp_cycle(last_rise, 30)
     assert bench.count("quiesce_timeout") == 0 and bench.count("quiesce_lost") == 0
 
 
@@ -643,10 +651,36 @@ async def online_debounce_limit(dut):
     await bench.steady(debounce - 128)
     await offline_session(bench, scheduler, limit=3000)
     bench.check()
-    request = [c for c, v in edges(bench.out_trace, "quiesce_req", 15) if v][0]
-    clamp = [c for c, v in edges(bench.out_trace, "clamp", 15) if v][0]
-    assert clamp - request >= 5 + debounce
+    request = bench.rises("quiesce_req", 15)[0]
+    assert bench.rises("clamp", 15)[0] == clamp_cycle(request + 5, debounce)
     assert bench.count("window_open", 15) == 1 and bench.count("quiesce_timeout") == 0
+
+
+@cocotb.test()
+async def online_debounce_short(dut):
+    """A count of 2 lets single high cycles pass and qualifies on the second cycle of a steady acknowledge."""
+    bench = await released(dut, debounce=2)
+    chatter = [(1, 1), (0, 2), (1, 1), (0, 1)]
+    bench.agents = [QuiescePort(12, delay=6, chatter=chatter)]
+    await offline_session(bench, Scheduler(online=True, requests={12: 4}))
+    bench.check()
+    request = bench.rises("quiesce_req", 12)[0]
+    last_rise = request + 6 + sum(length for _, length in chatter)
+    assert bench.rises("clamp", 12)[0] == clamp_cycle(last_rise, 2)
+    assert bench.count("window_open", 12) == 1
+
+
+@cocotb.test()
+async def online_debounce_zero(dut):
+    """A count of 0 qualifies on the first high cycle of the synchronized acknowledge."""
+    bench = await released(dut, debounce=0)
+    bench.agents = [QuiescePort(1, delay=3), QuiescePort(10, delay=0)]
+    await offline_session(bench, Scheduler(online=True, requests={1: 2, 10: 2}))
+    bench.check()
+    for partition, ack_rise in ((1, 3), (10, 0)):
+        request = bench.rises("quiesce_req", partition)[0]
+        assert bench.rises("clamp", partition)[0] == clamp_cycle(request + ack_rise, 0)
+        assert bench.count("window_open", partition) == 1
 
 
 @cocotb.test()
@@ -660,14 +694,35 @@ async def quiesce_timeout(dut):
     bench.check()
     assert bench.count("quiesce_timeout", 4) == 1 and bench.count("window_open", 4) == 0
     assert bench.count("quiesce_req", 4) == 1 and bench.count("window_open", 5) == 1
-    request = [c for c, v in edges(bench.out_trace, "quiesce_req", 4) if v][0]
-    timeout = [c for c, v in edges(bench.out_trace, "quiesce_timeout", 4) if v][0]
-    assert TIMEOUT_UNIT <= timeout - request <= TIMEOUT_UNIT + 3
+
+    # A qualification in the last cycle of the timeout still opens the window, so the fault
+    # comes one cycle after it.
+    request = bench.rises("quiesce_req", 4)[0]
+    assert bench.rises("quiesce_timeout", 4) == [request + TIMEOUT_UNIT + 1]
+    assert bench.falls("quiesce_req", 4)[0] == request + TIMEOUT_UNIT + 1
     # a later session can quiesce the partition again
     port.never = False
     await offline_session(bench, Scheduler(online=True, requests={4: 2}))
     bench.check()
     assert bench.count("window_open", 4) == 1
+
+
+@cocotb.test()
+async def quiesce_timeout_boundary(dut):
+    """An acknowledge qualified in the last cycle of the timeout opens the window, one cycle later
+    it does not."""
+    debounce = 16
+    bench = await released(dut, debounce=debounce, timeout=1)
+    latest = TIMEOUT_UNIT + 1 - SYNC_STAGES - debounce
+    bench.agents = [QuiescePort(3, delay=latest), QuiescePort(12, delay=latest + 1)]
+    await offline_session(bench, Scheduler(online=True, requests={3: 2, 12: 2}))
+    bench.check()
+    request = bench.rises("quiesce_req", 3)[0]
+    assert bench.rises("quiesce_req", 12) == [request]
+    assert bench.rises("clamp", 3) == [clamp_cycle(request + latest, debounce)] == [request + TIMEOUT_UNIT + 1]
+    assert bench.count("window_open", 3) == 1 and bench.count("quiesce_timeout", 3) == 0
+    assert bench.rises("quiesce_timeout", 12) == [request + TIMEOUT_UNIT + 1]
+    assert bench.count("window_open", 12) == 0 and bench.count("clamp", 12) == 0
 
 
 @cocotb.test()
@@ -692,7 +747,7 @@ async def quiesce_loss(dut):
     bench.check()
     assert bench.count("quiesce_lost", 9) == 1 and bench.count("window_open", 9) == 1
     assert bench.count("fault_events", FAULT_QUIESCE_LOSS) == 1
-    close = [c for c, v in edges(bench.out_trace, "part_rst_req", 9) if v][-1]
+    close = bench.rises("part_rst_req", 9)[-1]
     assert close > lost + 30
     assert bench.out_trace[-1]["quiesce_req"] == 0 and bench.out_trace[-1]["clamp"] == 0
 
