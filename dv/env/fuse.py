@@ -1,5 +1,11 @@
 from cocotb.triggers import FallingEdge, RisingEdge, ValueChange
 
+from model import records as rec
+
+# the load stores a word at most this many cycles after taking it
+WORD_CYCLES = 7
+STATUS_POLL_CYCLES = 50
+
 
 class FuseController:
     """Streams repair words after every release of i_rst_n, then raises i_fuse_done, and
@@ -15,6 +21,7 @@ class FuseController:
         self.words = []
         self.accepted = []
         self.done_at = None
+        self.released_at = None
         self.hold_done = False
         self.gap = (0, 2)
         self.program_delay = (0, 6)
@@ -32,7 +39,24 @@ class FuseController:
             self._load.cancel()
         self.accepted = []
         self.done_at = None
+        self.released_at = self.bench.cycle
         self._load = self.bench.start_task(self._stream())
+
+    async def wait_load(self, watchdog_cycles):
+        """Poll FUSE_STATUS as firmware does until the load is done, and return its fields. The
+        boot watchdog ends the load at the latest, so a load not done one word time after the
+        watchdog fails the test."""
+        bench = self.bench
+        deadline = self.released_at + watchdog_cycles + WORD_CYCLES
+        while True:
+            polled = bench.cycle
+            status = rec.FUSE_STATUS_LAYOUT.unpack(await bench.apb.read(rec.REG_FUSE_STATUS))
+            if status["done"]:
+                return status
+            if polled > deadline:
+                raise AssertionError(f"fuse load not done {polled - self.released_at} cycles after reset, "
+                                     f"{len(self.accepted)} of {len(self.words)} words taken")
+            await bench.cycles(STATUS_POLL_CYCLES)
 
     async def _stream(self):
         dut = self.dut

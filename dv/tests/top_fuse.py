@@ -5,7 +5,7 @@ from collections import Counter
 
 import cocotb
 
-from env import offline
+from env import builds, offline
 from env.bench import Bench
 from env.scenario import MbistEntry, Scenario
 from model import bira, image, march
@@ -338,7 +338,7 @@ async def run_fuse_boot(dut, scenario, notes, seed, program_delay=None):
 
     # soft repair at boot
     problems = []
-    fuse_status = rec.FUSE_STATUS_LAYOUT.unpack(await bench.apb.read(rec.REG_FUSE_STATUS))
+    fuse_status = await bench.fuses.wait_load(builds.BOOT_WATCHDOG_CYCLES)
     if fuse_status != {"done": 1, "corrupt": fuses.corrupt}:
         problems.append(f"FUSE_STATUS {fuse_status}, model {fuses.corrupt} corrupt words")
     if bench.fuses.accepted != scenario.fuse_words:

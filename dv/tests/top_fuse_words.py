@@ -4,7 +4,7 @@ from collections import Counter
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from env import offline
+from env import builds, offline
 from env.bench import Bench
 from env.scenario import MbistEntry, Scenario
 from env.scoreboard import compare
@@ -205,9 +205,8 @@ def program_scenario(group=10, macros=(0, 1)):
     return scenario
 
 
-def check_boot(bench, scenario, fuse_status, problems):
+def check_boot(bench, scenario, status, problems):
     fuses = bira.load_fuses(scenario.fuse_words)
-    status = rec.FUSE_STATUS_LAYOUT.unpack(fuse_status)
     if status != {"done": 1, "corrupt": fuses.corrupt}:
         problems.append(f"FUSE_STATUS {status}, model {fuses.corrupt} corrupt words")
     if bench.fuses.accepted != scenario.fuse_words:
@@ -218,7 +217,7 @@ def check_boot(bench, scenario, fuse_status, problems):
 
 async def boot_and_check(bench, scenario, problems):
     await offline.wait_boot(bench, 20_000)
-    fuse_status = await bench.apb.read(rec.REG_FUSE_STATUS)
+    fuse_status = await bench.fuses.wait_load(builds.BOOT_WATCHDOG_CYCLES)
     await bench.until(lambda: all(chain is not None for chain in bench.memory.boot_chain), 8_000, "repair chains")
     return check_boot(bench, scenario, fuse_status, problems)
 
