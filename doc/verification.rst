@@ -15,6 +15,17 @@ Every simulation build has Verilator assertions on, starts from a random
 initial state drawn from the test's seed, and records line, branch and user
 coverage.
 
+The partition unit testbench carries its own model of ``mbst_part`` and
+requires every output edge in the same cycle as the model. Its quiesce tests
+also check the clamp and timeout edges against the debounce and timeout
+rules of the interface specification, at debounce counts of 0, 2, 25 and
+65,535 and at the last cycle of the timeout.
+
+The fuse load may still run when ``BOOT_STATUS`` reads done, so the
+top-level tests that check ``FUSE_STATUS`` after boot first poll it until
+the load is done, as firmware does. A load that is not done once the boot
+watchdog has expired fails the test.
+
 Make targets
 ------------
 
