@@ -24,7 +24,8 @@ rules of the interface specification, at debounce counts of 0, 2, 25 and
 The fuse load may still run when ``BOOT_STATUS`` reads done, so the
 top-level tests that check ``FUSE_STATUS`` after boot first poll it until
 the load is done, as firmware does. A load that is not done once the boot
-watchdog has expired fails the test.
+watchdog has expired fails the test. ``fuse_load_after_boot`` sends the fuse
+words hundreds of cycles apart, so that the load outlasts the boot fetch.
 
 Make targets
 ------------

@@ -326,11 +326,13 @@ def collar_problems(bench, scenario, outcomes):
     return problems
 
 
-async def run_fuse_boot(dut, scenario, notes, seed, program_delay=None):
+async def run_fuse_boot(dut, scenario, notes, seed, program_delay=None, fuse_gap=None):
     bench = Bench(dut, seed=seed)
     bench.unmeasured_counter_clocks()
     if program_delay:
         bench.fuses.program_delay = program_delay
+    if fuse_gap:
+        bench.fuses.gap = fuse_gap
     outcomes = {index: model(entry, scenario) for index, entry in enumerate(scenario.entries)}
     fuses = bira.load_fuses(scenario.fuse_words)
     await offline.start(bench, scenario, fuse_program=True)
@@ -338,6 +340,8 @@ async def run_fuse_boot(dut, scenario, notes, seed, program_delay=None):
 
     # soft repair at boot
     problems = []
+    if fuse_gap and bench.fuses.done_at is not None:
+        problems.append("the fuse load ended before BOOT_STATUS read done")
     fuse_status = await bench.fuses.wait_load(builds.BOOT_WATCHDOG_CYCLES)
     if fuse_status != {"done": 1, "corrupt": fuses.corrupt}:
         problems.append(f"FUSE_STATUS {fuse_status}, model {fuses.corrupt} corrupt words")

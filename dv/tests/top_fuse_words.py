@@ -269,6 +269,14 @@ async def two_words_for_one_macro(dut):
     await run_fuse_boot(dut, scenario, notes, seed=74)
 
 
+@cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
+async def fuse_load_after_boot(dut):
+    """The fuse controller sends its words hundreds of cycles apart, so the load still runs when
+    BOOT_STATUS reads done and the off-line session waits for it and the chain shift."""
+    scenario, notes = two_words_scenario()
+    await run_fuse_boot(dut, scenario, notes, seed=78, fuse_gap=(300, 400))
+
+
 @cocotb.test(timeout_time=300_000 * CYCLE_NS, timeout_unit="ns")
 async def field_repair_second_word(dut):
     """The word programmed after a field repair joins the earlier word of its macro in the fuse
