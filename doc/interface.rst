@@ -508,7 +508,13 @@ cycles (``QUIESCE_CFG``), and any low cycle restarts the count. If that
 does not happen within the quiesce timeout (units of 1,024 cycles), the
 quiesce-timeout fault is raised, ``o_quiesce_req[p]`` falls, and the
 session's entries on p end as skipped. Once the acknowledge is qualified,
-``o_clamp[p]`` rises and the window is open. An acknowledge that falls
+``o_clamp[p]`` rises and the window is open. With a debounce count D, the
+clamp rises D + 2 cycles after the first cycle in which
+``i_quiesce_ack[p]`` is high at a rising edge of ``i_clk`` and stays high,
+the two cycles being the synchronizer. Without a qualified acknowledge,
+``o_quiesce_req[p]`` stays high for T times 1,024 plus 1 cycles, T being the
+quiesce timeout. An acknowledge qualified in the last of them still opens
+the window. Otherwise the request falls and the fault is raised. An acknowledge that falls
 while the window is open aborts the test running on p (status fail, cause
 quiesce loss), raises the quiesce-loss fault, skips the remaining entries
 on p, and closes the window as soon as no run on p is in progress. Closing
@@ -516,11 +522,13 @@ asserts ``o_part_rst_req[p]``, drops ``o_clamp[p]``, releases the reset and
 drops ``o_quiesce_req[p]``, one step per cycle.
 
 In the off-line session every partition is already in reset. Opening raises
-``o_clamp[p]`` and then releases ``o_part_rst_req[p]``. The window stays
-open until the session ends, when the reset is asserted again and the clamps
-fall. After the session every partition is released together.
+``o_clamp[p]`` and releases ``o_part_rst_req[p]`` in the next cycle. The
+window stays open until the session ends, when the reset is asserted again
+and the clamps fall in the next cycle. After the session every partition is released together.
 
-A timeout or debounce count of 0 expires or qualifies at once. A
+A timeout of 0 expires at once. A debounce count of 0 acts as 1, so the
+window opens after the first cycle in which the synchronized acknowledge is
+high. A
 partition whose capture channel is stuck stays in reset with its clamps on
 until the next cold reset. If it was on-line its quiesce request stays up.
 A later on-line window request for it ends at once with the quiesce-timeout

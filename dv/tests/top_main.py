@@ -2,7 +2,7 @@ import logging
 
 import cocotb
 
-from env import offline
+from env import builds, offline
 from env.bench import Bench
 from env.scenario import LbistEntry, MbistEntry, Scenario, TrimEntry
 from model import bira, image, march
@@ -95,7 +95,7 @@ async def run_main(dut, seed, lbist=None, mbist=None, trim_entry=True, fuse_prog
     # fuse load and collar repair words
     fuses = bira.load_fuses(scenario.fuse_words)
     repairs, corrupt = fuses.repairs, fuses.corrupt
-    fuse_status = rec.FUSE_STATUS_LAYOUT.unpack(await bench.apb.read(rec.REG_FUSE_STATUS))
+    fuse_status = await bench.fuses.wait_load(builds.BOOT_WATCHDOG_CYCLES)
     assert fuse_status == {"done": 1, "corrupt": corrupt}, f"FUSE_STATUS {fuse_status}"
     assert bench.fuses.accepted == scenario.fuse_words, "fuse words not all taken in order"
     await bench.until(lambda: all(bench.memory.updates[g] for g in range(rec.NUM_GROUPS)), 8_000, "repair chain updates")

@@ -3,7 +3,7 @@ import time
 
 import cocotb
 
-from env import offline
+from env import builds, offline
 from env.bench import Bench
 from env.builds import NARROW_ADDRESS_WIDTH
 from env.narrow import narrow_bench
@@ -114,7 +114,7 @@ async def fuse_row_past_address_width(dut):
     # fuse load
     await offline.start(bench, scenario, fuse_program=True)
     await offline.wait_boot(bench, 20_000)
-    fuse_status = rec.FUSE_STATUS_LAYOUT.unpack(await bench.apb.read(rec.REG_FUSE_STATUS))
+    fuse_status = await bench.fuses.wait_load(builds.BOOT_WATCHDOG_CYCLES)
     if fuse_status != {"done": 1, "corrupt": fuses.corrupt}:
         problems.append(f"FUSE_STATUS {fuse_status}, model {fuses.corrupt} corrupt words")
     if bench.fuses.accepted != scenario.fuse_words:
