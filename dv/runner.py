@@ -1,6 +1,7 @@
 import fcntl
 import os
 import re
+import shutil
 import sys
 import zlib
 from pathlib import Path
@@ -44,6 +45,14 @@ if os.environ.get("MBST_COVERAGE", "1") != "0":
     VERILATOR_ARGS += ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT", "--output-split-cfuncs", "1000"]
 
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = JOBS
+
+# Builds compile through ccache where it is installed. Paths are hashed relative to the
+# repository, so that the copies made by make mutants reuse the objects of the clean build
+# and recompile only the files that the changed line reaches.
+if shutil.which("ccache"):
+    os.environ.setdefault("OBJCACHE", "ccache")
+    os.environ.setdefault("CCACHE_DIR", str(BUILD_ROOT / "ccache"))
+    os.environ["CCACHE_BASEDIR"] = str(ROOT)
 
 # The Verilator makefile calls python3 with this interpreter's PYTHONPATH,
 # so the same interpreter must come first on PATH.
