@@ -11,6 +11,7 @@ import signal
 import subprocess
 import sys
 import tempfile
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -21,6 +22,8 @@ NOTICE = "# deliberate test bugs: each row is applied to a copy of the RTL, neve
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status"]
 SEED = "mirach-bist mutants"
 GENERATED = {"rtl/prpg/mbst_phase_pkg.sv"}
+# rows that are not run: proved equivalent, waived, or drawn on a line that is gone
+SETTLED = ("equivalent", "waived", "gone")
 
 # the unit test that must fail for each unit's mutants
 TESTS = {
@@ -268,12 +271,18 @@ def draw(arguments):
     if rows and not arguments.add:
         sys.exit(f"error: {TABLE.relative_to(ROOT)} exists, and later draws only add rows (--add)")
     count = arguments.add or 30
-    tag = (f"add{len(rows)}" if rows else "first") + (f"/since/{arguments.since}" if arguments.since else "")
+    unknown = set(arguments.units or []) - set(TESTS)
+    if unknown:
+        sys.exit(f"error: no unit {' '.join(sorted(unknown))}")
+    tag = (f"add{len(rows)}" if rows else "first") + (f"/since/{arguments.since}" if arguments.since else "") \
+        + (f"/units/{'/'.join(sorted(arguments.units))}" if arguments.units else "")
     taken = {(row["file"], row["old"]) for row in rows}
 
     added = added_lines(arguments.since) if arguments.since else None
     pool = {}
     for unit, name in unit_files():
+        if arguments.units and unit not in arguments.units:
+            continue
         for candidate in candidates(unit, name):
             if added is not None and candidate["line"] not in added.get(name, set()):
                 continue
@@ -360,11 +369,11 @@ def copy_tree(folder):
                     "--exclude=__pycache__", f"{ROOT}/", f"{folder}/"], check=True)
 
 
-def pytest(folder, tests, timeout):
-    """Run tests in a copy: passed, failed, no build, error or timeout."""
-    log = folder / "pytest.log"
+def pytest(folder, tests, timeout, log_name="pytest.log"):
+    """Run pytest node ids in a copy: passed, failed, no build, error or timeout."""
+    log = folder / log_name
     with log.open("w") as output:
-        process = subprocess.Popen([sys.executable, "-m", "pytest", "-q", *tests.split()], cwd=folder,
+        process = subprocess.Popen([sys.executable, "-m", "pytest", "-q", *tests], cwd=folder,
                                    stdout=output, stderr=subprocess.STDOUT, start_new_session=True)
         try:
             code = process.wait(timeout)
@@ -372,7 +381,6 @@ def pytest(folder, tests, timeout):
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             code = None
-    shutil.rmtree(folder / "build", ignore_errors=True)
 
     # A failed build is never a kill, so the log is checked for one first.
     if code is None:
@@ -384,51 +392,82 @@ def pytest(folder, tests, timeout):
     return "failed" if code == 1 else f"error {code}"
 
 
-def baseline(tests, timeout):
-    folder = WORK / "clean" / re.sub(r"\W+", "_", tests)
+def settled(row):
+    return row["status"].startswith(SETTLED)
+
+
+def mutated_copy(row):
+    """A copy of the repository with the row applied, or None if its line is not found once."""
+    folder = WORK / row["id"]
     copy_tree(folder)
-    result = pytest(folder, tests, timeout)
-    print(f"clean  {tests}: {result}", flush=True)
+    source = folder / row["file"]
+    lines = source.read_text().split("\n")
+    found = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+    if len(found) != 1:
+        return None
+    line = lines[found[0]]
+    lines[found[0]] = line[:len(line) - len(line.lstrip())] + row["new"]
+    source.write_text("\n".join(lines))
+    return folder
+
+
+def baseline(node, timeout):
+    log_name = "pytest_" + re.sub(r"\W+", "_", node) + ".log"
+    result = pytest(WORK / "clean", [node], timeout, log_name)
+    print(f"clean  {node}: {result}", flush=True)
     return result
 
 
 def mutant(row, timeout, clean):
-    if row["status"].startswith(("equivalent", "waived")):
+    begin = time.monotonic()
+    if settled(row):
         status = row["status"].split(":")[0]
-    elif clean[row["test"]] != "passed":
+    elif any(clean[node] != "passed" for node in row["test"].split()):
         status = "untested"
     else:
-        folder = WORK / row["id"]
-        copy_tree(folder)
-        source = folder / row["file"]
-        lines = source.read_text().split("\n")
-        found = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
-        if len(found) != 1:
+        folder = mutated_copy(row)
+        if folder is None:
             status = "line gone"
         else:
-            line = lines[found[0]]
-            lines[found[0]] = line[:len(line) - len(line.lstrip())] + row["new"]
-            source.write_text("\n".join(lines))
-            result = pytest(folder, row["test"], timeout)
+            result = pytest(folder, row["test"].split(), timeout)
+            shutil.rmtree(folder / "build", ignore_errors=True)
             status = {"passed": "survived", "failed": "killed"}.get(result, result)
-    print(f"{row['id']:6} {row['unit']:6} {row['kind']:8} {row['operator']:16} {status}", flush=True)
+    seconds = f"{time.monotonic() - begin:5.0f} s" if not settled(row) else ""
+    print(f"{row['id']:6} {row['unit']:6} {row['kind']:8} {row['operator']:16} {status:10} {seconds}", flush=True)
     return status
 
 
-def run(arguments):
+def prepare():
+    # copies build without coverage and share one compiler cache
+    os.environ["MBST_COVERAGE"] = "0"
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))
+
+
+def selected(arguments):
+    prepare()
     table = read_table()
-    rows = [row for row in table if not arguments.units or row["unit"] in arguments.units]
+    rows = [row for row in table if (not arguments.units or row["unit"] in arguments.units)
+            and (not arguments.rows or row["id"] in arguments.rows)]
     missing = set(arguments.units or []) - {row["unit"] for row in rows}
+    missing |= set(arguments.rows or []) - {row["id"] for row in rows}
     if missing:
         sys.exit(f"error: no rows for {' '.join(sorted(missing))}")
+    return table, rows
+
+
+def run(arguments):
+    table, rows = selected(arguments)
     if sum(row["status"].startswith("waived") for row in table) > 2:
         sys.exit("error: more than two rows are waived")
     jobs = arguments.jobs or max(1, (os.cpu_count() or 2) // 2)
 
-    # Each test must pass on the clean copy, or a failure would count as a kill.
+    # Each test item must pass on the clean copy, or a failure would count as a kill.
+    nodes = sorted({node for row in rows if not settled(row) for node in row["test"].split()})
+    if nodes:
+        copy_tree(WORK / "clean")
     with ThreadPoolExecutor(jobs) as pool:
-        tests = sorted({row["test"] for row in rows})
-        clean = dict(zip(tests, pool.map(lambda tests: baseline(tests, arguments.timeout), tests)))
+        clean = dict(zip(nodes, pool.map(lambda node: baseline(node, arguments.timeout), nodes)))
+        shutil.rmtree(WORK / "clean" / "build", ignore_errors=True)
         statuses = list(pool.map(lambda row: mutant(row, arguments.timeout, clean), rows))
 
     counts = {status: statuses.count(status) for status in statuses}
@@ -438,12 +477,32 @@ def run(arguments):
 
     if arguments.record:
         for row, status in zip(rows, statuses):
-            if not row["status"].startswith(("equivalent", "waived")):
+            if not settled(row):
                 row["status"] = status
         write_table(table)
 
-    # Anything but a kill, an equivalence proof or a waiver needs attention.
-    sys.exit(any(status not in ("killed", "equivalent", "waived") for status in statuses))
+    # Anything but a kill, an equivalence proof, a waiver or a gone line needs attention.
+    sys.exit(any(status not in SETTLED + ("killed",) for status in statuses))
+
+
+def items(arguments):
+    """Run each row against every item of its unit's test files, one item at a time."""
+    _, rows = selected(arguments)
+    for row in rows:
+        files = sorted({node.split("::")[0] for node in TESTS[row["unit"]].split()})
+        listing = subprocess.run([sys.executable, "-m", "pytest", "-q", "--collect-only", *files], cwd=ROOT,
+                                 capture_output=True, text=True, check=True).stdout
+        nodes = [line for line in listing.splitlines() if "::" in line]
+        folder = mutated_copy(row)
+        if folder is None:
+            print(f"{row['id']:6} line gone", flush=True)
+            continue
+        for node in nodes:
+            begin = time.monotonic()
+            result = pytest(folder, [node], arguments.timeout, "pytest_" + re.sub(r"\W+", "_", node) + ".log")
+            status = {"passed": "survived", "failed": "killed"}.get(result, result)
+            print(f"{row['id']:6} {status:10} {time.monotonic() - begin:6.0f} s  {node}", flush=True)
+        shutil.rmtree(folder / "build", ignore_errors=True)
 
 
 def main():
@@ -452,13 +511,19 @@ def main():
     draw_command = commands.add_parser("draw", help="draw the lines and their faults into the table")
     draw_command.add_argument("--add", type=int, default=0, help="rows to add to an existing table")
     draw_command.add_argument("--since", help="draw only from lines added or changed since this revision")
+    draw_command.add_argument("--units", nargs="+", help="draw only from the lines of these units")
     run_command = commands.add_parser("run", help="apply each row to a copy and run its test")
     run_command.add_argument("--units", nargs="+", help="units whose rows run (default all)")
     run_command.add_argument("--jobs", type=int, default=0, help="rows in parallel (default half the cores)")
     run_command.add_argument("--timeout", type=float, default=900, help="wall-clock seconds per test run")
+    run_command.add_argument("--rows", nargs="+", help="row ids that run (default all)")
     run_command.add_argument("--record", action="store_true", help="write each status into the table")
+    items_command = commands.add_parser("items", help="run rows against each item of their unit's tests")
+    items_command.add_argument("--units", nargs="+", help="units whose rows run")
+    items_command.add_argument("--rows", nargs="+", help="row ids that run")
+    items_command.add_argument("--timeout", type=float, default=900, help="wall-clock seconds per item")
     arguments = parser.parse_args()
-    {"draw": draw, "run": run}[arguments.command](arguments)
+    {"draw": draw, "run": run, "items": items}[arguments.command](arguments)
 
 
 if __name__ == "__main__":
