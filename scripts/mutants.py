@@ -311,7 +311,7 @@ def draw(arguments):
         labels = [f"{index}" for index in range(len(candidate["new"]))]
         pick = int(shuf(labels, 1, f"{tag}/{key}/operator")[0])
         rows.append({
-            "id": f"m{len(rows) + 1:02}",
+            "id": f"m{max((int(row['id'][1:]) for row in rows), default=0) + 1:02}",
             "unit": candidate["unit"],
             "file": candidate["file"],
             "line": candidate["line"],
