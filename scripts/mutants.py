@@ -492,7 +492,9 @@ def items(arguments):
         files = sorted({node.split("::")[0] for node in TESTS[row["unit"]].split()})
         listing = subprocess.run([sys.executable, "-m", "pytest", "-q", "--collect-only", *files], cwd=ROOT,
                                  capture_output=True, text=True, check=True).stdout
-        nodes = [line for line in listing.splitlines() if "::" in line]
+        # pytest names items from its rootdir, dv/, and the copies run from the repository root
+        nodes = [name + "::" + line.split("::", 1)[1] for line in listing.splitlines() if "::" in line
+                 for name in files if name.endswith("/" + line.split("::")[0])]
         folder = mutated_copy(row)
         if folder is None:
             print(f"{row['id']:6} line gone", flush=True)
