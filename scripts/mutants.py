@@ -459,7 +459,7 @@ def run(arguments):
     table, rows = selected(arguments)
     if sum(row["status"].startswith("waived") for row in table) > 2:
         sys.exit("error: more than two rows are waived")
-    jobs = arguments.jobs or max(1, (os.cpu_count() or 2) // 2)
+    jobs = arguments.jobs or max(1, len(os.sched_getaffinity(0)) // 2)
 
     # Each test item must pass on the clean copy, or a failure would count as a kill.
     nodes = sorted({node for row in rows if not settled(row) for node in row["test"].split()})
@@ -489,12 +489,16 @@ def items(arguments):
     """Run each row against every item of its unit's test files, one item at a time."""
     _, rows = selected(arguments)
     for row in rows:
+        if settled(row):
+            continue
         files = sorted({node.split("::")[0] for node in TESTS[row["unit"]].split()})
-        listing = subprocess.run([sys.executable, "-m", "pytest", "-q", "--collect-only", *files], cwd=ROOT,
-                                 capture_output=True, text=True, check=True).stdout
-        # pytest names items from its rootdir, dv/, and the copies run from the repository root
-        nodes = [name + "::" + line.split("::", 1)[1] for line in listing.splitlines() if "::" in line
-                 for name in files if name.endswith("/" + line.split("::")[0])]
+        nodes = arguments.items
+        if not nodes:
+            listing = subprocess.run([sys.executable, "-m", "pytest", "-q", "--collect-only", *files], cwd=ROOT,
+                                     capture_output=True, text=True, check=True).stdout
+            # pytest names items from its rootdir, dv/, and the copies run from the repository root
+            nodes = [name + "::" + line.split("::", 1)[1] for line in listing.splitlines() if "::" in line
+                     for name in files if name.endswith("/" + line.split("::")[0])]
         folder = mutated_copy(row)
         if folder is None:
             print(f"{row['id']:6} line gone", flush=True)
@@ -504,6 +508,8 @@ def items(arguments):
             result = pytest(folder, [node], arguments.timeout, "pytest_" + re.sub(r"\W+", "_", node) + ".log")
             status = {"passed": "survived", "failed": "killed"}.get(result, result)
             print(f"{row['id']:6} {status:10} {time.monotonic() - begin:6.0f} s  {node}", flush=True)
+            if status == "killed" and arguments.first:
+                break
         shutil.rmtree(folder / "build", ignore_errors=True)
 
 
@@ -524,6 +530,8 @@ def main():
     items_command.add_argument("--units", nargs="+", help="units whose rows run")
     items_command.add_argument("--rows", nargs="+", help="row ids that run")
     items_command.add_argument("--timeout", type=float, default=900, help="wall-clock seconds per item")
+    items_command.add_argument("--first", action="store_true", help="stop a row at its first killing item")
+    items_command.add_argument("--items", nargs="+", help="items to try, in this order (default every item of the unit's tests)")
     arguments = parser.parse_args()
     {"draw": draw, "run": run, "items": items}[arguments.command](arguments)
 
