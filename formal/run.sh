@@ -10,6 +10,14 @@ for tool in sby yosys yosys-smtbmc yosys-abc yices-smt2 boolector verilator; do
   command -v "$tool" > /dev/null || { echo "error: $tool is not on PATH" >&2; exit 1; }
 done
 
+# The harnesses compile through ccache where it is installed, so that the
+# Verilator runtime is compiled once for all of them.
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+  export CCACHE_BASEDIR=$root
+fi
+
 mkdir -p "$build"
 summary=$build/summary.txt
 : > "$summary"
@@ -34,27 +42,34 @@ for constant in "NUM_PARTITIONS = 4" "NUM_ENGINES = 2" "MAX_ENTRIES = 16"; do
 done
 
 # proofs
-# sby returns non-zero for a failed, unknown or timed-out task, and every
-# task leaves its status word in its own work folder.
+# Every task is its own sby run, and the tasks and the simulations below share
+# one pool of jobs, so that a long task never holds back the others. sby
+# returns non-zero for a failed, unknown or timed-out task, and every task
+# leaves its status word in its own work folder.
 cd "$root/formal"
+proofs=()
 for config in *.sby; do
-  name=${config%.sby}
-  tasks=$(sby --dumptasks "$config")
-  for task in $tasks; do
-    rm -rf "${build:?}/${name}_$task"
+  for task in $(sby --dumptasks "$config"); do
+    proofs+=("${config%.sby} $task")
   done
-  sby -f -j "$jobs" --prefix "$build/$name" "$config" > "$build/$name.log" 2>&1 || true
-  for task in $tasks; do
-    status_file=$build/${name}_$task/status
-    if [[ -f $status_file ]]; then
-      read -r status _ seconds < "$status_file"
-    else
-      status=ERROR
-      seconds=0
-    fi
-    printf '%-8s %-14s %-26s %5ss\n' "$status" "$name" "$task" "$seconds" | tee -a "$summary"
-    [[ $status == PASS ]] || failed=1
+done
+
+throttle() {
+  while (($(jobs -rp | wc -l) >= jobs)); do
+    wait -n || true
   done
+}
+
+# The tasks of one configuration share its status database, which sby -f
+# would delete under the running tasks, so the folders are removed here.
+for entry in "${proofs[@]}"; do
+  read -r name task <<< "$entry"
+  rm -rf "${build:?}/$name" "${build:?}/${name}_$task"
+done
+for entry in "${proofs[@]}"; do
+  read -r name task <<< "$entry"
+  throttle
+  sby --prefix "$build/$name" "$name.sby" "$task" > "$build/${name}_$task.log" 2>&1 &
 done
 
 # the same properties in Verilator
@@ -104,8 +119,8 @@ simulations=(
   "jtag_tap|mbst_formal_jtag_tap_tb||${tap_rtl[*]}"
   "jtag_tap idcode|mbst_formal_jtag_tap_tb|-GIDCODE=32'h2BAD5A43|${tap_rtl[*]}"
 )
-# The simulations are built and run side by side, up to one per core, and
-# their lines are printed in list order once all have finished.
+# The simulations are built and run side by side with the proofs, and their
+# lines are printed in list order once all have finished.
 simulate() {
   local label=$1 top=$2 options=$3 sources=$4
   local harness=${top%_tb}
@@ -129,12 +144,23 @@ simulate() {
 
 for entry in "${simulations[@]}"; do
   IFS='|' read -r label top options sources <<< "$entry"
-  while (($(jobs -rp | wc -l) >= jobs)); do
-    wait -n || true
-  done
+  throttle
   simulate "$label" "$top" "$options" "$sources" &
 done
 wait
+
+for entry in "${proofs[@]}"; do
+  read -r name task <<< "$entry"
+  status_file=$build/${name}_$task/status
+  if [[ -f $status_file ]]; then
+    read -r status _ seconds < "$status_file"
+  else
+    status=ERROR
+    seconds=0
+  fi
+  printf '%-8s %-14s %-26s %5ss\n' "$status" "$name" "$task" "$seconds" | tee -a "$summary"
+  [[ $status == PASS ]] || failed=1
+done
 
 for entry in "${simulations[@]}"; do
   IFS='|' read -r label _ <<< "$entry"
