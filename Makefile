@@ -60,8 +60,10 @@ coverage:
 	@test -x $(VENV)/bin/python || { echo "error: $(VENV) is not set up, run make setup" >&2; exit 1; }
 	$(VENV)/bin/python scripts/merge_coverage.py
 
-# one-line RTL faults from dv/mutants/mutants.csv, of the units in MUTANT_UNITS (all if empty)
+# one-line RTL faults from dv/mutants/mutants.csv, of the units in MUTANT_UNITS (all if empty),
+# MUTANT_JOBS rows at a time (half the cores if empty)
 MUTANT_UNITS ?=
+MUTANT_JOBS ?=
 
 .PHONY: mutants
 
@@ -69,7 +71,8 @@ mutants:
 	$(call need,verilator)
 	$(call need,rsync)
 	@test -x $(VENV)/bin/python || { echo "error: $(VENV) is not set up, run make setup" >&2; exit 1; }
-	MBST_COVERAGE=0 $(VENV)/bin/python scripts/mutants.py run $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+	MBST_COVERAGE=0 $(VENV)/bin/python scripts/mutants.py run $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) \
+		$(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 # SymbiYosys proofs and the Verilator runs of the same properties
 .PHONY: formal
