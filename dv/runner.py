@@ -22,7 +22,7 @@ BUILDS = {
     "reduced": {"ONLINE_EN": 0, "REPAIR_EN": 0, "OSC_EN": 0},
 }
 
-JOBS = int(os.environ.get("MBST_BUILD_JOBS", os.cpu_count() or 1))
+JOBS = int(os.environ.get("MBST_BUILD_JOBS", len(os.sched_getaffinity(0))))
 
 # Uninitialized state and X assignments take random values from the seed,
 # so every test starts from a random initial state.

@@ -531,7 +531,8 @@ def main():
     items_command.add_argument("--rows", nargs="+", help="row ids that run")
     items_command.add_argument("--timeout", type=float, default=900, help="wall-clock seconds per item")
     items_command.add_argument("--first", action="store_true", help="stop a row at its first killing item")
-    items_command.add_argument("--items", nargs="+", help="items to try, in this order (default every item of the unit's tests)")
+    items_command.add_argument("--items", nargs="+",
+                               help="items to try, in this order (default every item of the unit's tests)")
     arguments = parser.parse_args()
     {"draw": draw, "run": run, "items": items}[arguments.command](arguments)
 
