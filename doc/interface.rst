@@ -40,6 +40,11 @@ Parameters and builds
    * - ``MEM_ADDR_WIDTH``, ``MEM_DATA_WIDTH``
      - 12, 144
      - largest macro, 4,096 words of 144 bits
+   * - ``MACRO_CLASS``
+     - ``{16{32'hA500_0000}}``
+     - class of every macro position, 2 bits per position, position p of
+       group g at bits [32g+2p+1:32g+2p]: 0 SRAM, 1 two-port register file,
+       2 TCAM; 3 is reserved and fails elaboration
    * - ``ONLINE_EN``, ``REPAIR_EN``, ``OSC_EN``
      - 1, 1, 1
      - on-line mode, repair logic, oscillator unit
@@ -56,6 +61,11 @@ Parameters and builds
      - 0x14D42001
      - value of the JTAG identification register: [31:28] version,
        [27:12] part number, [11:1] manufacturer code, [0] always 1
+
+The default ``MACRO_CLASS`` places two-port register files at positions
+12 and 13 and TCAMs at positions 14 and 15 of every group, and SRAMs at the
+other twelve. The class of a position is fixed when the chip is integrated,
+and no register or record names it.
 
 The default build has all three options. The reduced build clears
 ``ONLINE_EN``, ``REPAIR_EN`` and ``OSC_EN``. With an option cleared its
@@ -296,6 +306,31 @@ Memory groups
      - in
      - 144
      - read data of the selected macro
+   * - ``o_mem_rd[g]``
+     - out
+     - 1
+     - read strobe of a register file's read port
+   * - ``o_mem_rd_addr[g]``
+     - out
+     - 12
+     - read port address
+   * - ``o_mem_plane[g]``
+     - out
+     - 1
+     - TCAM plane of an access: 0 data, 1 mask
+   * - ``o_mem_search[g]``
+     - out
+     - 1
+     - TCAM search strobe, key on ``o_mem_wdata[g]``
+   * - ``i_mem_hit[g]``, ``i_mem_multi_hit[g]``
+     - in
+     - 1
+     - search result of the selected TCAM: some entry matched, more than
+       one matched
+   * - ``i_mem_hit_index[g]``
+     - in
+     - 12
+     - lowest matching entry
    * - ``o_rep_shift[g]``, ``o_rep_data[g]``, ``o_rep_update[g]``
      - out
      - 1
@@ -304,6 +339,56 @@ Memory groups
 A read strobe in cycle t returns its data on ``i_mem_rdata[g]`` in cycle
 t + L, where L (1 to 3) is the read latency programmed in the test record.
 The collar ring must keep that latency exactly.
+
+Each class uses the group bus in its own way. ``o_mem_sel[g]`` selects the
+macro for every strobe.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Write
+     - Read
+     - Search
+   * - SRAM
+     - ``o_mem_en`` and ``o_mem_we``
+     - ``o_mem_en`` with ``o_mem_we`` low
+     - never
+   * - register file
+     - ``o_mem_en`` and ``o_mem_we`` (write port)
+     - ``o_mem_rd`` with ``o_mem_rd_addr`` (read port)
+     - never
+   * - TCAM
+     - ``o_mem_en`` and ``o_mem_we``, plane on ``o_mem_plane``
+     - ``o_mem_en`` with ``o_mem_we`` low, plane on ``o_mem_plane``
+     - ``o_mem_search``
+
+``o_mem_en`` is never high with ``o_mem_we`` low on a register file
+position, ``o_mem_rd`` is high only on a register file position, and
+``o_mem_plane`` and ``o_mem_search`` are high only on a TCAM position.
+``o_mem_plane`` is low except with ``o_mem_en``. A register file can take a
+write and a read in the same cycle. Every other combination issues at most
+one strobe per cycle. A search strobe in cycle t returns its result on
+``i_mem_hit``, ``i_mem_multi_hit`` and ``i_mem_hit_index`` in cycle t + L,
+as read data. Those inputs are sampled only in that cycle, and
+``i_mem_hit_index`` only with ``i_mem_hit`` high.
+
+A TCAM entry holds a data word and a mask word. Mask bit b set to 1 makes
+bit b of the entry a don't care. An entry matches a key when every bit
+below the data width is either a don't care or equal to the key bit. The
+result names the lowest matching entry, ``i_mem_hit`` is high when at least
+one entry matches, and ``i_mem_multi_hit`` when two or more do. A TCAM
+tested with a words of address has 2^a entries, and the test record's data
+width is its key width.
+
+The collar ring and the macros must keep these rules, and the engine relies
+on them:
+
+- the engine never issues a read and a write of the same word of a
+  register file in one cycle;
+- a read issued in the same cycle as a write of another word returns that
+  word's contents before the write;
+- a read or search issued in any later cycle than a write sees the write.
 
 Clocks and trim
 ~~~~~~~~~~~~~~~
@@ -723,12 +808,15 @@ record in the result queue.
      - runs
      - runs started, 0 to 2
    * - 21:18
-     - cause
+     - cause, bits 3 to 0
      - see the cause table
    * - 22
      - online
      - the record belongs to an on-line session
-   * - 31:23
+   * - 23
+     - cause, bit 4
+     - see the cause table
+   * - 31:24
      - reserved
      - 0
    * - 127:32
@@ -793,6 +881,13 @@ record in the result queue.
      - target timed out
      - 15
      - capture stuck
+   * - 16
+     - class lacks element
+     -
+     -
+
+The cause is five bits, bit 4 at record bit 23 and bits 3 to 0 at record
+bits 21:18. Causes 17 to 31 are not used.
 
 Detail, bits relative to bit 32 of the record:
 
@@ -817,6 +912,15 @@ Detail, bits relative to bit 32 of the record:
    * - MBIST
      - 33:32, 34
      - repair outcome, CAM overflow
+   * - MBIST
+     - 35
+     - the first failure is a search
+   * - MBIST, search
+     - 15:4
+     - searched address, or key bit of a bit walk
+   * - MBIST, search
+     - 16, 17, 29:18
+     - returned hit, multiple hit and index
    * - trim, trace
      - 4:0, 11:5, 15:12
      - final coarse, fine and temperature codes
@@ -824,10 +928,19 @@ Detail, bits relative to bit 32 of the record:
      - 35:16, 43:36
      - final median count and windows used
 
+The MBIST detail names the first failure of the last run. For a failing
+search, bits 15:4 hold the searched address (the key bit in a bit walk),
+bits 31:16 hold the returned search result as listed, with bits 31:30 at
+0, and bit 35 is set. The index is returned as the macro gave it, also on
+a miss. For cause 16 without an earlier failure the detail names the macro
+and every other failure field is 0.
+
 The MBIST repair outcome is 2 (unrepairable) when a macro of the last run
 could not be repaired, otherwise 1 (repaired) when either run allocated a
 new repair, otherwise 3 when the run failed with repair not enabled in the
-record or not built, and otherwise 0 (none).
+record or not built, or with a failure that repair does not cover (a failing
+read or search of a register file or TCAM, or cause 16), and otherwise 0
+(none).
 
 Completions meeting
 ~~~~~~~~~~~~~~~~~~~
@@ -1470,8 +1583,9 @@ Records
        [191:128]; index plus count at most 256
    * - 0x03
      - microcode
-     - count 1 to 8 instructions of 24 bits, instruction i at
-       [24i+23:24i]; index plus count at most 32
+     - count 1 to 4 instructions of 48 bits, instruction i at
+       [48i+47:48i]; index plus count at most 32; every instruction
+       passes the instruction rules
    * - 0x04
      - X-mask
      - index is the partition; payload [127:0], bit c masks chain c
@@ -1593,7 +1707,7 @@ MBIST fields, payload bits:
      - program start
      - below 32
    * - 69
-     - built-in March C- program
+     - built-in program of each macro's class
      -
    * - 73:70, 77:74
      - first and last macro
@@ -1664,9 +1778,30 @@ checked against the final table. A capture table record that passed its
 checks stays loaded when a later record selects the built-in schedule, which
 holds no LBIST.
 
-March instruction, 24 bits: [0] down order, [3:1] last operation index,
-[11:4] operation is a read (bit i for operation i), [19:12] operation data
-inverted, [20] end of program.
+March instruction, 48 bits: [0] down order, [3:1] last operation index,
+[5:4] element type (0 one-port, 1 two-port, 2 TCAM, 3 bit walk), [6] solid
+data, [7] end of program, and operation i at [5i+12:5i+8]. An operation has
+[1:0] action (0 write, 1 read, 2 search), [2] data inverted, and [4:3] the
+plane of a read or write (0 data, 1 mask) or the expected outcome of a
+search (0 miss, 1 hit with multiple hit, 2 hit without multiple hit, 3 hit
+with multiple hit unless the address is the highest). Operations above the
+last operation index are not used and not checked. The instruction rules,
+checked for every instruction of a microcode record:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Element
+     - Rule
+   * - one-port
+     - every operation a write or a read with bits [4:3] at 0, solid data 0
+   * - two-port
+     - last operation index 1, operation 0 a read and operation 1 a write,
+       bits [4:3] of both at 0, solid data 0
+   * - TCAM
+     - no action 3, and the plane of a read or write 0 or 1
+   * - bit walk
+     - every operation a search expecting a miss, solid data 0
 
 More than 64 test records marked off-line is an error.
 
@@ -1720,10 +1855,11 @@ image, a header, 128 records and 171 seed blocks (300 units of 32 bytes),
 when the flash returns each unit within 3,400 cycles on average. The fuse
 load runs beside the fetch and takes at most 7 cycles a word.
 
-The built-in schedule replaces entries 0 to 15 with a March C- of every
-group from a constant program of its own (off-line, weight 1, bound 0xFFFF,
-macros 0 to 15, 12 address bits, 2 column bits, fast column, solid
-background, 144 bits, read latency 1, no repair) and, with ``OSC_EN``,
+The built-in schedule replaces entries 0 to 15 with an MBIST of every
+group that runs the built-in program of each macro's class (off-line,
+weight 1, bound 0xFFFF, macros 0 to 15, 12 address bits, 2 column bits,
+fast column, solid background, 144 bits, read latency 1, no repair) and,
+with ``OSC_EN``,
 entry 16 with an oscillator trace (off-line, weight 1, bound 0xFFFF,
 window 1,024, 3 samples, limits 0 to 0xFFFFF). It uses no table loaded from
 flash and holds no LBIST, because LBIST needs stored signatures. The budget
@@ -1823,39 +1959,172 @@ MBIST
 
 A march program is a list of elements from the program start to the first
 instruction with its end flag. Each element visits every address in up or
-down order and applies its operations (up to eight, each a read or a write,
-with data equal to the background or its inverse) to one address before it
-moves to the next. The built-in program is March C-: up(w0), up(r0,w1),
-up(r1,w0), down(r0,w1), down(r1,w0), up(r0).
+down order and applies its operations (up to eight) to one address before
+it moves to the next. An element has one of four types, and a macro runs
+only the types of its class.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Element
+     - Classes
+     - Operations
+   * - one-port
+     - SRAM, register file, TCAM
+     - reads and writes, one per cycle. In a register file reads go to the
+       read port and writes to the write port, and in a TCAM both address
+       the data plane.
+   * - two-port
+     - register file
+     - one read and one write, issued as given below
+   * - TCAM
+     - TCAM
+     - reads and writes of either plane and searches, one per cycle
+   * - bit walk
+     - TCAM
+     - searches only, over key bits instead of addresses
 
 A macro of ``2^a`` words has address ``{row, column}`` with the low
 ``column bits`` as column. In fast-column order the up sequence is 0, 1,
 2 and so on. In fast-row order the row changes fastest: for every column in
 ascending order, every row in ascending order. The down sequence is the
-exact reverse of the up sequence. For data bit b of row r and column k the
-background is 0 (solid), (r ^ k ^ b) & 1 (checkerboard), r & 1 (row
-stripe) or (k ^ b) & 1 (column stripe). Bits at or above the data width are
-written 0 and not compared.
+exact reverse of the up sequence. TCAM elements always visit the entries in
+numeric order (0 to 2^a - 1 up), whatever the fast-row bit, because a search
+result names the lowest matching entry. A bit walk visits key bits 0 to
+W - 1 (up) or W - 1 to 0 (down), W being the data width.
 
-An engine tests macros first to last of its group one after another, one
-operation per cycle, and a fault-free March C- of a 4,096-word macro takes
-at most 10N + 32 cycles from the start of the run to its completion. The
-record names the first failing read: macro, address, lowest failing bit and
-number of failing bits. A stored program without an end flag ends after
-instruction 31. A parity error in the microcode store raises the parity
-fault and fails the test with cause mismatch. An aborted march run finishes
-its reads in flight, lets the repair logic close the run (including a chain
-shift for a repair allocated earlier in the run), and keeps its first
-failing read in the record. An abort that arrives while the repair logic
-closes a run with a failing read or a parity error, as during the chain
-shift that ends it, aborts the test in the same way. A run without either
-keeps its own status once its run end is queued for the repair logic,
-because fuse program requests can be released from then on.
+For data bit b of row r and column k the background is 0 (solid),
+(r ^ k ^ b) & 1 (checkerboard), r & 1 (row stripe) or (k ^ b) & 1 (column
+stripe). The data of a read or write is the background, or its inverse when
+the operation's data-inverted bit is set. In a TCAM element with the solid
+data bit set, reads and writes of both planes use 0 instead of the
+background, so a mask plane written with inverted solid data is all don't
+care and with plain solid data all care. A search key is always solid: all
+zeros, or all ones when the operation's data-inverted bit is set. A bit walk
+at key bit b searches for that solid key with bit b inverted. Bits at or
+above the data width are written 0, sent as 0 in a key and not compared.
+
+A search expecting a miss fails unless ``i_mem_hit`` and
+``i_mem_multi_hit`` are both low. A search expecting a hit fails unless
+``i_mem_hit`` is high and ``i_mem_hit_index`` equals the current address,
+and unless ``i_mem_multi_hit`` matches its expectation: high (outcome 1),
+low (outcome 2), or high exactly when the current address is below
+2^a - 1 (outcome 3).
+
+In a two-port element the read of the next address in the element's order
+is issued on the read port in the same cycle as the write of the current
+address. The element reads its first address alone, then writes each
+address together with the read of the next, and writes its last address
+alone, so it takes N + 1 cycles on a macro of N words. Because the read of
+the next word does not see the write of the current one, a two-port element
+finds faults between the two ports but cannot replace a one-port element
+for coupling and decoder faults between neighbouring words.
+
+The built-in program bit of the test record runs on every macro the
+built-in program of its class. In the notation below d and m are reads (r)
+and writes (w) of the data and mask plane, s is a search with its key
+polarity, and the outcome of a search follows it in brackets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Built-in program
+     - Operations
+   * - SRAM
+     - March C-: up(w0), up(r0,w1), up(r1,w0), down(r0,w1), down(r1,w0),
+       up(r0), one-port
+     - 10N
+   * - register file
+     - the March C- above, then two-port up(r0,w1) and down(r1,w0)
+     - 12N + 2
+   * - TCAM
+     - 19 elements, listed below
+     - 30N + 2W
+
+The TCAM program, elements in order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Elements
+     - Type
+     - Operations
+     - Finds
+   * - 1 to 6
+     - TCAM
+     - March C- over the data plane: up(wd0), up(rd0,wd1), up(rd1,wd0),
+       down(rd0,wd1), down(rd1,wd0), up(rd0)
+     - data cells and decoder
+   * - 7 to 12
+     - TCAM
+     - the same over the mask plane
+     - mask cells
+   * - 13
+     - TCAM, solid
+     - up(wd0,wm0), so every entry matches key 0
+     -
+   * - 14
+     - TCAM, solid
+     - up(s0 [hit, multiple hit unless highest], wd1)
+     - every match line and encoder output with higher matches present
+   * - 15
+     - TCAM, solid
+     - down(wd0, s0 [hit, multiple hit unless highest])
+     - the same, entries above matching
+   * - 16
+     - bit walk
+     - up(s0 [miss]), every entry holding 0 and all care
+     - comparator and mask bits that never mismatch
+   * - 17
+     - TCAM, solid
+     - up(wd1)
+     -
+   * - 18
+     - bit walk
+     - up(s1 [miss]), every entry holding all ones and all care
+     - the same in the other polarity
+   * - 19
+     - TCAM, solid, end
+     - up(wm1, s0 [hit, no multiple hit], wm0)
+     - mask bits that do not mask
+
+An engine tests macros first to last of its group one after another. It
+looks up the class of each macro as it reaches it. An element whose type
+the class of the current macro lacks ends the test as failed with cause 16
+(class lacks element) before the element issues anything on that macro, so
+a search never reaches an SRAM and a two-port element never reaches a
+one-port macro. Earlier elements have run on that macro, and the run then
+ends as an aborted run does (below). Such a test is retried under its own
+retry policy, like any failure.
+
+Every element issues one operation per cycle (two in the paired cycles of a
+two-port element) and never stalls on a fault-free macro. From the first
+strobe on a macro to its last read data or search result, a fault-free
+macro takes at most the operation count of its program plus 32 cycles, at
+read latency 1 to 3. The SRAM figure is March C- of 4,096 words in 10N + 32
+cycles.
+
+The record names the first failure of the last run: for a read, the macro,
+address, lowest failing bit and number of failing bits, and for a search the
+fields given under Result record. A stored program without an end flag ends
+after instruction 31. A parity error in the microcode store raises the
+parity fault and fails the test with cause mismatch. An aborted march run
+finishes its reads and searches in flight, lets the repair logic close the
+run (including a chain shift for a repair allocated earlier in the run),
+and keeps its first failure in the record. An abort that arrives while the
+repair logic closes a run with a failing read or a parity error, as during
+the chain shift that ends it, aborts the test in the same way. A run
+without either keeps its own status once its run end is queued for the
+repair logic, because fuse program requests can be released from then on.
 
 Repair
 ------
 
-With repair enabled in the test record, every failing read of a macro goes
+Repair applies to the SRAM positions of a test's range only. Failing reads
+and searches of register files and TCAMs never reach the fault CAM, and the
+repair outcome of such a failure is given under Result record. With repair
+enabled in the test record, every failing read of an SRAM goes
 to the engine's fault CAM as failing (row, bit) pairs, where the row is the
 address shifted right by the column bits. Each macro has two spare rows and
 four spare columns, less those its existing repair word already uses. A
@@ -1944,7 +2213,8 @@ when any of the following holds:
 - a reserved bit is set,
 - a valid spare column names bit ``MEM_DATA_WIDTH`` (144) or higher,
 - a valid spare row has a bit set at or above bit ``MEM_ADDR_WIDTH``,
-- the macro field is ``NUM_GROUPS`` times ``GROUP_MACROS`` or more.
+- the macro field is ``NUM_GROUPS`` times ``GROUP_MACROS`` or more,
+- the macro field names a position whose class is not SRAM.
 
 A corrupt word is dropped. It raises the corrupt-fuse fault, is counted in
 ``FUSE_STATUS`` and changes no repair. Only these fields are checked. The

@@ -262,7 +262,7 @@ module mbst_formal_sched_tb
           int'(u_harness.record_taken && u_harness.push_record.runs == 2'd2);
       skip_count <= skip_count + int'(u_harness.skip_record);
       stuck_skip_count <= stuck_skip_count +
-          int'(u_harness.skip_record && u_harness.push_record.cause == CAUSE_CAPTURE_STUCK);
+          int'(u_harness.skip_record && record_cause(u_harness.push_record) == CAUSE_CAPTURE_STUCK);
     end
   end
 

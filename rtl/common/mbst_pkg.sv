@@ -112,6 +112,18 @@ package mbst_pkg;
     BG_COLUMN_STRIPE = 2'd3
   } background_e;
 
+  // macro classes, two bits per position of every group
+  typedef enum logic [1:0] {
+    MACRO_SRAM    = 2'd0,
+    MACRO_REGFILE = 2'd1,
+    MACRO_TCAM    = 2'd2
+  } macro_class_e;
+
+  localparam int MACRO_CLASS_W = 2 * NUM_MACROS;
+
+  // register files at positions 12 and 13, TCAMs at 14 and 15
+  localparam logic [MACRO_CLASS_W-1:0] MACRO_CLASS_DEFAULT = {NUM_GROUPS{32'hA500_0000}};
+
   typedef enum logic [1:0] {
     POLICY_NONE    = 2'd0,
     POLICY_ALWAYS  = 2'd1,
@@ -133,23 +145,24 @@ package mbst_pkg;
     STATUS_SKIPPED = 3'd4
   } result_status_e;
 
-  typedef enum logic [3:0] {
-    CAUSE_NONE             = 4'd0,
-    CAUSE_MISMATCH         = 4'd1,
-    CAUSE_WATCHDOG         = 4'd2,
-    CAUSE_LOCK_LOSS        = 4'd3,
-    CAUSE_LOCK_TIMEOUT     = 4'd4,
-    CAUSE_QUIESCE_TIMEOUT  = 4'd5,
-    CAUSE_QUIESCE_LOSS     = 4'd6,
-    CAUSE_TARGET_TIMED_OUT = 4'd7,
-    CAUSE_OVER_BUDGET      = 4'd8,
-    CAUSE_UNREPAIRABLE     = 4'd9,
-    CAUSE_TOLERANCE        = 4'd10,
-    CAUSE_INVALID_WINDOW   = 4'd11,
-    CAUSE_LIMIT            = 4'd12,
-    CAUSE_CLKSEL_TIMEOUT   = 4'd13,
-    CAUSE_CAPTURE_TIMEOUT  = 4'd14,
-    CAUSE_CAPTURE_STUCK    = 4'd15
+  typedef enum logic [4:0] {
+    CAUSE_NONE             = 5'd0,
+    CAUSE_MISMATCH         = 5'd1,
+    CAUSE_WATCHDOG         = 5'd2,
+    CAUSE_LOCK_LOSS        = 5'd3,
+    CAUSE_LOCK_TIMEOUT     = 5'd4,
+    CAUSE_QUIESCE_TIMEOUT  = 5'd5,
+    CAUSE_QUIESCE_LOSS     = 5'd6,
+    CAUSE_TARGET_TIMED_OUT = 5'd7,
+    CAUSE_OVER_BUDGET      = 5'd8,
+    CAUSE_UNREPAIRABLE     = 5'd9,
+    CAUSE_TOLERANCE        = 5'd10,
+    CAUSE_INVALID_WINDOW   = 5'd11,
+    CAUSE_LIMIT            = 5'd12,
+    CAUSE_CLKSEL_TIMEOUT   = 5'd13,
+    CAUSE_CAPTURE_TIMEOUT  = 5'd14,
+    CAUSE_CAPTURE_STUCK    = 5'd15,
+    CAUSE_CLASS_ELEMENT    = 5'd16
   } cause_e;
 
   typedef enum logic [1:0] {
@@ -165,12 +178,30 @@ package mbst_pkg;
     logic [MISR_W-1:0] misr;
   } lbist_detail_t;
 
+  // failure detail of a read, or the returned result of a search
   typedef struct packed {
-    logic [60:0] reserved;
-    logic cam_overflow;
-    repair_outcome_e repair;
     logic [BIT_COUNT_W-1:0] fail_bits;
     logic [BIT_W-1:0] low_bit;
+  } read_fail_t;
+
+  typedef struct packed {
+    logic [1:0] reserved;
+    logic [MEM_ADDR_WIDTH-1:0] index;
+    logic multi_hit;
+    logic hit;
+  } search_result_t;
+
+  typedef union packed {
+    read_fail_t read;
+    search_result_t search;
+  } fail_detail_t;
+
+  typedef struct packed {
+    logic [59:0] reserved;
+    logic search;
+    logic cam_overflow;
+    repair_outcome_e repair;
+    fail_detail_t fail;
     logic [MEM_ADDR_WIDTH-1:0] address;
     logic [MACRO_W-1:0] macro;
   } mbist_detail_t;
@@ -186,17 +217,32 @@ package mbst_pkg;
 
   localparam int DETAIL_W = 96;
 
+  // cause bit 4 sits above the online bit, in what was a reserved bit
   typedef struct packed {
     logic [DETAIL_W-1:0] detail;
-    logic [8:0] reserved;
+    logic [7:0] reserved;
+    logic cause_high;
     logic online;
-    cause_e cause;
+    logic [3:0] cause_low;
     logic [1:0] runs;
     result_status_e status;
     logic [PART_W-1:0] target;
     test_kind_e kind;
     logic [ENTRY_W-1:0] entry;
   } result_record_t;
+
+  function automatic cause_e record_cause(input result_record_t record);
+    return cause_e'({record.cause_high, record.cause_low});
+  endfunction
+
+  function automatic result_record_t record_with_cause(input result_record_t record,
+                                                        input cause_e cause);
+    result_record_t updated;
+    updated = record;
+    updated.cause_high = cause[4];
+    updated.cause_low = cause[3:0];
+    return updated;
+  endfunction
 
   // test descriptor, the payload of a test record
   // capture procedure of one pattern
@@ -366,11 +412,46 @@ package mbst_pkg;
     logic [PATTERN_W-1:0] first_pattern;
   } range_entry_t;
 
+  // march microcode
+  typedef enum logic [1:0] {
+    ELEMENT_ONE_PORT = 2'd0,
+    ELEMENT_TWO_PORT = 2'd1,
+    ELEMENT_TCAM     = 2'd2,
+    ELEMENT_BIT_WALK = 2'd3
+  } march_element_e;
+
+  typedef enum logic [1:0] {
+    ACTION_WRITE  = 2'd0,
+    ACTION_READ   = 2'd1,
+    ACTION_SEARCH = 2'd2
+  } march_action_e;
+
+  // plane of a read or write
+  localparam logic [1:0] PLANE_DATA = 2'd0;
+  localparam logic [1:0] PLANE_MASK = 2'd1;
+
+  // expected outcome of a search
+  typedef enum logic [1:0] {
+    OUTCOME_MISS            = 2'd0,
+    OUTCOME_HIT_MULTI       = 2'd1,
+    OUTCOME_HIT_SINGLE      = 2'd2,
+    OUTCOME_HIT_MULTI_BELOW = 2'd3
+  } search_outcome_e;
+
+  // plane for reads and writes, outcome for searches
   typedef struct packed {
-    logic [2:0] reserved;
+    logic [1:0] mode;
+    logic invert;
+    march_action_e action;
+  } march_op_t;
+
+  localparam int MARCH_OPS = 8;
+
+  typedef struct packed {
+    march_op_t [MARCH_OPS-1:0] ops;
     logic end_flag;
-    logic [7:0] polarity;
-    logic [7:0] is_read;
+    logic solid;
+    march_element_e element;
     logic [2:0] last_op;
     logic down;
   } march_instr_t;
@@ -428,11 +509,16 @@ package mbst_pkg;
     FAIL_RUN_END = 2'd2
   } fail_kind_e;
 
+  // A fail word of a search carries its search_result_t in the low bits. A
+  // fail word marked uncovered never reaches the CAM, and a run end marked
+  // uncovered had a failure that repair cannot cover.
   typedef struct packed {
     logic run_failed;
     logic [MEM_DATA_WIDTH-1:0] bits;
     logic [MEM_ADDR_WIDTH-1:0] address;
     logic [MACRO_W-1:0] macro;
+    logic search;
+    logic uncovered;
     logic run_passed;
     fail_kind_e kind;
   } fail_entry_t;

@@ -656,7 +656,7 @@ module mbst_sched
       side_record.target = retry_target;
       side_record.status = cancel_status;
       side_record.runs   = 2'd1;
-      side_record.cause  = cancel_cause;
+      side_record = record_with_cause(side_record, cancel_cause);
       side_record.detail = retry_detail;
     end else begin
       side_record.entry  = pick_entry;
@@ -664,7 +664,7 @@ module mbst_sched
       side_record.target = pick_partition ? pick_desc.common.target : '0;
       side_record.status = STATUS_SKIPPED;
       side_record.runs   = 2'd0;
-      side_record.cause  = verdict_cause[pick];
+      side_record = record_with_cause(side_record, verdict_cause[pick]);
     end
   end
 

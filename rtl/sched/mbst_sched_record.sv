@@ -170,7 +170,7 @@ module mbst_sched_record
     comp_record.target = i_slot_target[comp_slot_r];
     comp_record.status = status;
     comp_record.runs = run ? 2'd2 : 2'd1;
-    comp_record.cause = cause;
+    comp_record = record_with_cause(comp_record, cause);
     comp_record.online = i_online;
     comp_record.detail = comp_done_r.detail;
   end
