@@ -79,6 +79,8 @@ WATCHED = (
     "o_cap_los",
     "o_quiesce_req",
     "o_mem_en",
+    "o_mem_rd",
+    "o_mem_search",
     "o_rep_shift",
     "o_rep_update",
 )
@@ -102,6 +104,8 @@ class Sample:
         "cap_los",
         "quiesce_req",
         "mem_en",
+        "mem_rd",
+        "mem_search",
         "rep_shift",
         "rep_update",
     )
@@ -321,7 +325,8 @@ class Bench:
     def _busy(self, sample):
         if sample.in_reset or sample.cycle - self.last_reset_cycle <= RREADY_CYCLES:
             return True
-        return bool(sample.mem_en | sample.rep_shift | sample.rep_update | sample.scan_en | sample.shift)
+        strobes = sample.mem_en | sample.mem_rd | sample.mem_search
+        return bool(strobes | sample.rep_shift | sample.rep_update | sample.scan_en | sample.shift)
 
     def _next_drive(self):
         """First cycle in which the scan or memory model changes an input, None if none is due."""
@@ -375,6 +380,8 @@ class Bench:
             sample.cap_los = ports["o_cap_los"]()
             sample.quiesce_req = ports["o_quiesce_req"]()
             sample.mem_en = ports["o_mem_en"]()
+            sample.mem_rd = ports["o_mem_rd"]()
+            sample.mem_search = ports["o_mem_search"]()
             sample.rep_shift = ports["o_rep_shift"]()
             sample.rep_update = ports["o_rep_update"]()
             self.sample = sample
@@ -402,6 +409,8 @@ class Bench:
             "o_rready": int(dut.o_rready.value),
             "o_fuse_ready": int(dut.o_fuse_ready.value),
             "o_mem_en": sample.mem_en,
+            "o_mem_rd": sample.mem_rd,
+            "o_mem_search": sample.mem_search,
             "o_shift": sample.shift,
             "o_rep_shift": sample.rep_shift,
             "o_rep_update": sample.rep_update,
