@@ -5,6 +5,9 @@ from . import records as rec
 from .records import DEFAULT_BUILD, HEADER_LAYOUT, KIND_LAYOUTS, RECORD_LAYOUT, UNIT_BYTES
 
 
+MICROCODE_PER_RECORD = rec.PAYLOAD_W // rec.INSTR_W
+
+
 def crc32(data):
     return zlib.crc32(bytes(data)) & 0xFFFFFFFF
 
@@ -55,9 +58,10 @@ def signature_record(index, signatures):
     return record(rec.RECORD_SIGNATURES, index, len(signatures), payload)
 
 
-def microcode_record(index, instructions):
-    payload = sum(value << (24 * i) for i, value in enumerate(instructions))
-    return record(rec.RECORD_MICROCODE, index, len(instructions), payload)
+def microcode_record(index, instructions, count=None):
+    """Up to four 48-bit instructions from index; count defaults to the number given."""
+    payload = sum(value << (rec.INSTR_W * i) for i, value in enumerate(instructions))
+    return record(rec.RECORD_MICROCODE, index, len(instructions) if count is None else count, payload)
 
 
 def xmask_record(partition, mask):
@@ -95,7 +99,8 @@ def signature_records(base, signatures):
 
 
 def microcode_records(start, instructions):
-    return [microcode_record(start + 8 * i, part) for i, part in enumerate(chunks(list(instructions), 8))]
+    per_record = MICROCODE_PER_RECORD
+    return [microcode_record(start + per_record * i, part) for i, part in enumerate(chunks(list(instructions), per_record))]
 
 
 def seed_blocks(seeds):
@@ -231,6 +236,15 @@ def desc_in_range(desc, build=DEFAULT_BUILD, capture_table=rec.CAPTURE_TABLE_RES
     )
 
 
+def microcode_in_range(index, count, payload):
+    """Range rules of a microcode record: count, index and the instruction rules of each of the
+    count instructions."""
+    if not (1 <= count <= MICROCODE_PER_RECORD and index + count <= rec.UCODE_DEPTH):
+        return False
+    words = [(payload >> (rec.INSTR_W * i)) & ((1 << rec.INSTR_W) - 1) for i in range(count)]
+    return all(rec.instr_ok(word) for word in words)
+
+
 def record_in_range(kind, index, count, payload, build=DEFAULT_BUILD, capture_table=rec.CAPTURE_TABLE_RESET,
                     after_test=False, after_capture_table=False, seed_count=0):
     """Range rules of one record. capture_table, after_test and after_capture_table carry what
@@ -245,7 +259,7 @@ def record_in_range(kind, index, count, payload, build=DEFAULT_BUILD, capture_ta
     if kind == rec.RECORD_SIGNATURES:
         return 1 <= count <= 3 and index + count <= rec.SIG_DEPTH
     if kind == rec.RECORD_MICROCODE:
-        return 1 <= count <= 8 and index + count <= rec.UCODE_DEPTH
+        return microcode_in_range(index, count, payload)
     if kind == rec.RECORD_XMASK:
         return index < build.partitions
     if kind == rec.RECORD_RANGE_MASK:
@@ -493,7 +507,7 @@ def boot(image, build=DEFAULT_BUILD, axi_error_unit=None, watchdog_unit=None):
                 result.signatures[first + i] = (payload >> (64 * i)) & ((1 << 64) - 1)
         elif kind == rec.RECORD_MICROCODE:
             for i in range(count):
-                result.microcode[first + i] = (payload >> (24 * i)) & ((1 << 24) - 1)
+                result.microcode[first + i] = (payload >> (rec.INSTR_W * i)) & ((1 << rec.INSTR_W) - 1)
         elif kind == rec.RECORD_XMASK:
             result.xmasks[first] = payload & ((1 << rec.NUM_CHAINS) - 1)
         elif kind == rec.RECORD_RANGE_MASK:
@@ -671,8 +685,9 @@ def random_data(rng, build):
         count = rng.randrange(1, 4)
         return record(kind, rng.randrange(0, rec.SIG_DEPTH - count + 1), count, payload)
     if kind == rec.RECORD_MICROCODE:
-        count = rng.randrange(1, 9)
-        return record(kind, rng.randrange(0, rec.UCODE_DEPTH - count + 1), count, payload)
+        count = rng.randrange(1, MICROCODE_PER_RECORD + 1)
+        words = [random_instruction(rng) for _ in range(count)]
+        return microcode_record(rng.randrange(0, rec.UCODE_DEPTH - count + 1), words)
     if kind == rec.RECORD_XMASK:
         return record(kind, rng.randrange(build.partitions), rng.randrange(256), payload)
     if kind == rec.RECORD_RANGE_MASK:
@@ -686,6 +701,66 @@ def random_data(rng, build):
             entries |= rec.pack_range(first, last, chain, partition, rng.randrange(2)) << (64 * slot)
         return record(kind, rng.randrange(0, rec.RANGE_ENTRIES - count + 1), count, entries)
     return record(kind, rng.randrange(256), rng.randrange(256), payload)
+
+
+def random_instruction(rng, element=None):
+    """A 48-bit instruction that passes the instruction rules, with random bits in the unused
+    operation slots and in the inverted bits."""
+    element = rng.randrange(4) if element is None else element
+    if element == rec.ELEMENT_TWO_PORT:
+        ops = [(rec.ACTION_READ, rng.randrange(2)), (rec.ACTION_WRITE, rng.randrange(2))]
+        solid = False
+    else:
+        ops = []
+        for _ in range(rng.randrange(1, rec.MARCH_OPS + 1)):
+            if element == rec.ELEMENT_ONE_PORT:
+                ops.append((rng.randrange(2), rng.randrange(2)))
+            elif element == rec.ELEMENT_BIT_WALK:
+                ops.append((rec.ACTION_SEARCH, rng.randrange(2), rec.OUTCOME_MISS))
+            else:
+                action = rng.randrange(3)
+                ops.append((action, rng.randrange(2), rng.randrange(4 if action == rec.ACTION_SEARCH else 2)))
+        solid = element == rec.ELEMENT_TCAM and bool(rng.randrange(2))
+    unused = [rng.randrange(1 << rec.OP_W) for _ in range(rec.MARCH_OPS - len(ops))]
+    return rec.pack_instr(ops, down=rng.randrange(2), end=rng.randrange(2), element=element, solid=solid,
+                          unused=unused)
+
+
+def instruction_faults():
+    """Instructions that break exactly one instruction rule, one for every rule."""
+    def one_port(**change):
+        return rec.pack_instr(change.pop("ops", [(0, 0), (1, 0)]), element=rec.ELEMENT_ONE_PORT, **change)
+
+    def two_port(ops, **change):
+        return rec.pack_instr(ops, element=rec.ELEMENT_TWO_PORT, **change)
+
+    def tcam(ops):
+        return rec.pack_instr(ops, element=rec.ELEMENT_TCAM)
+
+    def walk(ops, **change):
+        return rec.pack_instr(ops, element=rec.ELEMENT_BIT_WALK, **change)
+
+    return [
+        one_port(solid=True),
+        one_port(ops=[(0, 0), (rec.ACTION_SEARCH, 0)]),
+        one_port(ops=[(3, 1)]),
+        one_port(ops=[(1, 0, rec.PLANE_MASK)]),
+        one_port(ops=[(0, 1, 2)]),
+        two_port([(1, 0), (0, 1)], solid=True),
+        two_port([(1, 0), (0, 1), (1, 1)]),
+        two_port([(1, 0)]),
+        two_port([(0, 0), (1, 1)]),
+        two_port([(1, 0), (1, 1)]),
+        two_port([(1, 0, 1), (0, 1)]),
+        two_port([(1, 0), (0, 1, 2)]),
+        tcam([(0, 0), (3, 0)]),
+        tcam([(1, 0, 2)]),
+        tcam([(0, 1, 3)]),
+        walk([(rec.ACTION_SEARCH, 0)], solid=True),
+        walk([(rec.ACTION_SEARCH, 1, rec.OUTCOME_HIT_MULTI)]),
+        walk([(rec.ACTION_READ, 0)]),
+        walk([(rec.ACTION_SEARCH, 0), (rec.ACTION_WRITE, 0)]),
+    ]
 
 
 def random_seeds(rng, count):
@@ -817,8 +892,8 @@ def table_faults(build):
         (rec.RECORD_SIGNATURES, {"count": 4, "index": 0}),
         (rec.RECORD_SIGNATURES, {"count": 2, "index": rec.SIG_DEPTH - 1}),
         (rec.RECORD_MICROCODE, {"count": 0}),
-        (rec.RECORD_MICROCODE, {"count": 9, "index": 0}),
-        (rec.RECORD_MICROCODE, {"count": 8, "index": rec.UCODE_DEPTH - 7}),
+        (rec.RECORD_MICROCODE, {"count": MICROCODE_PER_RECORD + 1, "index": 0}),
+        (rec.RECORD_MICROCODE, {"count": MICROCODE_PER_RECORD, "index": rec.UCODE_DEPTH - MICROCODE_PER_RECORD + 1}),
         (rec.RECORD_XMASK, {"index": build.partitions}),
         (rec.RECORD_XMASK, {"index": 200}),
         (rec.RECORD_RANGE_MASK, {"count": 0}),
@@ -863,6 +938,11 @@ def break_record(rng, build, unit, capture_table=rec.CAPTURE_TABLE_RESET):
         slot = rng.randrange(values["count"])
         bad = rec.pack_range(10, 9, 0, 0, 1) << (64 * slot)
         keep = values["payload"] & ~(((1 << 64) - 1) << (64 * slot))
+        options.append({"payload": keep | bad})
+    if values["type"] == rec.RECORD_MICROCODE and 1 <= values["count"] <= MICROCODE_PER_RECORD:
+        slot = rng.randrange(values["count"])
+        keep = values["payload"] & ~(((1 << rec.INSTR_W) - 1) << (rec.INSTR_W * slot))
+        bad = rng.choice(instruction_faults()) << (rec.INSTR_W * slot)
         options.append({"payload": keep | bad})
     if not options:
         return flip_bit(unit, rng.randrange(256))

@@ -7,21 +7,171 @@ from . import records as rec
 UP = False
 DOWN = True
 
+
+def op_fields(op):
+    """(action, inverted, mode) of an operation written with or without its mode."""
+    action, inverted, *rest = op
+    return int(action), int(inverted), int(rest[0]) if rest else 0
+
+
+def _canonical(op):
+    action, inverted, mode = op_fields(op)
+    return (action, inverted, mode) if mode else (action, inverted)
+
+
+class Element(tuple):
+    """A march element as the pair (down, ops), with its type and solid bit as attributes.
+
+    An operation is (action, inverted) or (action, inverted, mode), mode being the plane of a
+    read or write or the expected outcome of a search. A one-port element compares equal to the
+    plain pair of release 1.0, whose operations (is_read, inverted) are the same numbers."""
+
+    def __new__(cls, down, ops, kind=rec.ELEMENT_ONE_PORT, solid=False):
+        self = super().__new__(cls, (bool(down), tuple(_canonical(op) for op in ops)))
+        self.kind = kind
+        self.solid = bool(solid)
+        return self
+
+    @classmethod
+    def of(cls, value):
+        return value if isinstance(value, Element) else cls(*value)
+
+    @property
+    def down(self):
+        return self[0]
+
+    @property
+    def ops(self):
+        return self[1]
+
+    def key(self):
+        return (self[0], self[1], self.kind, self.solid)
+
+    def __eq__(self, other):
+        if isinstance(other, tuple) and len(other) == 2:
+            return self.key() == Element.of(other).key()
+        return NotImplemented
+
+    def __ne__(self, other):
+        equal = self.__eq__(other)
+        return equal if equal is NotImplemented else not equal
+
+    def __hash__(self):
+        return hash(self.key())
+
+    def __repr__(self):
+        order = "down" if self[0] else "up"
+        kind = rec.ELEMENT_NAMES[self.kind]
+        return f"Element({kind}{' solid' if self.solid else ''} {order} {list(self[1])})"
+
+    def __reduce__(self):
+        return (Element, (self[0], self[1], self.kind, self.solid))
+
+
+OUTCOME_WORDS = {
+    "miss": rec.OUTCOME_MISS,
+    "multi": rec.OUTCOME_HIT_MULTI,
+    "single": rec.OUTCOME_HIT_SINGLE,
+    "below": rec.OUTCOME_HIT_MULTI_BELOW,
+}
+
+
+def parse_op(text):
+    """An operation in program notation: r0, w1 (one-port and two-port), rd0, wm1 (plane reads
+    and writes), s0-miss, s1-multi, s0-single, s0-below (searches with their outcome)."""
+    if text[0] == "s":
+        key, outcome = text[1:].split("-")
+        return (rec.ACTION_SEARCH, int(key), OUTCOME_WORDS[outcome])
+    action = {"r": rec.ACTION_READ, "w": rec.ACTION_WRITE}[text[0]]
+    if text[1] in "dm":
+        return (action, int(text[2]), rec.PLANE_MASK if text[1] == "m" else rec.PLANE_DATA)
+    return (action, int(text[1]))
+
+
+def element(order, *ops, kind=rec.ELEMENT_ONE_PORT, solid=False):
+    """An element written as in the literature, element("down", "r0", "w1"), 0 for the background."""
+    if order not in ("up", "down"):
+        raise ValueError(f"order {order} is neither up nor down")
+    return Element(order == "down", [parse_op(op) for op in ops], kind, solid)
+
+
+def two_port(order, *ops):
+    return element(order, *ops, kind=rec.ELEMENT_TWO_PORT)
+
+
+def tcam(order, *ops, solid=False):
+    return element(order, *ops, kind=rec.ELEMENT_TCAM, solid=solid)
+
+
+def bit_walk(order, *ops):
+    return element(order, *ops, kind=rec.ELEMENT_BIT_WALK)
+
+
 # march C-: up(w0), up(r0,w1), up(r1,w0), down(r0,w1), down(r1,w0), up(r0)
 MARCH_C_MINUS = (
-    (UP, ((0, 0),)),
-    (UP, ((1, 0), (0, 1))),
-    (UP, ((1, 1), (0, 0))),
-    (DOWN, ((1, 0), (0, 1))),
-    (DOWN, ((1, 1), (0, 0))),
-    (UP, ((1, 0),)),
+    element("up", "w0"),
+    element("up", "r0", "w1"),
+    element("up", "r1", "w0"),
+    element("down", "r0", "w1"),
+    element("down", "r1", "w0"),
+    element("up", "r0"),
 )
+
+REGFILE_PROGRAM = MARCH_C_MINUS + (two_port("up", "r0", "w1"), two_port("down", "r1", "w0"))
+
+
+def _plane_march(plane):
+    return (
+        tcam("up", f"w{plane}0"),
+        tcam("up", f"r{plane}0", f"w{plane}1"),
+        tcam("up", f"r{plane}1", f"w{plane}0"),
+        tcam("down", f"r{plane}0", f"w{plane}1"),
+        tcam("down", f"r{plane}1", f"w{plane}0"),
+        tcam("up", f"r{plane}0"),
+    )
+
+
+TCAM_PROGRAM = (
+    _plane_march("d")
+    + _plane_march("m")
+    + (
+        tcam("up", "wd0", "wm0", solid=True),
+        tcam("up", "s0-below", "wd1", solid=True),
+        tcam("down", "wd0", "s0-below", solid=True),
+        bit_walk("up", "s0-miss"),
+        tcam("up", "wd1", solid=True),
+        bit_walk("up", "s1-miss"),
+        tcam("up", "wm1", "s0-single", "wm0", solid=True),
+    )
+)
+
+BUILTIN_PROGRAMS = {
+    rec.MACRO_SRAM: MARCH_C_MINUS,
+    rec.MACRO_REGFILE: REGFILE_PROGRAM,
+    rec.MACRO_TCAM: TCAM_PROGRAM,
+}
+
+
+def encode_element(item, end=False):
+    item = Element.of(item)
+    return rec.pack_instr(list(item.ops), down=item.down, end=end, element=item.kind, solid=item.solid)
+
+
+def decode_element(word):
+    """The element of an instruction word and its end flag."""
+    instr = rec.unpack_instr(word)
+    return Element(instr["down"], instr["ops"], instr["element"], instr["solid"]), instr["end"]
+
+
+def instruction_rule(word):
+    """The instruction rule a word breaks, None when it passes."""
+    return rec.instr_rule_broken(word)
 
 
 def encode_program(elements):
-    """Microcode words of a program given as (down, ops) elements, ops as (is_read, inverted)."""
+    """Microcode words of a program, the end flag on its last element."""
     last = len(elements) - 1
-    return [rec.pack_instr(list(ops), down=down, end=i == last) for i, (down, ops) in enumerate(elements)]
+    return [encode_element(item, end=i == last) for i, item in enumerate(elements)]
 
 
 def decode_program(store, start):
@@ -30,21 +180,14 @@ def decode_program(store, start):
     A program without an end flag runs to the last instruction of the store."""
     elements = []
     for address in range(start, rec.UCODE_DEPTH):
-        instr = rec.unpack_instr(store.get(address, 0) if isinstance(store, dict) else store[address])
-        elements.append((instr["down"], tuple(instr["ops"])))
-        if instr["end"]:
+        item, end = decode_element(store.get(address, 0) if isinstance(store, dict) else store[address])
+        elements.append(item)
+        if end:
             break
     return elements
 
 
 MARCH_C_MINUS_CODE = encode_program(MARCH_C_MINUS)
-
-
-def element(order, *ops):
-    """An element written as in the literature, element("down", "r0", "w1"), 0 for the background."""
-    if order not in ("up", "down"):
-        raise ValueError(f"order {order} is neither up nor down")
-    return (order == "down", tuple((int(op[0] == "r"), int(op[1] == "1")) for op in ops))
 
 
 def operations(elements):
@@ -483,4 +626,4 @@ MARCH_SS = (
 
 def mirror(elements):
     """The same program with every element in the opposite address order."""
-    return tuple((not down, ops) for down, ops in elements)
+    return tuple(Element(not item.down, item.ops, item.kind, item.solid) for item in map(Element.of, elements))

@@ -53,8 +53,11 @@ WINDOW_W = 17
 PRPG_W = 64
 PATTERN_W = 24
 MISR_W = 64
-INSTR_W = 24
+INSTR_W = 48
+OP_W = 5
+MARCH_OPS = 8
 DETAIL_W = 96
+PAYLOAD_W = 192
 
 # execution slots
 SLOT_LBIST_BASE = 0
@@ -80,6 +83,56 @@ BG_SOLID = 0
 BG_CHECKERBOARD = 1
 BG_ROW_STRIPE = 2
 BG_COLUMN_STRIPE = 3
+
+# macro classes, two bits per position, position p of group g at [32g+2p+1:32g+2p]
+MACRO_SRAM = 0
+MACRO_REGFILE = 1
+MACRO_TCAM = 2
+MACRO_CLASS_NAMES = ("sram", "regfile", "tcam")
+MACRO_CLASS_W = 2 * NUM_GROUPS * GROUP_MACROS
+MACRO_CLASS_DEFAULT = sum(0xA5000000 << (32 * group) for group in range(NUM_GROUPS))
+
+
+def macro_class(group, position, classes=MACRO_CLASS_DEFAULT):
+    return (classes >> (32 * group + 2 * position)) & 3
+
+
+def group_classes(group, classes=MACRO_CLASS_DEFAULT):
+    """Classes of the sixteen positions of a group."""
+    return tuple(macro_class(group, position, classes) for position in range(GROUP_MACROS))
+
+
+def pack_macro_classes(groups):
+    """The MACRO_CLASS value of per-group class lists, group 0 first."""
+    value = 0
+    for group, positions in enumerate(groups):
+        for position, kind in enumerate(positions):
+            value |= kind << (32 * group + 2 * position)
+    return value
+
+
+DEFAULT_GROUP_CLASSES = group_classes(0)
+
+# march elements, actions, planes and search outcomes
+ELEMENT_ONE_PORT = 0
+ELEMENT_TWO_PORT = 1
+ELEMENT_TCAM = 2
+ELEMENT_BIT_WALK = 3
+ELEMENT_NAMES = ("one-port", "two-port", "tcam", "bit walk")
+ACTION_WRITE = 0
+ACTION_READ = 1
+ACTION_SEARCH = 2
+PLANE_DATA = 0
+PLANE_MASK = 1
+OUTCOME_MISS = 0
+OUTCOME_HIT_MULTI = 1
+OUTCOME_HIT_SINGLE = 2
+OUTCOME_HIT_MULTI_BELOW = 3
+CLASS_ELEMENTS = {
+    MACRO_SRAM: (ELEMENT_ONE_PORT,),
+    MACRO_REGFILE: (ELEMENT_ONE_PORT, ELEMENT_TWO_PORT),
+    MACRO_TCAM: (ELEMENT_ONE_PORT, ELEMENT_TCAM, ELEMENT_BIT_WALK),
+}
 
 # reset policies and fault classes
 POLICY_NONE = 0
@@ -114,6 +167,7 @@ CAUSE_LIMIT = 12
 CAUSE_CLKSEL_TIMEOUT = 13
 CAUSE_CAPTURE_TIMEOUT = 14
 CAUSE_CAPTURE_STUCK = 15
+CAUSE_CLASS_ELEMENT = 16
 
 # repair outcome of an MBIST record
 REPAIR_NONE = 0
@@ -444,15 +498,17 @@ RANGE_LAYOUT = Layout(
     ],
 )
 
+OP_LAYOUT = Layout(OP_W, [("action", 0, 2), ("invert", 2, 1), ("mode", 3, 2)])
 INSTR_LAYOUT = Layout(
     INSTR_W,
     [
         ("down", 0, 1),
         ("last_op", 1, 3),
-        ("is_read", 4, 8),
-        ("inverted", 12, 8),
-        ("end", 20, 1),
-    ],
+        ("element", 4, 2),
+        ("solid", 6, 1),
+        ("end", 7, 1),
+    ]
+    + [(f"op{i}", 8 + OP_W * i, OP_W) for i in range(MARCH_OPS)],
 )
 
 
@@ -514,19 +570,74 @@ def unpack_range(word):
     return RANGE_LAYOUT.unpack(word)
 
 
-def pack_instr(ops, down=False, end=False):
-    """ops is a list of (is_read, inverted) pairs, one to eight."""
-    if not 1 <= len(ops) <= 8:
+def pack_op(op):
+    """An operation given as (action, inverted) or (action, inverted, mode); a read or write of
+    the old two-field form is (is_read, inverted)."""
+    action, inverted, *rest = op
+    return OP_LAYOUT.pack(action=int(action), invert=int(inverted), mode=int(rest[0]) if rest else 0)
+
+
+def unpack_op(value):
+    fields = OP_LAYOUT.unpack(value)
+    return fields["action"], fields["invert"], fields["mode"]
+
+
+def pack_instr(ops, down=False, end=False, element=ELEMENT_ONE_PORT, solid=False, unused=()):
+    """ops is a list of one to eight operations as pack_op takes them; unused fills the op slots
+    above the last operation index with raw 5-bit values."""
+    if not 1 <= len(ops) <= MARCH_OPS:
         raise ValueError("an element has one to eight operations")
-    is_read = sum(int(read) << i for i, (read, _) in enumerate(ops))
-    inverted = sum(int(inv) << i for i, (_, inv) in enumerate(ops))
-    return INSTR_LAYOUT.pack(down=int(down), last_op=len(ops) - 1, is_read=is_read, inverted=inverted, end=int(end))
+    word = INSTR_LAYOUT.pack(down=int(down), last_op=len(ops) - 1, element=element, solid=int(solid), end=int(end))
+    for i, op in enumerate(ops):
+        word = INSTR_LAYOUT.set(word, f"op{i}", pack_op(op))
+    for i, value in enumerate(unused, start=len(ops)):
+        word = INSTR_LAYOUT.set(word, f"op{i}", value)
+    return word
 
 
 def unpack_instr(word):
+    """Fields of an instruction; ops are (action, inverted, mode) up to the last operation index."""
     fields = INSTR_LAYOUT.unpack(word)
-    ops = [((fields["is_read"] >> i) & 1, (fields["inverted"] >> i) & 1) for i in range(fields["last_op"] + 1)]
-    return {"down": bool(fields["down"]), "ops": ops, "end": bool(fields["end"])}
+    ops = [unpack_op(fields[f"op{i}"]) for i in range(fields["last_op"] + 1)]
+    return {
+        "down": bool(fields["down"]),
+        "element": fields["element"],
+        "solid": bool(fields["solid"]),
+        "ops": ops,
+        "end": bool(fields["end"]),
+    }
+
+
+def instr_rule_broken(word):
+    """Which instruction rule of the Records section a word breaks, None when it passes."""
+    instr = unpack_instr(word)
+    element, ops, solid = instr["element"], instr["ops"], instr["solid"]
+    if element == ELEMENT_ONE_PORT:
+        if solid:
+            return "solid one-port"
+        if any(action not in (ACTION_WRITE, ACTION_READ) or mode for action, _, mode in ops):
+            return "one-port operation"
+    elif element == ELEMENT_TWO_PORT:
+        if solid:
+            return "solid two-port"
+        if len(ops) != 2 or ops[0][0] != ACTION_READ or ops[1][0] != ACTION_WRITE or ops[0][2] or ops[1][2]:
+            return "two-port operations"
+    elif element == ELEMENT_TCAM:
+        for action, _, mode in ops:
+            if action == 3:
+                return "tcam action"
+            if action != ACTION_SEARCH and mode > PLANE_MASK:
+                return "tcam plane"
+    else:
+        if solid:
+            return "solid bit walk"
+        if any(action != ACTION_SEARCH or mode != OUTCOME_MISS for action, _, mode in ops):
+            return "bit walk operation"
+    return None
+
+
+def instr_ok(word):
+    return instr_rule_broken(word) is None
 
 
 # result record
@@ -540,9 +651,10 @@ RESULT_LAYOUT = Layout(
         ("target", 9, 4),
         ("status", 13, 3),
         ("runs", 16, 2),
-        ("cause", 18, 4),
+        ("cause_low", 18, 4),
         ("online", 22, 1),
-        ("reserved", 23, 9),
+        ("cause_high", 23, 1),
+        ("reserved", 24, 8),
         ("detail", 32, 96),
     ],
 )
@@ -556,6 +668,22 @@ MBIST_DETAIL = Layout(
         ("fail_bits", 24, 8),
         ("repair", 32, 2),
         ("cam_overflow", 34, 1),
+        ("search", 35, 1),
+    ],
+)
+# the same detail when bit 35 marks the first failure as a search
+MBIST_SEARCH_DETAIL = Layout(
+    96,
+    [
+        ("macro", 0, 4),
+        ("address", 4, 12),
+        ("hit", 16, 1),
+        ("multi_hit", 17, 1),
+        ("index", 18, 12),
+        ("reserved_search", 30, 2),
+        ("repair", 32, 2),
+        ("cam_overflow", 34, 1),
+        ("search", 35, 1),
     ],
 )
 OSC_DETAIL = Layout(96, [("coarse", 0, 5), ("fine", 5, 7), ("temp", 12, 4), ("count", 16, 20), ("windows", 36, 8)])
@@ -581,7 +709,8 @@ class ResultRecord:
             target=self.target,
             status=self.status,
             runs=self.runs,
-            cause=self.cause,
+            cause_low=self.cause & 0xF,
+            cause_high=self.cause >> 4,
             online=self.online,
             reserved=self.reserved,
             detail=self.detail,
@@ -589,7 +718,9 @@ class ResultRecord:
 
     @classmethod
     def unpack(cls, word):
-        return cls(**RESULT_LAYOUT.unpack(word))
+        fields = RESULT_LAYOUT.unpack(word)
+        fields["cause"] = fields.pop("cause_high") << 4 | fields.pop("cause_low")
+        return cls(**fields)
 
     def words(self):
         """The record as RQ_DATA0 to RQ_DATA3."""
@@ -597,6 +728,8 @@ class ResultRecord:
         return [(word >> (32 * i)) & 0xFFFFFFFF for i in range(4)]
 
     def detail_fields(self):
+        if self.kind == KIND_MBIST:
+            return mbist_detail_fields(self.detail)
         return DETAIL_LAYOUTS[self.kind].unpack(self.detail)
 
     def describe(self):
@@ -611,10 +744,23 @@ def pack_lbist_detail(misr, interval):
     return LBIST_DETAIL.pack(misr=misr, interval=interval)
 
 
-def pack_mbist_detail(macro=0, address=0, low_bit=0, fail_bits=0, repair=0, cam_overflow=0):
-    return MBIST_DETAIL.pack(
-        macro=macro, address=address, low_bit=low_bit, fail_bits=fail_bits, repair=repair, cam_overflow=cam_overflow
+def pack_mbist_detail(macro=0, address=0, low_bit=0, fail_bits=0, repair=0, cam_overflow=0, search=None):
+    """MBIST detail; search is None for a read, or (hit, multi_hit, index) for a failing search."""
+    if search is None:
+        return MBIST_DETAIL.pack(
+            macro=macro, address=address, low_bit=low_bit, fail_bits=fail_bits, repair=repair,
+            cam_overflow=cam_overflow,
+        )
+    hit, multi_hit, index = search
+    return MBIST_SEARCH_DETAIL.pack(
+        macro=macro, address=address, hit=hit, multi_hit=multi_hit, index=index, repair=repair,
+        cam_overflow=cam_overflow, search=1,
     )
+
+
+def mbist_detail_fields(detail):
+    layout = MBIST_SEARCH_DETAIL if MBIST_DETAIL.get(detail, "search") else MBIST_DETAIL
+    return layout.unpack(detail)
 
 
 def pack_osc_detail(coarse, fine, temp, count, windows):
@@ -622,18 +768,21 @@ def pack_osc_detail(coarse, fine, temp, count, windows):
 
 
 # slot interface of the scheduler
-DONE_W = 103
-DONE_LAYOUT = Layout(DONE_W, [("status", 0, 2), ("cause", 2, 4), ("new_repair", 6, 1), ("detail", 7, 96)])
+DONE_W = 104
+DONE_LAYOUT = Layout(DONE_W, [("status", 0, 2), ("cause", 2, 5), ("new_repair", 7, 1), ("detail", 8, 96)])
 START_W = DESC_W + 9
 START_LAYOUT = Layout(START_W, [("desc", 0, DESC_W), ("online", 192, 1), ("run", 193, 1), ("entry", 194, 7)])
 
 # march to repair stream and its answer
-FAIL_W = 4 + MACRO_W + MEM_ADDR_WIDTH + MEM_DATA_WIDTH
+# a search fail word carries hit, multiple hit and index in the low bits of bits; an uncovered
+# fail word never reaches the CAM
+FAIL_W = 6 + MACRO_W + MEM_ADDR_WIDTH + MEM_DATA_WIDTH
 FAIL_LAYOUT = Layout(
     FAIL_W,
-    [("kind", 0, 2), ("run_passed", 2, 1), ("macro", 3, 4), ("address", 7, 12), ("bits", 19, MEM_DATA_WIDTH),
-     ("run_failed", 19 + MEM_DATA_WIDTH, 1)],
+    [("kind", 0, 2), ("run_passed", 2, 1), ("uncovered", 3, 1), ("search", 4, 1), ("macro", 5, 4),
+     ("address", 9, 12), ("bits", 21, MEM_DATA_WIDTH), ("run_failed", 21 + MEM_DATA_WIDTH, 1)],
 )
+SEARCH_RESULT_LAYOUT = Layout(16, [("hit", 0, 1), ("multi_hit", 1, 1), ("index", 2, 12), ("reserved", 14, 2)])
 REPAIR_RESPONSE_W = 4
 REPAIR_RESPONSE_LAYOUT = Layout(REPAIR_RESPONSE_W, [("outcome", 0, 2), ("cam_overflow", 2, 1), ("new_repair", 3, 1)])
 

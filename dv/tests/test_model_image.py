@@ -5,6 +5,7 @@ import pytest
 
 from model import bira, image
 from model import records as rec
+from model import march
 from model.march import MARCH_C_MINUS_CODE
 
 
@@ -184,6 +185,9 @@ def test_table_record_ranges():
         image.signature_record(254, [1, 2, 3]),
         image.record(rec.RECORD_SIGNATURES, 0, 0, 0),
         image.microcode_record(30, MARCH_C_MINUS_CODE[:3]),
+        image.microcode_record(29, MARCH_C_MINUS_CODE[:4]),
+        image.microcode_record(0, MARCH_C_MINUS_CODE[:4], count=5),
+        image.microcode_record(0, MARCH_C_MINUS_CODE[:4], count=0),
         image.record(rec.RECORD_MICROCODE, 0, 9, 0),
         image.range_record(14, [0, 0, 0]),
         image.range_record(0, [rec.pack_range(5, 4, 0, 0)]),
@@ -194,6 +198,33 @@ def test_table_record_ranges():
     # an entry marked invalid is not checked
     data = image.build_image({}, [image.range_record(0, [rec.RANGE_LAYOUT.pack(first=5, last=4)])])
     assert image.boot(data).valid
+
+
+def test_microcode_record_holds_four_instructions():
+    words = march.encode_program(march.TCAM_PROGRAM)
+    records = image.microcode_records(3, words)
+    assert len(records) == 5
+    result = image.boot(image.build_image({}, records))
+    assert result.valid
+    assert [result.microcode[3 + i] for i in range(19)] == words
+    assert march.decode_program(result.microcode, 3) == list(march.TCAM_PROGRAM)
+    # the last record starts at 31 with one instruction
+    assert image.boot(image.build_image({}, [image.microcode_record(28, words[:4])])).valid
+    assert image.boot(image.build_image({}, [image.microcode_record(31, words[:1])])).valid
+
+
+@pytest.mark.parametrize("fault", range(len(image.instruction_faults())))
+@pytest.mark.parametrize("slot", range(4))
+def test_microcode_instruction_rules(fault, slot):
+    words = [march.encode_element(item) for item in march.REGFILE_PROGRAM[6:8] + march.TCAM_PROGRAM[13:15]]
+    words[slot] = image.instruction_faults()[fault]
+    assert rec.instr_rule_broken(words[slot]) is not None
+    data = image.build_image({}, [image.test_record(0, lbist_desc()), image.microcode_record(8, words)])
+    expect(data, rec.BOOT_CAUSE_RANGE, 1)
+    # an instruction past the record's count is not checked
+    if slot == 3:
+        data = image.build_image({}, [image.microcode_record(8, words, count=3)])
+        assert image.boot(data).valid
 
 
 def test_options_of_the_reduced_build():

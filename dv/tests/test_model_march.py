@@ -23,6 +23,44 @@ def test_march_c_minus_code():
     assert march.operations(march.MARCH_C_MINUS) == 10
 
 
+def test_elements_keep_the_release_one_form():
+    assert march.element("down", "r0", "w1") == (True, ((1, 0), (0, 1)))
+    assert march.MARCH_C_MINUS[1] == (False, ((1, 0), (0, 1)))
+    assert march.two_port("up", "r0", "w1") != march.element("up", "r0", "w1")
+    assert march.tcam("up", "wd0", solid=True) != march.tcam("up", "wd0")
+    for down, ops in march.MARCH_C_MINUS:
+        assert all(len(op) == 2 for op in ops)
+
+
+@pytest.mark.parametrize("program", ["MARCH_C_MINUS", "REGFILE_PROGRAM", "TCAM_PROGRAM"])
+def test_programs_round_trip(program):
+    elements = getattr(march, program)
+    words = march.encode_program(elements)
+    assert all(rec.instr_ok(word) for word in words)
+    assert [rec.unpack_instr(word)["end"] for word in words] == [False] * (len(words) - 1) + [True]
+    decoded = march.decode_program({9 + i: word for i, word in enumerate(words)}, 9)
+    assert decoded == list(elements)
+    assert [(item.kind, item.solid) for item in decoded] == [(item.kind, item.solid) for item in elements]
+
+
+def test_tcam_program_words():
+    # elements 13 to 19 written out bit by bit from the Records section
+    words = march.encode_program(march.TCAM_PROGRAM)
+    assert len(words) == 19
+    wd0, wd1, wm0, wm1 = 0b00000, 0b00100, 0b01000, 0b01100
+    s0_below, s0_single, s0_miss, s1_miss = 0b11010, 0b10010, 0b00010, 0b00110
+    tcam_solid = 2 << 4 | 1 << 6
+    assert words[12] == 1 << 1 | tcam_solid | wd0 << 8 | wm0 << 13
+    assert words[13] == 1 << 1 | tcam_solid | s0_below << 8 | wd1 << 13
+    assert words[14] == 1 | 1 << 1 | tcam_solid | wd0 << 8 | s0_below << 13
+    assert words[15] == 3 << 4 | s0_miss << 8
+    assert words[16] == tcam_solid | wd1 << 8
+    assert words[17] == 3 << 4 | s1_miss << 8
+    assert words[18] == 2 << 1 | tcam_solid | 1 << 7 | wm1 << 8 | s0_single << 13 | wm0 << 18
+    # the mask plane march reads and writes plane 1 with the background
+    assert words[7] == 1 << 1 | 2 << 4 | (0b01001) << 8 | (0b01100) << 13
+
+
 def test_cycle_budget():
     assert march.operations(march.MARCH_C_MINUS) * 4096 <= march.march_c_minus_budget(4096) == 40992
     run = march.run_march({0: macro(address_bits=8)}, march_test(address_bits=8))

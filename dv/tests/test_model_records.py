@@ -19,6 +19,7 @@ def random_fields(rng, layout):
         rec.RESULT_LAYOUT,
         rec.LBIST_DETAIL,
         rec.MBIST_DETAIL,
+        rec.MBIST_SEARCH_DETAIL,
         rec.OSC_DETAIL,
         rec.DONE_LAYOUT,
         rec.START_LAYOUT,
@@ -71,10 +72,34 @@ def test_result_record_fields():
     assert rec.ResultRecord.unpack(word).words()[1] == 0xFFFFFFFF
 
 
+@pytest.mark.parametrize("cause", range(17))
+def test_result_record_cause_bits(cause):
+    # cause bits 3 to 0 at record bits 21:18 and bit 4 at record bit 23
+    record = rec.ResultRecord(entry=0, kind=1, target=0, status=2, runs=1, cause=cause, online=1)
+    word = record.pack()
+    assert word >> 18 & 0xF == cause & 0xF
+    assert word >> 23 & 1 == cause >> 4
+    assert word >> 22 & 1 == 1
+    assert word >> 24 & 0xFF == 0
+    assert rec.ResultRecord.unpack(word).cause == cause
+    assert rec.CAUSE_CLASS_ELEMENT == 16
+
+
+def test_done_word_cause():
+    # slot_done_t: status [1:0], cause [6:2], new repair [7], detail [103:8]
+    word = rec.DONE_LAYOUT.pack(status=1, cause=16, new_repair=1, detail=1)
+    assert word == 1 | 16 << 2 | 1 << 7 | 1 << 8
+    assert rec.DONE_W == 104
+
 def test_detail_fields():
     assert rec.pack_lbist_detail(misr=1 << 63, interval=1) == 1 << 63 | 1 << 64
     detail = rec.pack_mbist_detail(macro=15, address=0xFFF, low_bit=143, fail_bits=144, repair=3, cam_overflow=1)
     assert detail == 15 | 0xFFF << 4 | 143 << 16 | 144 << 24 | 3 << 32 | 1 << 34
+    search = rec.pack_mbist_detail(macro=14, address=0xABC, repair=3, search=(1, 0, 0xFFF))
+    assert search == 14 | 0xABC << 4 | 1 << 16 | 0 << 17 | 0xFFF << 18 | 3 << 32 | 1 << 35
+    fields = rec.ResultRecord(0, rec.KIND_MBIST, 0, 2, 1, 1, 0, search).detail_fields()
+    assert (fields["search"], fields["hit"], fields["multi_hit"], fields["index"]) == (1, 1, 0, 0xFFF)
+    assert rec.ResultRecord(0, rec.KIND_MBIST, 0, 2, 1, 1, 0, detail).detail_fields()["search"] == 0
     assert rec.pack_osc_detail(31, 127, 15, 0xFFFFF, 30) == 31 | 127 << 5 | 15 << 12 | 0xFFFFF << 16 | 30 << 36
 
 
@@ -93,9 +118,68 @@ def test_repair_word():
 
 
 def test_instruction():
+    # [0] down, [3:1] last op, [5:4] element, [6] solid, [7] end, op i at [5i+12:5i+8] with
+    # [1:0] action, [2] inverted, [4:3] plane or outcome
     word = rec.pack_instr([(0, 1), (1, 0), (1, 1)], down=True, end=True)
-    assert word == 1 | 2 << 1 | 0b110 << 4 | 0b101 << 12 | 1 << 20
-    assert rec.unpack_instr(word) == {"down": True, "ops": [(0, 1), (1, 0), (1, 1)], "end": True}
+    assert word == 1 | 2 << 1 | 1 << 7 | 0b00100 << 8 | 0b00001 << 13 | 0b00101 << 18
+    assert rec.unpack_instr(word) == {
+        "down": True, "element": 0, "solid": False, "ops": [(0, 1, 0), (1, 0, 0), (1, 1, 0)], "end": True,
+    }
+    word = rec.pack_instr([(2, 1, 3), (0, 0, 1)], element=rec.ELEMENT_TCAM, solid=True)
+    assert word == 1 << 1 | 2 << 4 | 1 << 6 | 0b11110 << 8 | 0b01000 << 13
+    assert rec.INSTR_W == 48 and rec.pack_instr([(0, 0)] * 8, unused=()) < 1 << 48
+    assert rec.pack_instr([(1, 1)] * 8) >> 43 == 0b00101
+
+
+RULE_CASES = [
+    # one-port
+    (rec.ELEMENT_ONE_PORT, [(0, 0), (1, 1)], False, True),
+    (rec.ELEMENT_ONE_PORT, [(0, 0)], True, False),
+    (rec.ELEMENT_ONE_PORT, [(2, 0)], False, False),
+    (rec.ELEMENT_ONE_PORT, [(3, 0)], False, False),
+    (rec.ELEMENT_ONE_PORT, [(1, 0, 1)], False, False),
+    (rec.ELEMENT_ONE_PORT, [(0, 0, 2)], False, False),
+    # two-port
+    (rec.ELEMENT_TWO_PORT, [(1, 0), (0, 1)], False, True),
+    (rec.ELEMENT_TWO_PORT, [(1, 1), (0, 0)], False, True),
+    (rec.ELEMENT_TWO_PORT, [(1, 0), (0, 1)], True, False),
+    (rec.ELEMENT_TWO_PORT, [(0, 0), (1, 1)], False, False),
+    (rec.ELEMENT_TWO_PORT, [(1, 0)], False, False),
+    (rec.ELEMENT_TWO_PORT, [(1, 0), (0, 1), (1, 1)], False, False),
+    (rec.ELEMENT_TWO_PORT, [(1, 0, 1), (0, 1)], False, False),
+    (rec.ELEMENT_TWO_PORT, [(1, 0), (0, 1, 1)], False, False),
+    # TCAM
+    (rec.ELEMENT_TCAM, [(0, 0, 1), (1, 1, 0), (2, 0, 3)], True, True),
+    (rec.ELEMENT_TCAM, [(2, 0, 0), (2, 1, 1), (2, 0, 2)], False, True),
+    (rec.ELEMENT_TCAM, [(3, 0)], False, False),
+    (rec.ELEMENT_TCAM, [(1, 0, 2)], True, False),
+    (rec.ELEMENT_TCAM, [(0, 0, 3)], False, False),
+    # bit walk
+    (rec.ELEMENT_BIT_WALK, [(2, 0), (2, 1)], False, True),
+    (rec.ELEMENT_BIT_WALK, [(2, 0)], True, False),
+    (rec.ELEMENT_BIT_WALK, [(2, 0, 1)], False, False),
+    (rec.ELEMENT_BIT_WALK, [(1, 0)], False, False),
+    (rec.ELEMENT_BIT_WALK, [(0, 0)], False, False),
+]
+
+
+@pytest.mark.parametrize("element, ops, solid, legal", RULE_CASES)
+def test_instruction_rules(element, ops, solid, legal):
+    word = rec.pack_instr(ops, element=element, solid=solid)
+    assert rec.instr_ok(word) == legal, rec.instr_rule_broken(word)
+    # operations above the last index are neither used nor checked
+    assert rec.instr_ok(rec.pack_instr(ops, element=element, solid=solid, unused=[31] * (8 - len(ops)))) == legal
+
+
+def test_macro_classes():
+    # the default places register files at 12 and 13 and TCAMs at 14 and 15 of every group
+    assert rec.MACRO_CLASS_DEFAULT == int("A5000000" * 16, 16)
+    for group in range(rec.NUM_GROUPS):
+        classes = rec.group_classes(group)
+        assert classes == (0,) * 12 + (1, 1, 2, 2)
+    custom = rec.pack_macro_classes([(2,) + (0,) * 15, (0,) * 15 + (1,)])
+    assert rec.macro_class(0, 0, custom) == rec.MACRO_TCAM and rec.macro_class(1, 15, custom) == rec.MACRO_REGFILE
+    assert custom == 2 | 1 << 62
 
 
 def test_register_constants():
