@@ -245,7 +245,8 @@ class Fault:
     stuck_at: cell, value. transition: cell, value 1 for a cell that cannot rise, 0 for one that
     cannot fall. coupling: aggressor, cell (victim), rising (trigger), value (idempotent only).
     decoder_other: address reaches the word of other instead of its own. decoder_both: address
-    reaches its own word and other's, and reads return the AND of both."""
+    reaches its own word and other's, and reads return the AND of both. The register file and
+    TCAM models add kinds of their own, which use plane and bit as well."""
 
     kind: str
     cell: tuple = None
@@ -254,6 +255,12 @@ class Fault:
     rising: bool = True
     address: int = None
     other: int = None
+    plane: int = 0
+    bit: int = None
+
+
+class CollarError(Exception):
+    """A strobe combination that the collar rules forbid."""
 
 
 def stuck_at(address, bit, value):
@@ -373,6 +380,18 @@ class Macro:
             if bit is not None:
                 self.spare_columns[j][address] = (data >> bit) & 1
 
+    def access(self, write=None, read=None, search=None, plane=rec.PLANE_DATA):
+        """One cycle of strobes: write is (address, data), read an address. An SRAM takes one
+        strobe a cycle and no search or plane select."""
+        if search is not None or plane:
+            raise CollarError("search or plane select on an SRAM")
+        if write is not None:
+            if read is not None:
+                raise CollarError("read and write of an SRAM in one cycle")
+            self.write(*write)
+            return None
+        return self.read(read)
+
     def read(self, address):
         targets = self.decoder.get(address, [address])
         data = self.mask
@@ -389,6 +408,10 @@ class Macro:
 
 @dataclass
 class MarchTest:
+    """An MBIST test as its record gives it. builtin None means built-in exactly when the
+    elements are March C-, as in release 1.0; a built-in test runs the program of each macro's
+    class."""
+
     first_macro: int = 0
     last_macro: int = 0
     address_bits: int = 4
@@ -399,6 +422,25 @@ class MarchTest:
     elements: tuple = MARCH_C_MINUS
     read_latency: int = 1
     repair_enable: bool = False
+    builtin: bool = None
+
+    def __post_init__(self):
+        if self.builtin is None:
+            self.builtin = tuple(self.elements) == MARCH_C_MINUS
+
+    @property
+    def is_builtin(self):
+        return self.builtin
+
+    def program(self, macro_class=rec.MACRO_SRAM):
+        """The elements a macro of a class runs."""
+        if self.is_builtin:
+            return BUILTIN_PROGRAMS[macro_class]
+        return tuple(Element.of(item) for item in self.elements)
+
+    @property
+    def words(self):
+        return 1 << self.address_bits
 
     @classmethod
     def from_desc(cls, desc, microcode=None):
@@ -415,13 +457,14 @@ class MarchTest:
             elements=tuple(elements),
             read_latency=f["read_latency"],
             repair_enable=bool(f["repair_enable"]),
+            builtin=bool(f["builtin"]),
         )
 
     def desc(self, target, program_start=None, **common):
-        """The descriptor of the test: the built-in March C- without a program start, else the
+        """The descriptor of the test: the built-in programs without a program start, else the
         stored program at program_start, which must hold the test's elements."""
-        if program_start is None and tuple(self.elements) != MARCH_C_MINUS:
-            raise ValueError("a program other than March C- needs its start in the store")
+        if program_start is None and not self.is_builtin:
+            raise ValueError("a stored program needs its start in the store")
         fields = {"offline": 1, "weight": 1, "watchdog": 0xFFFF, **common}
         return rec.pack_desc(
             rec.KIND_MBIST,
@@ -446,6 +489,8 @@ class FailingRead:
     macro: int
     address: int
     bits: int
+    uncovered: bool = False
+    search = False
 
     @property
     def low_bit(self):
@@ -457,59 +502,325 @@ class FailingRead:
 
 
 @dataclass
+class FailingSearch:
+    """A search whose result broke its expectation; address is the searched entry, or the key
+    bit of a bit walk."""
+
+    macro: int
+    address: int
+    hit: bool
+    multi_hit: bool
+    index: int
+    uncovered: bool = True
+    search = True
+
+    @property
+    def bits(self):
+        """The low bits of the fail word, search_result_t."""
+        return rec.SEARCH_RESULT_LAYOUT.pack(hit=int(self.hit), multi_hit=int(self.multi_hit), index=self.index)
+
+
+@dataclass
 class MarchRun:
     failures: list = field(default_factory=list)
     operations: int = 0
+    cycles: int = 0
+    lacks: tuple = None
+    macros_done: list = field(default_factory=list)
+    macro_cycles: dict = field(default_factory=dict)
 
     @property
     def detected(self):
         return bool(self.failures)
 
     @property
+    def failed(self):
+        return bool(self.failures) or self.lacks is not None
+
+    @property
     def first(self):
         return self.failures[0] if self.failures else None
 
+    @property
+    def uncovered(self):
+        """A failure that repair does not cover, or an element that a class lacks."""
+        return self.lacks is not None or any(failure.uncovered for failure in self.failures)
+
     def failures_of(self, macro):
-        return [(read.address, read.bits) for read in self.failures if read.macro == macro]
+        """Failing reads of a macro as (address, bits), searches left out."""
+        return [(read.address, read.bits) for read in self.failures if read.macro == macro and not read.search]
 
 
-def march_operations(test):
-    """Every operation of a test in order, as (macro, is_read, address, data)."""
-    width_mask = (1 << test.data_width) - 1
-    orders = {
-        down: address_sequence(test.address_bits, test.column_bits, test.fast_row, down) for down in (False, True)
-    }
-    backgrounds = [
-        background_word(address, test.column_bits, test.background, test.data_width)
-        for address in range(1 << test.address_bits)
-    ]
+class Geometry:
+    """Address orders and backgrounds of a test, computed once for every macro."""
+
+    def __init__(self, test):
+        self.words = 1 << test.address_bits
+        self.width = test.data_width
+        self.ones = (1 << test.data_width) - 1
+        self.orders = {
+            down: address_sequence(test.address_bits, test.column_bits, test.fast_row, down) for down in (False, True)
+        }
+        self.numeric = {False: range(self.words), True: range(self.words - 1, -1, -1)}
+        self.backgrounds = [
+            background_word(address, test.column_bits, test.background, test.data_width)
+            for address in range(self.words)
+        ]
+
+
+WRITE = rec.ACTION_WRITE
+READ = rec.ACTION_READ
+SEARCH = rec.ACTION_SEARCH
+
+
+def element_accesses(item, geometry):
+    """The cycles of one element, each a tuple of accesses (action, address, data, plane,
+    outcome): the write data, the expected read data or the search key. A two-port cycle holds
+    the write and then the read; every other cycle one access."""
+    item = Element.of(item)
+    ones = geometry.ones
+    backgrounds = geometry.backgrounds
+    ops = [op_fields(op) for op in item.ops]
+    if item.kind == rec.ELEMENT_TWO_PORT:
+        (_, read_inverted, _), (_, write_inverted, _) = ops
+        order = geometry.orders[item.down]
+        read_flip = ones if read_inverted else 0
+        write_flip = ones if write_inverted else 0
+        previous = None
+        for address in order:
+            read = (READ, address, backgrounds[address] ^ read_flip, 0, 0)
+            if previous is None:
+                yield (read,)
+            else:
+                yield ((WRITE, previous, backgrounds[previous] ^ write_flip, 0, 0), read)
+            previous = address
+        yield ((WRITE, previous, backgrounds[previous] ^ write_flip, 0, 0),)
+    elif item.kind == rec.ELEMENT_BIT_WALK:
+        bits = range(geometry.width - 1, -1, -1) if item.down else range(geometry.width)
+        for bit in bits:
+            for _, inverted, _ in ops:
+                yield ((SEARCH, bit, (ones if inverted else 0) ^ (1 << bit), 0, rec.OUTCOME_MISS),)
+    elif item.kind == rec.ELEMENT_TCAM:
+        for address in geometry.numeric[item.down]:
+            background = 0 if item.solid else backgrounds[address]
+            for action, inverted, mode in ops:
+                if action == SEARCH:
+                    yield ((SEARCH, address, ones if inverted else 0, 0, mode),)
+                else:
+                    yield ((action, address, background ^ (ones if inverted else 0), mode, 0),)
+    else:
+        for address in geometry.orders[item.down]:
+            background = backgrounds[address]
+            for action, inverted, _ in ops:
+                yield ((action, address, background ^ (ones if inverted else 0), 0, 0),)
+
+
+def lacking_element(elements, macro_class):
+    """Index of the first element whose type the class lacks, None when it has them all."""
+    allowed = rec.CLASS_ELEMENTS[macro_class]
+    for index, item in enumerate(elements):
+        if Element.of(item).kind not in allowed:
+            return index
+    return None
+
+
+def search_failed(result, outcome, address, highest):
+    """Whether a search result breaks its expected outcome at an address."""
+    hit, multi, index = result
+    if outcome == rec.OUTCOME_MISS:
+        return bool(hit or multi)
+    if not hit or index != address:
+        return True
+    if outcome == rec.OUTCOME_HIT_MULTI:
+        return not multi
+    if outcome == rec.OUTCOME_HIT_SINGLE:
+        return bool(multi)
+    return bool(multi) != (address < highest)
+
+
+def march_accesses(test, classes=None):
+    """(macro, cycle) of a test in order over its range, up to an element that a class lacks."""
+    classes = classes or rec.DEFAULT_GROUP_CLASSES
+    geometry = Geometry(test)
     for number in range(test.first_macro, test.last_macro + 1):
-        for down, ops in test.elements:
-            for address in orders[down]:
-                for is_read, inverted in ops:
-                    yield number, bool(is_read), address, backgrounds[address] ^ (width_mask if inverted else 0)
+        elements = test.program(classes[number])
+        stop = lacking_element(elements, classes[number])
+        for item in elements[:stop]:
+            for cycle in element_accesses(item, geometry):
+                yield number, cycle
+        if stop is not None:
+            return
 
 
-def run_march(macros, test):
-    """Runs a march test over macros (a dict or list indexed by macro in group)."""
+def march_operations(test, classes=None):
+    """Every access of a test in order, as (macro, is_read, address, data); is_read is None for
+    a search, whose data is the key and address the entry or key bit."""
+    for number, cycle in march_accesses(test, classes):
+        for action, address, data, _, _ in cycle:
+            yield number, (None if action == SEARCH else action == READ), address, data
+
+
+def run_macro(macro, number, elements, geometry, run, macro_class=rec.MACRO_SRAM):
+    """Runs the elements on one macro model. Returns False when an element is one the class
+    lacks, which ends the run before it issues anything."""
+    ones = geometry.ones
+    highest = geometry.words - 1
+    uncovered = macro_class != rec.MACRO_SRAM
+    failures = run.failures
+    cycles = 0
+    operations = 0
+    stop = lacking_element(elements, macro_class)
+    for item in elements[:stop]:
+        for cycle in element_accesses(item, geometry):
+            cycles += 1
+            if len(cycle) == 2:
+                (_, write_address, write_data, _, _), (_, address, expected, _, _) = cycle
+                operations += 2
+                seen = macro.access(write=(write_address, write_data), read=address) & ones
+                if seen != expected:
+                    failures.append(FailingRead(number, address, seen ^ expected, uncovered))
+                continue
+            action, address, data, plane, outcome = cycle[0]
+            operations += 1
+            if action == WRITE:
+                macro.access(write=(address, data), plane=plane)
+            elif action == READ:
+                seen = macro.access(read=address, plane=plane) & ones
+                if seen != data:
+                    failures.append(FailingRead(number, address, seen ^ data, uncovered))
+            else:
+                result = macro.access(search=data)
+                if search_failed(result, outcome, address, highest):
+                    failures.append(FailingSearch(number, address, *result))
+    run.cycles += cycles
+    run.operations += operations
+    run.macro_cycles[number] = cycles
+    if stop is not None:
+        run.lacks = (number, stop)
+        return False
+    run.macros_done.append(number)
+    return True
+
+
+def run_march(macros, test, classes=None):
+    """Runs a march test over macros (a dict or list indexed by macro in group), each running
+    the program of its class. classes defaults to the default class table."""
+    classes = classes or rec.DEFAULT_GROUP_CLASSES
     result = MarchRun()
-    width_mask = (1 << test.data_width) - 1
-    for number, is_read, address, data in march_operations(test):
-        macro = macros[number]
-        result.operations += 1
-        if is_read:
-            seen = macro.read(address) & width_mask
-            if seen != data:
-                result.failures.append(FailingRead(number, address, seen ^ data))
-        else:
-            macro.write(address, data)
+    geometry = Geometry(test)
+    for number in range(test.first_macro, test.last_macro + 1):
+        macro_class = classes[number]
+        if not run_macro(macros[number], number, test.program(macro_class), geometry, result, macro_class):
+            break
     return result
+
+
+# operation counts
+def element_cycles(item, words, width):
+    item = Element.of(item)
+    if item.kind == rec.ELEMENT_TWO_PORT:
+        return words + 1
+    if item.kind == rec.ELEMENT_BIT_WALK:
+        return width * len(item.ops)
+    return words * len(item.ops)
+
+
+def program_cycles(elements, words, width=rec.MEM_DATA_WIDTH):
+    """Cycles of a program on a fault-free macro, one per operation and one per paired
+    two-port cycle: 10N for March C-, 12N + 2 for the register file and 30N + 2W for the TCAM."""
+    return sum(element_cycles(item, words, width) for item in elements)
+
+
+def program_operations(elements, words, width=rec.MEM_DATA_WIDTH):
+    """Strobes of a program, two in a paired two-port cycle."""
+    return sum(
+        2 * words if Element.of(item).kind == rec.ELEMENT_TWO_PORT else element_cycles(item, words, width)
+        for item in elements
+    )
+
+
+CYCLE_SLACK = 32
+
+
+def macro_cycles(test, macro_class):
+    """Operation cycles of one macro of a class under a test, up to an element the class lacks."""
+    elements = test.program(macro_class)
+    return program_cycles(elements[: lacking_element(elements, macro_class)], test.words, test.data_width)
+
+
+def cycle_bound(test, macro_class):
+    """Most cycles from the first strobe on a fault-free macro to its last result."""
+    return macro_cycles(test, macro_class) + CYCLE_SLACK
+
+
+def operation_counts(test, classes=None):
+    """Operation cycles and bound of every macro of a test's range, as {macro: (cycles, bound)}."""
+    classes = classes or rec.DEFAULT_GROUP_CLASSES
+    counts = {}
+    for number in range(test.first_macro, test.last_macro + 1):
+        counts[number] = (macro_cycles(test, classes[number]), cycle_bound(test, classes[number]))
+        if lacking_element(test.program(classes[number]), classes[number]) is not None:
+            break
+    return counts
+
+
+# macro models
+def macro_model(macro_class):
+    """The model class of a macro class."""
+    from .regfile import RegisterFile
+    from .tcam import Tcam
+
+    return {rec.MACRO_SRAM: Macro, rec.MACRO_REGFILE: RegisterFile, rec.MACRO_TCAM: Tcam}[macro_class]
+
+
+def new_macro(macro_class, address_bits, column_bits=0, data_width=rec.MEM_DATA_WIDTH, repair=None, seed=0,
+              faults=(), factory=None):
+    """A macro model of a class. A TCAM compares data_width bits; SRAMs and register files are
+    144 bits wide whatever the test's width."""
+    factory = factory or macro_model(macro_class)
+    extra = {"width": data_width} if macro_class == rec.MACRO_TCAM else {}
+    macro = factory(address_bits, column_bits=column_bits, repair=repair, seed=seed, **extra)
+    macro.inject(*faults)
+    return macro
+
+
+def build_macros(test, classes=None, seed=0, faults=None, repairs=None, group=0, factories=None):
+    """Models of the sixteen positions of a group for a test: faults maps position to a list of
+    faults, repairs macro id to a repair word, factories position to a model class. Position p
+    is seeded with seed * 31 + p, as the memory bank seeds it."""
+    classes = classes or rec.DEFAULT_GROUP_CLASSES
+    faults = faults or {}
+    repairs = repairs or {}
+    factories = factories or {}
+    macros = {}
+    for number in range(rec.GROUP_MACROS):
+        macro_id = group * rec.GROUP_MACROS + number
+        macros[number] = new_macro(
+            classes[number],
+            test.address_bits,
+            test.column_bits,
+            test.data_width,
+            repairs.get(macro_id, rec.Repair.empty(macro_id)),
+            seed * 31 + number,
+            faults.get(number, ()),
+            factories.get(number),
+        )
+    return macros
 
 
 def march_detail(run, repair_outcome=rec.REPAIR_DISABLED, cam_overflow=False):
     first = run.first
     if first is None:
-        return rec.pack_mbist_detail(repair=repair_outcome, cam_overflow=int(cam_overflow))
+        macro = run.lacks[0] if run.lacks else 0
+        return rec.pack_mbist_detail(macro=macro, repair=repair_outcome, cam_overflow=int(cam_overflow))
+    if first.search:
+        return rec.pack_mbist_detail(
+            macro=first.macro,
+            address=first.address,
+            repair=repair_outcome,
+            cam_overflow=int(cam_overflow),
+            search=(int(first.hit), int(first.multi_hit), first.index),
+        )
     return rec.pack_mbist_detail(
         macro=first.macro,
         address=first.address,
@@ -531,17 +842,21 @@ class MbistRunResult:
     repairs: dict
 
 
-def mbist_run(macros, test, repair_built=True):
-    """One run of an MBIST test with repair analysis per macro; the new repairs are applied to the
-    macros so that a second run sees them."""
+def mbist_run(macros, test, repair_built=True, classes=None):
+    """One run of an MBIST test with repair analysis of every SRAM that finished; the new repairs
+    are applied to the macros so that a second run sees them. A run that meets an element its
+    macro's class lacks fails with cause 16, and the macro it stopped on has no macro end."""
     from . import bira
 
-    run = run_march(macros, test)
+    classes = classes or rec.DEFAULT_GROUP_CLASSES
+    run = run_march(macros, test, classes)
     outcomes = {}
     repairs = {}
     overflow = False
     if test.repair_enable and repair_built:
-        for number in range(test.first_macro, test.last_macro + 1):
+        for number in run.macros_done:
+            if classes[number] != rec.MACRO_SRAM:
+                continue
             analysis = bira.analyse(macros[number].repair, run.failures_of(number), test.column_bits)
             outcomes[number] = analysis
             overflow |= analysis.overflow
@@ -549,11 +864,15 @@ def mbist_run(macros, test, repair_built=True):
                 repairs[number] = analysis.repair
                 macros[number].apply_repair(analysis.repair)
         repair_outcome, _ = bira.run_outcome(outcomes.values())
-    elif run.detected:
+        if repair_outcome == rec.REPAIR_NONE and run.uncovered:
+            repair_outcome = rec.REPAIR_DISABLED
+    elif run.failed:
         repair_outcome = rec.REPAIR_DISABLED
     else:
         repair_outcome = rec.REPAIR_NONE
-    if not run.detected:
+    if run.lacks is not None:
+        status, cause = rec.DONE_FAIL, rec.CAUSE_CLASS_ELEMENT
+    elif not run.detected:
         status, cause = rec.DONE_PASS, rec.CAUSE_NONE
     elif repair_outcome == rec.REPAIR_UNREPAIRABLE:
         status, cause = rec.DONE_FAIL, rec.CAUSE_UNREPAIRABLE
@@ -563,22 +882,23 @@ def mbist_run(macros, test, repair_built=True):
     return MbistRunResult(status, cause, detail, bool(repairs), run, outcomes, repairs)
 
 
-def mbist_test(macros, test, retry=False, repair_built=True, program_fuses=False, group=0):
+def mbist_test(macros, test, retry=False, repair_built=True, program_fuses=False, group=0, classes=None):
     """Both runs of an MBIST test: the record status, runs, cause and detail, and the fuse program
-    requests that follow a passing second run."""
-    first = mbist_run(macros, test, repair_built)
+    requests that follow a passing second run. classes is the class of each position of the
+    group, the default class table unless given."""
+    first = mbist_run(macros, test, repair_built, classes)
     runs = [first]
     failed = first.status != rec.DONE_PASS
     if (failed and retry) or first.new_repair:
-        runs.append(mbist_run(macros, test, repair_built))
+        runs.append(mbist_run(macros, test, repair_built, classes))
     last = runs[-1]
     if last.status == rec.DONE_PASS:
         status = rec.STATUS_PASS if len(runs) == 1 else rec.STATUS_RETRIED
     else:
         status = rec.STATUS_FAIL
     detail = last.detail
-    # a repair allocated by the first run is reported even when the second run found nothing
-    if len(runs) == 2 and first.new_repair and (detail >> 32) & 3 == rec.REPAIR_NONE:
+    # a repair allocated by the first run is reported unless the last run found a macro unrepairable
+    if len(runs) == 2 and first.new_repair and (detail >> 32) & 3 != rec.REPAIR_UNREPAIRABLE:
         detail = (detail & ~(3 << 32)) | (rec.REPAIR_REPAIRED << 32)
     programs = []
     if program_fuses and len(runs) == 2 and last.status == rec.DONE_PASS:
