@@ -181,6 +181,7 @@ class MbistEntry:
             elements=march.MARCH_C_MINUS if self.builtin else tuple(self.elements),
             read_latency=self.latency,
             repair_enable=self.repair,
+            builtin=self.builtin,
         )
 
     def desc(self):
@@ -205,23 +206,24 @@ class MbistEntry:
     def configure(self, bench):
         bench.memory.configure(self.group, self.address_bits, self.column_bits, self.latency, self.faults, self.seed)
 
+    @property
+    def classes(self):
+        return rec.group_classes(self.group)
+
     def macros(self, repairs, factories=None):
-        """Macros as the bench builds them, with the repair words loaded from fuse. A macro
-        named in factories is built by its factory, as FactoryMemoryBank builds it."""
+        """Macros of every position as the bench builds them, each of its class, with the repair
+        words loaded from fuse. A macro named in factories is built by its factory, as
+        FactoryMemoryBank builds it."""
         factories = factories or {}
-        macros = {}
-        for number in range(rec.GROUP_MACROS):
-            macro_id = self.group * rec.GROUP_MACROS + number
-            factory = factories.get((self.group, number), march.Macro)
-            macro = factory(
-                self.address_bits,
-                column_bits=self.column_bits,
-                repair=repairs.get(macro_id, rec.Repair.empty(macro_id)),
-                seed=self.seed * 31 + number,
-            )
-            macro.inject(*self.faults.get(number, ()))
-            macros[number] = macro
-        return macros
+        return march.build_macros(
+            self.march_test(),
+            self.classes,
+            seed=self.seed,
+            faults=self.faults,
+            repairs=repairs,
+            group=self.group,
+            factories={number: factory for (group, number), factory in factories.items() if group == self.group},
+        )
 
     def outcome(self, scenario, build, factories=None):
         microcode = {}
@@ -236,6 +238,7 @@ class MbistEntry:
             repair_built=build.repair_en,
             program_fuses=scenario.fuse_program,
             group=self.group,
+            classes=self.classes,
         )
 
     def expect(self, entry, scenario, build=rec.DEFAULT_BUILD):

@@ -246,8 +246,10 @@ def soft_repair_scenario():
                 + [march.stuck_at(12 << 2, 7, 1), march.stuck_at(9 << 2 | 2, 33, 1), march.stuck_at(5, 100, 0)]},
     ))
 
-    # words for untested groups, the last macro included, reach their collars only
-    words += [image.fuse_word(macro_id(0, 7), rows=[100], columns=[1]), image.fuse_word(255, rows=[4095, 0])]
+    # words for untested groups, the last SRAM position included, reach their collars only
+    last_sram = max(number for number in range(rec.GROUP_MACROS) if rec.macro_class(15, number) == rec.MACRO_SRAM)
+    words += [image.fuse_word(macro_id(0, 7), rows=[100], columns=[1]),
+              image.fuse_word(macro_id(15, last_sram), rows=[4095, 0])]
     random.Random(CASE_SEED).shuffle(words)
     scenario.fuse_words = words
     notes = dict(enumerate(("covered by fuse", "corrupt fuse word", "fuse and new fault", "CAM overflow after fuse",
