@@ -45,18 +45,14 @@ async def boot_case(bench, name, data, boot, sources=None, limit=20_000):
 
 
 def builtin_operations(group, count):
-    """First operations of the built-in March C- of a group on its first macro, as
-    (macro, address, write, data), data None for a read."""
+    """First operations of the built-in schedule's test of a group, from its first macro, as
+    (macro, address, write, data), data None for a read or search."""
     desc = image.builtin_schedule(rec.DEFAULT_BUILD)[group]
     test = march.MarchTest.from_desc(desc)
-    mask = (1 << test.data_width) - 1
     operations = []
-    for down, ops in test.elements:
-        for address in march.address_sequence(test.address_bits, test.column_bits, test.fast_row, down):
-            for is_read, inverted in ops:
-                data = march.background_word(address, test.column_bits, test.background, test.data_width)
-                data ^= mask if inverted else 0
-                operations.append((test.first_macro, address, 0 if is_read else 1, None if is_read else data))
-                if len(operations) == count:
-                    return operations
+    for macro, is_read, address, data in march.march_operations(test, rec.group_classes(group)):
+        write = is_read is False
+        operations.append((macro, address, int(write), data if write else None))
+        if len(operations) == count:
+            break
     return operations

@@ -55,9 +55,13 @@ def error_cases(scenario, build):
         ("signature count zero", image.record(rec.RECORD_SIGNATURES, 0, 0, 0)),
         ("microcode past the store", image.microcode_record(30, [0x100000, 0x100000, 0x100000])),
         ("microcode count nine", image.record(rec.RECORD_MICROCODE, 0, 9, 0)),
+        ("microcode count five", image.record(rec.RECORD_MICROCODE, 0, 5, 0)),
         ("range mask first above last", image.range_record(4, [rec.pack_range(first=9, last=3, chain=0, partition=1)])),
         ("range mask past the table", image.range_record(15, [0, 0])),
     ]
+    for rule, word in enumerate(image.instruction_faults()):
+        name = f"instruction rule {rule}: {rec.instr_rule_broken(word)}"
+        tables.append((name, image.microcode_record(2, [rec.pack_instr([(0, 0)]), word])))
     for name, unit in tables:
         cases.append((name, image.build_image(scenario.header, records[:1] + [unit] + records[1:])))
 

@@ -18,11 +18,11 @@ def end_flag_image(scenario):
     offset = image.unit_offset(index)
     word = image.unit_word(data[offset : offset + image.UNIT_BYTES])
     payload = image.RECORD_LAYOUT.get(word, "payload")
-    first = payload & 0xFFFFFF
+    first = payload & ((1 << rec.INSTR_W) - 1)
     payload ^= first ^ rec.INSTR_LAYOUT.set(first, "end", 1)
     assert payload != image.RECORD_LAYOUT.get(word, "payload"), "the first instruction already ends the program"
     program = march.decode_program({0: rec.INSTR_LAYOUT.set(first, "end", 1)}, 0)
-    assert all(not is_read for _, ops in program for is_read, _ in ops), "the flipped program still reads"
+    assert all(op[0] == rec.ACTION_WRITE for item in program for op in item.ops), "the flipped program still reads"
     return image.set_field(data, index, "record", "payload", payload, reseal=False)
 
 
@@ -81,14 +81,11 @@ async def fallback_fails_faulty_group(dut):
     if rec.BOOT_STATUS_LAYOUT.pack(**status) != boot.boot_status():
         problems.append(f"BOOT_STATUS {status}")
 
-    # model of group 0 under the built-in program
+    # model of group 0 under the built-in program of each class
     test = march.MarchTest.from_desc(boot.schedule[0])
-    macros = {}
-    for number in range(rec.GROUP_MACROS):
-        macro = march.Macro(12, column_bits=2, seed=200 * 31 + number)
-        macro.inject(*faults[0].get(number, ()))
-        macros[number] = macro
-    outcome = march.mbist_test(macros, test, repair_built=True)
+    classes = rec.group_classes(0)
+    macros = march.build_macros(test, classes, seed=200, faults=faults[0])
+    outcome = march.mbist_test(macros, test, repair_built=True, classes=classes)
     want = rec.ResultRecord(0, rec.KIND_MBIST, 0, outcome["status"], outcome["runs"], outcome["cause"], 0, outcome["detail"])
 
     seen = None
