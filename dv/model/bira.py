@@ -243,6 +243,7 @@ FUSE_RESERVED = "reserved"
 FUSE_COLUMN = "column"
 FUSE_ROW = "row"
 FUSE_MACRO = "macro"
+FUSE_CLASS = "class"
 FUSE_CONFLICT = "conflict"
 MACROS = rec.NUM_GROUPS * rec.GROUP_MACROS
 
@@ -254,9 +255,10 @@ def seal(word):
     return rec.REPAIR_LAYOUT.set(word, "crc", zlib.crc32((word & ((1 << 96) - 1)).to_bytes(12, "little")))
 
 
-def fuse_word_fault(word, address_width=rec.MEM_ADDR_WIDTH, data_width=rec.MEM_DATA_WIDTH, macros=MACROS):
+def fuse_word_fault(word, address_width=rec.MEM_ADDR_WIDTH, data_width=rec.MEM_DATA_WIDTH, macros=MACROS,
+                    classes=rec.MACRO_CLASS_DEFAULT):
     """Why a fuse word is corrupt on its own, None when it passes its checks. Only the valid
-    slots are checked."""
+    slots are checked, and a word for a position whose class is not SRAM is corrupt."""
     if not rec.repair_crc_ok(word):
         return FUSE_CRC
     fields = rec.REPAIR_LAYOUT.unpack(word)
@@ -270,6 +272,9 @@ def fuse_word_fault(word, address_width=rec.MEM_ADDR_WIDTH, data_width=rec.MEM_D
             return FUSE_ROW
     if fields["macro"] >= macros:
         return FUSE_MACRO
+    group, position = divmod(fields["macro"], rec.GROUP_MACROS)
+    if rec.macro_class(group, position, classes) != rec.MACRO_SRAM:
+        return FUSE_CLASS
     return None
 
 
@@ -311,14 +316,15 @@ class FuseLoad:
         return bool(self.reasons)
 
 
-def load_fuses(words, address_width=rec.MEM_ADDR_WIDTH, data_width=rec.MEM_DATA_WIDTH, macros=MACROS):
+def load_fuses(words, address_width=rec.MEM_ADDR_WIDTH, data_width=rec.MEM_DATA_WIDTH, macros=MACROS,
+               classes=rec.MACRO_CLASS_DEFAULT):
     """The fuse load of the repair words in the order they are taken. A corrupt word is dropped.
     A good word replaces the word stored for its macro when it keeps the stored word's spares;
     otherwise the stored word is cleared and the new word counts as corrupt."""
     stored = {}
     reasons = {}
     for position, word in enumerate(words):
-        reason = fuse_word_fault(word, address_width, data_width, macros)
+        reason = fuse_word_fault(word, address_width, data_width, macros, classes)
         if reason is None:
             macro = rec.REPAIR_LAYOUT.get(word, "macro")
             if macro not in stored or keeps_spares(stored[macro], word):

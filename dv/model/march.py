@@ -292,6 +292,8 @@ class Macro:
     that applies a repair word. Spare cells are fault free; the main array is written on every
     write and reads take replaced rows and bits from the spares."""
 
+    OWN_FAULTS = ()
+
     def __init__(self, address_bits, width=rec.MEM_DATA_WIDTH, column_bits=0, repair=None, seed=0):
         self.address_bits = address_bits
         self.words = 1 << address_bits
@@ -331,8 +333,10 @@ class Macro:
                 self.couplings.setdefault(fault.aggressor[0], []).append(fault)
             elif fault.kind == DECODER_OTHER:
                 self.decoder[fault.address] = [fault.other]
-            else:
+            elif fault.kind == DECODER_BOTH:
                 self.decoder[fault.address] = [fault.address, fault.other]
+            elif fault.kind not in self.OWN_FAULTS:
+                raise ValueError(f"fault {fault.kind} does not apply to {type(self).__name__}")
         for (address, bit), value in self.stuck.items():
             self.main[address] = (self.main[address] & ~(1 << bit)) | (value << bit)
 
@@ -915,6 +919,78 @@ def mbist_test(macros, test, retry=False, repair_built=True, program_fuses=False
         "fuse_programs": programs,
     }
 
+
+# stored programs for register files and TCAMs
+def _inverted(item):
+    item = Element.of(item)
+    ops = [(action, inverted ^ 1, mode) for action, inverted, mode in map(op_fields, item.ops)]
+    return Element(item.down, ops, item.kind, item.solid)
+
+
+def _mirrored(item):
+    item = Element.of(item)
+    return Element(not item.down, item.ops, item.kind, item.solid)
+
+
+RF_MIRRORED = tuple(map(_mirrored, REGFILE_PROGRAM))
+RF_INVERTED = tuple(map(_inverted, REGFILE_PROGRAM))
+
+RF_MARCH_SS_TWO_PORT = (
+    element("up", "w0"),
+    element("up", "r0", "r0", "w0", "r0", "w1"),
+    element("up", "r1", "r1", "w1", "r1", "w0"),
+    element("down", "r0", "r0", "w0", "r0", "w1"),
+    element("down", "r1", "r1", "w1", "r1", "w0"),
+    element("up", "r0"),
+    two_port("down", "r0", "w1"),
+    two_port("up", "r1", "w0"),
+)
+
+# weaker register file programs and what they show
+RF_MATS_TWO_PORT = (
+    element("up", "w0"),
+    element("up", "r0", "w1"),
+    element("down", "r1", "w0"),
+    two_port("up", "r0", "w1"),
+    two_port("down", "r1", "w0"),
+)
+
+# March C- with every read-and-write element in two-port form, the program that TR-1 rejected
+RF_TWO_PORT_MARCH_C = (
+    element("up", "w0"),
+    two_port("up", "r0", "w1"),
+    two_port("up", "r1", "w0"),
+    two_port("down", "r0", "w1"),
+    two_port("down", "r1", "w0"),
+    element("up", "r0"),
+)
+
+RF_TWO_PORT_PART = (element("up", "w0"),) + REGFILE_PROGRAM[6:]
+
+
+def _plane_mats(plane):
+    return (
+        tcam("up", f"w{plane}0"),
+        tcam("up", f"r{plane}0", f"w{plane}1"),
+        tcam("down", f"r{plane}1", f"w{plane}0"),
+    )
+
+
+TCAM_MATS = _plane_mats("d") + _plane_mats("m") + TCAM_PROGRAM[12:]
+TCAM_SEARCHES = TCAM_PROGRAM[12:]
+
+# the walks in the other key polarity: every entry matches key 1 to start with
+TCAM_INVERTED = tuple(map(_inverted, TCAM_PROGRAM[:12])) + (
+    tcam("up", "wd1", "wm0", solid=True),
+    tcam("up", "s1-below", "wd0", solid=True),
+    tcam("down", "wd1", "s1-below", solid=True),
+    bit_walk("down", "s1-miss"),
+    tcam("up", "wd0", solid=True),
+    bit_walk("down", "s0-miss"),
+    tcam("up", "wm1", "s1-single", "wm0", solid=True),
+)
+
+TCAM_WITHOUT_MASK_WALK = TCAM_PROGRAM[:18]
 
 # weaker programs for fault escape checks, written with their any-order elements up
 # MATS+: any(w0), up(r0,w1), down(r1,w0)

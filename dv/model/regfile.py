@@ -60,6 +60,8 @@ class RegisterFile(Macro):
     It has the SRAM model's faults, which act on both ports, decoder faults of each port alone
     and the port interaction fault. It has no spares, so a repair word is kept but never used."""
 
+    OWN_FAULTS = (READ_DECODER_OTHER, READ_DECODER_BOTH, WRITE_DECODER_OTHER, WRITE_DECODER_BOTH, PORT_INTERACTION)
+
     def _index(self):
         super()._index()
         self.read_decoder = {}
@@ -107,3 +109,46 @@ class RegisterFile(Macro):
             self.write(*write)
         return data
 
+
+
+def fault_catalogue(address_bits, column_bits, width=rec.MEM_DATA_WIDTH):
+    """One or more faults of every class of the register file model, by class name, placed in
+    the middle of a macro of at least four words with a row of at least two columns."""
+    from .march import coupling_idempotent, coupling_inversion, decoder_both, decoder_other, stuck_at, transition
+
+    words = 1 << address_bits
+    columns = 1 << column_bits
+    word = words // 2 + (1 if columns > 2 else 0)
+    far = words - 2 if word < words - 2 else 0
+    bit = min(width - 1, 3)
+    other_bit = min(width - 1, 1)
+    catalogue = {
+        "stuck-at 0": [stuck_at(word, bit, 0)],
+        "stuck-at 1": [stuck_at(word, bit, 1)],
+        "transition up": [transition(word, bit, True)],
+        "transition down": [transition(word, bit, False)],
+        "coupling inversion": [coupling_inversion((far, other_bit), (word, bit), rising)
+                               for rising in (True, False)],
+        "coupling idempotent": [coupling_idempotent((word, bit), (far, other_bit), rising, value)
+                                for rising in (True, False) for value in (0, 1)],
+        "decoder other": [decoder_other(word, far)],
+        "decoder both": [decoder_both(word, far)],
+        "read decoder other": [read_decoder_other(word, far), read_decoder_other(far, word)],
+        "read decoder both": [read_decoder_both(word, far), read_decoder_both(far, word)],
+        "write decoder other": [write_decoder_other(word, far), write_decoder_other(far, word)],
+        "write decoder both": [write_decoder_both(word, far), write_decoder_both(far, word)],
+        "write decoder neighbour": [write_decoder_both(word, word + 1), write_decoder_both(word, word - 1)],
+        "up-coupling inversion": [up_coupling(word, bit, rising) for rising in (True, False)],
+        "up-coupling idempotent": [up_coupling(word, bit, rising, False, value)
+                                   for rising in (True, False) for value in (0, 1)],
+        "port interaction row": [port_interaction(word, word + 1, bit), port_interaction(word, word - 1, bit)],
+    }
+    if words > columns:
+        below = word + columns if word + columns < words else word - columns
+        catalogue["port interaction column"] = [port_interaction(word, below, bit), port_interaction(below, word, bit)]
+    return catalogue
+
+
+# classes a two-port element alone can miss, and the one only a two-port element finds
+NEIGHBOUR_CLASSES = ("write decoder neighbour", "up-coupling inversion", "up-coupling idempotent")
+TWO_PORT_ONLY_CLASSES = ("port interaction row", "port interaction column")

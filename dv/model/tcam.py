@@ -202,3 +202,28 @@ class Tcam:
             self.write(write[0], write[1], plane)
             return None
         return self.read(read, plane)
+
+
+def fault_catalogue(address_bits, width=rec.MEM_DATA_WIDTH):
+    """Faults of every class of the TCAM model by class name: cells of both planes, comparator
+    bits, match lines, every encoder output bit and the multiple-hit flag."""
+    entries = 1 << address_bits
+    entry = entries // 2 + (1 if entries > 4 else 0)
+    bit = min(width - 1, 2)
+    catalogue = {
+        "data stuck-at 0": [stuck_cell(entry, bit, 0), stuck_cell(0, 0, 0)],
+        "data stuck-at 1": [stuck_cell(entry, bit, 1), stuck_cell(entries - 1, width - 1, 1)],
+        "mask stuck-at 0": [stuck_cell(entry, bit, 0, rec.PLANE_MASK)],
+        "mask stuck-at 1": [stuck_cell(entry, bit, 1, rec.PLANE_MASK), stuck_cell(0, 0, 1, rec.PLANE_MASK)],
+        "comparator at match": [comparator(entry, bit, True), comparator(entries - 1, 0, True)],
+        "comparator at mismatch": [comparator(entry, bit, False), comparator(0, width - 1, False)],
+        "match line at hit": [match_line(entry, True), match_line(0, True), match_line(entries - 1, True)],
+        "match line at miss": [match_line(entry, False), match_line(0, False), match_line(entries - 1, False)],
+        "multiple hit at 0": [multi_hit(0)],
+        "multiple hit at 1": [multi_hit(1)],
+        "mask without effect": [mask_no_effect(entry, bit), mask_no_effect(entries - 1, width - 1)],
+    }
+    for output in range(address_bits):
+        catalogue[f"encoder bit {output} at 0"] = [encoder(output, 0)]
+        catalogue[f"encoder bit {output} at 1"] = [encoder(output, 1)]
+    return catalogue
