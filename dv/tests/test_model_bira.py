@@ -252,3 +252,17 @@ def test_two_words_for_one_macro():
     # a corrupt later word changes nothing
     load = bira.load_fuses([earlier, later ^ 1 << 99])
     assert load.stored[9] == earlier and load.reasons == {1: bira.FUSE_CRC}
+
+
+def test_fuse_word_for_a_position_other_than_sram_is_corrupt():
+    from model import image
+
+    words = [image.fuse_word(group * 16 + position, [1], [2]) for group in (0, 9) for position in (11, 12, 13, 14, 15)]
+    load = bira.load_fuses(words)
+    assert load.corrupt == 8
+    assert sorted(load.stored) == [11, 9 * 16 + 11]
+    assert set(load.reasons.values()) == {bira.FUSE_CLASS}
+    # with every position an SRAM the same words load
+    assert bira.load_fuses(words, classes=0).corrupt == 0
+    # the CRC is checked first
+    assert bira.fuse_word_fault(words[1] ^ 1 << 100) == bira.FUSE_CRC

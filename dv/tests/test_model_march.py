@@ -266,3 +266,155 @@ def test_fully_stuck_bit_line():
     run = march.run_march({0: faulty}, march_test(address_bits=12))
     assert len(run.failures) == 2 * (1 << 12)
     assert {read.bits for read in run.failures} == {1 << 7}
+
+
+# classes in one group
+def group_test(**fields):
+    values = dict(first_macro=10, last_macro=15, address_bits=4, column_bits=2, data_width=16)
+    values.update(fields)
+    return march.MarchTest(**values)
+
+
+def group_macros(test, faults=None, seed=4):
+    return march.build_macros(test, rec.DEFAULT_GROUP_CLASSES, seed=seed, faults=faults)
+
+
+def test_builtin_runs_the_program_of_each_class():
+    test = group_test()
+    run = march.run_march(group_macros(test), test)
+    assert not run.detected and run.lacks is None
+    words, width = 16, 16
+    assert run.macro_cycles == {10: 10 * words, 11: 10 * words, 12: 12 * words + 2, 13: 12 * words + 2,
+                                14: 30 * words + 2 * width, 15: 30 * words + 2 * width}
+    assert march.operation_counts(test) == {number: (cycles, cycles + 32) for number, cycles in run.macro_cycles.items()}
+    kinds = {}
+    for number, cycle in march.march_accesses(test):
+        kinds.setdefault(number, set()).update(access[0] for access in cycle)
+        if len(cycle) == 2:
+            assert number in (12, 13)
+    assert kinds[10] == kinds[11] == kinds[12] == {march.WRITE, march.READ}
+    assert kinds[14] == {march.WRITE, march.READ, march.SEARCH}
+
+
+def test_operation_counts_of_the_specification():
+    for words in (2, 64, 4096):
+        for width in (1, 144):
+            assert march.program_cycles(march.MARCH_C_MINUS, words, width) == 10 * words
+            assert march.program_cycles(march.REGFILE_PROGRAM, words, width) == 12 * words + 2
+            assert march.program_cycles(march.TCAM_PROGRAM, words, width) == 30 * words + 2 * width
+            assert march.program_operations(march.REGFILE_PROGRAM, words, width) == 14 * words
+
+
+def test_two_port_element_pairs_each_write_with_the_next_read():
+    test = group_test(first_macro=12, last_macro=12, address_bits=3, column_bits=1, fast_row=True,
+                      elements=(march.two_port("down", "r1", "w0"),))
+    cycles = [cycle for _, cycle in march.march_accesses(test)]
+    order = march.address_sequence(3, 1, True, down=True)
+    assert len(cycles) == 9
+    assert [access[:2] for access in cycles[0]] == [(march.READ, order[0])]
+    for k in range(1, 8):
+        assert [access[:2] for access in cycles[k]] == [(march.WRITE, order[k - 1]), (march.READ, order[k])]
+    assert [access[:2] for access in cycles[8]] == [(march.WRITE, order[7])]
+
+
+def test_tcam_element_visits_entries_in_numeric_order_and_searches_solid_keys():
+    test = group_test(first_macro=14, last_macro=14, address_bits=3, column_bits=1, fast_row=True,
+                      background=rec.BG_CHECKERBOARD, data_width=8,
+                      elements=(march.tcam("down", "rm1", "s1-single"), march.bit_walk("down", "s0-miss")))
+    accesses = [cycle[0] for _, cycle in march.march_accesses(test)]
+    reads = [access for access in accesses if access[0] == march.READ]
+    assert [access[1] for access in reads] == list(range(7, -1, -1))
+    assert all(access[3] == rec.PLANE_MASK for access in reads)
+    assert all(access[2] == march.background_word(access[1], 1, rec.BG_CHECKERBOARD, 8) ^ 0xFF for access in reads)
+    searches = [access for access in accesses if access[0] == march.SEARCH]
+    assert [access[2] for access in searches[:8]] == [0xFF] * 8
+    assert [(access[1], access[2]) for access in searches[8:]] == [(bit, 1 << bit) for bit in range(7, -1, -1)]
+
+
+def test_element_the_class_lacks_ends_the_test_with_cause_16():
+    program = (march.element("up", "w0"), march.element("up", "r0"), march.tcam("up", "s0-miss"))
+    test = group_test(first_macro=11, last_macro=14, elements=program)
+    macros = group_macros(test)
+    outcome = march.mbist_test(macros, test)
+    assert (outcome["status"], outcome["runs"], outcome["cause"]) == (rec.STATUS_FAIL, 1, rec.CAUSE_CLASS_ELEMENT)
+    detail = rec.mbist_detail_fields(outcome["detail"])
+    assert detail == {"macro": 11, "address": 0, "low_bit": 0, "fail_bits": 0, "repair": rec.REPAIR_DISABLED,
+                      "cam_overflow": 0, "search": 0}
+    run = outcome["run_results"][0].run
+    # both one-port elements ran on macro 11, nothing on the macros after it
+    assert run.lacks == (11, 2) and run.cycles == 2 * 16 and run.macros_done == []
+    record = rec.ResultRecord(0, rec.KIND_MBIST, 3, outcome["status"], outcome["runs"], outcome["cause"], 0,
+                              outcome["detail"])
+    assert record.pack() >> 23 & 1 == 1 and record.pack() >> 18 & 0xF == 0
+
+
+def test_cause_16_keeps_an_earlier_failure_and_retries():
+    program = (march.element("up", "w0"), march.element("up", "r0"), march.two_port("up", "r0", "w1"))
+    test = group_test(first_macro=12, last_macro=15, elements=program)
+    macros = group_macros(test, {13: [march.stuck_at(5, 7, 1)]})
+    outcome = march.mbist_test(macros, test, retry=True)
+    assert (outcome["status"], outcome["runs"], outcome["cause"]) == (rec.STATUS_FAIL, 2, rec.CAUSE_CLASS_ELEMENT)
+    detail = rec.mbist_detail_fields(outcome["detail"])
+    assert (detail["macro"], detail["address"], detail["low_bit"], detail["fail_bits"]) == (13, 5, 7, 1)
+    assert detail["repair"] == rec.REPAIR_DISABLED
+    assert outcome["run_results"][0].run.lacks == (14, 2)
+
+
+def test_failing_search_detail():
+    from model import tcam
+
+    test = group_test(first_macro=14, last_macro=15)
+    macros = group_macros(test, {15: [tcam.match_line(6, False)]})
+    outcome = march.mbist_test(macros, test)
+    assert (outcome["status"], outcome["cause"]) == (rec.STATUS_FAIL, rec.CAUSE_MISMATCH)
+    detail = rec.mbist_detail_fields(outcome["detail"])
+    # element 14 searches at entry 6 and finds entry 7 first, with entries above it matching
+    assert detail == {"macro": 15, "address": 6, "hit": 1, "multi_hit": 1, "index": 7, "reserved_search": 0,
+                      "repair": rec.REPAIR_DISABLED, "cam_overflow": 0, "search": 1}
+    assert outcome["detail"] >> 30 & 3 == 0
+
+
+def test_repair_over_a_mixed_range():
+    from model import regfile
+
+    test = group_test(first_macro=11, last_macro=12, repair_enable=True)
+    sram_fault = march.stuck_at(9, 3, 1)
+    regfile_fault = regfile.port_interaction(4, 5, 2)
+
+    # a failure of the register file is never repaired
+    outcome = march.mbist_test(group_macros(test, {12: [regfile_fault]}), test)
+    assert (outcome["status"], outcome["runs"], outcome["cause"]) == (rec.STATUS_FAIL, 1, rec.CAUSE_MISMATCH)
+    detail = rec.mbist_detail_fields(outcome["detail"])
+    assert (detail["macro"], detail["repair"]) == (12, rec.REPAIR_DISABLED)
+    assert outcome["run_results"][0].outcomes.keys() == {11}
+
+    # the SRAM is repaired, and the second run still fails on the register file
+    macros = group_macros(test, {11: [sram_fault], 12: [regfile_fault]})
+    outcome = march.mbist_test(macros, test)
+    assert (outcome["status"], outcome["runs"], outcome["cause"]) == (rec.STATUS_FAIL, 2, rec.CAUSE_MISMATCH)
+    assert rec.mbist_detail_fields(outcome["detail"])["repair"] == rec.REPAIR_REPAIRED
+    # one failing bit takes a spare column before any row
+    assert macros[11].repair.used_columns() == [3] and macros[12].repair.used_columns() == []
+
+    # an SRAM failure alone keeps release 1.0 behaviour
+    outcome = march.mbist_test(group_macros(test, {11: [sram_fault]}), test)
+    assert (outcome["status"], outcome["runs"]) == (rec.STATUS_RETRIED, 2)
+
+
+def test_fallback_schedule_passes_a_fault_free_group():
+    from model import image
+
+    test = march.MarchTest.from_desc(image.builtin_schedule()[3])
+    assert test.is_builtin and (test.first_macro, test.last_macro, test.address_bits) == (0, 15, 12)
+    small = march.MarchTest(first_macro=0, last_macro=15, address_bits=5, column_bits=2, builtin=True)
+    assert march.mbist_test(group_macros(small), small)["status"] == rec.STATUS_PASS
+    counts = march.operation_counts(test)
+    assert counts[0] == (40960, 40992) and counts[12] == (49154, 49186) and counts[15] == (123168, 123200)
+
+
+def test_wrong_model_for_a_class_is_caught():
+    # a search sent to an SRAM model is a collar error, never a silent pass
+    test = group_test(first_macro=14, last_macro=14)
+    macros = {14: march.Macro(4, width=16)}
+    with pytest.raises(march.CollarError):
+        march.run_march(macros, test)
