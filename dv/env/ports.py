@@ -1,5 +1,9 @@
 from cocotb import simulator
 
+# group ports of the register file and TCAM collars
+TWO_PORT_OUTPUTS = ("o_mem_rd", "o_mem_rd_addr", "o_mem_plane", "o_mem_search")
+SEARCH_INPUTS = ("i_mem_hit", "i_mem_multi_hit", "i_mem_hit_index")
+
 
 def reader(handle):
     """A function returning the port's value as an int.
@@ -12,6 +16,11 @@ def reader(handle):
     if width < 32:
         return raw.get_signal_val_long
     return lambda: int(raw.get_signal_val_binstr(), 2)
+
+
+def has_ports(dut, names):
+    """Whether the design has every port named, as a netlist from an older release may not."""
+    return all(hasattr(dut, name) for name in names)
 
 
 def sim_steps():
