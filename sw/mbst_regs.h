@@ -177,6 +177,70 @@ enum mbst_record_type {
   MBST_RECORD_CAPTURE_TABLE = 0x08
 };
 
+/* microcode record: instruction i at payload bits [48i+47:48i], bytes 4 + 6i to 9 + 6i */
+#define MBST_UCODE_DEPTH               32u
+#define MBST_UCODE_RECORD_INSTRS       4u
+#define MBST_INSTR_BITS                48u
+#define MBST_INSTR_BYTES               6u
+#define MBST_UCODE_INSTR_OFFSET(i)     (4u + MBST_INSTR_BYTES * (i))
+#define MBST_INSTR_MASK                0xFFFFFFFFFFFFull
+
+/* march instruction */
+#define MBST_INSTR_DOWN                (1ull << 0)
+#define MBST_INSTR_LAST_OP_SHIFT       1u
+#define MBST_INSTR_ELEMENT_SHIFT       4u
+#define MBST_INSTR_SOLID               (1ull << 6)
+#define MBST_INSTR_END                 (1ull << 7)
+#define MBST_INSTR_OP_SHIFT(i)         (8u + 5u * (i))
+#define MBST_MARCH_OPS                 8u
+
+#define MBST_INSTR_LAST_OP(v)  ((uint32_t)(((uint64_t)(v) >> MBST_INSTR_LAST_OP_SHIFT) & 0x7u))
+#define MBST_INSTR_ELEMENT(v)  ((uint32_t)(((uint64_t)(v) >> MBST_INSTR_ELEMENT_SHIFT) & 0x3u))
+#define MBST_INSTR_OP(v, i)    ((uint32_t)(((uint64_t)(v) >> MBST_INSTR_OP_SHIFT(i)) & 0x1Fu))
+
+enum mbst_element {
+  MBST_ELEMENT_ONE_PORT = 0,
+  MBST_ELEMENT_TWO_PORT = 1,
+  MBST_ELEMENT_TCAM = 2,
+  MBST_ELEMENT_BIT_WALK = 3
+};
+
+/* operation: [1:0] action, [2] data inverted, [4:3] plane or search outcome */
+#define MBST_OP_ACTION(op)     ((op) & 0x3u)
+#define MBST_OP_INVERT         (1u << 2)
+#define MBST_OP_MODE(op)       (((op) >> 3) & 0x3u)
+
+enum mbst_op_action {
+  MBST_ACTION_WRITE = 0,
+  MBST_ACTION_READ = 1,
+  MBST_ACTION_SEARCH = 2
+};
+
+enum mbst_plane {
+  MBST_PLANE_DATA = 0,
+  MBST_PLANE_MASK = 1
+};
+
+enum mbst_search_outcome {
+  MBST_OUTCOME_MISS = 0,
+  MBST_OUTCOME_HIT_MULTI = 1,
+  MBST_OUTCOME_HIT_SINGLE = 2,
+  MBST_OUTCOME_HIT_MULTI_BELOW = 3
+};
+
+/* an operation from its action, inversion and plane or outcome */
+#define MBST_OP(action, invert, mode) \
+  (((uint32_t)(action) & 0x3u) | ((invert) ? MBST_OP_INVERT : 0u) | \
+   (((uint32_t)(mode) & 0x3u) << 3))
+
+/* an instruction from its element, order, flags and the operations placed with MBST_INSTR_PUT_OP */
+#define MBST_INSTR(element, down, solid, end, last_op) \
+  ((((uint64_t)(element) & 0x3u) << MBST_INSTR_ELEMENT_SHIFT) | \
+   ((down) ? MBST_INSTR_DOWN : 0ull) | ((solid) ? MBST_INSTR_SOLID : 0ull) | \
+   ((end) ? MBST_INSTR_END : 0ull) | \
+   (((uint64_t)(last_op) & 0x7u) << MBST_INSTR_LAST_OP_SHIFT))
+#define MBST_INSTR_PUT_OP(i, op) (((uint64_t)(op) & 0x1Fu) << MBST_INSTR_OP_SHIFT(i))
+
 /* flash header and seed blocks, byte offsets */
 #define MBST_HEADER_SEED_COUNT_OFFSET  20u
 #define MBST_SEED_DEPTH                512u
@@ -227,8 +291,12 @@ struct mbst_record {
 #define MBST_REC_TARGET(r)   (((r)->word[0] >> 9) & 0xFu)
 #define MBST_REC_STATUS(r)   (((r)->word[0] >> 13) & 0x7u)
 #define MBST_REC_RUNS(r)     (((r)->word[0] >> 16) & 0x3u)
-#define MBST_REC_CAUSE(r)    (((r)->word[0] >> 18) & 0xFu)
 #define MBST_REC_ONLINE(r)   (((r)->word[0] >> 22) & 0x1u)
+
+/* cause bits 3 to 0 at record bits 21:18, bit 4 at record bit 23 */
+#define MBST_REC_CAUSE_LOW(r)  (((r)->word[0] >> 18) & 0xFu)
+#define MBST_REC_CAUSE_HIGH(r) (((r)->word[0] >> 23) & 0x1u)
+#define MBST_REC_CAUSE(r)      ((MBST_REC_CAUSE_HIGH(r) << 4) | MBST_REC_CAUSE_LOW(r))
 
 enum mbst_kind {
   MBST_KIND_LBIST = 0,
@@ -261,7 +329,8 @@ enum mbst_cause {
   MBST_CAUSE_LIMIT = 12,
   MBST_CAUSE_CLKSEL_TIMEOUT = 13,
   MBST_CAUSE_CAPTURE_TIMEOUT = 14,
-  MBST_CAUSE_CAPTURE_STUCK = 15
+  MBST_CAUSE_CAPTURE_STUCK = 15,
+  MBST_CAUSE_CLASS_ELEMENT = 16
 };
 
 /* LBIST detail */
@@ -276,6 +345,19 @@ enum mbst_cause {
 #define MBST_REC_MBIST_FAIL_BITS(r) (((r)->word[1] >> 24) & 0xFFu)
 #define MBST_REC_MBIST_REPAIR(r)    ((r)->word[2] & 0x3u)
 #define MBST_REC_MBIST_OVERFLOW(r)  (((r)->word[2] >> 2) & 0x1u)
+#define MBST_REC_MBIST_SEARCH(r)    (((r)->word[2] >> 3) & 0x1u)
+
+/* failing search: searched address or key bit in MBST_REC_MBIST_ADDRESS */
+#define MBST_REC_MBIST_HIT(r)       (((r)->word[1] >> 16) & 0x1u)
+#define MBST_REC_MBIST_MULTI_HIT(r) (((r)->word[1] >> 17) & 0x1u)
+#define MBST_REC_MBIST_INDEX(r)     (((r)->word[1] >> 18) & 0xFFFu)
+
+enum mbst_repair_outcome {
+  MBST_REPAIR_NONE = 0,
+  MBST_REPAIR_REPAIRED = 1,
+  MBST_REPAIR_UNREPAIRABLE = 2,
+  MBST_REPAIR_NOT_COVERED = 3
+};
 
 /* trim and trace detail */
 #define MBST_REC_OSC_COARSE(r)  ((r)->word[1] & 0x1Fu)

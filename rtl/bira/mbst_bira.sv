@@ -4,7 +4,8 @@ module mbst_bira #(
     parameter int GROUP_MACROS = mbst_pkg::GROUP_MACROS,
     parameter int NUM_ENGINES = mbst_pkg::NUM_ENGINES,
     parameter int MEM_ADDR_WIDTH = mbst_pkg::MEM_ADDR_WIDTH,
-    parameter int MEM_DATA_WIDTH = mbst_pkg::MEM_DATA_WIDTH
+    parameter int MEM_DATA_WIDTH = mbst_pkg::MEM_DATA_WIDTH,
+    parameter logic [mbst_pkg::MACRO_CLASS_W-1:0] MACRO_CLASS = mbst_pkg::MACRO_CLASS_DEFAULT
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -45,6 +46,27 @@ module mbst_bira #(
 );
 
   import mbst_pkg::*;
+
+  // parameter checks
+  if (2 * NUM_GROUPS * GROUP_MACROS > MACRO_CLASS_W) begin : g_class_width_check
+    $error("mbst_bira: MACRO_CLASS has no class for every position");
+  end
+
+  for (genvar position = 0; position < NUM_GROUPS * GROUP_MACROS; position++) begin : g_class_check
+    if (MACRO_CLASS[2*position+:2] == 2'd3) begin : g_reserved
+      $error("mbst_bira: MACRO_CLASS names the reserved class 3");
+    end
+  end
+
+  function automatic logic [NUM_GROUPS*GROUP_MACROS-1:0] sram_positions();
+    logic [NUM_GROUPS*GROUP_MACROS-1:0] srams;
+    for (int position = 0; position < NUM_GROUPS * GROUP_MACROS; position++) begin
+      srams[position] = macro_class_e'(MACRO_CLASS[2*position+:2]) == MACRO_SRAM;
+    end
+    return srams;
+  endfunction
+
+  localparam logic [NUM_GROUPS*GROUP_MACROS-1:0] SRAMS = sram_positions();
 
   if (REPAIR_EN) begin : g_repair
     localparam int WORDS = NUM_GROUPS * GROUP_MACROS;
@@ -314,7 +336,8 @@ module mbst_bira #(
         .GROUP_MACROS(GROUP_MACROS),
         .NUM_ENGINES(NUM_ENGINES),
         .MEM_ADDR_WIDTH(MEM_ADDR_WIDTH),
-        .MEM_DATA_WIDTH(MEM_DATA_WIDTH)
+        .MEM_DATA_WIDTH(MEM_DATA_WIDTH),
+        .MACRO_CLASS(MACRO_CLASS)
     ) u_fuse (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
@@ -387,7 +410,8 @@ module mbst_bira #(
 
     for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_chain
       mbst_bira_chain #(
-          .GROUP_MACROS(GROUP_MACROS)
+          .GROUP_MACROS(GROUP_MACROS),
+          .SRAM_MACROS (SRAMS[group*GROUP_MACROS+:GROUP_MACROS])
       ) u_chain (
           .i_clk(i_clk),
           .i_rst_n(i_rst_n),
@@ -409,7 +433,8 @@ module mbst_bira #(
     for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
       mbst_bira_engine #(
           .NUM_GROUPS  (NUM_GROUPS),
-          .GROUP_MACROS(GROUP_MACROS)
+          .GROUP_MACROS(GROUP_MACROS),
+          .MACRO_CLASS (MACRO_CLASS)
       ) u_engine (
           .i_clk(i_clk),
           .i_rst_n(i_rst_n),
@@ -477,6 +502,12 @@ module mbst_bira #(
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant))
     else $error("mbst_bira: more than one repair RAM grant");
 
+    // the repair RAM holds words of SRAM positions only
+    a_write_sram :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      command_valid_r && command_write_r |-> SRAMS[command_address_r])
+    else $error("mbst_bira: repair RAM word written for a position that is not an SRAM");
+
     a_chain_start_idle :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (chain_start & chain_busy) == '0)
     else $error("mbst_bira: chain started while shifting");
@@ -513,7 +544,8 @@ module mbst_bira #(
                 response_r[engine].outcome <= had_fail_r[engine] ? REPAIR_DISABLED : REPAIR_NONE;
                 had_fail_r[engine] <= 1'b0;
               end else begin
-                response_r[engine].outcome <= i_fail[engine].run_failed ? REPAIR_DISABLED
+                response_r[engine].outcome <=
+                    (i_fail[engine].run_failed || i_fail[engine].uncovered) ? REPAIR_DISABLED
                     : REPAIR_NONE;
                 had_fail_r[engine] <= 1'b0;
               end

@@ -1,5 +1,6 @@
 module mbst_bira_chain #(
-    parameter  int GROUP_MACROS  = mbst_pkg::GROUP_MACROS,
+    parameter int GROUP_MACROS = mbst_pkg::GROUP_MACROS,
+    parameter logic [GROUP_MACROS-1:0] SRAM_MACROS = '1,
     localparam int MACRO_INDEX_W = GROUP_MACROS > 1 ? $clog2(GROUP_MACROS) : 1
 ) (
     input logic i_clk,
@@ -47,6 +48,8 @@ module mbst_bira_chain #(
   logic word_end;
   logic chain_end;
   logic stall;
+  logic fetch_next;
+  logic fetch_skip;
   logic shift_r;
   logic data_r;
   logic update_r;
@@ -58,6 +61,12 @@ module mbst_bira_chain #(
   // The next word is fetched while the current one shifts out. The RAM
   // arbiter answers well within one word time, so the shift never waits.
   assign stall = state_r == CHAIN_SHIFT && word_end && !chain_end && !next_valid_r;
+
+  // Positions that are not SRAMs have no repair, so their words are not read
+  // and shift out as zeros.
+  assign fetch_next = state_r == CHAIN_SHIFT && !request_r && !waiting_r && !next_valid_r
+      && fetch_r != FETCH_W'(GROUP_MACROS);
+  assign fetch_skip = !SRAM_MACROS[MACRO_INDEX_W'(fetch_r)];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -88,17 +97,17 @@ module mbst_bira_chain #(
           next_valid_r <= 1'b1;
         end
       end
-      if (state_r == CHAIN_SHIFT && !request_r && !waiting_r && !next_valid_r
-          && fetch_r != FETCH_W'(GROUP_MACROS)) begin
-        request_r <= 1'b1;
-        fetch_r   <= fetch_r + 1'b1;
+      if (fetch_next) begin
+        request_r <= !fetch_skip;
+        next_valid_r <= fetch_skip;
+        fetch_r <= fetch_r + 1'b1;
       end
 
       case (state_r)
         CHAIN_IDLE: begin
           if (i_start) begin
-            state_r <= CHAIN_FIRST;
-            request_r <= 1'b1;
+            state_r <= SRAM_MACROS[0] ? CHAIN_FIRST : CHAIN_SHIFT;
+            request_r <= SRAM_MACROS[0];
             fetch_r <= FETCH_W'(1);
             next_valid_r <= 1'b0;
             bit_r <= '0;
@@ -137,13 +146,17 @@ module mbst_bira_chain #(
 
   // shift registers
   always_ff @(posedge i_clk) begin
-    if (state_r == CHAIN_FIRST && waiting_r && i_read_valid) begin
+    if (state_r == CHAIN_IDLE && i_start) begin
+      word_r <= '0;
+    end else if (state_r == CHAIN_FIRST && waiting_r && i_read_valid) begin
       word_r <= i_read_data;
     end else if (state_r == CHAIN_SHIFT && !stall) begin
       word_r <= word_end ? next_r : word_r >> 1;
     end
     if (state_r != CHAIN_FIRST && waiting_r && i_read_valid) begin
       next_r <= i_read_data;
+    end else if (fetch_next && fetch_skip) begin
+      next_r <= '0;
     end
   end
 
@@ -188,6 +201,10 @@ module mbst_bira_chain #(
   a_no_stall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !stall)
   else $error("mbst_bira_chain: next repair word late");
+
+  a_read_sram :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_read_req |-> SRAM_MACROS[o_read_macro])
+  else $error("mbst_bira_chain: repair RAM read for a position that is not an SRAM");
 
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == CHAIN_IDLE)

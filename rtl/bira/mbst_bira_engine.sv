@@ -3,6 +3,7 @@ module mbst_bira_engine #(
     parameter int GROUP_MACROS = mbst_pkg::GROUP_MACROS,
     parameter int MEM_ADDR_WIDTH = mbst_pkg::MEM_ADDR_WIDTH,
     parameter int MEM_DATA_WIDTH = mbst_pkg::MEM_DATA_WIDTH,
+    parameter logic [mbst_pkg::MACRO_CLASS_W-1:0] MACRO_CLASS = mbst_pkg::MACRO_CLASS_DEFAULT,
     localparam int GROUP_INDEX_W = NUM_GROUPS > 1 ? $clog2(NUM_GROUPS) : 1,
     localparam int MACRO_INDEX_W = GROUP_MACROS > 1 ? $clog2(GROUP_MACROS) : 1
 ) (
@@ -88,6 +89,20 @@ module mbst_bira_engine #(
     return {|bits, index};
   endfunction
 
+  // SRAM positions of a group
+  function automatic logic [GROUP_MACROS-1:0] group_srams(input logic [PART_W-1:0] group);
+    logic [GROUP_MACROS-1:0] srams;
+    for (int macro = 0; macro < GROUP_MACROS; macro++) begin
+      srams[macro] = 1'b0;
+      for (int index = 0; index < NUM_GROUPS; index++) begin
+        if (32'(group) == index) begin
+          srams[macro] = macro_class_e'(MACRO_CLASS[2*(index*GROUP_MACROS+macro)+:2]) == MACRO_SRAM;
+        end
+      end
+    end
+    return srams;
+  endfunction
+
   bira_state_e state_r;
   bira_state_e state_nxt;
 
@@ -97,7 +112,9 @@ module mbst_bira_engine #(
   logic active_r;
   logic [3:0] column_bits_r;
   logic [GROUP_MACROS-1:0] pending_r;
+  logic [GROUP_MACROS-1:0] srams_r;
   logic test_repaired_r;
+  logic run_uncovered_r;
   logic run_new_r;
   logic run_unrepairable_r;
   logic run_overflow_r;
@@ -105,6 +122,7 @@ module mbst_bira_engine #(
   // macro context
   logic loaded_r;
   logic had_fail_r;
+  logic had_uncovered_r;
   repair_t repair_r;
   logic [MEM_DATA_WIDTH-1:0] new_columns_r;
   logic mem_wait_r;
@@ -139,6 +157,7 @@ module mbst_bira_engine #(
   logic [ROW_W-1:0] word_row_r;
   logic [MEM_DATA_WIDTH-1:0] word_bits_r;
   logic word_covered_r;
+  logic word_uncovered_r;
   logic word_quiet;
   logic word_take;
   logic end_start;
@@ -293,7 +312,7 @@ module mbst_bira_engine #(
       run_outcome = REPAIR_UNREPAIRABLE;
     end else if (test_repaired_r) begin
       run_outcome = REPAIR_REPAIRED;
-    end else if (!active_r && entry_r.run_failed) begin
+    end else if ((!active_r && entry_r.run_failed) || entry_r.uncovered || run_uncovered_r) begin
       run_outcome = REPAIR_DISABLED;
     end else begin
       run_outcome = REPAIR_NONE;
@@ -320,7 +339,7 @@ module mbst_bira_engine #(
       // failing reads first, end entries once the reads ahead are done
       BIRA_READY: begin
         if (word_valid_r) begin
-          if (!active_r || cam_unrepairable || (loaded_r && word_quiet)) begin
+          if (!active_r || word_uncovered_r || cam_unrepairable || (loaded_r && word_quiet)) begin
             word_take = 1'b1;
           end else if (!loaded_r) begin
             state_nxt = BIRA_LOAD;
@@ -344,7 +363,7 @@ module mbst_bira_engine #(
                 clear_macro = 1'b1;
               end else if (!loaded_r || !cam_pending) begin
                 respond = 1'b1;
-                response.outcome = REPAIR_NONE;
+                response.outcome = had_uncovered_r ? REPAIR_DISABLED : REPAIR_NONE;
                 clear_macro = 1'b1;
               end else begin
                 alloc_start = 1'b1;
@@ -445,12 +464,15 @@ module mbst_bira_engine #(
       active_r <= 1'b0;
       column_bits_r <= '0;
       pending_r <= '0;
+      srams_r <= '0;
       test_repaired_r <= 1'b0;
+      run_uncovered_r <= 1'b0;
       run_new_r <= 1'b0;
       run_unrepairable_r <= 1'b0;
       run_overflow_r <= 1'b0;
       loaded_r <= 1'b0;
       had_fail_r <= 1'b0;
+      had_uncovered_r <= 1'b0;
       mem_wait_r <= 1'b0;
       response_valid_r <= 1'b0;
       response_r <= '0;
@@ -478,6 +500,8 @@ module mbst_bira_engine #(
         run_r <= i_start.run;
         active_r <= i_start.desc.fields.mbist.repair_enable;
         column_bits_r <= i_start.desc.fields.mbist.column_bits;
+        srams_r <= group_srams(i_start.desc.common.target);
+        run_uncovered_r <= 1'b0;
         run_new_r <= 1'b0;
         run_unrepairable_r <= 1'b0;
         run_overflow_r <= 1'b0;
@@ -491,12 +515,17 @@ module mbst_bira_engine #(
       if (word_take) begin
         had_fail_r <= 1'b1;
       end
+      if (word_take && word_uncovered_r) begin
+        had_uncovered_r <= 1'b1;
+        run_uncovered_r <= 1'b1;
+      end
       if (cam_load) begin
         loaded_r <= 1'b1;
       end
       if (clear_macro || i_start_valid) begin
-        loaded_r   <= 1'b0;
+        loaded_r <= 1'b0;
         had_fail_r <= 1'b0;
+        had_uncovered_r <= 1'b0;
       end
 
       // run bookkeeping
@@ -547,6 +576,7 @@ module mbst_bira_engine #(
       word_row_r <= lookup_row;
       word_bits_r <= lookup_remaining;
       word_covered_r <= lookup_covered;
+      word_uncovered_r <= entry_r.uncovered || entry_r.search || !srams_r[entry_r.macro];
     end
     if (cam_load) begin
       repair_r <= i_mem_rdata;
@@ -617,6 +647,26 @@ module mbst_bira_engine #(
   a_cam_clear_unloaded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !loaded_r |-> !cam_pending)
   else $error("mbst_bira_engine: CAM holds state for a macro not loaded");
+
+  // register file and TCAM failures stay out of the CAM and the repair RAM
+  a_uncovered_no_cam :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == BIRA_READY && word_valid_r && word_uncovered_r |->
+      word_take && !cam_word && state_nxt == BIRA_READY)
+  else $error("mbst_bira_engine: uncovered fail word sent to the CAM");
+
+  a_repair_ram_sram :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mem_req |-> srams_r[o_mem_macro])
+  else $error("mbst_bira_engine: repair RAM access for a position that is not an SRAM");
+
+  a_commit_sram :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |-> srams_r[o_commit_macro])
+  else $error("mbst_bira_engine: repair committed for a position that is not an SRAM");
+
+  a_release_sram :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_program_release |-> (o_program_macros & ~srams_r) == '0)
+  else $error("mbst_bira_engine: program request released for a position that is not an SRAM");
 
   a_column_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

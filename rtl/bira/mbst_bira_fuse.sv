@@ -4,6 +4,7 @@ module mbst_bira_fuse #(
     parameter int NUM_ENGINES = mbst_pkg::NUM_ENGINES,
     parameter int MEM_ADDR_WIDTH = mbst_pkg::MEM_ADDR_WIDTH,
     parameter int MEM_DATA_WIDTH = mbst_pkg::MEM_DATA_WIDTH,
+    parameter logic [mbst_pkg::MACRO_CLASS_W-1:0] MACRO_CLASS = mbst_pkg::MACRO_CLASS_DEFAULT,
     localparam int WORDS = NUM_GROUPS * GROUP_MACROS,
     localparam int WORD_INDEX_W = $clog2(WORDS)
 ) (
@@ -76,6 +77,16 @@ module mbst_bira_fuse #(
 
   localparam logic [ROW_FIELD_W-1:0] ROW_HIGH = row_high_mask();
 
+  function automatic logic [WORDS-1:0] sram_positions();
+    logic [WORDS-1:0] srams;
+    for (int position = 0; position < WORDS; position++) begin
+      srams[position] = macro_class_e'(MACRO_CLASS[2*position+:2]) == MACRO_SRAM;
+    end
+    return srams;
+  endfunction
+
+  localparam logic [WORDS-1:0] SRAMS = sram_positions();
+
   function automatic logic rows_too_high(input spare_row_t [SPARE_ROWS-1:0] rows);
     logic found;
     found = 1'b0;
@@ -120,6 +131,7 @@ module mbst_bira_fuse #(
   logic column_bad_r;
   logic row_bad_r;
   logic macro_bad_r;
+  logic class_bad_r;
   logic word_good;
   logic [WORD_INDEX_W-1:0] check_macro_r;
   repair_t check_repair_r;
@@ -134,7 +146,8 @@ module mbst_bira_fuse #(
 
   assign load_end = loading_r && ((i_fuse_done && !i_fuse_valid) || i_boot_watchdog_expired);
   assign accept = ready_r && i_fuse_valid;
-  assign word_good = crc_ok_r && !reserved_bad_r && !column_bad_r && !row_bad_r && !macro_bad_r;
+  assign word_good = crc_ok_r && !reserved_bad_r && !column_bad_r && !row_bad_r && !macro_bad_r
+      && !class_bad_r;
 
   // one word at a time: check, read the stored word, write
   always_comb begin
@@ -155,7 +168,7 @@ module mbst_bira_fuse #(
           drop = 1'b1;
           reject = '{
               conflict: 1'b0,
-              macro: macro_bad_r,
+              macro: macro_bad_r || class_bad_r,
               row: row_bad_r,
               column: column_bad_r,
               reserved: reserved_bad_r,
@@ -228,6 +241,7 @@ module mbst_bira_fuse #(
       column_bad_r <= columns_too_high(word_r.repair.columns);
       row_bad_r <= rows_too_high(word_r.repair.rows);
       macro_bad_r <= int'(word_r.macro) >= WORDS;
+      class_bad_r <= (int'(word_r.macro) < WORDS) && !SRAMS[WORD_INDEX_W'(word_r.macro)];
       check_macro_r <= WORD_INDEX_W'(word_r.macro);
       check_repair_r <= word_r.repair;
     end
@@ -320,14 +334,15 @@ module mbst_bira_fuse #(
       read_ok_r <= 1'b0;
       prog_valid_r <= 1'b0;
     end else begin
-      pending_r <= (pending_r & ~program_clear) | i_program_set;
+      pending_r <= (pending_r & ~program_clear) | (i_program_set & SRAMS);
       commit_r  <= i_commit;
       case (program_state_r)
         PROGRAM_IDLE: begin
           if (|group_any) begin
             pick_r <= pick;
             cancelled_r <= 1'b0;
-            pending_r <= ((pending_r & ~program_clear) & ~(WORDS'(1) << pick)) | i_program_set;
+            pending_r <= ((pending_r & ~program_clear) & ~(WORDS'(1) << pick))
+                | (i_program_set & SRAMS);
             program_state_r <= PROGRAM_READ;
           end
         end
@@ -393,6 +408,16 @@ module mbst_bira_fuse #(
       load_repair.rows
   ))
   else $error("mbst_bira_fuse: repair RAM written from a corrupt fuse word");
+
+  // repair RAM words and program requests for SRAM positions only
+  a_load_write_sram :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_write |-> SRAMS[o_load_addr])
+  else $error("mbst_bira_fuse: fuse word for a position that is not an SRAM stored");
+
+  a_prog_sram :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fuse_prog_valid |-> SRAMS[WORD_INDEX_W'(prog_data_r.macro)])
+  else $error("mbst_bira_fuse: program request for a position that is not an SRAM");
 
   a_conflict_clears :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -598,6 +598,41 @@ module mbst_boot
   ))
   else $error("boot: fallback fault without the fallback status");
 
+  // every stored instruction keeps the rules of its element type
+  function automatic logic stored_instr_legal(input march_element_e element, input logic solid,
+                                              input logic [2:0] last_op,
+                                              input march_op_t [MARCH_OPS-1:0] ops);
+    logic [MARCH_OPS-1:0] used;
+    logic [MARCH_OPS-1:0] reads;
+    logic [MARCH_OPS-1:0] writes;
+    logic [MARCH_OPS-1:0] searches;
+    logic [MARCH_OPS-1:0] plain;
+    logic [MARCH_OPS-1:0] planes;
+    for (int op = 0; op < MARCH_OPS; op++) begin
+      used[op] = op <= 32'(last_op);
+      reads[op] = ops[op].action == ACTION_READ;
+      writes[op] = ops[op].action == ACTION_WRITE;
+      searches[op] = ops[op].action == ACTION_SEARCH;
+      plain[op] = ops[op].mode == 2'd0;
+      planes[op] = !ops[op].mode[1];
+    end
+    case (element)
+      ELEMENT_ONE_PORT: return !solid && ((used & ~((reads | writes) & plain)) == '0);
+      ELEMENT_TWO_PORT:
+      return !solid && (used == MARCH_OPS'(2'b11)) && reads[0] && writes[1] && plain[0] && plain[1];
+      ELEMENT_TCAM: return (used & ~(searches | ((reads | writes) & planes))) == '0;
+      default: return !solid && ((used & ~(searches & plain)) == '0);
+    endcase
+  endfunction
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ucode_write |-> stored_instr_legal(
+      o_ucode_write_data.element,
+      o_ucode_write_data.solid,
+      o_ucode_write_data.last_op,
+      o_ucode_write_data.ops
+  ))
+  else $error("boot: instruction stored against the rules of its element");
+
   // capture table
   // entries first to first + count, walked pattern by pattern
   function automatic logic capture_selection_ok(input test_desc_t desc,

@@ -29,7 +29,7 @@ module mbst_boot_check
 
   localparam int RANGE_SLOTS = 3;
   localparam int SIG_SLOTS = 3;
-  localparam int UCODE_SLOTS = 8;
+  localparam int UCODE_SLOTS = PAYLOAD_W / INSTR_W;
   localparam int SIG_ROOM_W = SIG_ADDR_W + 1;
   localparam int SEEDED_W = SEED_COUNT_W + (1 << SEED_PERIOD_LOG_W) - 1;
   localparam int TOTAL_W = ((PATTERN_W > SEEDED_W) ? PATTERN_W : SEEDED_W) + 1;
@@ -54,6 +54,7 @@ module mbst_boot_check
   trim_fields_t trim;
   trace_fields_t trace;
   range_entry_t [RANGE_SLOTS-1:0] range_entries;
+  march_instr_t [UCODE_SLOTS-1:0] instrs;
   capture_table_t capture_entries;
 
   assign header = flash_header_t'(i_unit);
@@ -69,6 +70,8 @@ module mbst_boot_check
       capture_entries[entry] = capture_proc_t'(record.payload[8*entry+:$bits(capture_proc_t)]);
     end
   end
+
+  assign instrs = record.payload[UCODE_SLOTS*INSTR_W-1:0];
 
   always_comb begin
     for (int slot = 0; slot < RANGE_SLOTS; slot++) begin
@@ -103,7 +106,15 @@ module mbst_boot_check
     trim.tolerance,
     trim.reciprocal,
     trace.reserved,
-    trace.reserved_window
+    trace.reserved_window,
+    instrs[0].down,
+    instrs[0].end_flag,
+    instrs[1].down,
+    instrs[1].end_flag,
+    instrs[2].down,
+    instrs[2].end_flag,
+    instrs[3].down,
+    instrs[3].end_flag
   };
 
   // (chain_length << exponent) >= minimum
@@ -129,6 +140,47 @@ module mbst_boot_check
     end
     product = 6'(patterns[2:0]) * 6'(chain_length[2:0]);
     return product >= 6'(MIN_SEED_SHIFTS);
+  endfunction
+
+  // instruction rules of each element type, operations past the last index unchecked
+  function automatic logic instr_ok(input march_element_e element, input logic solid,
+                                    input logic [2:0] last_op,
+                                    input march_op_t [MARCH_OPS-1:0] ops);
+    logic ok;
+    case (element)
+      ELEMENT_TWO_PORT: begin
+        ok = !solid && (last_op == 3'd1)
+            && (ops[0].action == ACTION_READ) && (ops[0].mode == '0)
+            && (ops[1].action == ACTION_WRITE) && (ops[1].mode == '0);
+      end
+      ELEMENT_TCAM: ok = 1'b1;
+      default: ok = !solid;
+    endcase
+    for (int op = 0; op < MARCH_OPS; op++) begin
+      if (op <= 32'(last_op)) begin
+        case (element)
+          ELEMENT_ONE_PORT: begin
+            if (((ops[op].action != ACTION_WRITE) && (ops[op].action != ACTION_READ))
+                || (ops[op].mode != '0)) begin
+              ok = 1'b0;
+            end
+          end
+          ELEMENT_TCAM: begin
+            if ((ops[op].action == march_action_e'(2'd3))
+                || ((ops[op].action != ACTION_SEARCH) && ops[op].mode[1])) begin
+              ok = 1'b0;
+            end
+          end
+          ELEMENT_BIT_WALK: begin
+            if ((ops[op].action != ACTION_SEARCH) || (ops[op].mode != 2'(OUTCOME_MISS))) begin
+              ok = 1'b0;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+    return ok;
   endfunction
 
   // first stage: field compares
@@ -176,6 +228,7 @@ module mbst_boot_check
   logic       [    SEEDED_W-1:0] seeded_patterns;
   logic       [     THIRD_W-1:0] seed_thirds;
   logic                          mbist_ok;
+  logic                          instrs_ok;
   logic                          trim_ok;
   logic                          trace_ok;
   logic                          range_entries_ok;
@@ -272,6 +325,15 @@ module mbst_boot_check
       end
     end
 
+    instrs_ok = 1'b1;
+    for (int slot = 0; slot < UCODE_SLOTS; slot++) begin
+      if ((slot < 32'(record.count)) && !instr_ok(
+              instrs[slot].element, instrs[slot].solid, instrs[slot].last_op, instrs[slot].ops
+          )) begin
+        instrs_ok = 1'b0;
+      end
+    end
+
     range_entries_ok = 1'b1;
     for (int slot = 0; slot < RANGE_SLOTS; slot++) begin
       if (slot < 32'(record.count)) begin
@@ -329,7 +391,8 @@ module mbst_boot_check
           && (32'(record.index) + 32'(record.count) <= SIG_DEPTH);
       s1_ucode_ok_r <= (record.count != '0)
           && (32'(record.count) <= UCODE_SLOTS)
-          && (32'(record.index) + 32'(record.count) <= UCODE_DEPTH);
+          && (32'(record.index) + 32'(record.count) <= UCODE_DEPTH)
+          && instrs_ok;
       s1_xmask_ok_r <= 32'(record.index) < NUM_PARTITIONS;
       s1_range_ok_r <= (record.count != '0)
           && (32'(record.count) <= RANGE_SLOTS)

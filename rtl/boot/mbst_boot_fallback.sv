@@ -28,7 +28,7 @@ module mbst_boot_fallback
       o_desc.fields.trace.pll_low = '0;
       o_desc.fields.trace.pll_high = '1;
     end else begin
-      // built-in march c- over every macro of the group
+      // every macro of the group under the built-in program of its class
       o_desc.common.kind = KIND_MBIST;
       o_desc.common.target = PART_W'(i_index);
       o_desc.fields.mbist.builtin_program = 1'b1;

@@ -263,7 +263,8 @@ module mbst_boot_writer
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       read_pending_r |-> (loaded.kind == RECORD_TEST) || (loaded.kind == RECORD_XMASK)
-          || (loaded.kind == RECORD_TRIM_TABLE) || ((loaded.count != '0) && (loaded.count <= 8'd8)))
+          || (loaded.kind == RECORD_TRIM_TABLE) || ((loaded.count != '0) && (loaded.count <= 8'd3))
+          || ((loaded.kind == RECORD_MICROCODE) && (loaded.count == 8'd4)))
   else $error("writer: stored record with a write count out of range");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fallback_start |-> o_idle && !i_push)
