@@ -2,7 +2,8 @@ module mbst_march #(
     parameter int NUM_GROUPS = mbst_pkg::NUM_GROUPS,
     parameter int NUM_ENGINES = mbst_pkg::NUM_ENGINES,
     parameter int MEM_ADDR_WIDTH = mbst_pkg::MEM_ADDR_WIDTH,
-    parameter int MEM_DATA_WIDTH = mbst_pkg::MEM_DATA_WIDTH
+    parameter int MEM_DATA_WIDTH = mbst_pkg::MEM_DATA_WIDTH,
+    parameter logic [mbst_pkg::MACRO_CLASS_W-1:0] MACRO_CLASS = mbst_pkg::MACRO_CLASS_DEFAULT
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -28,6 +29,13 @@ module mbst_march #(
     output logic [NUM_GROUPS-1:0][MEM_ADDR_WIDTH-1:0] o_mem_addr,
     output logic [NUM_GROUPS-1:0][MEM_DATA_WIDTH-1:0] o_mem_wdata,
     input logic [NUM_GROUPS-1:0][MEM_DATA_WIDTH-1:0] i_mem_rdata,
+    output logic [NUM_GROUPS-1:0] o_mem_rd,
+    output logic [NUM_GROUPS-1:0][MEM_ADDR_WIDTH-1:0] o_mem_rd_addr,
+    output logic [NUM_GROUPS-1:0] o_mem_plane,
+    output logic [NUM_GROUPS-1:0] o_mem_search,
+    input logic [NUM_GROUPS-1:0] i_mem_hit,
+    input logic [NUM_GROUPS-1:0] i_mem_multi_hit,
+    input logic [NUM_GROUPS-1:0][MEM_ADDR_WIDTH-1:0] i_mem_hit_index,
 
     // fail stream to repair
     output logic [NUM_ENGINES-1:0] o_fail_valid,
@@ -57,10 +65,17 @@ module mbst_march #(
   logic [GROUP_INDEX_W-1:0] group[NUM_ENGINES];
   logic [NUM_ENGINES-1:0] mem_en;
   logic [NUM_ENGINES-1:0] mem_we;
+  logic [NUM_ENGINES-1:0] mem_rd;
+  logic [NUM_ENGINES-1:0] mem_plane;
+  logic [NUM_ENGINES-1:0] mem_search;
   logic [MACRO_W-1:0] mem_sel[NUM_ENGINES];
   logic [MEM_ADDR_WIDTH-1:0] mem_addr[NUM_ENGINES];
+  logic [MEM_ADDR_WIDTH-1:0] mem_rd_addr[NUM_ENGINES];
   logic [MEM_DATA_WIDTH-1:0] mem_wdata[NUM_ENGINES];
   logic [MEM_DATA_WIDTH-1:0] rdata[NUM_ENGINES];
+  logic [NUM_ENGINES-1:0] hit;
+  logic [NUM_ENGINES-1:0] multi_hit;
+  logic [MEM_ADDR_WIDTH-1:0] hit_index[NUM_ENGINES];
   logic [NUM_ENGINES-1:0] parity_fault;
   logic parity_fault_r;
 
@@ -82,9 +97,13 @@ module mbst_march #(
   // engines
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
     logic issue_read;
+    logic issue_search;
     logic issue_invert;
+    logic issue_alternate;
+    logic issue_expect_hit;
+    logic issue_expect_multi;
+    logic issue_uncovered;
     logic [1:0] latency;
-    logic alternate;
     logic [MEM_DATA_WIDTH-1:0] mask;
     logic retire;
     logic word_push;
@@ -92,8 +111,8 @@ module mbst_march #(
     logic fail_valid;
     logic [MACRO_W-1:0] fail_macro;
     logic [MEM_ADDR_WIDTH-1:0] fail_address;
-    logic [BIT_W-1:0] fail_low_bit;
-    logic [BIT_COUNT_W-1:0] fail_count;
+    logic fail_search;
+    fail_detail_t fail_detail;
     logic end_push;
     fail_entry_t end_entry;
     logic [QUEUE_COUNT_W-1:0] queue_count;
@@ -105,7 +124,8 @@ module mbst_march #(
         .NUM_GROUPS(NUM_GROUPS),
         .MEM_ADDR_WIDTH(MEM_ADDR_WIDTH),
         .MEM_DATA_WIDTH(MEM_DATA_WIDTH),
-        .QUEUE_CAPACITY(QUEUE_CAPACITY)
+        .QUEUE_CAPACITY(QUEUE_CAPACITY),
+        .MACRO_CLASS(MACRO_CLASS)
     ) u_engine (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
@@ -122,21 +142,30 @@ module mbst_march #(
         .o_group(group[engine]),
         .o_mem_en(mem_en[engine]),
         .o_mem_we(mem_we[engine]),
+        .o_mem_rd(mem_rd[engine]),
+        .o_mem_plane(mem_plane[engine]),
+        .o_mem_search(mem_search[engine]),
         .o_mem_sel(mem_sel[engine]),
         .o_mem_addr(mem_addr[engine]),
+        .o_mem_rd_addr(mem_rd_addr[engine]),
         .o_mem_wdata(mem_wdata[engine]),
         .o_issue_read(issue_read),
+        .o_issue_search(issue_search),
         .o_issue_invert(issue_invert),
+        .o_issue_alternate(issue_alternate),
+        .o_issue_expect_hit(issue_expect_hit),
+        .o_issue_expect_multi(issue_expect_multi),
+        .o_issue_uncovered(issue_uncovered),
         .o_latency(latency),
-        .o_alternate(alternate),
         .o_mask(mask),
         .i_retire(retire),
         .i_word_fail(word_push),
+        .i_word_uncovered(word_entry.uncovered),
         .i_fail_valid(fail_valid),
         .i_fail_macro(fail_macro),
         .i_fail_address(fail_address),
-        .i_fail_low_bit(fail_low_bit),
-        .i_fail_count(fail_count),
+        .i_fail_search(fail_search),
+        .i_fail_detail(fail_detail),
         .o_end_push(end_push),
         .o_end_entry(end_entry),
         .i_queue_count(queue_count),
@@ -152,21 +181,28 @@ module mbst_march #(
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
         .i_latency(latency),
-        .i_alternate(alternate),
         .i_mask(mask),
         .i_issue_read(issue_read),
+        .i_issue_search(issue_search),
         .i_issue_invert(issue_invert),
+        .i_issue_alternate(issue_alternate),
+        .i_issue_expect_hit(issue_expect_hit),
+        .i_issue_expect_multi(issue_expect_multi),
+        .i_issue_uncovered(issue_uncovered),
         .i_issue_macro(mem_sel[engine]),
-        .i_issue_address(mem_addr[engine]),
+        .i_issue_address(mem_rd_addr[engine]),
         .i_rdata(rdata[engine]),
+        .i_hit(hit[engine]),
+        .i_multi_hit(multi_hit[engine]),
+        .i_hit_index(hit_index[engine]),
         .o_retire(retire),
         .o_push(word_push),
         .o_push_entry(word_entry),
         .o_fail_valid(fail_valid),
         .o_fail_macro(fail_macro),
         .o_fail_address(fail_address),
-        .o_fail_low_bit(fail_low_bit),
-        .o_fail_count(fail_count)
+        .o_fail_search(fail_search),
+        .o_fail_detail(fail_detail)
     );
 
     // fail queue
@@ -214,17 +250,31 @@ module mbst_march #(
       .i_group(group),
       .i_en(mem_en),
       .i_we(mem_we),
+      .i_rd(mem_rd),
+      .i_plane(mem_plane),
+      .i_search(mem_search),
       .i_sel(mem_sel),
       .i_addr(mem_addr),
+      .i_rd_addr(mem_rd_addr),
       .i_wdata(mem_wdata),
       .o_rdata(rdata),
+      .o_hit(hit),
+      .o_multi_hit(multi_hit),
+      .o_hit_index(hit_index),
       .o_mem_test(o_mem_test),
       .o_mem_en(o_mem_en),
       .o_mem_we(o_mem_we),
+      .o_mem_rd(o_mem_rd),
+      .o_mem_plane(o_mem_plane),
+      .o_mem_search(o_mem_search),
       .o_mem_sel(o_mem_sel),
       .o_mem_addr(o_mem_addr),
+      .o_mem_rd_addr(o_mem_rd_addr),
       .o_mem_wdata(o_mem_wdata),
-      .i_mem_rdata(i_mem_rdata)
+      .i_mem_rdata(i_mem_rdata),
+      .i_mem_hit(i_mem_hit),
+      .i_mem_multi_hit(i_mem_multi_hit),
+      .i_mem_hit_index(i_mem_hit_index)
   );
 
   // fault events
@@ -240,5 +290,42 @@ module mbst_march #(
     o_fault_events = '0;
     o_fault_events[FAULT_PARITY] = parity_fault_r;
   end
+
+`ifndef SYNTHESIS
+  // strobes of each group against the class of the selected position
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_class_checks
+    macro_class_e selected;
+
+    assign selected = macro_class_e'(MACRO_CLASS[2*(g*GROUP_MACROS+int'(o_mem_sel[g]))+:2]);
+
+    a_regfile_word_pair :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mem_rd[g] && o_mem_en[g] |-> o_mem_rd_addr[g] != o_mem_addr[g])
+    else $error("mbst_march: read and write of one register file word in group %0d", g);
+
+    a_tcam_strobes :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mem_search[g] || o_mem_plane[g] |-> selected == MACRO_TCAM)
+    else
+      $error("mbst_march: search or plane select on a position of group %0d that is not a TCAM", g);
+
+    a_regfile_read_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mem_rd[g] |-> selected == MACRO_REGFILE)
+    else
+      $error(
+          "mbst_march: read port strobe on a position of group %0d that is not a register file", g
+      );
+
+    a_regfile_write_only :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mem_en[g] && selected == MACRO_REGFILE |-> o_mem_we[g])
+    else $error("mbst_march: register file of group %0d strobed without a write", g);
+
+    a_plane_with_strobe :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mem_plane[g] |-> o_mem_en[g])
+    else $error("mbst_march: plane select of group %0d without a strobe", g);
+  end
+`endif
 
 endmodule

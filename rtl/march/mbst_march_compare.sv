@@ -7,17 +7,24 @@ module mbst_march_compare #(
 
     // test setup
     input logic [1:0] i_latency,
-    input logic i_alternate,
     input logic [MEM_DATA_WIDTH-1:0] i_mask,
 
     // issued operation, engine output stage
     input logic i_issue_read,
+    input logic i_issue_search,
     input logic i_issue_invert,
+    input logic i_issue_alternate,
+    input logic i_issue_expect_hit,
+    input logic i_issue_expect_multi,
+    input logic i_issue_uncovered,
     input logic [mbst_pkg::MACRO_W-1:0] i_issue_macro,
     input logic [MEM_ADDR_WIDTH-1:0] i_issue_address,
 
-    // read data, crossbar return stage
+    // read data and search result, crossbar return stage
     input logic [MEM_DATA_WIDTH-1:0] i_rdata,
+    input logic i_hit,
+    input logic i_multi_hit,
+    input logic [MEM_ADDR_WIDTH-1:0] i_hit_index,
 
     // compare stage
     output logic o_retire,
@@ -28,8 +35,8 @@ module mbst_march_compare #(
     output logic o_fail_valid,
     output logic [mbst_pkg::MACRO_W-1:0] o_fail_macro,
     output logic [MEM_ADDR_WIDTH-1:0] o_fail_address,
-    output logic [mbst_pkg::BIT_W-1:0] o_fail_low_bit,
-    output logic [mbst_pkg::BIT_COUNT_W-1:0] o_fail_count
+    output logic o_fail_search,
+    output mbst_pkg::fail_detail_t o_fail_detail
 );
 
   import mbst_pkg::*;
@@ -70,7 +77,12 @@ module mbst_march_compare #(
 
   typedef struct packed {
     logic read;
+    logic search;
     logic invert;
+    logic alternate;
+    logic expect_hit;
+    logic expect_multi;
+    logic uncovered;
     logic [MACRO_W-1:0] macro;
     logic [MEM_ADDR_WIDTH-1:0] address;
   } pending_t;
@@ -78,74 +90,113 @@ module mbst_march_compare #(
   pending_t delay_r[DELAY];
   pending_t tap;
   logic [MEM_DATA_WIDTH-1:0] expected;
-  logic compare_valid_r;
+  logic search_fail;
+  logic compare_read_r;
+  logic compare_search_r;
   logic [MEM_DATA_WIDTH-1:0] compare_bits_r;
+  logic search_fail_r;
+  search_result_t result_r;
+  logic compare_uncovered_r;
   logic [MACRO_W-1:0] compare_macro_r;
   logic [MEM_ADDR_WIDTH-1:0] compare_address_r;
   logic compare_fail;
   logic [BIT_W-1:0] low_bit;
   logic [BIT_COUNT_W-1:0] bit_count;
   logic encode_valid_r;
+  logic encode_search_r;
   logic [MACRO_W-1:0] encode_macro_r;
   logic [MEM_ADDR_WIDTH-1:0] encode_address_r;
-  logic [BIT_W-1:0] encode_low_bit_r;
-  logic [BIT_COUNT_W-1:0] encode_count_r;
+  fail_detail_t encode_detail_r;
 
   // delay line
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int stage = 0; stage < DELAY; stage++) begin
-        delay_r[stage].read <= 1'b0;
+        delay_r[stage].read   <= 1'b0;
+        delay_r[stage].search <= 1'b0;
       end
     end else begin
-      delay_r[0].read <= i_issue_read;
+      delay_r[0].read   <= i_issue_read;
+      delay_r[0].search <= i_issue_search;
       for (int stage = 1; stage < DELAY; stage++) begin
-        delay_r[stage].read <= delay_r[stage-1].read;
+        delay_r[stage].read   <= delay_r[stage-1].read;
+        delay_r[stage].search <= delay_r[stage-1].search;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    delay_r[0].invert  <= i_issue_invert;
-    delay_r[0].macro   <= i_issue_macro;
-    delay_r[0].address <= i_issue_address;
+    delay_r[0].invert       <= i_issue_invert;
+    delay_r[0].alternate    <= i_issue_alternate;
+    delay_r[0].expect_hit   <= i_issue_expect_hit;
+    delay_r[0].expect_multi <= i_issue_expect_multi;
+    delay_r[0].uncovered    <= i_issue_uncovered;
+    delay_r[0].macro        <= i_issue_macro;
+    delay_r[0].address      <= i_issue_address;
     for (int stage = 1; stage < DELAY; stage++) begin
-      delay_r[stage].invert  <= delay_r[stage-1].invert;
-      delay_r[stage].macro   <= delay_r[stage-1].macro;
-      delay_r[stage].address <= delay_r[stage-1].address;
+      delay_r[stage].invert       <= delay_r[stage-1].invert;
+      delay_r[stage].alternate    <= delay_r[stage-1].alternate;
+      delay_r[stage].expect_hit   <= delay_r[stage-1].expect_hit;
+      delay_r[stage].expect_multi <= delay_r[stage-1].expect_multi;
+      delay_r[stage].uncovered    <= delay_r[stage-1].uncovered;
+      delay_r[stage].macro        <= delay_r[stage-1].macro;
+      delay_r[stage].address      <= delay_r[stage-1].address;
     end
   end
 
   assign tap = delay_r[{1'b0, i_latency}+3'd1];
 
   // expected data
-  assign expected = (ODD_BITS & {MEM_DATA_WIDTH{i_alternate}}) ^ {MEM_DATA_WIDTH{tap.invert}};
+  assign expected = (ODD_BITS & {MEM_DATA_WIDTH{tap.alternate}}) ^ {MEM_DATA_WIDTH{tap.invert}};
+
+  // expected search result
+  always_comb begin
+    if (tap.expect_hit) begin
+      search_fail = !i_hit || i_hit_index != tap.address || i_multi_hit != tap.expect_multi;
+    end else begin
+      search_fail = i_hit || i_multi_hit;
+    end
+  end
 
   // compare stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      compare_valid_r <= 1'b0;
+      compare_read_r   <= 1'b0;
+      compare_search_r <= 1'b0;
     end else begin
-      compare_valid_r <= tap.read;
+      compare_read_r   <= tap.read;
+      compare_search_r <= tap.search;
     end
   end
 
   always_ff @(posedge i_clk) begin
     compare_bits_r <= (i_rdata ^ expected) & i_mask;
+    search_fail_r <= search_fail;
+    result_r.reserved <= '0;
+    result_r.index <= $bits(result_r.index)'(i_hit_index);
+    result_r.multi_hit <= i_multi_hit;
+    result_r.hit <= i_hit;
+    compare_uncovered_r <= tap.uncovered;
     compare_macro_r <= tap.macro;
     compare_address_r <= tap.address;
   end
 
-  assign compare_fail = |compare_bits_r;
-  assign o_retire = compare_valid_r;
-  assign o_push = compare_valid_r && compare_fail;
+  assign compare_fail = compare_search_r ? search_fail_r : |compare_bits_r;
+  assign o_retire = compare_read_r || compare_search_r;
+  assign o_push = o_retire && compare_fail;
 
   always_comb begin
     o_push_entry = '0;
     o_push_entry.kind = FAIL_WORD;
     o_push_entry.macro = compare_macro_r;
     o_push_entry.address = $bits(o_push_entry.address)'(compare_address_r);
-    o_push_entry.bits = compare_bits_r;
+    o_push_entry.search = compare_search_r;
+    o_push_entry.uncovered = compare_uncovered_r;
+    if (compare_search_r) begin
+      o_push_entry.bits = MEM_DATA_WIDTH'(result_r);
+    end else begin
+      o_push_entry.bits = compare_bits_r;
+    end
   end
 
   // fail encoding
@@ -161,16 +212,39 @@ module mbst_march_compare #(
   end
 
   always_ff @(posedge i_clk) begin
+    encode_search_r  <= compare_search_r;
     encode_macro_r   <= compare_macro_r;
     encode_address_r <= compare_address_r;
-    encode_low_bit_r <= low_bit;
-    encode_count_r   <= bit_count;
+    if (compare_search_r) begin
+      encode_detail_r.search <= result_r;
+    end else begin
+      encode_detail_r.read.low_bit   <= low_bit;
+      encode_detail_r.read.fail_bits <= bit_count;
+    end
   end
 
   assign o_fail_valid   = encode_valid_r;
   assign o_fail_macro   = encode_macro_r;
   assign o_fail_address = encode_address_r;
-  assign o_fail_low_bit = encode_low_bit_r;
-  assign o_fail_count   = encode_count_r;
+  assign o_fail_search  = encode_search_r;
+  assign o_fail_detail  = encode_detail_r;
+
+`ifndef SYNTHESIS
+  // search results are taken only at the read latency
+  a_search_at_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    compare_search_r |-> (i_latency == 2'd1 && $past(
+      i_issue_search, 4
+  )) || (i_latency == 2'd2 && $past(
+      i_issue_search, 5
+  )) || (i_latency == 2'd3 && $past(
+      i_issue_search, 6
+  )))
+  else $error("mbst_march_compare: search result compared away from its latency");
+
+  a_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_issue_read && i_issue_search))
+  else $error("mbst_march_compare: read and search issued together");
+`endif
 
 endmodule
