@@ -9,6 +9,7 @@ module mbst_top
   parameter int NUM_ENGINES = mbst_pkg::NUM_ENGINES,
   parameter int MEM_ADDR_WIDTH = mbst_pkg::MEM_ADDR_WIDTH,
   parameter int MEM_DATA_WIDTH = mbst_pkg::MEM_DATA_WIDTH,
+  parameter logic [MACRO_CLASS_W-1:0] MACRO_CLASS = mbst_pkg::MACRO_CLASS_DEFAULT,
   parameter bit ONLINE_EN = 1'b1,
   parameter bit REPAIR_EN = 1'b1,
   parameter bit OSC_EN = 1'b1,
@@ -78,6 +79,13 @@ module mbst_top
   output logic [NUM_GROUPS-1:0][MEM_ADDR_WIDTH-1:0] o_mem_addr,
   output logic [NUM_GROUPS-1:0][MEM_DATA_WIDTH-1:0] o_mem_wdata,
   input logic [NUM_GROUPS-1:0][MEM_DATA_WIDTH-1:0] i_mem_rdata,
+  output logic [NUM_GROUPS-1:0] o_mem_rd,
+  output logic [NUM_GROUPS-1:0][MEM_ADDR_WIDTH-1:0] o_mem_rd_addr,
+  output logic [NUM_GROUPS-1:0] o_mem_plane,
+  output logic [NUM_GROUPS-1:0] o_mem_search,
+  input logic [NUM_GROUPS-1:0] i_mem_hit,
+  input logic [NUM_GROUPS-1:0] i_mem_multi_hit,
+  input logic [NUM_GROUPS-1:0][MEM_ADDR_WIDTH-1:0] i_mem_hit_index,
   output logic [NUM_GROUPS-1:0] o_rep_shift,
   output logic [NUM_GROUPS-1:0] o_rep_data,
   output logic [NUM_GROUPS-1:0] o_rep_update,
@@ -557,7 +565,8 @@ module mbst_top
     .NUM_GROUPS(NUM_GROUPS),
     .NUM_ENGINES(NUM_ENGINES),
     .MEM_ADDR_WIDTH(MEM_ADDR_WIDTH),
-    .MEM_DATA_WIDTH(MEM_DATA_WIDTH)
+    .MEM_DATA_WIDTH(MEM_DATA_WIDTH),
+    .MACRO_CLASS(MACRO_CLASS)
   ) u_march (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -577,6 +586,13 @@ module mbst_top
     .o_mem_addr(o_mem_addr),
     .o_mem_wdata(o_mem_wdata),
     .i_mem_rdata(i_mem_rdata),
+    .o_mem_rd(o_mem_rd),
+    .o_mem_rd_addr(o_mem_rd_addr),
+    .o_mem_plane(o_mem_plane),
+    .o_mem_search(o_mem_search),
+    .i_mem_hit(i_mem_hit),
+    .i_mem_multi_hit(i_mem_multi_hit),
+    .i_mem_hit_index(i_mem_hit_index),
     .o_fail_valid(fail_valid),
     .i_fail_ready(fail_ready),
     .o_fail(fail),
@@ -652,6 +668,20 @@ module mbst_top
   assign o_trim_coarse = trim_codes.coarse;
   assign o_trim_fine = trim_codes.fine;
   assign o_trim_temp = trim_codes.temp;
+
+  // parameter checks
+  function automatic bit reserved_class_found();
+    for (int position = 0; position < MACRO_CLASS_W / 2; position++) begin
+      if (MACRO_CLASS[2*position+:2] == 2'd3) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  if (reserved_class_found()) begin : g_class_check
+    $error("mbst_top: MACRO_CLASS holds the reserved class 3");
+  end
 
 `ifndef SYNTHESIS
   // A shift strobe or a new capture request can still follow a falling quiesce
