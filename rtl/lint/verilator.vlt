@@ -12,3 +12,6 @@ lint_off -rule SYNCASYNCNET -file "*rtl/common/mbst_reset_sync.sv" -match "*stag
 // TRST only disables the TAP's output assertions, which Verilator counts as a synchronous use
 lint_off -rule SYNCASYNCNET -file "*rtl/jtag/mbst_jtag.sv" -match "*'i_trst_n'*"
 lint_off -rule SYNCASYNCNET -file "*rtl/top/mbst_top.sv" -match "*'i_trst_n'*"
+
+// record_cause reads the two cause fields of a record and nothing else
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/mbst_pkg.sv" -match "*'record'*"
