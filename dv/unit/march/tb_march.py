@@ -94,6 +94,9 @@ class Bench:
         dut.i_ucode_write_addr.value = 0
         dut.i_ucode_write_data.value = 0
         dut.i_mem_rdata.value = 0
+        dut.i_mem_hit.value = 0
+        dut.i_mem_multi_hit.value = 0
+        dut.i_mem_hit_index.value = 0
         dut.i_model_fail_ready.value = 0
         dut.i_model_repair_valid.value = 0
         dut.i_model_repair.value = 0
@@ -385,7 +388,7 @@ BACKGROUND_CASES = [
     (0, rec.BG_SOLID, 0, 6, 2, 144, 1, 0, 1),
     (3, rec.BG_SOLID, 1, 6, 3, 17, 2, 2, 2),
     (4, rec.BG_CHECKERBOARD, 0, 5, 1, 144, 3, 0, 0),
-    (7, rec.BG_CHECKERBOARD, 1, 6, 2, 100, 1, 14, 15),
+    (7, rec.BG_CHECKERBOARD, 1, 6, 2, 100, 1, 10, 11),
     (9, rec.BG_ROW_STRIPE, 0, 5, 0, 144, 2, 5, 5),
     (10, rec.BG_ROW_STRIPE, 1, 6, 4, 1, 3, 1, 2),
     (12, rec.BG_COLUMN_STRIPE, 0, 6, 3, 143, 1, 3, 3),
