@@ -14,14 +14,14 @@
 # initial state, so the proof covers every input sequence from reset on.
 # Registers without a reset keep no initial value.
 [gold]
-read_slang -DSYNTHESIS --top mbst_eqy_march_slot rtl/common/mbst_pkg.sv rtl/march/mbst_march_engine.sv formal/eqy/mbst_eqy_march_slot.sv
+read_slang -DSYNTHESIS --top mbst_eqy_march_slot rtl/common/mbst_pkg.sv rtl/march/mbst_march_builtin.sv rtl/march/mbst_march_issue.sv rtl/march/mbst_march_engine.sv formal/eqy/mbst_eqy_march_slot.sv
 prep -top mbst_eqy_march_slot
 flatten
 sim -clock i_clk -resetn i_rst_n -rstlen 1 -n 1 -w mbst_eqy_march_slot
 
 [gate]
 !python3 formal/eqy/mutant.py m13 build/eqy/gates/m13/mbst_march_engine.sv
-read_slang -DSYNTHESIS --top mbst_eqy_march_slot rtl/common/mbst_pkg.sv build/eqy/gates/m13/mbst_march_engine.sv formal/eqy/mbst_eqy_march_slot.sv
+read_slang -DSYNTHESIS --top mbst_eqy_march_slot rtl/common/mbst_pkg.sv rtl/march/mbst_march_builtin.sv rtl/march/mbst_march_issue.sv build/eqy/gates/m13/mbst_march_engine.sv formal/eqy/mbst_eqy_march_slot.sv
 prep -top mbst_eqy_march_slot
 flatten
 sim -clock i_clk -resetn i_rst_n -rstlen 1 -n 1 -w mbst_eqy_march_slot
