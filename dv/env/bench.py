@@ -143,7 +143,9 @@ class Bench:
         self.online_mask = 0
         self.sample = None
         self.clocks = {}
-        self.ports = {name: reader(getattr(dut, name)) for name in WATCHED}
+        # a netlist from before the register file and TCAM ports has neither strobe
+        self.ports = {name: reader(getattr(dut, name)) if hasattr(dut, name) else (lambda: 0) for name in WATCHED}
+        self.watched = [name for name in WATCHED if hasattr(dut, name)]
         self._first_rise = None
         self._period = get_sim_steps(CORE_PERIOD_PS, "ps")
         self.pll_obs_period_ps = PLL_OBS_PERIOD_PS
@@ -338,7 +340,7 @@ class Bench:
         Returns at a falling edge."""
         dut = self.dut
         self._wake.clear()
-        triggers = [ValueChange(getattr(dut, name)) for name in WATCHED] + [self._wake.wait()]
+        triggers = [ValueChange(getattr(dut, name)) for name in self.watched] + [self._wake.wait()]
         due = self._next_drive()
         if due is not None:
             edge = self._first_rise + (due - 1) * self._period + self._period // 2

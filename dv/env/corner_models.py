@@ -92,13 +92,9 @@ class FactoryMemoryBank(MemoryBank):
 
     def __init__(self, bench):
         super().__init__(bench)
-        self.factories = {}
         self.update_words = [[] for _ in range(rec.NUM_GROUPS)]
         self.op_limit = 0
         self.ops = [[] for _ in range(rec.NUM_GROUPS)]
-
-    def macro_factory(self, group, number):
-        return self.factories.get((group, number), march.Macro)
 
     def _access(self, s):
         super()._access(s)

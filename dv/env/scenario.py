@@ -204,7 +204,8 @@ class MbistEntry:
         return image.microcode_records(self.program_start, self.program())
 
     def configure(self, bench):
-        bench.memory.configure(self.group, self.address_bits, self.column_bits, self.latency, self.faults, self.seed)
+        bench.memory.configure(self.group, self.address_bits, self.column_bits, self.latency, self.faults, self.seed,
+                               self.data_width)
 
     @property
     def classes(self):

@@ -15,7 +15,11 @@ from model import records as rec
 CYCLE_NS = 2.5
 CASE_SEED = 4242
 MAX_CASES_PER_BOOT = 60
-BLOCK_MACROS = 4
+# the SRAM positions, which lead every group, split into four blocks
+BLOCK_MACROS = 3
+SRAM_MACROS = rec.DEFAULT_GROUP_CLASSES.count(rec.MACRO_SRAM)
+assert set(rec.DEFAULT_GROUP_CLASSES[:SRAM_MACROS]) == {rec.MACRO_SRAM}
+BLOCKS = SRAM_MACROS // BLOCK_MACROS
 # the boot whose cases also run on the reduced build, one that draws every fault class
 REDUCED_BOOT = 2
 log = logging.getLogger("cocotb.top")
@@ -238,13 +242,12 @@ def assign_groups(boot, numbers, cost):
     load = [0] * rec.NUM_GROUPS
     members = [[] for _ in range(rec.NUM_GROUPS)]
     for number in sorted(numbers, key=lambda number: -cost(number, group_geometry(boot, 0))):
-        blocks = rec.GROUP_MACROS // BLOCK_MACROS
-        open_groups = [group for group in range(rec.NUM_GROUPS) if len(members[group]) < blocks]
+        open_groups = [group for group in range(rec.NUM_GROUPS) if len(members[group]) < BLOCKS]
         group = min(open_groups, key=lambda group: load[group] + cost(number, group_geometry(boot, group)))
         load[group] += cost(number, group_geometry(boot, group))
         members[group].append(number)
     order = []
-    for block in range(rec.GROUP_MACROS // BLOCK_MACROS):
+    for block in range(BLOCKS):
         for group in range(rec.NUM_GROUPS):
             if block < len(members[group]):
                 order.append((members[group][block], group, block))
@@ -282,7 +285,7 @@ def draw_cases(seed=CASE_SEED):
             variant, program = pairs[number]
             geometry = group_geometry(boot, group)
 
-            # each entry of a group owns a block of four macros, fault-free but for one
+            # each entry of a group owns a block of three SRAMs, fault-free but for one
             low = BLOCK_MACROS * block
             macro = low + rng.randrange(BLOCK_MACROS)
             first = max(low, macro - spans[number][0])

@@ -43,10 +43,13 @@ class Shape:
 # reads of the seven engines that run the long entries 1 to 7. Entries 8, 9 and 10 take engine 0
 # in turn while those still fail, and the rest follow on engines 1 to 7 while the program
 # requests of entries 1 to 7 are sent.
+# The ranges keep to the SRAM positions, which lead every group, because only SRAMs take repairs.
+SRAM_MACROS = rec.DEFAULT_GROUP_CLASSES.count(rec.MACRO_SRAM)
+assert set(rec.DEFAULT_GROUP_CLASSES[:SRAM_MACROS]) == {rec.MACRO_SRAM}
 SHAPES = (
-    (Shape(16, 3, 1),)
-    + (Shape(16, 6, 2),) * 7
-    + (Shape(16, 3, 1),)
+    (Shape(SRAM_MACROS, 3, 1),)
+    + (Shape(SRAM_MACROS, 6, 2),) * 7
+    + (Shape(SRAM_MACROS, 3, 1),)
     + (Shape(6, 4, 1),) * 7
 )
 
