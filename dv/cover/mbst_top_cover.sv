@@ -166,39 +166,42 @@ module mbst_top_cover
   // skip causes
   cp_skip_target_timed_out :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    push_valid && push_record.status == STATUS_SKIPPED && push_record.cause == CAUSE_TARGET_TIMED_OUT);
+    push_valid && push_record.status == STATUS_SKIPPED && record_cause(push_record) == CAUSE_TARGET_TIMED_OUT);
   cp_skip_over_budget :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    push_valid && push_record.status == STATUS_SKIPPED && push_record.cause == CAUSE_OVER_BUDGET);
+    push_valid && push_record.status == STATUS_SKIPPED && record_cause(push_record) == CAUSE_OVER_BUDGET);
   cp_skip_quiesce_timeout :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    push_valid && push_record.status == STATUS_SKIPPED && push_record.cause == CAUSE_QUIESCE_TIMEOUT);
+    push_valid && push_record.status == STATUS_SKIPPED && record_cause(push_record) == CAUSE_QUIESCE_TIMEOUT);
   cp_skip_quiesce_loss :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    push_valid && push_record.status == STATUS_SKIPPED && push_record.cause == CAUSE_QUIESCE_LOSS);
+    push_valid && push_record.status == STATUS_SKIPPED && record_cause(push_record) == CAUSE_QUIESCE_LOSS);
   cp_skip_lock_timeout :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    push_valid && push_record.status == STATUS_SKIPPED && push_record.cause == CAUSE_LOCK_TIMEOUT);
+    push_valid && push_record.status == STATUS_SKIPPED && record_cause(push_record) == CAUSE_LOCK_TIMEOUT);
   cp_skip_capture_stuck :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    push_valid && push_record.status == STATUS_SKIPPED && push_record.cause == CAUSE_CAPTURE_STUCK);
+    push_valid && push_record.status == STATUS_SKIPPED && record_cause(push_record) == CAUSE_CAPTURE_STUCK);
 
   // abort and failure causes
   cp_abort_lock_loss :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    push_valid && push_record.status == STATUS_FAIL && push_record.cause == CAUSE_LOCK_LOSS);
+    push_valid && push_record.status == STATUS_FAIL && record_cause(push_record) == CAUSE_LOCK_LOSS);
   cp_abort_quiesce_loss :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    push_valid && push_record.status == STATUS_FAIL && push_record.cause == CAUSE_QUIESCE_LOSS);
+    push_valid && push_record.status == STATUS_FAIL && record_cause(push_record) == CAUSE_QUIESCE_LOSS);
   cp_abort_watchdog :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    push_valid && push_record.status == STATUS_TIMEOUT && push_record.cause == CAUSE_WATCHDOG);
+    push_valid && push_record.status == STATUS_TIMEOUT && record_cause(push_record) == CAUSE_WATCHDOG);
   cp_fail_capture_timeout :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    push_valid && push_record.cause == CAUSE_CAPTURE_TIMEOUT);
+    push_valid && record_cause(push_record) == CAUSE_CAPTURE_TIMEOUT);
   cp_fail_clksel_timeout :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    push_valid && push_record.cause == CAUSE_CLKSEL_TIMEOUT);
+    push_valid && record_cause(push_record) == CAUSE_CLKSEL_TIMEOUT);
+  cp_fail_class_element :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    push_valid && push_record.kind == KIND_MBIST && record_cause(push_record) == CAUSE_CLASS_ELEMENT);
 
   // capture procedures
   cp_capture_loc :
@@ -217,16 +220,16 @@ module mbst_top_cover
   // aborts during a launch-on-shift request
   cp_los_abort_lock_loss :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    los_ended && push_record.cause == CAUSE_LOCK_LOSS);
+    los_ended && record_cause(push_record) == CAUSE_LOCK_LOSS);
   cp_los_abort_quiesce_loss :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    los_ended && push_record.cause == CAUSE_QUIESCE_LOSS);
+    los_ended && record_cause(push_record) == CAUSE_QUIESCE_LOSS);
   cp_los_abort_watchdog :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    los_ended && push_record.cause == CAUSE_WATCHDOG);
+    los_ended && record_cause(push_record) == CAUSE_WATCHDOG);
   cp_los_capture_timeout :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    los_ended && push_record.cause == CAUSE_CAPTURE_TIMEOUT);
+    los_ended && record_cause(push_record) == CAUSE_CAPTURE_TIMEOUT);
 
   // session modes
   cp_session_offline :
@@ -298,16 +301,16 @@ module mbst_top_cover
   // trim and trace outcomes
   cp_trim_tolerance :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    push_valid && push_record.kind == KIND_TRIM && push_record.cause == CAUSE_TOLERANCE);
+    push_valid && push_record.kind == KIND_TRIM && record_cause(push_record) == CAUSE_TOLERANCE);
   cp_trim_invalid_window :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    push_valid && push_record.kind == KIND_TRIM && push_record.cause == CAUSE_INVALID_WINDOW);
+    push_valid && push_record.kind == KIND_TRIM && record_cause(push_record) == CAUSE_INVALID_WINDOW);
   cp_trace_limit :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    push_valid && push_record.kind == KIND_TRACE && push_record.cause == CAUSE_LIMIT);
+    push_valid && push_record.kind == KIND_TRACE && record_cause(push_record) == CAUSE_LIMIT);
   cp_trace_invalid_window :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    push_valid && push_record.kind == KIND_TRACE && push_record.cause == CAUSE_INVALID_WINDOW);
+    push_valid && push_record.kind == KIND_TRACE && record_cause(push_record) == CAUSE_INVALID_WINDOW);
 
   // resets in mid-traffic
   cp_core_reset_in_session :
