@@ -1,11 +1,14 @@
 import json
 import sys
+from collections import Counter
 from pathlib import Path
 
 import pytest
 
 import runner
 from env import builds
+from model import records as rec
+from top_random import CLASS_SHAPES, Plan
 
 HERE = Path(__file__).resolve().parent
 SEEDS = (4, 11, 21, 38, 45, 48)
@@ -34,6 +37,26 @@ def run_seed(seed, profile, build):
         test_dir=test_dir,
     )
     print(json.dumps(json.loads(cover.read_text()), indent=1, sort_keys=True))
+
+
+def test_random_class_draws():
+    """The fixed seeds draw register file, TCAM and mixed ranges, with faults that the model
+    finds and without faults."""
+    drawn = Counter()
+    for profile, seeds in (("base", SEEDS), ("clock", CLOCK_SEEDS), ("reduced", REDUCED_SEEDS)):
+        for seed in seeds:
+            plan = Plan(seed, None, profile)
+            for item in plan.items:
+                entry = item.entry
+                shape = plan.groups.get(entry.target, {}).get("shape") if entry.kind == rec.KIND_MBIST else None
+                if shape is None:
+                    continue
+                result = entry.outcome(plan.scenario, plan.build)
+                drawn[(shape, bool(entry.faults), result["status"] != rec.STATUS_PASS)] += 1
+    print(dict(sorted(drawn.items())))
+    for shape in CLASS_SHAPES:
+        assert drawn[(shape, True, True)], f"no {shape} range with a fault that the model finds"
+        assert drawn[(shape, False, False)], f"no passing {shape} range without faults"
 
 
 @pytest.mark.parametrize("seed", SEEDS)

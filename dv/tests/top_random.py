@@ -16,7 +16,7 @@ from env.flash import Flash
 from env.scenario import MbistEntry, TraceEntry, TrimEntry, osc_detail_check, record_status
 from env.scoreboard import FIELDS, compare
 from env.seeds import MIN_SEED_SHIFTS, SeededLbistEntry, SeedScenario, draw_seed_fields, random_seeds
-from model import bira, image, march, sched
+from model import bira, image, march, regfile, sched, tcam
 from model import records as rec
 
 CYCLE_NS = 2.5
@@ -31,6 +31,19 @@ MATS_PLUS = (
 )
 PROGRAMS = {"builtin": (True, march.MARCH_C_MINUS, 0), "mats": (False, MATS_PLUS, 0),
             "march_c": (False, march.MARCH_C_MINUS, 8)}
+# programs of one class, for ranges of register files or of TCAMs
+CLASS_PROGRAMS = {
+    "two_port": (False, (march.element("up", "w0"), march.two_port("up", "r0", "w1"), march.two_port("down", "r1", "w0"),
+                         march.element("up", "r0")), 14),
+    "searches": (False, march.TCAM_PROGRAM[12:], 18),
+}
+# ranges over positions 9 to 15, which hold SRAMs, register files and TCAMs
+CLASS_SHAPES = {
+    "register file": ((12, 12), (13, 13), (12, 13)),
+    "TCAM": ((14, 14), (15, 15), (14, 15)),
+    "mixed": tuple((first, last) for first in range(9, 13) for last in range(13, 16)),
+}
+CLASS_SHARE = 0.35
 QUIESCE_MODES = ("normal", "chatter", "late", "timeout", "drop")
 LOCKED_WRITES = (rec.REG_BUDGET, rec.REG_RQ_THRESHOLD, rec.REG_FAULT_IRQ_EN, rec.REG_FAULT_CLASS1,
                  rec.REG_QUIESCE_CFG, rec.REG_CLOCK_CFG, rec.REG_FUSE_CTRL)
@@ -302,6 +315,8 @@ class Plan:
             self.scenario.trim_table = None
         # capture procedures and transition faults come from a third generator
         self.capture_rng = random.Random(seed * 6_271 + 5)
+        # register file and TCAM ranges, their faults and programs come from a fourth
+        self.class_rng = random.Random(seed * 5_077 + 11)
         self.scenario.capture_table = self.capture_table()
         self.items = []
         self.partitions = {}
@@ -396,7 +411,50 @@ class Plan:
                 "data_width": rng.choice((rec.MEM_DATA_WIDTH, rec.MEM_DATA_WIDTH, rng.randint(1, rec.MEM_DATA_WIDTH))),
                 "faults": faults,
             }
+            if not long and self.class_rng.random() < CLASS_SHARE:
+                self.class_profile(self.groups[group], clean)
         return self.groups[group]
+
+    def class_profile(self, profile, clean):
+        """Moves a group's range onto the register file and TCAM positions, with faults of their
+        classes in place of the SRAM cells."""
+        rng = self.class_rng
+        shape = rng.choice(tuple(CLASS_SHAPES))
+        first, last = rng.choice(CLASS_SHAPES[shape])
+        profile.update(first_macro=first, last_macro=last, shape=shape)
+        profile["address_bits"] = max(profile["address_bits"], 3)
+        faults = {}
+        if not clean and rng.random() < 0.5:
+            for _ in range(rng.randint(1, 2)):
+                number = rng.randint(first, last)
+                faults.setdefault(number, []).append(self.class_fault(number, profile))
+        profile["faults"] = faults
+
+    def class_fault(self, number, profile):
+        rng = self.class_rng
+        kind = rec.DEFAULT_GROUP_CLASSES[number]
+        address_bits, width = profile["address_bits"], profile["data_width"]
+        if kind == rec.MACRO_SRAM:
+            return march.stuck_at(rng.randrange(1 << address_bits), rng.randrange(width), rng.randint(0, 1))
+        if kind == rec.MACRO_REGFILE:
+            catalogue = regfile.fault_catalogue(address_bits, profile["column_bits"], width)
+        else:
+            catalogue = tcam.fault_catalogue(address_bits, width)
+        return rng.choice(catalogue[rng.choice(sorted(catalogue))])
+
+    def class_program(self, profile):
+        """A program for a class range: the built-in or a one-port program, the program of its
+        class, or now and then one with an element that a macro of the range lacks."""
+        rng = self.class_rng
+        choices = ["builtin", "mats", "march_c"]
+        if profile["shape"] == "register file":
+            choices.append("two_port")
+        elif profile["shape"] == "TCAM":
+            choices.append("searches")
+        if rng.random() < 0.1:
+            choices = ["searches"] if profile["shape"] == "register file" else ["two_port"]
+        name = rng.choice(choices)
+        return name, {**PROGRAMS, **CLASS_PROGRAMS}[name]
 
     # entries
     def lbist(self, partition, weight, retry=False, patterns=None, watchdog=None, online=False, clean=False):
@@ -439,14 +497,21 @@ class Plan:
         rng = self.rng
         profile = self.mbist_profile(group, clean, long)
         builtin, elements, start = PROGRAMS[rng.choice(tuple(PROGRAMS))]
+        if "shape" in profile:
+            _, (builtin, elements, start) = self.class_program(profile)
         if repair is None:
             repair = rng.random() < 0.5
         repair = repair and self.build.repair_en
         if watchdog is None:
             macros = profile["last_macro"] - profile["first_macro"] + 1
             cycles = macros * (10 << profile["address_bits"]) + 64 * macros + (8_000 if repair else 0)
+            if "shape" in profile:
+                test = march.MarchTest(first_macro=profile["first_macro"], last_macro=profile["last_macro"],
+                                       address_bits=profile["address_bits"], data_width=profile["data_width"],
+                                       elements=elements, builtin=builtin)
+                cycles += sum(count for count, _ in march.operation_counts(test).values())
             watchdog = 2 * cycles // rec.WDOG_UNIT_CYCLES + 4
-        fields = {name: value for name, value in profile.items() if name != "faults"}
+        fields = {name: value for name, value in profile.items() if name not in ("faults", "shape")}
         return MbistEntry(group, repair=repair, retry=retry, builtin=builtin, elements=elements, program_start=start,
                           weight=weight, watchdog=watchdog, offline=not online, online=online,
                           faults=profile["faults"], **fields)
@@ -1092,7 +1157,15 @@ def cover_points(plan, bench, records, modes):
                           if r.kind == rec.KIND_LBIST and plan.items[r.entry].entry.transitions)
     reseeded = Counter(rec.STATUS_NAMES[r.status] for r in records
                        if r.kind == rec.KIND_LBIST and plan.items[r.entry].entry.seed_count)
+    classes = Counter()
+    for r in records:
+        if r.kind == rec.KIND_MBIST and r.runs:
+            profile = plan.groups[r.target]
+            faulty = "faulty" if profile["faults"] else "fault-free"
+            cause = " cause 16" if r.cause == rec.CAUSE_CLASS_ELEMENT else ""
+            classes[f"{profile.get('shape', 'SRAM')} {faulty} {rec.STATUS_NAMES[r.status]}{cause}"] += 1
     return {
+        "MBIST records by range": dict(sorted(classes.items())),
         "capture requests": dict(sorted(procedures.items())),
         "records of LBISTs with a transition fault": dict(sorted(transitions.items())),
         "records of reseeded LBISTs": dict(sorted(reseeded.items())),
