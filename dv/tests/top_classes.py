@@ -463,11 +463,14 @@ def agreement(cases, outcomes, records):
 
 
 def content_problems(bench, scenario, outcomes_by_entry):
-    """The final contents of every tested macro against the model's, both planes of a TCAM."""
+    """The final contents of every macro that the model's runs reach against the model's, both
+    planes of a TCAM."""
     problems = []
     for index, entry in enumerate(scenario.entries):
         memories = outcomes_by_entry[index]["memories"]
-        for number in range(entry.first_macro, entry.last_macro + 1):
+        reached = {number for result in outcomes_by_entry[index]["run_results"]
+                   for number, cycles in result.run.macro_cycles.items() if cycles}
+        for number in sorted(reached):
             seen = bench.memory.macros[entry.group][number]
             want = memories[number]
             if seen is None:
