@@ -19,6 +19,12 @@ LATENCY_GROUPS = {1: 1, 2: 2, 3: 3}
 # measures at 4,096 words, so the figure at the top level is taken on 1,024 words.
 ADDRESS_BITS = 10
 WORDS = 1 << ADDRESS_BITS
+# the built-in programs of a register file and a TCAM, one macro per read latency
+CLASS_GROUPS = {
+    4: (rec.MACRO_REGFILE, 10, 1), 5: (rec.MACRO_REGFILE, 10, 2), 6: (rec.MACRO_REGFILE, 10, 3),
+    7: (rec.MACRO_TCAM, 8, 1), 8: (rec.MACRO_TCAM, 8, 2), 9: (rec.MACRO_TCAM, 8, 3),
+}
+CLASS_NAMES = {rec.MACRO_REGFILE: "register file", rec.MACRO_TCAM: "TCAM"}
 log = logging.getLogger("cocotb.top")
 
 
@@ -27,6 +33,10 @@ def figures_scenario():
     scenario.add(LbistEntry(LBIST_PARTITION, patterns=PATTERNS, length=LENGTH, interval_log=3, sig_base=0))
     for group, latency in LATENCY_GROUPS.items():
         scenario.add(MbistEntry(group, first_macro=0, last_macro=0, address_bits=ADDRESS_BITS, column_bits=2, latency=latency, watchdog=128))
+    for group, (macro_class, address_bits, latency) in CLASS_GROUPS.items():
+        macro = rec.DEFAULT_GROUP_CLASSES.index(macro_class)
+        scenario.add(MbistEntry(group, first_macro=macro, last_macro=macro, address_bits=address_bits, column_bits=2,
+                                latency=latency, watchdog=128))
     return scenario
 
 
@@ -80,4 +90,21 @@ async def measured_figures(dut):
             problems.append(f"latency {latency}: {operations} operations, March C- has {10 * WORDS}")
         if cycles > target:
             problems.append(f"latency {latency}: March C- took {cycles} cycles, target {target}")
+
+    # built-in register file and TCAM programs, from the first strobe to the last result
+    memory = bench.memory
+    for entry in scenario.entries[1 + len(LATENCY_GROUPS):]:
+        macro_class, address_bits, latency = CLASS_GROUPS[entry.group]
+        key = (entry.group, entry.first_macro)
+        test = entry.march_test()
+        operations = march.macro_cycles(test, macro_class)
+        target = march.cycle_bound(test, macro_class)
+        cycles = memory.macro_last_result[key] + 1 - memory.macro_first[key]
+        log.info(
+            "%s N=%d W=%d latency %d: %d cycles from the first strobe to the last result, %d operation cycles, "
+            "target <= %d",
+            CLASS_NAMES[macro_class], 1 << address_bits, entry.data_width, latency, cycles, operations, target,
+        )
+        if cycles > target:
+            problems.append(f"{CLASS_NAMES[macro_class]} at latency {latency}: {cycles} cycles, target {target}")
     offline.conclude(bench, problems)
