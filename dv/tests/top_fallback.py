@@ -61,7 +61,7 @@ async def fallback_runs_builtin_march(dut):
     offline.conclude(bench, problems)
 
 
-@cocotb.test(timeout_time=900_000 * CYCLE_NS, timeout_unit="ns")
+@cocotb.test(timeout_time=1_200_000 * CYCLE_NS, timeout_unit="ns")
 async def fallback_fails_faulty_group(dut):
     """DR-1, long form: a corrupt microcode record selects the fallback, whose own March C-
     still finds a cell."""
@@ -88,8 +88,10 @@ async def fallback_fails_faulty_group(dut):
     outcome = march.mbist_test(macros, test, repair_built=True, classes=classes)
     want = rec.ResultRecord(0, rec.KIND_MBIST, 0, outcome["status"], outcome["runs"], outcome["cause"], 0, outcome["detail"])
 
+    # the group's record follows the class programs of all sixteen positions
+    cycles = sum(count for count, _ in march.operation_counts(test, classes).values())
     seen = None
-    for _ in range(900):
+    for _ in range(cycles // 800 + 100):
         record = await bench.apb.pop()
         if record is not None and record.entry == 0:
             seen = record
