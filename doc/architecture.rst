@@ -167,8 +167,8 @@ reloads.
 MBIST and repair
 ----------------
 
-The march engines share a 32-instruction microcode store in flops and a
-constant March C- program for the built-in schedule. An engine runs one
+The march engines share a 32-instruction microcode store in flops and
+constant built-in programs, one for each macro class. An engine runs one
 operation per cycle with the next element prefetched, and is bound for the
 whole test to its group through a crossbar registered in both directions.
 Expected data and the compare enable travel down a delay line that matches
@@ -178,6 +178,22 @@ the queue's free entries exceed the reads in flight. The queue drains into
 the engine's fault CAM in ``mbst_bira``, which applies the must-repair
 rules as faults arrive and runs the exhaustive spare allocation at the end
 of each macro over several cycles.
+
+A group holds three classes of macro: one-port SRAMs, two-port register
+files and TCAMs. The class of every position is the build parameter
+``MACRO_CLASS``, so the engine looks it up in a constant table as it
+prefetches a macro's first element, and no record names it. The
+instruction carries an element type (one-port, two-port, TCAM, bit walk),
+and an element that the class of the current macro lacks ends the test
+before it issues anything on that macro. The built-in program bit runs the
+program of each macro's class from constant tables: March C- on SRAMs,
+March C- followed by a two-port pair on register files, and a 19-element
+program on TCAMs. In a two-port element the read of the next address rides
+beside the write of the current one, so the element takes N + 1 cycles.
+Searches carry their expected outcome down the same delay line as read
+data, and a 14-bit search compare (hit, multiple hit, index) sits beside
+the data compare. Register files and TCAMs have no spares, so their failing
+words are marked uncovered and never reach the fault CAM.
 
 Oscillator
 ----------
