@@ -370,8 +370,10 @@ position, ``o_mem_rd`` is high only on a register file position, and
 write and a read in the same cycle. Every other combination issues at most
 one strobe per cycle. A search strobe in cycle t returns its result on
 ``i_mem_hit``, ``i_mem_multi_hit`` and ``i_mem_hit_index`` in cycle t + L,
-as read data. Those inputs are sampled only in that cycle, and
-``i_mem_hit_index`` only with ``i_mem_hit`` high.
+as read data. Those inputs are sampled only in that cycle.
+``i_mem_hit_index`` is compared only with ``i_mem_hit`` high, and a failing
+search records its value in either case. ``o_mem_addr`` and
+``o_mem_rd_addr`` are meaningful only with their strobes.
 
 A TCAM entry holds a data word and a mask word. Mask bit b set to 1 makes
 bit b of the entry a don't care. An entry matches a key when every bit
@@ -1988,7 +1990,8 @@ A macro of ``2^a`` words has address ``{row, column}`` with the low
 ``column bits`` as column. In fast-column order the up sequence is 0, 1,
 2 and so on. In fast-row order the row changes fastest: for every column in
 ascending order, every row in ascending order. The down sequence is the
-exact reverse of the up sequence. TCAM elements always visit the entries in
+exact reverse of the up sequence. One-port and two-port elements follow the
+fast-row bit on every class. TCAM elements always visit the entries in
 numeric order (0 to 2^a - 1 up), whatever the fast-row bit, because a search
 result names the lowest matching entry. A bit walk visits key bits 0 to
 W - 1 (up) or W - 1 to 0 (down), W being the data width.
@@ -2095,8 +2098,11 @@ the class of the current macro lacks ends the test as failed with cause 16
 (class lacks element) before the element issues anything on that macro, so
 a search never reaches an SRAM and a two-port element never reaches a
 one-port macro. Earlier elements have run on that macro, and the run then
-ends as an aborted run does (below). Such a test is retried under its own
-retry policy, like any failure.
+ends as an aborted run does (below). The macro on which the element is
+refused gets no repair analysis, and the test ends with cause 16 even when
+an earlier macro of the run was unrepairable. An abort taken before the run
+end of such a test is queued ends the test as aborted. Such a test is
+retried under its own retry policy, like any failure.
 
 Every element issues one operation per cycle (two in the paired cycles of a
 two-port element) and never stalls on a fault-free macro. From the first
