@@ -109,13 +109,17 @@ def analyse(existing, reads, column_bits, cam_size=rec.CAM_ENTRIES, row_count=RO
     return Analysis(outcome, repair, False, must_rows, must_columns, rows, bits, peak)
 
 
-def run_outcome(analyses):
-    """Repair outcome of a run end from the analyses of its macros, and whether it has a new repair."""
+def run_outcome(analyses, uncovered=False):
+    """Repair outcome of a run end from the analyses of its SRAMs, and whether it has a new repair.
+    A run end marked uncovered (a failing read or search of a register file or TCAM, or an
+    element a class lacks) gives outcome 3 unless a macro is unrepairable or a repair is new."""
     analyses = list(analyses)
     new_repair = any(analysis.outcome == rec.REPAIR_REPAIRED for analysis in analyses)
     if any(analysis.outcome == rec.REPAIR_UNREPAIRABLE for analysis in analyses):
         return rec.REPAIR_UNREPAIRABLE, new_repair
-    return (rec.REPAIR_REPAIRED if new_repair else rec.REPAIR_NONE), new_repair
+    if new_repair:
+        return rec.REPAIR_REPAIRED, True
+    return (rec.REPAIR_DISABLED if uncovered else rec.REPAIR_NONE), False
 
 
 class CamTrace:

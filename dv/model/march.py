@@ -867,9 +867,7 @@ def mbist_run(macros, test, repair_built=True, classes=None):
             if analysis.outcome == rec.REPAIR_REPAIRED:
                 repairs[number] = analysis.repair
                 macros[number].apply_repair(analysis.repair)
-        repair_outcome, _ = bira.run_outcome(outcomes.values())
-        if repair_outcome == rec.REPAIR_NONE and run.uncovered:
-            repair_outcome = rec.REPAIR_DISABLED
+        repair_outcome, _ = bira.run_outcome(outcomes.values(), run.uncovered)
     elif run.failed:
         repair_outcome = rec.REPAIR_DISABLED
     else:

@@ -266,3 +266,14 @@ def test_fuse_word_for_a_position_other_than_sram_is_corrupt():
     assert bira.load_fuses(words, classes=0).corrupt == 0
     # the CRC is checked first
     assert bira.fuse_word_fault(words[1] ^ 1 << 100) == bira.FUSE_CRC
+
+
+def test_run_outcome_of_an_uncovered_failure():
+    repaired = bira.Analysis(rec.REPAIR_REPAIRED, rec.Repair.empty())
+    unrepairable = bira.Analysis(rec.REPAIR_UNREPAIRABLE, rec.Repair.empty())
+    clean = bira.Analysis(rec.REPAIR_NONE, rec.Repair.empty())
+    assert bira.run_outcome([clean], uncovered=True) == (rec.REPAIR_DISABLED, False)
+    assert bira.run_outcome([], uncovered=True) == (rec.REPAIR_DISABLED, False)
+    assert bira.run_outcome([clean, repaired], uncovered=True) == (rec.REPAIR_REPAIRED, True)
+    assert bira.run_outcome([repaired, unrepairable], uncovered=True) == (rec.REPAIR_UNREPAIRABLE, True)
+    assert bira.run_outcome([clean]) == (rec.REPAIR_NONE, False)
