@@ -124,6 +124,12 @@ def test_every_encoder_bit_found_at_every_size(address_bits):
             assert detected([tcam.encoder(bit, value)], address_bits=address_bits), (bit, value)
 
 
+def test_top_encoder_bits_of_the_largest_tcam():
+    for bit in (0, 11):
+        for value in (0, 1):
+            assert detected([tcam.encoder(bit, value)], address_bits=12, width=8), (bit, value)
+
+
 def test_search_cost_does_not_grow_with_matching_entries():
     macro = tcam.Tcam(12, width=rec.MEM_DATA_WIDTH)
     for entry in range(4096):
