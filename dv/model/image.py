@@ -99,8 +99,8 @@ def signature_records(base, signatures):
 
 
 def microcode_records(start, instructions):
-    per_record = MICROCODE_PER_RECORD
-    return [microcode_record(start + per_record * i, part) for i, part in enumerate(chunks(list(instructions), per_record))]
+    parts = chunks(list(instructions), MICROCODE_PER_RECORD)
+    return [microcode_record(start + MICROCODE_PER_RECORD * i, part) for i, part in enumerate(parts)]
 
 
 def seed_blocks(seeds):

@@ -286,7 +286,8 @@ def test_builtin_runs_the_program_of_each_class():
     words, width = 16, 16
     assert run.macro_cycles == {10: 10 * words, 11: 10 * words, 12: 12 * words + 2, 13: 12 * words + 2,
                                 14: 30 * words + 2 * width, 15: 30 * words + 2 * width}
-    assert march.operation_counts(test) == {number: (cycles, cycles + 32) for number, cycles in run.macro_cycles.items()}
+    bounds = {number: (cycles, cycles + 32) for number, cycles in run.macro_cycles.items()}
+    assert march.operation_counts(test) == bounds
     kinds = {}
     for number, cycle in march.march_accesses(test):
         kinds.setdefault(number, set()).update(access[0] for access in cycle)
