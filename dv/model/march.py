@@ -57,6 +57,9 @@ class Element(tuple):
         return equal if equal is NotImplemented else not equal
 
     def __hash__(self):
+        # a one-port element hashes as the plain pair it equals
+        if self.kind == rec.ELEMENT_ONE_PORT and not self.solid:
+            return tuple.__hash__(self)
         return hash(self.key())
 
     def __repr__(self):

@@ -30,6 +30,8 @@ def test_elements_keep_the_release_one_form():
     assert march.tcam("up", "wd0", solid=True) != march.tcam("up", "wd0")
     for down, ops in march.MARCH_C_MINUS:
         assert all(len(op) == 2 for op in ops)
+    assert {march.element("up", "r0"), (False, ((1, 0),))} == {(False, ((1, 0),))}
+    assert len({march.two_port("up", "r0", "w1"), march.element("up", "r0", "w1")}) == 2
 
 
 @pytest.mark.parametrize("program", ["MARCH_C_MINUS", "REGFILE_PROGRAM", "TCAM_PROGRAM"])
