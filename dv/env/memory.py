@@ -28,7 +28,7 @@ class MemoryBank:
         self.bench = bench
         self.dut = bench.dut
         count = rec.NUM_GROUPS
-        self.classes = rec.MACRO_CLASS_DEFAULT
+        self.set_classes(rec.MACRO_CLASS_DEFAULT)
         self.factories = {}
         self.macros = [[None] * rec.GROUP_MACROS for _ in range(count)]
         self.geometry = [None] * count
@@ -95,9 +95,10 @@ class MemoryBank:
     def set_classes(self, classes):
         """The class table of a build, MACRO_CLASS as an int; macros already built are kept."""
         self.classes = classes
+        self.group_classes = [rec.group_classes(group, classes) for group in range(rec.NUM_GROUPS)]
 
     def macro_class(self, group, number):
-        return rec.macro_class(group, number, self.classes)
+        return self.group_classes[group][number]
 
     def macro(self, group, number):
         macro = self.macros[group][number]
@@ -216,7 +217,7 @@ class MemoryBank:
             key = (group, number)
             self.macro_access[key] = s.cycle
             self.macro_first.setdefault(key, s.cycle)
-            kind = self.macro_class(group, number)
+            kind = self.group_classes[group][number]
             is_enable = enable >> group & 1
             is_write = write >> group & 1
             is_read = read >> group & 1
