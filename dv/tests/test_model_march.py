@@ -421,3 +421,23 @@ def test_wrong_model_for_a_class_is_caught():
     macros = {14: march.Macro(4, width=16)}
     with pytest.raises(march.CollarError):
         march.run_march(macros, test)
+
+
+@pytest.mark.parametrize("position", [12, 13, 14, 15])
+def test_tr5_fallback_program_fails_a_faulty_register_file_or_tcam(position):
+    import dataclasses
+
+    from model import image, regfile, tcam
+
+    test = march.MarchTest.from_desc(image.builtin_schedule()[7])
+    # the fallback settings on the four positions that are not SRAMs
+    test = dataclasses.replace(test, first_macro=12, last_macro=15)
+    if position < 14:
+        fault = regfile.port_interaction(1000, 1001, 77)
+    else:
+        fault = tcam.match_line(2000, True)
+    outcome = march.mbist_test(group_macros(test, {position: [fault]}), test)
+    assert (outcome["status"], outcome["cause"]) == (rec.STATUS_FAIL, rec.CAUSE_MISMATCH)
+    detail = rec.mbist_detail_fields(outcome["detail"])
+    assert detail["macro"] == position and detail["repair"] == rec.REPAIR_DISABLED
+    assert detail["search"] == (position >= 14)
