@@ -10,6 +10,8 @@ MATCH_LINE = "match_line"
 ENCODER = "encoder"
 MULTI_HIT = "multi_hit"
 MASK_NO_EFFECT = "mask_no_effect"
+DECODER_OTHER = "tcam_decoder_other"
+DECODER_BOTH = "tcam_decoder_both"
 
 
 def stuck_cell(entry, bit, value, plane=rec.PLANE_DATA):
@@ -40,6 +42,16 @@ def multi_hit(value):
 def mask_no_effect(entry, bit):
     """Mask bit of entry stored and read correctly, but its don't care does not reach the compare."""
     return Fault(MASK_NO_EFFECT, cell=(entry, bit))
+
+
+def decoder_other(address, other):
+    """Reads and writes of address reach the entry of other instead, in both planes."""
+    return Fault(DECODER_OTHER, address=address, other=other)
+
+
+def decoder_both(address, other):
+    """Reads and writes of address reach its own entry and other's, and reads return the AND."""
+    return Fault(DECODER_BOTH, address=address, other=other)
 
 
 class Tcam:
@@ -81,6 +93,7 @@ class Tcam:
         self.encoder_set = 0
         self.encoder_clear = 0
         self.multi_stuck = None
+        self.decoder = {}
         for fault in self.faults:
             if fault.kind == TCAM_STUCK:
                 entry, bit = fault.cell
@@ -102,6 +115,10 @@ class Tcam:
                     self.encoder_clear |= 1 << fault.bit
             elif fault.kind == MULTI_HIT:
                 self.multi_stuck = fault.value
+            elif fault.kind == DECODER_OTHER:
+                self.decoder[fault.address] = (fault.other,)
+            elif fault.kind == DECODER_BOTH:
+                self.decoder[fault.address] = (fault.address, fault.other)
             elif fault.kind == MASK_NO_EFFECT:
                 entry, bit = fault.cell
                 self.no_effect[entry] = self.no_effect.get(entry, 0) | (1 << bit)
@@ -145,11 +162,15 @@ class Tcam:
         self.home[entry] = key
 
     def write(self, address, data, plane=rec.PLANE_DATA):
-        self.planes[plane][address] = self._force(plane, address, data & self.mask)
-        self._place(address)
+        for target in self.decoder.get(address, (address,)):
+            self.planes[plane][target] = self._force(plane, target, data & self.mask)
+            self._place(target)
 
     def read(self, address, plane=rec.PLANE_DATA):
-        return self.planes[plane][address]
+        data = self.mask
+        for target in self.decoder.get(address, (address,)):
+            data &= self.planes[plane][target]
+        return data
 
     def matches(self, entry, key):
         """Whether an entry matches a key, every fault of the entry applied."""
@@ -210,6 +231,7 @@ def fault_catalogue(address_bits, width=rec.MEM_DATA_WIDTH):
     entries = 1 << address_bits
     entry = entries // 2 + (1 if entries > 4 else 0)
     bit = min(width - 1, 2)
+    low = 0 if entry == 1 else 1
     catalogue = {
         "data stuck-at 0": [stuck_cell(entry, bit, 0), stuck_cell(0, 0, 0)],
         "data stuck-at 1": [stuck_cell(entry, bit, 1), stuck_cell(entries - 1, width - 1, 1)],
@@ -222,6 +244,8 @@ def fault_catalogue(address_bits, width=rec.MEM_DATA_WIDTH):
         "multiple hit at 0": [multi_hit(0)],
         "multiple hit at 1": [multi_hit(1)],
         "mask without effect": [mask_no_effect(entry, bit), mask_no_effect(entries - 1, width - 1)],
+        "decoder other": [decoder_other(entry, low), decoder_other(low, entry)],
+        "decoder both": [decoder_both(entry, low), decoder_both(low, entry)],
     }
     for output in range(address_bits):
         catalogue[f"encoder bit {output} at 0"] = [encoder(output, 0)]

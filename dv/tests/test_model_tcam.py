@@ -167,7 +167,7 @@ def test_program_without_the_mask_walk_misses_a_mask_without_effect(background):
         assert not detected([fault], march.TCAM_WITHOUT_MASK_WALK, background=background)
 
 
-SEARCH_CLASSES = [name for name in CATALOGUE if not name.startswith("data stuck")]
+SEARCH_CLASSES = [name for name in CATALOGUE if not name.startswith(("data stuck", "decoder"))]
 
 
 @pytest.mark.parametrize("name", SEARCH_CLASSES)
@@ -209,3 +209,16 @@ def test_bit_walk_names_the_key_bit():
     result = run([fault], march.TCAM_PROGRAM[:16])
     first = result.first
     assert first.search and first.address == 5 and first.hit and first.index == 3
+
+
+def test_decoder_fault_reaches_both_planes():
+    macro = tcam.Tcam(2, width=4)
+    macro.inject(tcam.decoder_both(1, 3))
+    macro.access(write=(3, 0xF))
+    macro.access(write=(1, 0x5))
+    assert macro.access(read=3) == 0x5
+    macro.access(write=(1, 0x3), plane=rec.PLANE_MASK)
+    assert macro.access(read=3, plane=rec.PLANE_MASK) == 0x3
+    for entry in range(4):
+        macro.access(write=(entry, 0xF), plane=rec.PLANE_MASK)
+    assert macro.access(search=0) == (True, True, 0)
