@@ -148,7 +148,3 @@ def fault_catalogue(address_bits, column_bits, width=rec.MEM_DATA_WIDTH):
         catalogue["port interaction column"] = [port_interaction(word, below, bit), port_interaction(below, word, bit)]
     return catalogue
 
-
-# classes a two-port element alone can miss, and the one only a two-port element finds
-NEIGHBOUR_CLASSES = ("write decoder neighbour", "up-coupling inversion", "up-coupling idempotent")
-TWO_PORT_ONLY_CLASSES = ("port interaction row", "port interaction column")
