@@ -30,6 +30,8 @@ def test_elements_keep_the_release_one_form():
     assert march.tcam("up", "wd0", solid=True) != march.tcam("up", "wd0")
     for down, ops in march.MARCH_C_MINUS:
         assert all(len(op) == 2 for op in ops)
+    assert {march.element("up", "r0"), (False, ((1, 0),))} == {(False, ((1, 0),))}
+    assert len({march.two_port("up", "r0", "w1"), march.element("up", "r0", "w1")}) == 2
 
 
 @pytest.mark.parametrize("program", ["MARCH_C_MINUS", "REGFILE_PROGRAM", "TCAM_PROGRAM"])
@@ -286,7 +288,8 @@ def test_builtin_runs_the_program_of_each_class():
     words, width = 16, 16
     assert run.macro_cycles == {10: 10 * words, 11: 10 * words, 12: 12 * words + 2, 13: 12 * words + 2,
                                 14: 30 * words + 2 * width, 15: 30 * words + 2 * width}
-    assert march.operation_counts(test) == {number: (cycles, cycles + 32) for number, cycles in run.macro_cycles.items()}
+    bounds = {number: (cycles, cycles + 32) for number, cycles in run.macro_cycles.items()}
+    assert march.operation_counts(test) == bounds
     kinds = {}
     for number, cycle in march.march_accesses(test):
         kinds.setdefault(number, set()).update(access[0] for access in cycle)
@@ -418,3 +421,23 @@ def test_wrong_model_for_a_class_is_caught():
     macros = {14: march.Macro(4, width=16)}
     with pytest.raises(march.CollarError):
         march.run_march(macros, test)
+
+
+@pytest.mark.parametrize("position", [12, 13, 14, 15])
+def test_tr5_fallback_program_fails_a_faulty_register_file_or_tcam(position):
+    import dataclasses
+
+    from model import image, regfile, tcam
+
+    test = march.MarchTest.from_desc(image.builtin_schedule()[7])
+    # the fallback settings on the four positions that are not SRAMs
+    test = dataclasses.replace(test, first_macro=12, last_macro=15)
+    if position < 14:
+        fault = regfile.port_interaction(1000, 1001, 77)
+    else:
+        fault = tcam.match_line(2000, True)
+    outcome = march.mbist_test(group_macros(test, {position: [fault]}), test)
+    assert (outcome["status"], outcome["cause"]) == (rec.STATUS_FAIL, rec.CAUSE_MISMATCH)
+    detail = rec.mbist_detail_fields(outcome["detail"])
+    assert detail["macro"] == position and detail["repair"] == rec.REPAIR_DISABLED
+    assert detail["search"] == (position >= 14)
