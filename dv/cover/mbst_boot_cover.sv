@@ -14,8 +14,79 @@ module mbst_boot_cover
   input logic block_pass,
   input logic last_block,
   input logic [SEED_COUNT_W-1:0] seed_count_r,
-  input logic [SEED_BLOCK_W-1:0] seed_block_r
+  input logic [SEED_BLOCK_W-1:0] seed_block_r,
+  input logic [8*RECORD_BYTES-1:0] unit_r,
+  input logic record_pass
 );
+
+  // instruction rules
+  localparam int RULE_ONE_PORT_SOLID = 0;
+  localparam int RULE_ONE_PORT_ACTION = 1;
+  localparam int RULE_ONE_PORT_MODE = 2;
+  localparam int RULE_TWO_PORT_SOLID = 3;
+  localparam int RULE_TWO_PORT_COUNT = 4;
+  localparam int RULE_TWO_PORT_ORDER = 5;
+  localparam int RULE_TWO_PORT_MODE = 6;
+  localparam int RULE_TCAM_ACTION = 7;
+  localparam int RULE_TCAM_PLANE = 8;
+  localparam int RULE_WALK_SOLID = 9;
+  localparam int RULE_WALK_ACTION = 10;
+  localparam int RULE_WALK_OUTCOME = 11;
+  localparam int RULES = 12;
+  localparam int UCODE_SLOTS = PAYLOAD_W / INSTR_W;
+
+  flash_record_t record;
+  march_instr_t instr;
+  logic [RULES-1:0] broken;
+  logic ucode_record;
+  logic ucode_placed;
+
+  assign record = flash_record_t'(unit_r);
+  assign ucode_record = record.kind == RECORD_MICROCODE;
+  assign ucode_placed = (record.count != '0) && (32'(record.count) <= UCODE_SLOTS)
+      && (32'(record.index) + 32'(record.count) <= UCODE_DEPTH);
+
+  // rules broken by the instructions within the record's count
+  always_comb begin
+    broken = '0;
+    instr  = '0;
+    for (int slot = 0; slot < UCODE_SLOTS; slot++) begin
+      if (slot < 32'(record.count)) begin
+        instr = march_instr_t'(record.payload[slot*INSTR_W+:INSTR_W]);
+        case (instr.element)
+          ELEMENT_ONE_PORT: broken[RULE_ONE_PORT_SOLID] |= instr.solid;
+          ELEMENT_TWO_PORT: begin
+            broken[RULE_TWO_PORT_SOLID] |= instr.solid;
+            broken[RULE_TWO_PORT_COUNT] |= instr.last_op != 3'd1;
+            broken[RULE_TWO_PORT_ORDER] |= (instr.ops[0].action != ACTION_READ)
+                || (instr.ops[1].action != ACTION_WRITE);
+            broken[RULE_TWO_PORT_MODE] |= (instr.ops[0].mode != '0) || (instr.ops[1].mode != '0);
+          end
+          ELEMENT_BIT_WALK: broken[RULE_WALK_SOLID] |= instr.solid;
+          default: ;
+        endcase
+        for (int op = 0; op < MARCH_OPS; op++) begin
+          if (op <= 32'(instr.last_op)) begin
+            case (instr.element)
+              ELEMENT_ONE_PORT: begin
+                broken[RULE_ONE_PORT_ACTION] |= instr.ops[op].action[1];
+                broken[RULE_ONE_PORT_MODE] |= instr.ops[op].mode != '0;
+              end
+              ELEMENT_TCAM: begin
+                broken[RULE_TCAM_ACTION] |= instr.ops[op].action == march_action_e'(2'd3);
+                broken[RULE_TCAM_PLANE] |= !instr.ops[op].action[1] && instr.ops[op].mode[1];
+              end
+              ELEMENT_BIT_WALK: begin
+                broken[RULE_WALK_ACTION] |= instr.ops[op].action != ACTION_SEARCH;
+                broken[RULE_WALK_OUTCOME] |= instr.ops[op].mode != 2'(OUTCOME_MISS);
+              end
+              default: ;
+            endcase
+          end
+        end
+      end
+    end
+  end
 
   logic first_fail;
 
@@ -62,5 +133,57 @@ module mbst_boot_cover
   cp_boot_seed_last_address :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     o_seed_write && 32'(o_seed_write_addr) == SEED_DEPTH - 1);
+
+  // a microcode record failing on each instruction rule, its index and count good
+  logic instr_fail;
+
+  assign instr_fail = first_fail && fail_cause == BOOT_CAUSE_RANGE && ucode_record && ucode_placed;
+
+  cp_boot_instr_one_port_solid :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    instr_fail && broken[RULE_ONE_PORT_SOLID]);
+  cp_boot_instr_one_port_action :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    instr_fail && broken[RULE_ONE_PORT_ACTION]);
+  cp_boot_instr_one_port_mode :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    instr_fail && broken[RULE_ONE_PORT_MODE]);
+  cp_boot_instr_two_port_solid :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    instr_fail && broken[RULE_TWO_PORT_SOLID]);
+  cp_boot_instr_two_port_count :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    instr_fail && broken[RULE_TWO_PORT_COUNT]);
+  cp_boot_instr_two_port_order :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    instr_fail && broken[RULE_TWO_PORT_ORDER]);
+  cp_boot_instr_two_port_mode :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    instr_fail && broken[RULE_TWO_PORT_MODE]);
+  cp_boot_instr_tcam_action :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    instr_fail && broken[RULE_TCAM_ACTION]);
+  cp_boot_instr_tcam_plane :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    instr_fail && broken[RULE_TCAM_PLANE]);
+  cp_boot_instr_walk_solid :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    instr_fail && broken[RULE_WALK_SOLID]);
+  cp_boot_instr_walk_action :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    instr_fail && broken[RULE_WALK_ACTION]);
+  cp_boot_instr_walk_outcome :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    instr_fail && broken[RULE_WALK_OUTCOME]);
+
+  // a full microcode record stored, and one placed a word past the store
+  cp_boot_ucode_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    record_pass && ucode_record && 32'(record.count) == UCODE_SLOTS);
+  cp_boot_ucode_past_store :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    first_fail && fail_cause == BOOT_CAUSE_RANGE && ucode_record && broken == '0
+        && (record.count != '0) && 32'(record.count) <= UCODE_SLOTS
+        && 32'(record.index) + 32'(record.count) == UCODE_DEPTH + 1);
 
 endmodule

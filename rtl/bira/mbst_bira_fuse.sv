@@ -87,6 +87,14 @@ module mbst_bira_fuse #(
 
   localparam logic [WORDS-1:0] SRAMS = sram_positions();
 
+  // class of a fuse word's position, SRAM past the last position
+  function automatic macro_class_e word_class(input logic [MACRO_ID_W-1:0] macro);
+    if (int'(macro) >= WORDS) begin
+      return MACRO_SRAM;
+    end
+    return macro_class_e'(MACRO_CLASS[2*int'(macro)+:2]);
+  endfunction
+
   function automatic logic rows_too_high(input spare_row_t [SPARE_ROWS-1:0] rows);
     logic found;
     found = 1'b0;
@@ -131,7 +139,8 @@ module mbst_bira_fuse #(
   logic column_bad_r;
   logic row_bad_r;
   logic macro_bad_r;
-  logic class_bad_r;
+  macro_class_e check_class_r;
+  logic class_bad;
   logic word_good;
   logic [WORD_INDEX_W-1:0] check_macro_r;
   repair_t check_repair_r;
@@ -146,8 +155,9 @@ module mbst_bira_fuse #(
 
   assign load_end = loading_r && ((i_fuse_done && !i_fuse_valid) || i_boot_watchdog_expired);
   assign accept = ready_r && i_fuse_valid;
+  assign class_bad = check_class_r != MACRO_SRAM;
   assign word_good = crc_ok_r && !reserved_bad_r && !column_bad_r && !row_bad_r && !macro_bad_r
-      && !class_bad_r;
+      && !class_bad;
 
   // one word at a time: check, read the stored word, write
   always_comb begin
@@ -168,7 +178,7 @@ module mbst_bira_fuse #(
           drop = 1'b1;
           reject = '{
               conflict: 1'b0,
-              macro: macro_bad_r || class_bad_r,
+              macro: macro_bad_r || class_bad,
               row: row_bad_r,
               column: column_bad_r,
               reserved: reserved_bad_r,
@@ -241,7 +251,7 @@ module mbst_bira_fuse #(
       column_bad_r <= columns_too_high(word_r.repair.columns);
       row_bad_r <= rows_too_high(word_r.repair.rows);
       macro_bad_r <= int'(word_r.macro) >= WORDS;
-      class_bad_r <= (int'(word_r.macro) < WORDS) && !SRAMS[WORD_INDEX_W'(word_r.macro)];
+      check_class_r <= word_class(word_r.macro);
       check_macro_r <= WORD_INDEX_W'(word_r.macro);
       check_repair_r <= word_r.repair;
     end

@@ -16,6 +16,17 @@ Repair = rec.Repair
 CLOCK_PS = 2500
 REPAIR_EN = int(os.environ.get("BIRA_REPAIR_EN", "1"))
 
+# positions of the default MACRO_CLASS, the only ones with repair
+SRAM_POSITIONS = [
+    macro_id
+    for macro_id in range(rec.NUM_GROUPS * rec.GROUP_MACROS)
+    if rec.macro_class(*divmod(macro_id, rec.GROUP_MACROS)) == rec.MACRO_SRAM
+]
+
+
+def group_srams(group):
+    return [macro for macro in range(rec.GROUP_MACROS) if rec.macro_class(group, macro) == rec.MACRO_SRAM]
+
 
 def start_word(group, run=0, repair_enable=1, column_bits=2, address_bits=12):
     test = march.MarchTest(
@@ -28,9 +39,9 @@ def start_word(group, run=0, repair_enable=1, column_bits=2, address_bits=12):
     return rec.START_LAYOUT.pack(desc=test.desc(group), run=run)
 
 
-def fail_entry(kind, macro=0, address=0, bits=0, run_passed=0, run_failed=0):
+def fail_entry(kind, macro=0, address=0, bits=0, run_passed=0, run_failed=0, uncovered=0, search=0):
     return rec.FAIL_LAYOUT.pack(kind=kind, run_passed=run_passed, run_failed=run_failed, macro=macro,
-                                address=address, bits=bits)
+                                address=address, bits=bits, uncovered=uncovered, search=search)
 
 
 def fuse_word(macro_id, repair, reserved_high=0):
@@ -259,12 +270,16 @@ class Bench:
                          limit * CLOCK_PS, f"timeout waiting for {what}")
 
     async def run_test(self, engine, group, macros, run=0, column_bits=2, repair_enable=1, limit=100_000,
-                       aborted=False, parity_error=False):
+                       aborted=False, parity_error=False, marks=None, uncovered_end=False, ended=True):
         """Sends one run as a march engine would: the failing reads of each
         macro, a macro end, then the run end. macros maps macro to a list of
-        (address, bits). An aborted run or one with a parity error does not
-        pass, and only failing reads or a parity error fail it. Returns the
-        macro end and run end responses."""
+        (address, bits), and marks maps a macro to the uncovered and search
+        bits of its fail words. An aborted run or one with a parity error does
+        not pass, and only failing reads, a parity error or an uncovered run
+        end fail it. A macro that is not ended gets no macro end, as the macro
+        a test stopped on with cause 16. Returns the macro end and run end
+        responses."""
+        marks = marks or {}
         self.start(engine, start_word(group, run, repair_enable, column_bits))
         await self.wait_for(lambda: not self.start_queue, what="start")
         await RisingEdge(self.dut.i_clk)
@@ -272,16 +287,19 @@ class Bench:
         any_fail = False
         for macro in sorted(macros):
             for address, bits in macros[macro]:
-                self.fail_queues[engine].append(fail_entry(rec.FAIL_WORD, macro, address, bits))
+                self.fail_queues[engine].append(fail_entry(rec.FAIL_WORD, macro, address, bits, **marks.get(macro, {})))
                 any_fail = True
+            if not ended and macro == max(macros):
+                break
             before = len(self.responses[engine])
             self.fail_queues[engine].append(fail_entry(rec.FAIL_MACRO_END, macro))
             await self.wait_response(engine, before + 1, limit, f"engine {engine} macro {macro} end")
             answers[macro] = self.responses[engine][-1]
         before = len(self.responses[engine])
-        failed = any_fail or parity_error
+        failed = any_fail or parity_error or uncovered_end
         passed = not (failed or aborted)
-        self.fail_queues[engine].append(fail_entry(rec.FAIL_RUN_END, run_passed=int(passed), run_failed=int(failed)))
+        self.fail_queues[engine].append(fail_entry(rec.FAIL_RUN_END, run_passed=int(passed), run_failed=int(failed),
+                                                   uncovered=int(uncovered_end)))
         await self.wait_response(engine, before + 1, 2 * limit, f"engine {engine} run end")
         return answers, self.responses[engine][-1]
 
@@ -334,7 +352,7 @@ def draw_faults(rng, ram, group, column_bits):
     it fits the CAM, with the model's result per macro."""
     macros = {}
     expected = {}
-    for macro in sorted(rng.sample(range(rec.GROUP_MACROS), rng.randint(1, 4))):
+    for macro in sorted(rng.sample(group_srams(group), rng.randint(1, 4))):
         existing = ram.get(group * rec.GROUP_MACROS + macro, Repair.empty())
         for _ in range(20):
             fault_words = random_fault_words(rng, column_bits, existing)
@@ -356,6 +374,14 @@ async def new_bench(dut, seed=1):
 
 def assert_clean(bench):
     assert not bench.errors, bench.errors[:5]
+
+
+def expected_run_outcome(analyses, uncovered):
+    """The model's run outcome, 3 in place of none after a failure that repair does not cover."""
+    outcome, new_repair = bira.run_outcome(analyses)
+    if outcome == rec.REPAIR_NONE and uncovered:
+        outcome = rec.REPAIR_DISABLED
+    return outcome, new_repair
 
 
 def check_run(bench, label, group, expected, answers, run_end, ram, outcomes):
@@ -393,7 +419,7 @@ if REPAIR_EN:
         with the stored words."""
         bench = await new_bench(dut, seed=11)
         rng = bench.rng
-        free = list(range(256))
+        free = list(SRAM_POSITIONS)
         rng.shuffle(free)
         stored = {}
         single = []
@@ -512,7 +538,7 @@ if REPAIR_EN:
         """A reset in mid chain shift; the load and the shift start over after it."""
         bench = await new_bench(dut, seed=20)
         bench.fuse_gap = 0.0
-        words = {m: random_repair(bench.rng) for m in bench.rng.sample(range(256), 20)}
+        words = {m: random_repair(bench.rng) for m in bench.rng.sample(SRAM_POSITIONS, 20)}
         bench.fuse_words = [fuse_word(m, r) for m, r in words.items()]
         bench.fuse_done = True
         await bench.wait_for(lambda: bench.strobes[3] > 500, what="boot shift")
@@ -534,7 +560,7 @@ if REPAIR_EN:
         """A watchdog expiry refuses the remaining words and the chains still load."""
         bench = await new_bench(dut, seed=12)
         bench.fuse_gap = 0.0
-        words = [fuse_word(macro_id, random_repair(bench.rng, 1, 2)) for macro_id in range(30)]
+        words = [fuse_word(macro_id, random_repair(bench.rng, 1, 2)) for macro_id in SRAM_POSITIONS[:30]]
         bench.fuse_done = False
         bench.fuse_words = words
         await bench.wait_for(lambda: len(bench.fuse_accepted) >= 10, what="ten words")
@@ -545,7 +571,9 @@ if REPAIR_EN:
         for _ in range(20):
             await RisingEdge(dut.i_clk)
         assert len(bench.fuse_accepted) == taken, "word taken after the watchdog expiry"
-        expected = {m: Repair.unpack(w & ((1 << rec.REPAIR_W) - 1)).encode() for m, w in enumerate(words[:taken])}
+        expected = {
+            m: Repair.unpack(w & ((1 << rec.REPAIR_W) - 1)).encode() for m, w in zip(SRAM_POSITIONS, words[:taken])
+        }
         assert bench.collar_words(0) == [expected.get(m, 0) for m in range(16)]
         assert bench.collar_words(1) == [expected.get(16 + m, 0) for m in range(16)]
         assert_clean(bench)
@@ -558,7 +586,7 @@ if REPAIR_EN:
         rng = bench.rng
         ram = {}
         words = []
-        for macro_id in range(256):
+        for macro_id in SRAM_POSITIONS:
             if rng.random() < 0.6:
                 repair = random_repair(rng)
                 words.append(fuse_word(macro_id, repair))
@@ -598,7 +626,7 @@ if REPAIR_EN:
         ram = {}
         words = []
         for group in groups:
-            for macro in rng.sample(range(rec.GROUP_MACROS), 6):
+            for macro in rng.sample(group_srams(group), 6):
                 repair = random_repair(rng)
                 words.append(fuse_word(group * rec.GROUP_MACROS + macro, repair))
                 ram[group * rec.GROUP_MACROS + macro] = repair
@@ -721,7 +749,7 @@ if REPAIR_EN:
         column_bits = 2
         faults = {
             3: [((7 << column_bits), 1 << 20)],
-            12: [((1 << column_bits) | 2, (1 << 5) | (1 << 6) | (1 << 7) | (1 << 8) | (1 << 9))],
+            11: [((1 << column_bits) | 2, (1 << 5) | (1 << 6) | (1 << 7) | (1 << 8) | (1 << 9))],
         }
         answers, run_end = await bench.run_test(engine, group, faults, run=0, column_bits=column_bits)
         assert run_end["new_repair"] == 1 and run_end["outcome"] == rec.REPAIR_REPAIRED
@@ -776,7 +804,7 @@ if REPAIR_EN:
         bench = await new_bench(dut, seed=22)
         await bench.load_fuses([])
         group, engine, column_bits = 5, 2, 2
-        first, second = group * rec.GROUP_MACROS + 3, group * rec.GROUP_MACROS + 12
+        first, second = group * rec.GROUP_MACROS + 3, group * rec.GROUP_MACROS + 11
 
         # the port stays busy, so only the lower macro's request is picked
         bench.program_ready_probability = 0.0
@@ -790,9 +818,9 @@ if REPAIR_EN:
         newer_faults = [((11 << column_bits) | 1, 1 << 90)]
         newer = bira.analyse(expected[second], newer_faults, column_bits)
         assert newer.outcome == rec.REPAIR_REPAIRED and newer.repair.encode() != expected[second].encode()
-        answers, run_end = await bench.run_test(engine, group, {12: newer_faults}, run=0, column_bits=column_bits)
-        assert answers[12]["outcome"] == rec.REPAIR_REPAIRED and run_end["new_repair"] == 1
-        assert bench.collar_words(group)[12] == newer.repair.encode()
+        answers, run_end = await bench.run_test(engine, group, {11: newer_faults}, run=0, column_bits=column_bits)
+        assert answers[11]["outcome"] == rec.REPAIR_REPAIRED and run_end["new_repair"] == 1
+        assert bench.collar_words(group)[11] == newer.repair.encode()
         _, run_end = await bench.run_test(engine, group, {0: [((2 << column_bits), 1 << 4)]}, run=1,
                                           column_bits=column_bits)
         assert run_end["outcome"] == rec.REPAIR_REPAIRED
@@ -837,6 +865,107 @@ if REPAIR_EN:
         assert_clean(bench)
 
     @cocotb.test()
+    async def fuse_words_for_other_classes(dut):
+        """Fuse words for the register file and TCAM positions of a group are corrupt, and the
+        SRAM words around them load."""
+        bench = await new_bench(dut, seed=23)
+        rng = bench.rng
+        groups = rng.sample(range(rec.NUM_GROUPS), 3)
+        words = [fuse_word(group * rec.GROUP_MACROS + macro, random_repair(rng, 1, 1))
+                 for group in groups for macro in range(rec.GROUP_MACROS)]
+        rng.shuffle(words)
+        load = bira.load_fuses(words)
+        classes = {rec.macro_class(*divmod(rec.REPAIR_LAYOUT.get(words[position], "macro"), rec.GROUP_MACROS))
+                   for position in load.reasons}
+        assert set(load.reasons.values()) == {bira.FUSE_CLASS}
+        assert classes == {rec.MACRO_REGFILE, rec.MACRO_TCAM}
+
+        await bench.load_fuses(words)
+        assert int(dut.o_fuse_bad_count.value) == load.corrupt
+        crc_events = [c for c, e in bench.fault_events if (e >> rec.FAULT_FUSE_CRC) & 1]
+        assert len(crc_events) == load.corrupt
+        for group in groups:
+            expected = [load.chain_word(group * rec.GROUP_MACROS + macro) for macro in range(rec.GROUP_MACROS)]
+            assert bench.collar_words(group) == expected, f"group {group}: chain content differs"
+        assert_clean(bench)
+
+    @cocotb.test()
+    async def uncovered_fail_words(dut):
+        """Fail words of register files and TCAMs, marked uncovered, reach neither the CAM nor the
+        repair RAM. The run end gives outcome 3 unless an SRAM of the run was repaired or is
+        unrepairable, and so does a run end marked uncovered without any fail word."""
+        bench = await new_bench(dut, seed=24)
+        await bench.load_fuses([])
+        group, engine, column_bits = 9, 4, 2
+        regfile = min(m for m in range(rec.GROUP_MACROS) if rec.macro_class(group, m) == rec.MACRO_REGFILE)
+        tcam = min(m for m in range(rec.GROUP_MACROS) if rec.macro_class(group, m) == rec.MACRO_TCAM)
+        search = rec.SEARCH_RESULT_LAYOUT.pack(hit=1, multi_hit=0, index=5)
+        other = {
+            regfile: [((3 << column_bits) | 1, 1 << 7), ((9 << column_bits), 0xF0F0)],
+            tcam: [(6, search), (7, rec.SEARCH_RESULT_LAYOUT.pack(hit=0, multi_hit=1, index=0))],
+        }
+        marks = {regfile: {"uncovered": 1}, tcam: {"uncovered": 1, "search": 1}}
+        updates = [len(u) for u in bench.updates]
+
+        def check_other(answers):
+            for macro in other:
+                assert answers[macro]["new_repair"] == 0 and answers[macro]["cam_overflow"] == 0
+                assert answers[macro]["outcome"] in (rec.REPAIR_NONE, rec.REPAIR_DISABLED), answers[macro]
+
+        # uncovered words alone
+        answers, run_end = await bench.run_test(engine, group, other, column_bits=column_bits, marks=marks)
+        check_other(answers)
+        outcome, new_repair = expected_run_outcome([], uncovered=True)
+        assert run_end["outcome"] == outcome and run_end["new_repair"] == int(new_repair), run_end
+        assert [len(u) for u in bench.updates] == updates, "chain shifted without a repair"
+
+        # beside a repairable SRAM, which wins
+        sram = {3: [((7 << column_bits), 1 << 20), ((8 << column_bits) | 3, 1 << 21)]}
+        result = bira.analyse(Repair.empty(), sram[3], column_bits)
+        assert result.outcome == rec.REPAIR_REPAIRED
+        answers, run_end = await bench.run_test(engine, group, {**other, **sram}, column_bits=column_bits, marks=marks)
+        check_other(answers)
+        assert answers[3]["outcome"] == rec.REPAIR_REPAIRED
+        outcome, new_repair = expected_run_outcome([result], uncovered=True)
+        assert run_end["outcome"] == outcome and run_end["new_repair"] == int(new_repair), run_end
+        collar = bench.collar_words(group)
+        assert collar[3] == result.repair.encode()
+        assert collar[regfile] == 0 and collar[tcam] == 0
+
+        # beside an unrepairable SRAM: three rows of five bits, two spare rows
+        bad = {5: [((row << column_bits), 0x1F << (5 * row)) for row in range(3)]}
+        result = bira.analyse(Repair.empty(), bad[5], column_bits)
+        assert result.outcome == rec.REPAIR_UNREPAIRABLE
+        _, run_end = await bench.run_test(engine, group, {**other, **bad}, column_bits=column_bits, marks=marks)
+        outcome, _ = expected_run_outcome([result], uncovered=True)
+        assert run_end["outcome"] == outcome == rec.REPAIR_UNREPAIRABLE, run_end
+
+        # an uncovered word of an SRAM position, and an unmarked read of a register file position
+        _, run_end = await bench.run_test(engine, group, {6: [((2 << column_bits), 1 << 9)]}, column_bits=column_bits,
+                                          marks={6: {"uncovered": 1}})
+        assert run_end["outcome"] == rec.REPAIR_DISABLED and run_end["new_repair"] == 0
+        _, run_end = await bench.run_test(engine, group, {regfile + 1: [((4 << column_bits), 1 << 3)]},
+                                          column_bits=column_bits)
+        assert run_end["outcome"] == rec.REPAIR_DISABLED and run_end["new_repair"] == 0
+        collar = bench.collar_words(group)
+        assert collar[6] == 0 and collar[regfile + 1] == 0
+
+        # a run end marked uncovered, the run stopped at the TCAM without a fail word
+        _, run_end = await bench.run_test(engine, group, {0: [], tcam: []}, column_bits=column_bits,
+                                          uncovered_end=True, ended=False)
+        outcome, _ = expected_run_outcome([bira.analyse(Repair.empty(), [], column_bits)], uncovered=True)
+        assert run_end["outcome"] == outcome == rec.REPAIR_DISABLED, run_end
+
+        # the same with repair not enabled in the test, and a clean run after it
+        _, run_end = await bench.run_test(engine, group, {0: [], tcam: []}, column_bits=column_bits,
+                                          repair_enable=0, uncovered_end=True, ended=False)
+        assert run_end["outcome"] == rec.REPAIR_DISABLED
+        _, run_end = await bench.run_test(engine, group, {0: [], tcam: []}, column_bits=column_bits)
+        assert run_end["outcome"] == rec.REPAIR_NONE
+        assert not [c for c, e in bench.fault_events if (e >> rec.FAULT_PARITY) & 1]
+        assert_clean(bench)
+
+    @cocotb.test()
     async def empty_answers_are_fast(dut):
         """Macro and run ends without failing reads are answered two cycles after they are taken."""
         bench = await new_bench(dut, seed=16)
@@ -872,6 +1001,11 @@ else:
         _, run_end = await bench.run_test(2, 5, {0: [(3, 1 << 2)]}, aborted=True)
         assert run_end["outcome"] == rec.REPAIR_DISABLED
         _, run_end = await bench.run_test(2, 5, {}, parity_error=True)
+        assert run_end["outcome"] == rec.REPAIR_DISABLED
+        # failures that repair does not cover
+        answers, run_end = await bench.run_test(2, 5, {14: [(6, 1)]}, marks={14: {"uncovered": 1, "search": 1}})
+        assert answers[14]["outcome"] == rec.REPAIR_DISABLED and run_end["outcome"] == rec.REPAIR_DISABLED
+        _, run_end = await bench.run_test(2, 5, {0: [], 12: []}, uncovered_end=True, ended=False)
         assert run_end["outcome"] == rec.REPAIR_DISABLED
         assert not bench.fuse_accepted and not bench.programs
         assert sum(len(u) for u in bench.updates) == 0 and not bench.fault_events

@@ -327,8 +327,28 @@ async def boot_and_check(env, units, axi_error_unit=None, errors=(), expect_caus
 
 
 P = rec.CaptureProc
+
+# one legal instruction of each element type, junk in the slots past the last operation
+SAMPLE_PROGRAM = (
+    rec.pack_instr([(rec.ACTION_WRITE, 1), (rec.ACTION_READ, 1), (rec.ACTION_WRITE, 0)], down=True,
+                   unused=[0x1F] * 5),
+    rec.pack_instr([(rec.ACTION_READ, 0), (rec.ACTION_WRITE, 1)], element=rec.ELEMENT_TWO_PORT,
+                   unused=[0x17] * 6),
+    rec.pack_instr([(rec.ACTION_WRITE, 1, rec.PLANE_MASK), (rec.ACTION_SEARCH, 0, rec.OUTCOME_HIT_MULTI_BELOW),
+                    (rec.ACTION_READ, 0, rec.PLANE_DATA)], element=rec.ELEMENT_TCAM, solid=True,
+                   unused=[0x03] * 5),
+    rec.pack_instr([(rec.ACTION_SEARCH, 1, rec.OUTCOME_MISS)] * 8, element=rec.ELEMENT_BIT_WALK, down=True,
+                   end=True),
+)
 SAMPLE_CAPTURE_TABLE = (P(0b0001), P(0b0011), P(0b0101), P(0b1111, True), P(0b0001, True), P(0b0010),
                         P(0b1001), P(0b1000, True))
+
+
+def full_microcode_record(rng):
+    """A legal microcode record of four instructions of random element types."""
+    count = image.MICROCODE_PER_RECORD
+    return image.microcode_record(rng.randrange(rec.UCODE_DEPTH - count + 1),
+                                  [image.random_instruction(rng) for _ in range(count)])
 
 
 def sample_records(build):
@@ -346,7 +366,7 @@ def sample_records(build):
                           builtin=0, first_macro=2, last_macro=2, address_bits=12, column_bits=12,
                           fast_row=1, background=3, data_width=144, read_latency=3),
         image.record(RECORD_SIGNATURES, 253, 3, (1 << 192) - 12345),
-        image.record(RECORD_MICROCODE, 24, 8, 0x123456_ABCDEF_0F0F0F_F0F0F0_000001_800000_7FFFFF_555555),
+        image.microcode_record(rec.UCODE_DEPTH - len(SAMPLE_PROGRAM), SAMPLE_PROGRAM),
         image.record(RECORD_XMASK, 15, 0, (1 << 191) | (1 << 127) | 0xDEAD),
         image.record(RECORD_RANGE_MASK, 13, 3,
                      rec.pack_range(4, 4, 127, 15)
@@ -390,12 +410,11 @@ async def test_good_image(dut):
     assert expected.valid and len(obs.writes) > 128
     check_fetch_plan(obs, env.base, 128)
 
-    # records of eight writes arrive faster than they are written
-    records = [image.record(RECORD_MICROCODE, env.rng.randrange(25), 8, env.rng.randrange(1 << 192))
-               for _ in range(100)]
+    # records of four writes, the most a record has, back to back
+    records = [full_microcode_record(env.rng) for _ in range(100)]
     units = [header_for(records, env.rng)] + records
     obs, expected = await boot_and_check(env, units)
-    assert len(obs.writes) == 800
+    assert len(obs.writes) == 400
     check_fetch_plan(obs, env.base, len(records))
 
     units = [header_for([], env.rng)]
@@ -549,6 +568,39 @@ async def test_range_classes(dut):
     entries = rec.pack_range(0, 0, 0, 0) | rec.pack_range(8, 7, 1, 1) << 64
     await range_case(env, image.record(RECORD_RANGE_MASK, 0, 2, entries))
     await range_case(env, image.record(RECORD_RANGE_MASK, 0, 1, entries), passes=True)
+
+
+@cocotb.test()
+async def test_instruction_rules(dut):
+    """Every instruction rule broken alone, in every slot of a microcode record, fails the boot
+    with a field out of range at that record. Four good instructions, slots past the count and
+    index plus count at 32 pass, and 33 fails."""
+    env = Env(dut)
+    count = image.MICROCODE_PER_RECORD
+    faults = image.instruction_faults()
+    assert all(rec.instr_rule_broken(word) for word in faults)
+    for number, fault in enumerate(faults):
+        slot = number % count
+        words = [image.random_instruction(env.rng) for _ in range(count)]
+        words[slot] = fault
+        await range_case(env, image.microcode_record(env.rng.randrange(rec.UCODE_DEPTH - count + 1), words),
+                         position=1 + number % 7)
+        await range_case(env, image.microcode_record(3, [fault]), position=number % 9)
+
+    # a broken instruction past the count is not checked
+    words = [image.random_instruction(env.rng) for _ in range(count)]
+    words[count - 1] = faults[0]
+    await range_case(env, image.microcode_record(0, words, count=count - 1), passes=True)
+
+    # every element type in one record, at the top of the store and one past it
+    obs = await range_case(env, image.microcode_record(rec.UCODE_DEPTH - count, SAMPLE_PROGRAM), passes=True)
+    stored = [(address, data) for kind, address, data in obs.writes if kind == "ucode"]
+    assert (rec.UCODE_DEPTH - count, SAMPLE_PROGRAM[0]) in stored
+    assert (rec.UCODE_DEPTH - 1, SAMPLE_PROGRAM[-1]) in stored
+    await range_case(env, image.microcode_record(rec.UCODE_DEPTH - count + 1, SAMPLE_PROGRAM))
+    await range_case(env, image.microcode_record(rec.UCODE_DEPTH - 1, SAMPLE_PROGRAM[:1]), passes=True)
+    await range_case(env, image.microcode_record(rec.UCODE_DEPTH - 1, SAMPLE_PROGRAM[:2]))
+    await range_case(env, image.microcode_record(0, SAMPLE_PROGRAM, count=count + 1))
 
 
 def lbist_record(first, count, at_speed=0, target=2, extra=0):
@@ -788,7 +840,7 @@ async def test_watchdog_stall(dut):
             pauser.cancel()
 
     # an expiry while the last records are still being written
-    slow = [image.record(RECORD_MICROCODE, 24, 8, env.rng.randrange(1 << 192)) for _ in range(12)]
+    slow = [full_microcode_record(env.rng) for _ in range(12)]
     slow_units = [header_for(slow, env.rng)] + slow
     slow_good = expected_boot(slow_units, env.build)
     env.load(slow_units)

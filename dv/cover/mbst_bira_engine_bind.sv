@@ -1,0 +1,1 @@
+bind mbst_bira_engine mbst_bira_engine_cover u_cover (.*);
