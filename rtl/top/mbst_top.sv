@@ -603,6 +603,7 @@ module mbst_top
 
   mbst_bira #(
     .REPAIR_EN(REPAIR_EN),
+    .MACRO_CLASS(MACRO_CLASS),
     .NUM_GROUPS(NUM_GROUPS),
     .GROUP_MACROS(GROUP_MACROS),
     .NUM_ENGINES(NUM_ENGINES),
