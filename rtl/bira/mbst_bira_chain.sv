@@ -48,7 +48,6 @@ module mbst_bira_chain #(
   logic word_end;
   logic chain_end;
   logic stall;
-  logic fetch_next;
   logic fetch_skip;
   logic shift_r;
   logic data_r;
@@ -63,9 +62,7 @@ module mbst_bira_chain #(
   assign stall = state_r == CHAIN_SHIFT && word_end && !chain_end && !next_valid_r;
 
   // Positions that are not SRAMs have no repair, so their words are not read
-  // and shift out as zeros.
-  assign fetch_next = state_r == CHAIN_SHIFT && !request_r && !waiting_r && !next_valid_r
-      && fetch_r != FETCH_W'(GROUP_MACROS);
+  // and shift out as the zeros left in the next word register.
   assign fetch_skip = !SRAM_MACROS[MACRO_INDEX_W'(fetch_r)];
 
   always_ff @(posedge i_clk) begin
@@ -97,7 +94,8 @@ module mbst_bira_chain #(
           next_valid_r <= 1'b1;
         end
       end
-      if (fetch_next) begin
+      if (state_r == CHAIN_SHIFT && !request_r && !waiting_r && !next_valid_r
+          && fetch_r != FETCH_W'(GROUP_MACROS)) begin
         request_r <= !fetch_skip;
         next_valid_r <= fetch_skip;
         fetch_r <= fetch_r + 1'b1;
@@ -155,7 +153,7 @@ module mbst_bira_chain #(
     end
     if (state_r != CHAIN_FIRST && waiting_r && i_read_valid) begin
       next_r <= i_read_data;
-    end else if (fetch_next && fetch_skip) begin
+    end else if ((state_r == CHAIN_IDLE && i_start) || (state_r == CHAIN_SHIFT && !stall && word_end)) begin
       next_r <= '0;
     end
   end

@@ -839,18 +839,16 @@ async def test_watchdog_stall(dut):
         if channel == "r" and stop_beats:
             pauser.cancel()
 
-    # an expiry just after the last unit arrived, with its records still being written
+    # an expiry while the last record is being written
     slow = [full_microcode_record(env.rng) for _ in range(12)]
     slow_units = [header_for(slow, env.rng)] + slow
     slow_good = expected_boot(slow_units, env.build)
     env.load(slow_units)
     await env.reset()
     for _ in range(BOOT_CYCLES):
-        if env.obs.beats >= 4 * len(slow_units):
+        if len(env.obs.writes) > len(slow_good.writes) - image.MICROCODE_PER_RECORD:
             break
         await RisingEdge(dut.i_clk)
-    assert env.obs.beats >= 4 * len(slow_units), "image not fetched"
-    await ClockCycles(dut.i_clk, 1)
     assert env.obs.done_cycle is None and len(env.obs.writes) < len(slow_good.writes)
     dut.i_watchdog_expired.value = 1
     obs = await env.wait_done()
