@@ -956,6 +956,16 @@ if REPAIR_EN:
         outcome, _ = expected_run_outcome([bira.analyse(Repair.empty(), [], column_bits)], uncovered=True)
         assert run_end["outcome"] == outcome == rec.REPAIR_DISABLED, run_end
 
+        # the run refused at an SRAM after failing reads there: that macro gets no analysis
+        updates = [len(u) for u in bench.updates]
+        refused = {0: [], 7: [((1 << column_bits), 1 << 40), ((2 << column_bits), 1 << 41)]}
+        answers, run_end = await bench.run_test(engine, group, refused, column_bits=column_bits,
+                                                uncovered_end=True, ended=False)
+        assert 7 not in answers
+        outcome, new_repair = expected_run_outcome([bira.analyse(Repair.empty(), [], column_bits)], uncovered=True)
+        assert run_end["outcome"] == outcome and run_end["new_repair"] == int(new_repair), run_end
+        assert [len(u) for u in bench.updates] == updates and bench.collar_words(group)[7] == 0
+
         # the same with repair not enabled in the test, and a clean run after it
         _, run_end = await bench.run_test(engine, group, {0: [], tcam: []}, column_bits=column_bits,
                                           repair_enable=0, uncovered_end=True, ended=False)
