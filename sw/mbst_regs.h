@@ -356,7 +356,7 @@ enum mbst_repair_outcome {
   MBST_REPAIR_NONE = 0,
   MBST_REPAIR_REPAIRED = 1,
   MBST_REPAIR_UNREPAIRABLE = 2,
-  MBST_REPAIR_NOT_COVERED = 3
+  MBST_REPAIR_NOT_APPLIED = 3
 };
 
 /* trim and trace detail */
