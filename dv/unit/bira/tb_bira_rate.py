@@ -15,7 +15,7 @@ CLOCK_PS = 2500
 ENGINE = 3
 MACRO_W = 4
 FAIL_W = rec.FAIL_W
-DONE_W = 103
+DONE_W = rec.DONE_W
 WRITE_ALLOWANCE = 16
 # the writing read and the one behind it in the engine's intake
 SHADOW = WRITE_ALLOWANCE + 2
@@ -130,21 +130,14 @@ class Bench:
 
         if port["o_done_valid"]() >> ENGINE & 1:
             word = field(port["o_done"](), ENGINE, DONE_W)
-            self.done = {
-                "cycle": cycle,
-                "status": word & 3,
-                "cause": (word >> 2) & 0xF,
-                "new_repair": (word >> 6) & 1,
-                "detail": word >> 7,
-            }
+            self.done = {"cycle": cycle, **rec.DONE_LAYOUT.unpack(word)}
 
     def fail_words(self):
         words = []
         for cycle, entry in self.taken:
-            if entry & 3 == 0:
-                macro = (entry >> 3) & 0xF
-                address = (entry >> 7) & 0xFFF
-                words.append((cycle, macro, address, entry >> 19))
+            fields = rec.FAIL_LAYOUT.unpack(entry)
+            if fields["kind"] == rec.FAIL_WORD:
+                words.append((cycle, fields["macro"], fields["address"], fields["bits"]))
         return words
 
     def stored_repair(self, macro):

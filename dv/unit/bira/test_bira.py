@@ -3,7 +3,14 @@ from pathlib import Path
 from model import records as rec
 from runner import run
 
-SOURCES = ["rtl/common/common.f", "rtl/bira/bira.f"]
+SOURCES = [
+    "rtl/common/common.f",
+    "rtl/bira/bira.f",
+    "dv/cover/mbst_bira_fuse_cover.sv",
+    "dv/cover/mbst_bira_engine_cover.sv",
+    "dv/cover/mbst_bira_fuse_bind.sv",
+    "dv/cover/mbst_bira_engine_bind.sv",
+]
 TESTBENCH = Path(__file__).with_name("tb_bira.py")
 
 
