@@ -10,6 +10,8 @@ from env.ports import reader
 from env.unit_bench import wait_count
 from env.scan import bits
 from model import march
+from model import regfile
+from model import tcam
 from model import records as rec
 
 
@@ -36,10 +38,14 @@ class Bench:
         self.rng = random.Random(seed)
         self.faults = {}
         self.macros = {}
+        self.classes = rec.DEFAULT_GROUP_CLASSES
+        self.tests = {}
         self.latency = [1] * rec.NUM_GROUPS
         self.cycle = 0
         self.rdata = 0
         self.rdata_driven = -1
+        self.results = {"hit": 0, "multi": 0, "index": 0}
+        self.driven_results = {}
         self.pending_reads = {}
         self.strobes = {group: [] for group in range(rec.NUM_GROUPS)}
         self.fails = {engine: [] for engine in range(rec.NUM_ENGINES)}
@@ -61,8 +67,9 @@ class Bench:
         self.last_read_due = [0] * rec.NUM_GROUPS
         self.ports = {
             name: reader(getattr(dut, name))
-            for name in ("o_mem_test", "o_mem_en", "o_mem_we", "o_mem_sel", "o_mem_addr", "o_mem_wdata", "o_fail_valid",
-                         "o_fail_ready", "o_fail", "o_done_valid", "o_done", "o_fault_events")
+            for name in ("o_mem_test", "o_mem_en", "o_mem_we", "o_mem_sel", "o_mem_addr", "o_mem_wdata", "o_mem_rd",
+                         "o_mem_rd_addr", "o_mem_plane", "o_mem_search", "o_fail_valid", "o_fail_ready", "o_fail",
+                         "o_done_valid", "o_done", "o_fault_events")
         }
 
     @staticmethod
@@ -75,10 +82,18 @@ class Bench:
         self.macros = {}
 
     def macro(self, group, number):
+        """The collared macro of a position, of its class and of the size of the group's last
+        test, seeded as march.build_macros seeds it."""
         if (group, number) not in self.macros:
-            macro = march.Macro(rec.MEM_ADDR_WIDTH, seed=group * rec.GROUP_MACROS + number)
-            macro.inject(*self.faults.get((group, number), ()))
-            self.macros[(group, number)] = macro
+            test = self.tests.get(group) or march.MarchTest(address_bits=rec.MEM_ADDR_WIDTH)
+            self.macros[(group, number)] = march.new_macro(
+                self.classes[number],
+                test.address_bits,
+                test.column_bits,
+                test.data_width,
+                seed=group * 31 + number,
+                faults=self.faults.get((group, number), ()),
+            )
         return self.macros[(group, number)]
 
     async def reset(self):
@@ -128,7 +143,7 @@ class Bench:
 
     def start(self, engine, group, test, program_start=None, run=0):
         desc = test.desc(group, program_start)
-        self.start_queue.append((engine, rec.START_LAYOUT.pack(desc=desc, run=run)))
+        self.start_queue.append((engine, group, test, rec.START_LAYOUT.pack(desc=desc, run=run)))
 
     def abort(self, engine, cycle):
         self.abort_cycles.setdefault(cycle, set()).add(engine)
@@ -155,13 +170,23 @@ class Bench:
             self.cycle += 1
             cycle = self.cycle
 
-            # read data due in this cycle
-            for group, value in self.pending_reads.pop(cycle, []):
-                shift = group * rec.MEM_DATA_WIDTH
-                self.rdata = (self.rdata & ~(((1 << rec.MEM_DATA_WIDTH) - 1) << shift)) | (value << shift)
+            # read data and search results due in this cycle
+            due = self.pending_reads.pop(cycle, [])
+            self.scramble_results(set(self.tests) - {group for group, _ in due})
+            for group, value in due:
+                if isinstance(value, tuple):
+                    self.place_result(group, value)
+                else:
+                    shift = group * rec.MEM_DATA_WIDTH
+                    self.rdata = (self.rdata & ~(((1 << rec.MEM_DATA_WIDTH) - 1) << shift)) | (value << shift)
             if self.rdata != self.rdata_driven:
                 dut.i_mem_rdata.value = self.rdata
                 self.rdata_driven = self.rdata
+            for name, handle in (("hit", dut.i_mem_hit), ("multi", dut.i_mem_multi_hit),
+                                 ("index", dut.i_mem_hit_index)):
+                if self.driven_results.get(name) != self.results[name]:
+                    handle.value = self.results[name]
+                    self.driven_results[name] = self.results[name]
 
             # reset in mid-run; outputs must be idle in every cycle after a
             # cycle with reset low
@@ -181,7 +206,10 @@ class Bench:
             # starts, at most one every second cycle
             start_valid = 0
             if self.start_queue and cycle >= next_start and not self.reset_low:
-                engine, word = self.start_queue.pop(0)
+                engine, group, test, word = self.start_queue.pop(0)
+                self.tests[group] = test
+                for number in range(rec.GROUP_MACROS):
+                    self.macros.pop((group, number), None)
                 dut.i_start.value = word
                 start_valid = 1 << engine
                 self.start_cycle[engine] = cycle
@@ -226,26 +254,24 @@ class Bench:
             if self.last_read_due[group] >= cycle and not self.check_idle:
                 self.errors.append(f"cycle {cycle}: group {group} left test mode before its last read data")
         self.test_previous = test
-        if en:
+        rd = port["o_mem_rd"]()
+        search = port["o_mem_search"]()
+        plane = port["o_mem_plane"]()
+        if en or rd or search:
             we = port["o_mem_we"]()
             sel = port["o_mem_sel"]()
             addr = port["o_mem_addr"]()
-            wdata = port["o_mem_wdata"]() if we & en else 0
-            for group in bits(en):
+            rd_addr = port["o_mem_rd_addr"]() if rd else 0
+            wdata = port["o_mem_wdata"]() if (we & en) or search else 0
+            for group in bits(en | rd | search):
                 if not (test >> group) & 1:
                     self.errors.append(f"cycle {cycle}: strobe on group {group} outside test mode")
-                macro = field_of(sel, group, rec.MACRO_W)
-                address = field_of(addr, group, rec.MEM_ADDR_WIDTH)
-                if (we >> group) & 1:
-                    data = field_of(wdata, group, rec.MEM_DATA_WIDTH)
-                    self.macro(group, macro).write(address, data)
-                    self.strobes[group].append((cycle, macro, False, address, data))
-                else:
-                    value = self.macro(group, macro).read(address)
-                    due = cycle + self.latency[group]
-                    self.last_read_due[group] = due
-                    self.pending_reads.setdefault(due, []).append((group, value))
-                    self.strobes[group].append((cycle, macro, True, address, None))
+                self.collar(cycle, group, field_of(sel, group, rec.MACRO_W), (en >> group) & 1, (we >> group) & 1,
+                            (rd >> group) & 1, (search >> group) & 1, (plane >> group) & 1,
+                            field_of(addr, group, rec.MEM_ADDR_WIDTH), field_of(rd_addr, group, rec.MEM_ADDR_WIDTH),
+                            field_of(wdata, group, rec.MEM_DATA_WIDTH))
+        elif plane:
+            self.errors.append(f"cycle {cycle}: plane select without a strobe")
 
         valid = port["o_fail_valid"]()
         taken = valid & port["o_fail_ready"]() if valid else 0
@@ -264,7 +290,8 @@ class Bench:
             bus = port["o_done"]()
             for engine in bits(done_valid):
                 done = rec.DONE_LAYOUT.unpack(field_of(bus, engine, rec.DONE_W))
-                done["detail"] = rec.MBIST_DETAIL.unpack(done["detail"])
+                done["detail_word"] = done["detail"]
+                done["detail"] = rec.mbist_detail_fields(done["detail"])
                 done["cycle"] = cycle
                 self.done[engine].append(done)
                 self.done_events[engine].set()
@@ -273,52 +300,101 @@ class Bench:
         if events:
             self.fault_events.append((cycle, events))
 
+    def collar(self, cycle, group, number, en, we, rd, search, plane, address, rd_address, data):
+        """One cycle of strobes on a group: the macro model takes them, and the bench keeps the
+        cycle's accesses in the model's form, a two-port write ahead of its read."""
+        write = (address, data) if en and we else None
+        read = rd_address if rd else address if en and not we else None
+        key = data if search else None
+        accesses = []
+        if write is not None:
+            accesses.append((march.WRITE, address, data, plane))
+        if read is not None:
+            accesses.append((march.READ, read, None, plane))
+        if key is not None:
+            accesses.append((march.SEARCH, address, key, plane))
+        self.strobes[group].append((cycle, number, tuple(accesses)))
+        try:
+            value = self.macro(group, number).access(write=write, read=read, search=key, plane=plane)
+        except (march.CollarError, IndexError) as error:
+            self.errors.append(f"cycle {cycle}: group {group} macro {number}: {error}")
+            return
+        if read is not None or key is not None:
+            due = cycle + self.latency[group]
+            self.last_read_due[group] = due
+            self.pending_reads.setdefault(due, []).append((group, value if read is not None else tuple(value)))
+
+    def place_result(self, group, result):
+        hit, multi, index = result
+        for name, value, width in (("hit", int(hit), 1), ("multi", int(multi), 1),
+                                   ("index", index, rec.MEM_ADDR_WIDTH)):
+            shift = group * width
+            self.results[name] = (self.results[name] & ~(((1 << width) - 1) << shift)) | (value << shift)
+
+    def scramble_results(self, groups):
+        """Random search results on groups without a result due, which the engines must not sample."""
+        for group in groups:
+            self.place_result(group, (self.rng.getrandbits(1), self.rng.getrandbits(1),
+                                      self.rng.getrandbits(rec.MEM_ADDR_WIDTH)))
+
     # checks
     def check_operations(self, group, test, since=0):
-        expected = list(march.march_operations(test))
+        """Every strobe cycle of the group since a cycle against the model's accesses: action,
+        address and plane of each access, the data of writes and the key of searches."""
+        expected = list(march.march_accesses(test, self.classes))
         seen = [s for s in self.strobes[group] if s[0] >= since]
-        assert len(seen) == len(expected), f"group {group}: {len(seen)} strobes, model {len(expected)}"
-        for index, ((cycle, macro, is_read, address, data), (m_macro, m_read, m_address, m_data)) in enumerate(
-            zip(seen, expected)
-        ):
-            assert (macro, is_read, address) == (m_macro, m_read, m_address), (
-                f"group {group} op {index} cycle {cycle}: got macro {macro} read {is_read} "
-                f"address {address:#x}, model macro {m_macro} read {m_read} address {m_address:#x}"
+        assert len(seen) == len(expected), f"group {group}: {len(seen)} strobe cycles, model {len(expected)}"
+        for index, ((cycle, macro, accesses), (m_macro, m_accesses)) in enumerate(zip(seen, expected)):
+            got = [(action, address, plane) for action, address, _, plane in accesses]
+            want = [(action, address, plane) for action, address, _, plane, _ in m_accesses]
+            assert (macro, got) == (m_macro, want), (
+                f"group {group} cycle {index} at {cycle}: got macro {macro} {got}, model macro {m_macro} {want}"
             )
-            if not is_read:
-                assert data == m_data, f"group {group} op {index}: write data {data:#x}, model {m_data:#x}"
+            for (action, address, data, _), (_, _, m_data, _, _) in zip(accesses, m_accesses):
+                if action != march.READ:
+                    assert data == m_data, (
+                        f"group {group} cycle {index}: data {data:#x} at {address:#x}, model {m_data:#x}"
+                    )
         return seen
 
-    def check_fail_stream(self, engine, group, test, run_passed):
-        expected = expected_fails(test, self.faults, group)
+    def check_fail_stream(self, engine, group, test, run_passed=None):
+        """The fail words, macro ends and run end of the engine against a model run of the test."""
+        run = model_run(test, self.faults, group, self.classes)
+        expected = [(f.macro, f.address, f.bits, int(f.search), int(f.uncovered)) for f in run.failures]
         entries = [entry for _, entry in self.fails[engine]]
-        words = [(e["macro"], e["address"], e["bits"]) for e in entries if e["kind"] == rec.FAIL_WORD]
+        words = [(e["macro"], e["address"], e["bits"], e["search"], e["uncovered"])
+                 for e in entries if e["kind"] == rec.FAIL_WORD]
         assert len(words) == len(expected), f"engine {engine}: {len(words)} fail words, model {len(expected)}"
         assert words == expected, f"engine {engine}: fail words differ from the model"
-        # one macro end per macro, after its words, and one run end last
-        macros = list(range(test.first_macro, test.last_macro + 1))
+        # one macro end per finished macro, after its words, and one run end last
         ends = [e["macro"] for e in entries if e["kind"] == rec.FAIL_MACRO_END]
-        assert ends == macros, f"engine {engine}: macro ends {ends}, expected {macros}"
+        assert ends == run.macros_done, f"engine {engine}: macro ends {ends}, model {run.macros_done}"
         current = test.first_macro
         for entry in entries[:-1]:
             assert entry["kind"] != rec.FAIL_RUN_END
             if entry["kind"] == rec.FAIL_WORD:
                 assert entry["macro"] == current
-            elif entry["kind"] == rec.FAIL_MACRO_END:
+            else:
+                assert not entry["uncovered"], f"engine {engine}: macro end marked uncovered"
                 current += 1
-        assert entries[-1]["kind"] == rec.FAIL_RUN_END
-        assert entries[-1]["run_passed"] == int(run_passed)
-        assert entries[-1]["run_failed"] == int(not run_passed)
-        return expected
+        last = entries[-1]
+        assert last["kind"] == rec.FAIL_RUN_END
+        assert (last["run_passed"], last["run_failed"], last["uncovered"]) == (
+            int(not run.failed), int(run.failed), int(run.uncovered)
+        ), f"engine {engine}: run end {last}, model failed {run.failed} uncovered {run.uncovered}"
+        if run_passed is not None:
+            assert run_passed == (not run.failed)
+        return [(f.macro, f.address, f.bits) for f in run.failures]
 
 
-def expected_fails(test, faults, group):
-    """Failing reads of a run on fresh macros with the group's faults, as (macro, address, bits)."""
-    macros = {}
-    for number in range(test.first_macro, test.last_macro + 1):
-        macros[number] = march.Macro(test.address_bits, seed=number)
-        macros[number].inject(*faults.get((group, number), ()))
-    return [(read.macro, read.address, read.bits) for read in march.run_march(macros, test).failures]
+def model_macros(test, faults, group, classes=rec.DEFAULT_GROUP_CLASSES):
+    """Fresh macro models of a group with its faults, seeded as the bench seeds them."""
+    positions = {number: list(faults.get((group, number), ())) for number in range(rec.GROUP_MACROS)}
+    return march.build_macros(test, classes, seed=group, faults=positions)
+
+
+def model_run(test, faults, group, classes=rec.DEFAULT_GROUP_CLASSES):
+    return march.run_march(model_macros(test, faults, group, classes), test, classes)
 
 
 def stuck_bit(group, macros, bit, value, address_bits):
@@ -639,7 +715,7 @@ async def microcode_parity_error(dut):
     parity = [cycle for cycle, events in bench.fault_events if (events >> rec.FAULT_PARITY) & 1]
     assert len(parity) == 1, bench.fault_events
     # only the first element ran
-    assert [s[2] for s in bench.strobes[group]] == [False] * 8
+    assert [s[2] for s in bench.strobes[group]] == [((march.WRITE, address, 0, 0),) for address in range(8)]
     entries = [entry for _, entry in bench.fails[4]]
     assert [e["kind"] for e in entries] == [rec.FAIL_RUN_END] and entries[0]["run_passed"] == 0
     assert entries[0]["run_failed"] == 1
@@ -669,4 +745,242 @@ async def reset_mid_run(dut):
     bench.check_operations(group, short, since=since)
     entries = [entry for cycle, entry in bench.fails[engine] if cycle >= bench.release_cycle]
     assert [e["kind"] for e in entries] == [rec.FAIL_MACRO_END, rec.FAIL_RUN_END]
+    assert not bench.errors, bench.errors[:5]
+
+
+def first_strobe_and_last_result(bench, group, number):
+    """First strobe cycle on a macro and the cycle its last read data or search result returns."""
+    cycles = [(cycle, accesses) for cycle, macro, accesses in bench.strobes[group] if macro == number]
+    results = [cycle for cycle, accesses in cycles if any(access[0] != march.WRITE for access in accesses)]
+    return cycles[0][0], cycles[-1][0], max(results) + bench.latency[group]
+
+
+async def wait_repair_ready(dut):
+    if not int(dut.o_repair_ready.value):
+        await First(RisingEdge(dut.o_repair_ready), Timer(5000 * CLOCK_PS, "ps"))
+    assert int(dut.o_repair_ready.value), "repair unit never became ready"
+
+
+def check_done(done, test, faults, group, classes=rec.DEFAULT_GROUP_CLASSES):
+    """Status, cause and detail of a completion against a model run with repair analysis."""
+    result = march.mbist_run(model_macros(test, faults, group, classes), test, classes=classes)
+    got = (done["status"], done["cause"], done["detail_word"])
+    want = (result.status, result.cause, result.detail)
+    assert got == want, (
+        f"group {group}: status {got[0]} cause {got[1]} detail {rec.mbist_detail_fields(got[2])}, model status "
+        f"{want[0]} cause {want[1]} detail {rec.mbist_detail_fields(want[2])}"
+    )
+    return result
+
+
+@cocotb.test()
+async def class_cycle_budget(dut):
+    """Built-in programs of a 4,096-word register file and a 4,096-entry TCAM of 144 bits at read
+    latency 1, 2 and 3, with the repair unit answering: no stall, and the last result within the
+    operation count plus 32 cycles of the first strobe."""
+    bench = await new_bench(dut, use_model=False)
+    await wait_repair_ready(dut)
+    runs = []
+    for index, latency in enumerate((1, 2, 3)):
+        for macro_class, number in ((rec.MACRO_REGFILE, 12), (rec.MACRO_TCAM, 14)):
+            group = 2 * index + (macro_class == rec.MACRO_TCAM)
+            engine = group
+            test = march.MarchTest(first_macro=number, last_macro=number, address_bits=12, column_bits=2,
+                                   read_latency=latency)
+            bench.latency[group] = latency
+            bench.start(engine, group, test)
+            runs.append((macro_class, latency, group, engine, test))
+
+    problems = []
+    for macro_class, latency, group, engine, test in runs:
+        done = await bench.wait_done(engine, limit=400_000)
+        name = rec.MACRO_CLASS_NAMES[macro_class]
+        try:
+            bench.check_operations(group, test)
+        except AssertionError as error:
+            problems.append(f"{name} latency {latency}: {error}")
+            continue
+        first, last, result = first_strobe_and_last_result(bench, group, test.first_macro)
+        operations = march.macro_cycles(test, macro_class)
+        cycles = result - first + 1
+        words, width = test.words, test.data_width
+        figure = "12N + 2" if macro_class == rec.MACRO_REGFILE else "30N + 2W"
+        dut._log.info(
+            "%s latency %d: %d cycles from the first strobe to the last result (%s + %d), %d from start to "
+            "completion",
+            name, latency, cycles, figure, cycles - operations, done["cycle"] - bench.start_cycle[engine],
+        )
+        if operations != (12 * words + 2 if macro_class == rec.MACRO_REGFILE else 30 * words + 2 * width):
+            problems.append(f"{name}: model counts {operations} operation cycles")
+        if last - first + 1 != operations:
+            problems.append(f"{name} latency {latency}: strobes not back to back, span {last - first + 1}")
+        if cycles > march.cycle_bound(test, macro_class):
+            problems.append(f"{name} latency {latency}: {cycles} cycles exceed {figure} + 32")
+        if (done["status"], done["cause"], done["detail"]["repair"]) != (rec.DONE_PASS, rec.CAUSE_NONE,
+                                                                           rec.REPAIR_NONE):
+            problems.append(f"{name} latency {latency}: completion {done}")
+    assert not problems, "\n".join(problems)
+    assert not bench.errors, bench.errors[:5]
+
+
+# stored programs of each class, the built-in ones taken from their own constant tables
+REGFILE_PROGRAMS = (march.RF_MIRRORED, march.RF_INVERTED, march.RF_MARCH_SS_TWO_PORT)
+TCAM_PROGRAMS = (march.TCAM_INVERTED, march.TCAM_MATS, march.TCAM_PROGRAM)
+REGFILE_START = 0
+TCAM_START = 8
+
+
+def class_fault_cases():
+    """(class, name, faults, test settings) for every fault class of both models, the settings
+    rotating through the backgrounds, orders and read latencies."""
+    cases = []
+    for fast_row in (False, True):
+        for name, faults in regfile.fault_catalogue(4, 1).items():
+            cases.append((rec.MACRO_REGFILE, name, faults,
+                          {"address_bits": 4, "column_bits": 1, "data_width": 144, "fast_row": fast_row}))
+    for name, faults in tcam.fault_catalogue(4, 12).items():
+        cases.append((rec.MACRO_TCAM, name, faults,
+                      {"address_bits": 4, "column_bits": 1, "data_width": 12, "fast_row": len(cases) % 2 == 1}))
+    for index, (_, _, _, settings) in enumerate(cases):
+        settings["background"] = index % 4
+        settings["read_latency"] = 1 + index % 3
+    return cases
+
+
+@cocotb.test()
+@cocotb.parametrize(stored=[0, 1, 2, None])
+async def class_faults(dut, stored):
+    """Every fault class of the register file and TCAM models under the built-in programs and three
+    stored programs of each class: fail words, macro and run ends, status, cause and detail as the
+    model gives them, eight engines at a time."""
+    bench = await new_bench(dut, use_model=False, ready_probability=0.8, seed=11)
+    await wait_repair_ready(dut)
+    starts = {rec.MACRO_REGFILE: None, rec.MACRO_TCAM: None}
+    if stored is not None:
+        programs = {rec.MACRO_REGFILE: REGFILE_PROGRAMS[stored], rec.MACRO_TCAM: TCAM_PROGRAMS[stored]}
+        for macro_class, start in ((rec.MACRO_REGFILE, REGFILE_START), (rec.MACRO_TCAM, TCAM_START)):
+            await bench.write_program(start, march.encode_program(programs[macro_class]))
+            starts[macro_class] = start
+    cases = class_fault_cases()
+    detected = {}
+    for batch in range(0, len(cases), rec.NUM_ENGINES):
+        faults = {}
+        runs = []
+        for engine, (macro_class, name, fault_list, settings) in enumerate(cases[batch:batch + rec.NUM_ENGINES]):
+            group = (batch // rec.NUM_ENGINES + engine) % rec.NUM_GROUPS
+            number = 12 if macro_class == rec.MACRO_REGFILE else 14
+            if stored is None:
+                test = march.MarchTest(first_macro=number, last_macro=number, **settings)
+            else:
+                test = march.MarchTest(first_macro=number, last_macro=number, elements=programs[macro_class],
+                                       builtin=False, **settings)
+            faults[(group, number)] = fault_list
+            runs.append((engine, group, test, macro_class, name))
+        bench.set_faults(faults)
+        counts = {}
+        for engine, group, test, macro_class, _ in runs:
+            bench.latency[group] = test.read_latency
+            bench.start(engine, group, test, program_start=starts[macro_class])
+            counts[engine] = len(bench.done[engine]) + 1
+        for engine, group, test, macro_class, name in runs:
+            done = await bench.wait_done(engine, count=counts[engine])
+            since = bench.start_cycle[engine]
+            bench.check_operations(group, test, since=since)
+            fails = [item for item in bench.fails[engine] if item[0] >= since]
+            saved = bench.fails[engine]
+            bench.fails[engine] = fails
+            try:
+                bench.check_fail_stream(engine, group, test)
+            finally:
+                bench.fails[engine] = saved
+            result = check_done(done, test, bench.faults, group)
+            key = (rec.MACRO_CLASS_NAMES[macro_class], name)
+            detected[key] = detected.get(key, False) or result.run.detected
+    missed = sorted(key for key, found in detected.items() if not found)
+    dut._log.info("%d fault classes, %d detected in some address order, missed by this program: %s",
+                  len(detected), len(detected) - len(missed), missed)
+    if stored is None:
+        assert not missed, f"the built-in programs miss {missed}"
+    assert not bench.errors, bench.errors[:5]
+
+
+LACKING_CASES = [
+    # first, last, program, faults by position: a two-port element on an SRAM after two elements
+    (10, 12, (march.element("up", "w0"), march.element("up", "r0"), march.two_port("up", "r0", "w1")), {}),
+    # a TCAM element first on a register file, so nothing is issued
+    (12, 14, (march.tcam("up", "wd0"), march.tcam("up", "rd0")), {}),
+    # a failing read of an SRAM before its bit walk: the detail keeps the read
+    (11, 14, (march.element("up", "w1"), march.element("down", "r1"), march.bit_walk("up", "s0-miss")),
+     {11: [march.stuck_at(5, 7, 0)]}),
+    # a register file failure, then a TCAM element on the next register file
+    (12, 15, (march.element("up", "w0"), march.element("up", "r0"), march.tcam("up", "wd1", solid=True)),
+     {12: [march.stuck_at(2, 3, 1)]}),
+]
+
+
+@cocotb.test()
+async def class_lacks_element(dut):
+    """A stored element that the class of a macro of the range lacks ends the test with cause 16
+    before it issues anything on that macro, after the reads in flight."""
+    bench = await new_bench(dut, use_model=False, ready_probability=0.7, seed=5)
+    await wait_repair_ready(dut)
+    start = 0
+    runs = []
+    faults = {}
+    for engine, (first, last, program, positions) in enumerate(LACKING_CASES):
+        group = 4 + engine
+        test = march.MarchTest(first_macro=first, last_macro=last, address_bits=3, column_bits=1,
+                               data_width=20, read_latency=1 + engine % 3, elements=program, builtin=False)
+        await bench.write_program(start, march.encode_program(program))
+        for number, fault_list in positions.items():
+            faults[(group, number)] = fault_list
+        runs.append((engine, group, test, start))
+        start += len(program)
+    bench.set_faults(faults)
+    for engine, group, test, program_start in runs:
+        bench.latency[group] = test.read_latency
+        bench.start(engine, group, test, program_start=program_start)
+    for engine, group, test, _ in runs:
+        done = await bench.wait_done(engine)
+        bench.check_operations(group, test)
+        bench.check_fail_stream(engine, group, test)
+        result = check_done(done, test, bench.faults, group)
+        assert result.run.lacks is not None and done["cause"] == rec.CAUSE_CLASS_ELEMENT
+        stop = result.run.lacks[0]
+        dut._log.info("range %d to %d: stopped on macro %d, detail %s", test.first_macro, test.last_macro, stop,
+                      done["detail"])
+    assert not bench.errors, bench.errors[:5]
+
+
+@cocotb.test()
+@cocotb.parametrize(background=[rec.BG_SOLID, rec.BG_CHECKERBOARD, rec.BG_ROW_STRIPE, rec.BG_COLUMN_STRIPE])
+async def mixed_range(dut, background):
+    """The built-in programs over SRAM, register file and TCAM positions in one range, fault free
+    and with a fault in each class, repair enabled for the SRAMs."""
+    bench = await new_bench(dut, use_model=False, ready_probability=0.9, seed=background)
+    await wait_repair_ready(dut)
+    faulty = {
+        (9, 10): [march.stuck_at(6, 5, 1)],
+        (9, 13): regfile.fault_catalogue(4, 2)["port interaction row"],
+        (9, 15): tcam.fault_catalogue(4, 16)["match line at miss"],
+    }
+    bench.set_faults(faulty)
+    runs = []
+    for engine, (group, fast_row) in enumerate(((8, False), (9, False), (10, True))):
+        test = march.MarchTest(first_macro=10, last_macro=15, address_bits=4, column_bits=2, data_width=16,
+                               fast_row=fast_row, background=background, read_latency=1 + engine,
+                               repair_enable=True)
+        bench.latency[group] = test.read_latency
+        bench.start(engine, group, test)
+        runs.append((engine, group, test))
+    for engine, group, test in runs:
+        done = await bench.wait_done(engine)
+        bench.check_operations(group, test)
+        bench.check_fail_stream(engine, group, test)
+        result = check_done(done, test, bench.faults, group)
+        dut._log.info("group %d: status %d cause %d detail %s", group, result.status, result.cause, done["detail"])
+        if group == 9:
+            assert result.status == rec.DONE_FAIL
+        else:
+            assert result.status == rec.DONE_PASS
     assert not bench.errors, bench.errors[:5]
