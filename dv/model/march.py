@@ -57,6 +57,9 @@ class Element(tuple):
         return equal if equal is NotImplemented else not equal
 
     def __hash__(self):
+        # a one-port element hashes as the plain pair it equals
+        if self.kind == rec.ELEMENT_ONE_PORT and not self.solid:
+            return tuple.__hash__(self)
         return hash(self.key())
 
     def __repr__(self):
@@ -867,9 +870,7 @@ def mbist_run(macros, test, repair_built=True, classes=None):
             if analysis.outcome == rec.REPAIR_REPAIRED:
                 repairs[number] = analysis.repair
                 macros[number].apply_repair(analysis.repair)
-        repair_outcome, _ = bira.run_outcome(outcomes.values())
-        if repair_outcome == rec.REPAIR_NONE and run.uncovered:
-            repair_outcome = rec.REPAIR_DISABLED
+        repair_outcome, _ = bira.run_outcome(outcomes.values(), run.uncovered)
     elif run.failed:
         repair_outcome = rec.REPAIR_DISABLED
     else:
