@@ -166,6 +166,8 @@ def tcam_variants():
         ("multiple hit at 0", lambda rng, g, w: tcam.multi_hit(0)),
         ("multiple hit at 1", lambda rng, g, w: tcam.multi_hit(1)),
         ("mask without effect", lambda rng, g, w: tcam.mask_no_effect(rng.randrange(g.words), rng.randrange(w))),
+        ("entry decoder other", lambda rng, g, w: tcam.decoder_other(*near_pair(rng, g))),
+        ("entry decoder both", lambda rng, g, w: tcam.decoder_both(*near_pair(rng, g))),
     ]
 
 
