@@ -11,17 +11,20 @@ class NarrowMemoryBank(MemoryBank):
 
     def __init__(self, bench, address_width):
         super().__init__(bench)
-        narrow_port = self.address_port
         mask = (1 << address_width) - 1
 
-        def address_port():
-            packed = narrow_port()
-            return sum(
-                ((packed >> (address_width * group)) & mask) << (rec.MEM_ADDR_WIDTH * group)
-                for group in range(rec.NUM_GROUPS)
-            )
+        def spread(narrow_port):
+            def port():
+                packed = narrow_port()
+                return sum(
+                    ((packed >> (address_width * group)) & mask) << (rec.MEM_ADDR_WIDTH * group)
+                    for group in range(rec.NUM_GROUPS)
+                )
+            return port
 
-        self.address_port = address_port
+        self.address_port = spread(self.address_port)
+        if self.two_port:
+            self.rd_address_port = spread(self.rd_address_port)
         width = len(bench.dut.o_mem_addr)
         if width != address_width * rec.NUM_GROUPS:
             raise ValueError(f"o_mem_addr has {width} bits, a build of {address_width}-bit lanes has "
