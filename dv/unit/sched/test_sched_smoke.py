@@ -188,17 +188,7 @@ def model_records(entries, budget, selected, quiesce=None, repair_en=True, osc_e
 
 
 def unpack_record(word):
-    return {
-        "entry": word & 0x7F,
-        "kind": (word >> 7) & 0x3,
-        "target": (word >> 9) & 0xF,
-        "status": (word >> 13) & 0x7,
-        "runs": (word >> 16) & 0x3,
-        "cause": (word >> 18) & 0xF,
-        "online": (word >> 22) & 0x1,
-        "reserved": (word >> 23) & 0x1FF,
-        "detail": word >> 32,
-    }
+    return vars(rec.ResultRecord.unpack(word))
 
 
 class Slot:
@@ -333,7 +323,7 @@ class Bench:
             self.events.append((self.cycle + delay, CAPTURE_STUCK, item.target))
             state.countdown = delay + 2
             detail = 0 if cause == CAUSE_CAPTURE_TIMEOUT else detail_of(entry, run)
-            state.payload = DONE_FAIL | (cause << 2) | (detail << 7)
+            state.payload = rec.DONE_LAYOUT.pack(status=DONE_FAIL, cause=cause, detail=detail)
         elif outcome[0] in ABORT_EVENTS:
             # the run hangs until the scheduler aborts it
             if outcome[0] != "quiesce_lost":
@@ -341,7 +331,8 @@ class Bench:
             state.countdown = None
         else:
             status, cause, new_repair = outcome
-            state.payload = status | (cause << 2) | (new_repair << 6) | (detail_of(entry, run) << 7)
+            state.payload = rec.DONE_LAYOUT.pack(status=status, cause=cause, new_repair=new_repair,
+                                                  detail=detail_of(entry, run))
         self.slots[slot] = state
         if outcome[0] == "quiesce_lost":
             self.events.append((self.cycle + outcome[1], "quiesce_lost", item.target))
