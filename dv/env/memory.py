@@ -74,6 +74,7 @@ class MemoryBank:
             self.hit_port = dut.i_mem_hit
             self.multi_hit_port = dut.i_mem_multi_hit
             self.index_ports = [dut.i_mem_hit_index[group] for group in range(count)]
+            self.index_width = len(self.index_ports[0])
             self.hit_port.value = Immediate(0)
             self.multi_hit_port.value = Immediate(0)
             dut.i_mem_hit_index.value = Immediate(0)
@@ -151,7 +152,7 @@ class MemoryBank:
             self.rdata[group] = self.rng.getrandbits(rec.MEM_DATA_WIDTH)
             self.rdata_dirty.add(group)
             if self.two_port:
-                self.results[group] = (self.rng.getrandbits(1), self.rng.getrandbits(1), self.rng.getrandbits(12))
+                self.results[group] = (self.rng.getrandbits(1), self.rng.getrandbits(1), self.rng.getrandbits(self.index_width))
                 self.results_dirty.add(group)
         self.delivered = fresh
         for group in self.rdata_dirty:
