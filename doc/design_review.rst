@@ -333,6 +333,85 @@ OpenOCD's reset and scan paths worked through.
      - ``tb_jtag.trst_first_edge``, formal ``jtag_tap`` (TAP state and
        instruction against the state table from the first edge after TRST)
 
+Review of the register file and TCAM plan
+-----------------------------------------
+
+The plan for march tests of two-port register files and TCAMs was reviewed
+before its design work in the same way, with the built-in programs worked
+through on small macros, fault by fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TR-1
+     - The register file program was March C- in two-port form only. In an
+       8-word file whose write decoder also writes word 3 on a write of
+       word 2, the read of word 3 in the same cycle returns the old value
+       and the next cycle overwrites the stray write, so every element reads
+       the expected value and the test passes. An up-coupling fault from
+       word i to i + 1 hides the same way.
+     - high
+     - The built-in register file program is one-port March C- with reads
+       on the read port, followed by two-port up(r0,w1) and down(r1,w0),
+       12N + 2 operation cycles.
+     - ``top_classes.class_sessions`` (write-decoder and up-coupling faults
+       found under the built-in program, RTL and model agreeing),
+       ``top_classes.class_cycle_counts``, ``tb_march.class_faults``,
+       ``test_model_regfile.test_tr1_faults_found_by_the_one_port_part_only``
+   * - TR-2
+     - A down walk in which the entries up to the current one match returns
+       index 0 at every address above 0, so a fault-free TCAM failed the
+       built-in program, and that walk showed no encoder output but 0.
+     - high
+     - The down walk starts with every entry mismatching and at each
+       address makes that entry match and then searches, expecting a hit
+       there.
+     - ``top_classes.tcam_sizes_to_1024``, the long form
+       ``top_classes.tcam_sizes_largest`` (``make test-slow``), encoder bits
+       stuck in ``top_classes.class_sessions``,
+       ``test_model_tcam.test_every_encoder_bit_found_at_every_size``
+   * - TR-3
+     - The multiple-hit flag is 1 at every address of a walk but the
+       highest, and an operation carried one expectation for all addresses,
+       so "expected" failed a good TCAM, "not expected" failed it at once,
+       and "not checked" never saw the flag stuck at 0.
+     - high
+     - A search can expect the multiple-hit flag unless the current address
+       is the highest.
+     - ``top_classes.class_sessions`` (multiple-hit flag stuck at 0 and
+       at 1), ``test_model_tcam.test_tr3_one_flag_expectation_for_every_address_fails_a_good_tcam``
+   * - TR-4
+     - With a checkerboard or stripe background the entries held the
+       background or its inverse by address, so more than one entry matched
+       each key and the walks returned the wrong index on a fault-free TCAM.
+     - high
+     - Searches, and the writes that set them up, use solid data whatever
+       the background. The background applies to the plane marches only.
+     - ``top_classes.class_sessions`` (fault-free TCAMs and TCAM faults
+       under each background and program),
+       ``test_model_tcam.test_tr4_searches_use_solid_data_whatever_the_background``
+   * - TR-5
+     - The block could not see the class of a position. The fallback
+       schedule ran SRAM March C- on register file and TCAM positions and
+       failed a good chip at every fallback boot, and a record that named
+       SRAM for a TCAM position marched the data plane and passed a stuck
+       match line.
+     - high
+     - The class of every position is a build parameter, the record names
+       no class, each macro runs the elements and built-in program of its
+       own class, and an element that the class lacks fails the test before
+       it reaches the macro.
+     - ``top_classes.element_lacking_class``, ``tb_march.class_lacks_element``,
+       TCAM faults that only searches find in ``top_classes.class_sessions``,
+       and the long forms ``top_classes.fallback_fault_free_chip`` and
+       ``top_classes.fallback_faulty_regfile_and_tcam`` (``make test-slow``)
+
 Code review
 -----------
 

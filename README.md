@@ -47,8 +47,16 @@ ASAP7 and verified with cocotb on Verilator against a Python reference model.
   pseudo-random patterns of a test, and a two-entry seed prefetch per
   sequencer, so a reload adds no cycle.
 - March memory BIST over 16 groups of 16 macros (up to 4,096 x 144): eight
-  engines, 32-instruction microcode store plus a built-in March C-, fast-row
+  engines, 32-instruction microcode store plus built-in programs, fast-row
   and fast-column orders, four backgrounds, read latency 1 to 3.
+- Register files and TCAMs in the memory groups: a build parameter gives
+  the class of every position (two-port register files at positions 12 and
+  13 and TCAMs at 14 and 15 by default), 48-bit march instructions with
+  one-port, two-port, TCAM and bit-walk elements, searches with their
+  expected hit, index and multiple-hit flag, and a built-in program for each
+  class (March C-, March C- with a two-port pair in 12N + 2, and a
+  19-element TCAM program in 30N + 2W). An element that a macro's class
+  lacks fails the test with a cause of its own, and repair covers SRAMs only.
 - Built-in redundancy analysis: 8-entry fault CAM per engine, must-repair
   rules, exhaustive allocation of 2 spare rows and 4 spare columns,
   CRC-protected repair words, soft repair from fuses at boot, fuse program
