@@ -3,7 +3,7 @@
 Each line is a failing test, a missed or unmeasured target, a feature not
 yet built, or a weakness found by review, with its reason.
 
-- Long forms outside `make test`: `top_fallback.fallback_fails_faulty_group` (DR-1) and `top_review.fallback_trace_requests_pll` (SR-3) march all 16 groups of 4,096-word macros and run only with `make test-slow`. Their short forms run in `make test`. The long forms were not rerun after the top-level environment was made faster.
+- Long forms outside `make test`: `top_fallback.fallback_fails_faulty_group` (DR-1) and `top_review.fallback_trace_requests_pll` (SR-3) march all 16 groups of 4,096-word macros and run only with `make test-slow`. Their short forms run in `make test`. With the register file and TCAM programs at positions 12 to 15 a fallback session is now about 1.67 million cycles, about 30% longer. `top_classes.fallback_fault_free_chip` and `top_classes.fallback_faulty_regfile_and_tcam` (TR-5) take 22 to 37 minutes each and `top_classes.tcam_sizes_largest` (TR-2, 2,048 and 4,096 entries) 128 s, so they run only with `make test-slow`, and `make test` runs TCAMs of 2 to 1,024 entries and the class-lacks-element case of TR-5. `top_review.fallback_trace_requests_pll` was not rerun after the class programs were added.
 - Simulation speed: the Verilator model runs at about 900 cycles per CPU second with all four clocks, most of it in logic driven by the inputs, which Verilator evaluates again at every clock edge. The environment adds under 10%. Tests that measure neither counter clock run the oscillator at 25 MHz and the PLL observation clock at 50 MHz (`Bench.unmeasured_counter_clocks`), which raised the idle simulation speed by about half. `top_random` sets both clocks per session (`Bench.counter_clocks`): the oscillator runs at its measured rate only in sessions with a trim or trace whose counts are checked, and the PLL observation clock only while such a session holds `o_pll_req` high.
 - Undriven nets: Yosys `read_slang` ties undriven nets to x, so `make elab` cannot see them. They are caught by `make lint` (Verilator UNDRIVEN and the slang checks in `rtl/lint/slang.f`).
 - Formal depth: the scheduler proof is bounded, at 15 cycles from reset at full size (14 for the record properties), and at 22 cycles on a reduced package (4 partitions, 2 engines, 16 entries) with one entry per session, no clock or quiesce events and an unpopped queue, which includes one complete retry. Deferred and cancelled retries, and retries beside other entries, are covered by simulation only. The capture channel is proved at a small timeout and the partition unit at 2 partitions. The debug bridge is proved for 64 solver steps (32 core cycles) with TCK at most half the core clock and the reset-answer wait scaled to 6 cycles, which covers the first request with a reset of either side in each phase but not a long series of requests; its Verilator testbench runs the built 8:1 ratio and 24-cycle wait. The TAP controller and the JTAG data registers are proved at every depth against an IEEE 1149.1 reference, with the bridge status held to the rule that the bridge is proved to keep, but their cover task reaches only partial DBG_ACCESS scans (a complete scan from TRST is 124 solver steps), and complete scans are run by their Verilator testbench only.
@@ -26,7 +26,13 @@ yet built, or a weakness found by review, with its reason.
 - Long waits in single items: a few top-level items spend most of their simulated time in waits that a test cannot shorten. `top_boot.boot_watchdog_with_stalled_slave` waits out the boot watchdog of 50,000 cycles that every top-level test build is given, and `top_reset.ref_reset_in_window`, `osc_reset_in_window` and `top_main.main_path_pass` each run a trim of 30 windows at the shortest legal window of 256 reference cycles. `top_jtag_openocd` spends its time in the scans of the script and OpenOCD's chain scans of 21 words, and its 10 MHz form runs only the scans of the debug registers at 10 MHz.
 - Launch-on-shift first pattern: the launch of a test's first pattern in launch-on-shift mode starts from what the chains held before the test, so the transition it launches depends on earlier activity (specified under LBIST). The model predicts every run from the partition state it is given and does not carry the chain content of one run into the next, so the top-level tests start partitions with transition faults from the model's own state, and `top_random` never starts a test with a launch-on-shift pattern on a partition with transition faults.
 - Partition model: the testbench keeps one chain length per partition model, so a partition whose tests use different chain lengths is not exercised with transition faults at the top.
-- Later work of the requirements not yet built: MBIST for two-port register files and TCAMs, and failing-pattern scan dumps over AXI writes.
+- Later work of the requirements not yet built: failing-pattern scan dumps over AXI writes.
+- Macro classes at the top: only the default `MACRO_CLASS` is built at the top level, so register files and TCAMs are tested at positions 12 to 15 only. The repair unit bench has a build with other classes (`tb_bira_classes`), and the march unit bench runs the default. In `top_classes.class_sessions` the tests of one group share one geometry and data width per session, so the TCAMs of a group share one key width.
+- Two-port port interaction and address order: a two-port element pairs each write with the next word in its order, so the interaction with the word in the same column is found only in fast-row order and with the word in the same row only in fast-column order. The built-in schedule uses fast column, so a same-column port interaction is never found by a fallback boot. On a macro without column bits both are the same fault.
+- TCAM model faults: the TCAM model injects the listed cell, comparator, match line, encoder, multiple-hit, mask and entry decoder faults. It has no transition or coupling faults inside either plane, so that elements 1 to 12 of the TCAM program find those is not shown by a test.
+- Class checks in the repair unit: the repair engine also treats a search word or a fail word of a position other than an SRAM as uncovered when the march engine has not marked it, so the repair unit bench cannot see a missing mark. The march unit bench checks the marks against the model.
+- Proof of the march engine: `march_engine` proves the new collar rules by k-induction at depth 8 on 2 groups, 3 address bits and 8 data bits, on the engine and its issue stage only. The rule that search results are compared only at their latency is checked by the Verilator assertion alone.
+- Testbench counters: `dv/env/strobes.py` counts each macro's first strobe and last result for the cycle figures beside the same counters of the memory bank, so the two could drift apart.
 - Fuse status after boot: with many fuse words, `FUSE_STATUS` can still read "load not done" after `BOOT_STATUS` reads done, which the interface specification allows. `top_fuse` and `top_fuse_words` read it right after boot and so depend on the fuse load ending first. `top_repair_contention` waits for the chains. Found by a verifier, no failure seen.
 - Reseeding at the top: a seed that is late at its shift stalls the sequencer, and the assertion that this never happens in a legal configuration is exercised negatively only by the unit test `tb_prpg.late_seed_stalls` (a seed port held by boot writes), because the boot unit cannot load an illegal configuration. The reduced build draws no reseeded tests in `top_random`, the reseeded watchdog abort of `top_reseed` lands while a capture handshake is held rather than in a shift, and the seed RAM contents after a failed boot cannot be seen at the ports and are not tested.
 - Stored scan seeds: `dv/tests/cases/seeds_march.txt` and `seeds_sched.txt` were solved against the netlists of the present RTL and lose their effect when a unit's RTL changes, until `make seeds` is run again. The generator has no full test generation, so most faults it targets find no propagation path, and `mbst_march` used all 512 seeds from its first round of candidates. The generator and `make fault-coverage` count 886 and 888 faults left in `mbst_sched`; the cause of the difference was not found.
