@@ -112,11 +112,11 @@ rewrites the stored scan seeds) run outside CI.
 
 Release 1.0 contained every feature of the requirements' first part. Since
 then launch-on-shift transition patterns with programmable capture, LFSR
-reseeding from stored seeds and JTAG access checked with OpenOCD have been
-added, a stuck capture channel ends every later LBIST of its partition as
-skipped, and corrupt fuse words are dropped with a fault. MBIST of two-port
-register files and TCAMs, and scan dumps over AXI are not built. `KNOWN_ISSUES.md` lists no
-known data corruption or hang. Not every sign-off item of a release is met,
+reseeding from stored seeds, JTAG access checked with OpenOCD and MBIST of
+two-port register files and TCAMs have been added, a stuck capture channel
+ends every later LBIST of its partition as skipped, and corrupt fuse words
+are dropped with a fault. Scan dumps over AXI are not built.
+`KNOWN_ISSUES.md` lists no known data corruption or hang. Not every sign-off item of a release is met,
 and `KNOWN_ISSUES.md` says why:
 
 - `make pnr` has completed on the present RTL and constraints on
@@ -146,6 +146,9 @@ by a run that is not listed.
 | LBIST per-pattern overhead with seed reloads, unit level | at most 4 cycles | worst 4 (launch-on-shift at L = 1, as without seeds), and a reloaded pattern never costs more than a pattern of the same procedure without a reload | `make test` (dv/unit/prpg) |
 | The same at the top level, 16 partitions at N·L = 8, L = 1, P·L = 8 started together by the clock-select acknowledge | at most 4 cycles | 1 cycle on every pattern, the 64 reloaded patterns included, no seed stall | `make test` (top_reseed) |
 | March C- at the top level, N = 1,024, read latency 1 / 2 / 3, first access to last read data | at most 10N + 32 | 10N + 1 / 2 / 3 | `make test` (top_figures) |
+| Built-in register file program (12N + 2 operations), first strobe to last read data, N = 256 and 1,024, read latency 1 / 2 / 3 | at most 12N + 2 + 32 | 12N + 2 + 0 / 1 / 2, and the same at N = 4,096 in the unit bench | `make test` (top_classes, dv/unit/march) |
+| Built-in TCAM program (30N + 2W operations), first strobe to last search result, W = 144, N = 64 and 256, read latency 1 / 2 / 3 | at most 30N + 2W + 32 | 30N + 2W + 0 / 1 / 2, and the same at N = 4,096 in the unit bench; TCAMs of 2 to 1,024 entries fault-free within the bound | `make test` (top_classes, dv/unit/march) |
+| RTL and model agreeing on the record of every injected fault, built-in and three stored programs per class, four backgrounds, read latency 1 to 3, groups of all three classes | every case | 194 of 194 (SRAM 40, register file 70, TCAM 84), of which 142 detected by both | `make test` (top_classes) |
 | March C- with repair, N = 4,096, one stuck-at-0 column (3 CAM writes), start to last read data | at most 10N + 32 + 16 per CAM write | 10N + 6 | `make test` (dv/unit/bira, bira_rate) |
 | The same at the top level, first access to last read data, first / verifying run | at most 10N + 80 / 10N + 32 | 10N + 1 / 10N + 1 | `make test` (top_repair_rate) |
 | March C- with repair under repair RAM contention, eight groups failing beside chain shifts and program requests, macros of 8 to 64 words | at most 10N + 32 per macro, 16 per CAM write and 24 per repair RAM read | every run within its bound, for example 10,713 cycles against 12,720 in a first run and 10,406 against 10,752 in its verifying run | `make test` (top_repair_contention) |
@@ -158,6 +161,7 @@ by a run that is not listed.
 | `make test` wall time, 8 workers | about 10 minutes | 18 min 44 s for 502 items (499 passed, 3 slow forms skipped) in a `.ci/run` on a machine shared with four layouts | `make test` |
 | `.ci/run` wall time | about 30 minutes | 57 min (3,422 s) on a clean clone with an empty HOME, on a machine shared with four layouts: lint, elaboration, `make test`, `make coverage`, `make formal` (441 s) and `make mutants` (63 rows), all passing | `.ci/run` |
 | Worst setup slack before placement, slow corner, 2.5 ns, per unit | at least 0 | on the present RTL, 657,145 cells: `mbst_bira` 465.0 ps, `mbst_march` 810.5 ps, `mbst_boot` 949.1 ps, every other unit 1,024.8 ps (`mbst_sched`) to 2,104.8 ps (`mbst_jtag`), worst hold 47.3 ps, and 3,910.9 ps on the tck output paths at 20 ns | `make synth` |
+| Worst setup slack before placement, slow corner, 2.5 ns, units changed for register files and TCAMs | at least 0 | `mbst_march` 637.4 ps (233,269 cells), `mbst_boot` 936.6 ps (16,328 cells), `mbst_bira` 546.6 ps (183,936 cells); the full `make synth` was not rerun on this RTL | `make synth-march`, `make synth-boot`, `make synth-bira` |
 | Gate-level netlist from X: control outputs known after reset, bypass boot and ID read | pass | both pass on the netlist of the present RTL, TRST held with TCK stopped, control outputs and `o_tdo_en` known from the second core cycle of reset, boot done by cycle 31 | `make gate` |
 | Layout at 2.5 ns: nets routed, no router DRC violation, setup and hold at slow and fast corners | every unit | on the present RTL and constraints, every net routed and no DRC violation: `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) setup 783.9 / 1,318.5 ps and hold 64.5 / 32.1 ps at the slow / fast corner, `mbst_regs` setup 824.0 / 1,345.3 ps and hold 41.1 / 19.5 ps, `mbst_boot` setup 1,119.9 / 1,545.5 ps and hold 47.6 / 41.8 ps, `mbst_fault` setup 1,247.0 / 1,511.6 ps and hold 12.8 / 46.6 ps, `mbst_part` setup 1,040.6 / 1,429.9 ps and hold 23.9 / 44.2 ps, `mbst_clk` setup 634.5 / 830.0 ps and hold 11.6 / 45.0 ps, `mbst_osc` setup 1,194.9 / 1,544.0 ps and hold 15.3 / 36.6 ps, `mbst_jtag` setup 1,502.1 / 1,634.0 ps and hold 20.4 / 26.8 ps; not completed: `mbst_prpg` at 8 partitions (hold repair stopped at the buffer limit with -181.0 ps left, best of two), `mbst_bira` at 1 group, 1 engine and 72-bit data (689.8 ps of setup slack after global routing, best of three), `mbst_sched` (out of memory in detailed routing in its second attempt) and `mbst_resp` at 2 partitions (in detailed routing) | `make pnr` |
 
