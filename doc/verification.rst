@@ -150,6 +150,37 @@ The seeds of the default build also draw seed tables into the image and
 reseeded LBISTs, each keeping its drawn pattern count as N + S·P, from a
 generator of their own.
 
+The seeds of the default build also draw register file, TCAM and mixed
+ranges, with faults of their classes and the class programs, from a
+generator of their own, so the SRAM draws of a seed are unchanged.
+
+Register files and TCAMs
+------------------------
+
+``dv/model/regfile.py`` and ``dv/model/tcam.py`` model a two-port register
+file and a TCAM beside the SRAM model, each with its own fault catalogue,
+and raise an error when the engine breaks a collar rule (a read and a write
+of one word in one cycle, a search or plane select on a position of another
+class). The memory bank builds each position with the model of its class
+from the default ``MACRO_CLASS`` and drives the search results at the read
+latency. The reference model runs the new elements, the built-in program of
+each class, the class-lacks-element end and repair on SRAM positions only.
+
+The model tests show that every fault class of both models is found by the
+built-in program of its class at each background, and which classes the
+weaker stored programs miss, including the programs that the design review
+rejected (TR-1 to TR-4). ``tb_march`` checks every strobe, fail word and
+record of the engine against the model for each fault class under the
+built-in and three stored programs of each class. ``top_classes`` runs
+groups of all three classes in one session on every engine at read latency
+1 to 3 with each background, compares every record with the model's, and
+prints the agreement per class and the cycle count of each class program. It
+also holds the bad inputs (an element that a macro of the range lacks, fuse
+words for register file and TCAM positions, repair over a mixed range), TCAM
+sizes of 2 to 1,024 entries, and as long forms the fallback boot on a
+fault-free chip and with a faulty register file and TCAM, and TCAMs of
+2,048 and 4,096 entries.
+
 Debug access
 ------------
 
