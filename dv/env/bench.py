@@ -79,6 +79,8 @@ WATCHED = (
     "o_cap_los",
     "o_quiesce_req",
     "o_mem_en",
+    "o_mem_rd",
+    "o_mem_search",
     "o_rep_shift",
     "o_rep_update",
 )
@@ -102,6 +104,8 @@ class Sample:
         "cap_los",
         "quiesce_req",
         "mem_en",
+        "mem_rd",
+        "mem_search",
         "rep_shift",
         "rep_update",
     )
@@ -139,7 +143,9 @@ class Bench:
         self.online_mask = 0
         self.sample = None
         self.clocks = {}
-        self.ports = {name: reader(getattr(dut, name)) for name in WATCHED}
+        # a netlist from before the register file and TCAM ports has neither strobe
+        self.ports = {name: reader(getattr(dut, name)) if hasattr(dut, name) else (lambda: 0) for name in WATCHED}
+        self.watched = [name for name in WATCHED if hasattr(dut, name)]
         self._first_rise = None
         self._period = get_sim_steps(CORE_PERIOD_PS, "ps")
         self.pll_obs_period_ps = PLL_OBS_PERIOD_PS
@@ -321,7 +327,8 @@ class Bench:
     def _busy(self, sample):
         if sample.in_reset or sample.cycle - self.last_reset_cycle <= RREADY_CYCLES:
             return True
-        return bool(sample.mem_en | sample.rep_shift | sample.rep_update | sample.scan_en | sample.shift)
+        strobes = sample.mem_en | sample.mem_rd | sample.mem_search
+        return bool(strobes | sample.rep_shift | sample.rep_update | sample.scan_en | sample.shift)
 
     def _next_drive(self):
         """First cycle in which the scan or memory model changes an input, None if none is due."""
@@ -333,7 +340,7 @@ class Bench:
         Returns at a falling edge."""
         dut = self.dut
         self._wake.clear()
-        triggers = [ValueChange(getattr(dut, name)) for name in WATCHED] + [self._wake.wait()]
+        triggers = [ValueChange(getattr(dut, name)) for name in self.watched] + [self._wake.wait()]
         due = self._next_drive()
         if due is not None:
             edge = self._first_rise + (due - 1) * self._period + self._period // 2
@@ -375,6 +382,8 @@ class Bench:
             sample.cap_los = ports["o_cap_los"]()
             sample.quiesce_req = ports["o_quiesce_req"]()
             sample.mem_en = ports["o_mem_en"]()
+            sample.mem_rd = ports["o_mem_rd"]()
+            sample.mem_search = ports["o_mem_search"]()
             sample.rep_shift = ports["o_rep_shift"]()
             sample.rep_update = ports["o_rep_update"]()
             self.sample = sample
@@ -402,6 +411,8 @@ class Bench:
             "o_rready": int(dut.o_rready.value),
             "o_fuse_ready": int(dut.o_fuse_ready.value),
             "o_mem_en": sample.mem_en,
+            "o_mem_rd": sample.mem_rd,
+            "o_mem_search": sample.mem_search,
             "o_shift": sample.shift,
             "o_rep_shift": sample.rep_shift,
             "o_rep_update": sample.rep_update,
