@@ -33,14 +33,14 @@ yet built, or a weakness found by review, with its reason.
 - Class checks in the repair unit: the repair engine also treats a search word or a fail word of a position other than an SRAM as uncovered when the march engine has not marked it, so the repair unit bench cannot see a missing mark. The march unit bench checks the marks against the model.
 - Proof of the march engine: `march_engine` proves the new collar rules by k-induction at depth 8 on 2 groups, 3 address bits and 8 data bits, on the engine and its issue stage only. The rule that search results are compared only at their latency is checked by the Verilator assertion alone.
 - Testbench counters: `dv/env/strobes.py` counts each macro's first strobe and last result for the cycle figures beside the same counters of the memory bank, so the two could drift apart.
-- Fuse status after boot: with many fuse words, `FUSE_STATUS` can still read "load not done" after `BOOT_STATUS` reads done, which the interface specification allows. `top_fuse` and `top_fuse_words` read it right after boot and so depend on the fuse load ending first. `top_repair_contention` waits for the chains. Found by a verifier, no failure seen.
+- Fuse load speed: the fuse tests poll `FUSE_STATUS` after boot as firmware does, bounded by the boot watchdog (50,000 cycles in the test builds), so they do not check the specified load time of at most 7 cycles a word. `top_fuse_words.fuse_load_after_boot` runs a fuse controller slow enough that the load outlasts the boot fetch.
 - Reseeding at the top: a seed that is late at its shift stalls the sequencer, and the assertion that this never happens in a legal configuration is exercised negatively only by the unit test `tb_prpg.late_seed_stalls` (a seed port held by boot writes), because the boot unit cannot load an illegal configuration. The reduced build draws no reseeded tests in `top_random`, the reseeded watchdog abort of `top_reseed` lands while a capture handshake is held rather than in a shift, and the seed RAM contents after a failed boot cannot be seen at the ports and are not tested.
 - Stored scan seeds: `dv/tests/cases/seeds_march.txt` and `seeds_sched.txt` were solved against the netlists of the present RTL and lose their effect when a unit's RTL changes, until `make seeds` is run again. The generator has no full test generation, so most faults it targets find no propagation path, and `mbst_march` used all 512 seeds from its first round of candidates. The generator and `make fault-coverage` count 886 and 888 faults left in `mbst_sched`; the cause of the difference was not found.
 
 - Repeated logic: the seed read port of `mbst_prpg` repeats the round-robin read port of the signature RAM in `mbst_resp` (first reads ahead, boot writes hold the port), differing only in that its pointer does not move on a first read. A shared wrapper was not made.
 - Fault CAM size: each engine's 8-entry fault CAM is about 11,500 cells, nearly the same at 72-bit and 144-bit data, and with the allocator and engine it is 88% of `mbst_bira` at full size. Its cost is not in the column masks, and it was not reduced; the repair RAM and the fuse unit's per-macro clear vector were.
-- Partition unit testbench: `tb_part` lets every edge of the partition controller lie up to two cycles from its model, so a small latency error in the quiesce or debounce path can pass unseen. Mutant m48 (a debounce compare against all ones) survived that tolerance for ordinary counts and is killed only by the largest debounce count (`online_debounce_limit`).
-- Mutant m31 (a record write pushed for a unit that has not passed its checks) is stopped by the boot unit's own assertion on the slot reservation, not by a testbench comparison.
+- Partition unit testbench: `tb_part` checks every edge in the same cycle as its model, from the latencies of the Quiesce section of the interface specification. The unit's internal ports (window request, session end) have no specified latency, so there the bench's model is the only reference.
+- Mutants m06 and m31 are marked gone in the table, because their lines were rewritten for the seed blocks of the boot image. m65 and m66 were drawn on the boot unit's lines in their place.
 - OpenOCD after TRST: OpenOCD 0.12 treats the TAP as bypassed after it drives TRST, and a `drscan` without an `irscan` then stops OpenOCD on an internal assertion, so `top_jtag_openocd` reads the IDCODE after TRST through `jtag arp_init` and an explicit IDCODE `irscan`. That the instruction becomes IDCODE on TRST alone is checked by `tb_jtag` only.
 - OpenOCD slow form: `openocd_10mhz` runs the identification, busy, TRST and core reset sections of the script at 10 MHz TCK, not the whole script, because the whole script took 376 s at that rate. The idle counts from 0 to 4 edges run at 50 MHz only.
 - Debug bridge phases reached only with a stopped core clock: an Update-DR while an access is outstanding, and a Test-Logic-Reset while the request is raised but not yet taken, cannot occur with a 400 MHz core clock and a 46-bit scan at 50 MHz TCK. `tb_jtag` reaches them by stopping `i_clk`, which the specification allows, and the top-level tests do not.
