@@ -29,14 +29,26 @@ add_clock tck i_tck 20000
 # output delay of zero means the receiver's hold time is covered by its own
 # wire.
 #
-# The minimum input delay includes the clock insertion delay of the launching
-# flop outside the unit. After clock tree synthesis the unit's own flops and
-# macros are clocked 90 to 190 ps after the port edge, and an input launched
-# at the bare edge showed that lag as a hold violation on every input path.
-# With a balanced chip clock tree the launching flop lags by about as much.
-# The 90 ps are 60 ps of insertion, below the 70 ps of the shallowest unit
-# tree at the fast corner (mbst_clk), and 30 ps of clock-to-output, below the
-# 32 ps of DFFHQNx1 at the fast corner.
+# The delays refer to the clock pin of one of the unit's own flops of the
+# same clock, not to the clock port. At the chip level the flops that launch
+# a unit's inputs and capture its outputs hang from the same balanced tree as
+# the unit's flops, and the reference pin gives the port delays the insertion
+# of the unit's tree at each corner, 0 with ideal clocks before clock tree
+# synthesis. Referred to the port edge, that insertion showed as -271 to
+# -385 ps of hold slack on every input path of the larger units.
+# The minimum input delay of 30 ps is the launching flop's clock-to-output,
+# below the 32 ps of DFFHQNx1 at the fast corner.
+proc reference_pin {clock} {
+  set pins {}
+  foreach pin [all_registers -rise_clock [get_clocks $clock] -clock_pins] {
+    lappend pins [list [get_full_name $pin] $pin]
+  }
+  if {[llength $pins] == 0} {
+    return {}
+  }
+  return [lindex [lsort -index 0 $pins] 0 1]
+}
+
 proc port_delays {clock ports max_in min_in max_out min_out} {
   if {[llength [get_clocks -quiet $clock]] == 0} {
     return
@@ -54,13 +66,18 @@ proc port_delays {clock ports max_in min_in max_out min_out} {
       lappend outputs $port
     }
   }
+  set reference {}
+  set pin [reference_pin $clock]
+  if {[llength $pin] > 0} {
+    set reference [list -reference_pin $pin]
+  }
   if {[llength $inputs] > 0} {
-    set_input_delay -clock $clock -max $max_in $inputs
-    set_input_delay -clock $clock -min $min_in $inputs
+    set_input_delay -clock $clock -max $max_in {*}$reference $inputs
+    set_input_delay -clock $clock -min $min_in {*}$reference $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay -clock $clock -max $max_out $outputs
-    set_output_delay -clock $clock -min $min_out $outputs
+    set_output_delay -clock $clock -max $max_out {*}$reference $outputs
+    set_output_delay -clock $clock -min $min_out {*}$reference $outputs
   }
 }
 
@@ -74,16 +91,16 @@ foreach port [get_ports *] {
   }
 }
 
-port_delays core $core_ports 750 90 750 0
-port_delays ref i_ref_rst_n 3000 90 3000 0
-port_delays osc i_osc_rst_n 12000 90 12000 0
-port_delays pll i_pll_obs_rst_n 750 90 750 0
+port_delays core $core_ports 750 30 750 0
+port_delays ref i_ref_rst_n 3000 30 3000 0
+port_delays osc i_osc_rst_n 12000 30 12000 0
+port_delays pll i_pll_obs_rst_n 750 30 750 0
 
 # TMS and TDI are sampled at the rising edge of TCK. TDO and its enable are
 # launched at the falling edge and the debugger samples them at the next
 # rising edge, so the output delays refer to the rising edge and leave the
 # block half a period less the delay.
-port_delays tck $tck_ports 6000 90 6000 0
+port_delays tck $tck_ports 6000 30 6000 0
 
 # clock domain crossings
 # The five clocks come from independent sources. The only crossings are the

@@ -41,29 +41,41 @@ and every other port, including the asynchronous inputs, uses `core`.
 
 | Delay | Maximum | Minimum |
 |---|---|---|
-| input | 30% of the period | 90 ps |
+| input | 30% of the period | 30 ps |
 | output | 30% of the period | 0 |
 
-The minimum input delay includes the clock insertion delay of the launching
-flop outside the unit. After clock tree synthesis a unit's own flops and
-macros are clocked 90 to 190 ps after the edge at its clock port, and with a
-balanced chip clock tree the launching flop lags by about as much. An input
-launched at the bare edge turns that lag into a hold violation on every input
-path, and in `mbst_regs` hold repair then stopped at its limit of 1,065
-buffers. The 90 ps are 60 ps of insertion, below the 70 ps of the shallowest
-unit tree at the fast corner (`mbst_clk`), and 30 ps of clock-to-output,
-below the 32 ps of `DFFHQNx1` at the fast corner.
+The delays refer to the clock pin of one of the unit's own flops of that
+clock (`-reference_pin`), not to the clock port. At the chip level the flops
+that launch a unit's inputs and capture its outputs hang from the same
+balanced tree as the unit's flops, so they are clocked about as late as the
+unit's own flops. With ideal clocks, before clock tree synthesis and in `make
+synth`, the reference pin is clocked at the port edge and nothing changes.
+After clock tree synthesis every port delay carries the insertion of the
+unit's tree at the corner being timed, so one constraint file covers the slow
+and the fast corner without a figure per corner. The reference is the first
+rising-edge flop of the clock in name order, and the domains without such a
+flop in the unit keep the port edge. The 30 ps of minimum input delay are the
+launching flop's clock-to-output, below the 32 ps of `DFFHQNx1` at the fast
+corner.
+
+The model was changed because the port edge left out the insertion of the
+units' trees. An earlier minimum input delay of 90 ps (60 ps for the launching
+flop's insertion and 30 ps of clock-to-output) covered only the shallowest
+tree, and after clock tree synthesis the input paths of the units
+with about 5,000 flops showed -271.3 ps (`mbst_sched`) to -384.6 ps
+(`mbst_prpg` on a 20% core) of hold slack at the slow corner. Hold repair then
+inserted 6,745 buffers in `mbst_sched` and 4,667 in `mbst_resp`, and in
+`mbst_prpg` it stopped at the resizer's buffer limit. The reference pin also
+gives an output's hold check the insertion of the receiving flop, which the
+port edge left out. The error of the model is the skew between the reference
+flop and the other flops of the tree, which the layout reports give for each
+unit.
 
 All JTAG delays refer to the rising edge of TCK. TMS and TDI are sampled
 there, and the debugger samples TDO at the rising edge that follows the
 falling edge at which `o_tdo` and `o_tdo_en` change. The path from those
 falling-edge flops to the pins is therefore a half-cycle path, which leaves
 4 ns to the block at 50 MHz.
-
-The zero minimum output delay leaves out the receiving flop's insertion in the
-same way, so a reported output hold slack is optimistic by that insertion.
-With balanced trees the real margin is the clock-to-output and path delay of
-the unit less the receiver's hold time and the skew.
 
 There are three exceptions. The five clock groups are asynchronous, because
 the only crossings are per-bit synchronizers of Gray-coded counts and running
