@@ -25,6 +25,14 @@ foreach corner {WC BC} {
   }
 }
 
+# clock insertion, the spread is the error of the port delays
+foreach clock [all_clocks] {
+  foreach corner {WC BC} {
+    puts "[get_name $clock] clock at the $corner corner"
+    report_clock_latency -clocks $clock -scenes $corner -digits 1
+  }
+}
+
 # routing
 set block [ord::get_db_block]
 set unrouted 0
