@@ -41,29 +41,41 @@ and every other port, including the asynchronous inputs, uses `core`.
 
 | Delay | Maximum | Minimum |
 |---|---|---|
-| input | 30% of the period | 90 ps |
+| input | 30% of the period | 30 ps |
 | output | 30% of the period | 0 |
 
-The minimum input delay includes the clock insertion delay of the launching
-flop outside the unit. After clock tree synthesis a unit's own flops and
-macros are clocked 90 to 190 ps after the edge at its clock port, and with a
-balanced chip clock tree the launching flop lags by about as much. An input
-launched at the bare edge turns that lag into a hold violation on every input
-path, and in `mbst_regs` hold repair then stopped at its limit of 1,065
-buffers. The 90 ps are 60 ps of insertion, below the 70 ps of the shallowest
-unit tree at the fast corner (`mbst_clk`), and 30 ps of clock-to-output,
-below the 32 ps of `DFFHQNx1` at the fast corner.
+The delays refer to the clock pin of one of the unit's own flops of that
+clock (`-reference_pin`), not to the clock port. At the chip level the flops
+that launch a unit's inputs and capture its outputs hang from the same
+balanced tree as the unit's flops, so they are clocked about as late as the
+unit's own flops. With ideal clocks, before clock tree synthesis and in `make
+synth`, the reference pin is clocked at the port edge and nothing changes.
+After clock tree synthesis every port delay carries the insertion of the
+unit's tree at the corner being timed, so one constraint file covers the slow
+and the fast corner without a figure per corner. The reference is the first
+rising-edge flop of the clock in name order, and the domains without such a
+flop in the unit keep the port edge. The 30 ps of minimum input delay are the
+launching flop's clock-to-output, below the 32 ps of `DFFHQNx1` at the fast
+corner.
+
+The model was changed because the port edge left out the insertion of the
+units' trees. An earlier minimum input delay of 90 ps (60 ps for the launching
+flop's insertion and 30 ps of clock-to-output) covered only the shallowest
+tree, and after clock tree synthesis the input paths of the units
+with about 5,000 flops showed -271.3 ps (`mbst_sched`) to -384.6 ps
+(`mbst_prpg` on a 20% core) of hold slack at the slow corner. Hold repair then
+inserted 6,745 buffers in `mbst_sched` and 4,667 in `mbst_resp`, and in
+`mbst_prpg` it stopped at the resizer's buffer limit. The reference pin also
+gives an output's hold check the insertion of the receiving flop, which the
+port edge left out. The error of the model is the skew between the reference
+flop and the other flops of the tree, which the layout reports give for each
+unit.
 
 All JTAG delays refer to the rising edge of TCK. TMS and TDI are sampled
 there, and the debugger samples TDO at the rising edge that follows the
 falling edge at which `o_tdo` and `o_tdo_en` change. The path from those
 falling-edge flops to the pins is therefore a half-cycle path, which leaves
 4 ns to the block at 50 MHz.
-
-The zero minimum output delay leaves out the receiving flop's insertion in the
-same way, so a reported output hold slack is optimistic by that insertion.
-With balanced trees the real margin is the clock-to-output and path delay of
-the unit less the receiver's hold time and the skew.
 
 There are three exceptions. The five clock groups are asynchronous, because
 the only crossings are per-bit synchronizers of Gray-coded counts and running
@@ -307,32 +319,46 @@ pipelined, gave -1,871.8 ps in `mbst_bira`, which the registered fuse CRC,
 the registered program clears and the pipelined allocator removed.
 
 Layouts were run with `make pnr PNR_UNITS=<unit>` on a machine shared with
-test runs, synthesis and other layouts (`PNR_CORES` threads each, 3 or 6 in the
-last runs), so the run times are wall-clock figures of a loaded machine.
+test runs, synthesis and other layouts (`PNR_CORES` threads each, 3 to 6 in
+the last runs), so the run times are wall-clock figures of a loaded machine.
 Each unit in the table routes every net with no DRC violation and meets
-setup and hold at both corners.
+setup and hold at both corners. The port delays column gives the
+constraints of each layout: the reference pin of the present constraints, or
+the port edge with a 90 ps minimum input delay of the earlier ones.
 
-| Unit | RTL | Run time | Nets | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
+| Unit | Port delays | Run time | Nets | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
 |---|---|---|---|---|---|---|---|
-| `mbst_march`, 2 groups, 2 engines, 72-bit data, 25% core | present | 83 min | 33,240 | 783.9 | 64.5 | 1,318.5 | 32.1 |
-| `mbst_regs`, 20 ps hold repair margin | present | 78 min | 7,182 | 824.0 | 41.1 | 1,345.3 | 19.5 |
-| `mbst_boot` | present | 153 min | 19,145 | 1,119.9 | 47.6 | 1,545.5 | 41.8 |
-| `mbst_clk` | present | 10 min | 3,611 | 634.5 | 11.6 | 830.0 | 45.0 |
-| `mbst_fault` | present | 22 min | 5,172 | 1,247.0 | 12.8 | 1,511.6 | 46.6 |
-| `mbst_osc` | present | 70 min | 9,721 | 1,194.9 | 15.3 | 1,544.0 | 36.6 |
-| `mbst_part` | present | 54 min | 7,294 | 1,040.6 | 23.9 | 1,429.9 | 44.2 |
-| `mbst_jtag` | present | 45 min | 1,076 | 1,502.1 | 20.4 | 1,634.0 | 26.8 |
+| `mbst_sched`, 30% core | reference pin | 117 min | 41,172 | 435.3 | 48.8 | 1,122.8 | 8.1 |
+| `mbst_march`, 2 groups, 2 engines, 72-bit data, 25% core | port edge | 83 min | 33,240 | 783.9 | 64.5 | 1,318.5 | 32.1 |
+| `mbst_regs`, 20 ps hold repair margin | port edge | 78 min | 7,182 | 824.0 | 41.1 | 1,345.3 | 19.5 |
+| `mbst_boot` | port edge | 153 min | 19,145 | 1,119.9 | 47.6 | 1,545.5 | 41.8 |
+| `mbst_clk` | port edge | 10 min | 3,611 | 634.5 | 11.6 | 830.0 | 45.0 |
+| `mbst_fault` | port edge | 22 min | 5,172 | 1,247.0 | 12.8 | 1,511.6 | 46.6 |
+| `mbst_osc` | port edge | 70 min | 9,721 | 1,194.9 | 15.3 | 1,544.0 | 36.6 |
+| `mbst_part` | port edge | 54 min | 7,294 | 1,040.6 | 23.9 | 1,429.9 | 44.2 |
+| `mbst_jtag` | port edge | 45 min | 1,076 | 1,502.1 | 20.4 | 1,634.0 | 26.8 |
 
-The layouts of `mbst_fault` and `mbst_part` ran on the present constraints
-and on the RTL before reseeding. Their RTL has since changed only in the
-names of widths and of unused descriptor fields. Every other layout in the
-table ran on the present RTL and constraints.
+The layouts of `mbst_fault` and `mbst_part` ran on the RTL before
+reseeding. Their RTL has since changed only in the names of widths and of
+unused descriptor fields. Every other layout in the table ran on the
+present RTL. The units laid out on the port edge have not been laid out
+again on the reference pin.
 
-The first layout of `mbst_regs` on the present RTL, without a hold margin,
-missed hold at the fast corner by 1.8 ps on the write address of the result
-queue's register file macro, which has a 50 ps hold time. Hold repair with a
-20 ps margin (`HOLD_MARGIN_regs` in `config.mk`) inserted 965 buffers after
-clock tree synthesis and left every path positive after routing.
+`mbst_sched` is laid out at full size. The flow's own synthesis gives
+36,221 cells with 5,468 flops and the two macros of the first-run detail
+RAM, on a 30% core. Its clock tree has five levels of buffers to the flops,
+and the macro branch gets five delay buffers. Hold repair found no
+violation after clock tree synthesis, and after global routing it inserted
+75 buffers on internal paths into the write data of the detail RAM macros,
+which have a 50 ps hold time. The first detailed routing pass left 13,332
+violations, which the optimization passes removed, and the router peaked at
+16.4 GB with four threads.
+
+The first layout of `mbst_regs` on the earlier constraints, without a hold
+margin, missed hold at the fast corner by 1.8 ps on the write address of the
+result queue's register file macro, which has a 50 ps hold time. Hold
+repair with a 20 ps margin inserted 965 buffers after clock tree synthesis
+and left every path positive after routing.
 
 `mbst_march` at 2 groups has 32,369 cells and a design area of 4,705 µm² on
 a 17,661 µm² core. Its first detailed routing pass left 8,701 violations,
@@ -341,27 +367,39 @@ removed, and the router peaked at 13.7 GB. The earlier attempt at 4 groups
 on a 40% core was killed for lack of memory at 12.8 GB in the first
 optimization pass.
 
+The clock insertion and the reference pin of each layout are given below,
+rising edge, from `pnr_check.tcl` on the routed database. The spread from
+the reference pin to the earliest and the latest clock pin of the tree
+bounds the error of the port delays.
+
+| Unit | Clock | Insertion WC (ps) | Reference pin WC (ps) | Insertion BC (ps) | Reference pin BC (ps) |
+|---|---|---|---|---|---|
+| `mbst_sched` | `core` | 287.3 to 353.1 | 328.7 | 166.3 to 210.7 | 190.8 |
+
 ### Input hold in the larger units
 
-The minimum input delay of 90 ps stands for a launching flop clocked about
-60 ps after the clock port (see Constraints). In the units with about 5,000
-flops the clock tree has four to six levels and clocks the flops far later,
-so every input that reaches a flop through a few gates violates hold after
-clock tree synthesis. Before hold repair the worst hold slack at the slow
-corner was -271.3 ps in `mbst_sched` (1,216 endpoints), -287.4 ps in
-`mbst_prpg` on a 30% core and -384.6 ps on a 20% core (3,217 endpoints),
-and `mbst_resp` needed 4,667 hold buffers. At the chip level the launching
-flops hang from the same balanced tree and most of these buffers would not
-be needed. The constraints were left as they are, because a change would
-have to be laid out again on every unit.
+On the earlier constraints the port delays referred to the port edge, and
+the minimum input delay of 90 ps stood for a launching flop clocked 60 ps
+after it. In the units with about 5,000 flops the clock tree has four to
+six levels and clocks the flops far later, so every input that reaches a
+flop through a few gates violated hold after clock tree synthesis. Before
+hold repair the worst hold slack at the slow corner was -271.3 ps in
+`mbst_sched` (1,216 endpoints), -287.4 ps in `mbst_prpg` on a 30% core and
+-384.6 ps on a 20% core (3,217 endpoints). Hold repair inserted 6,468 and
+6,745 buffers in the two attempts on `mbst_sched` and 4,667 in `mbst_resp`.
 
+With the reference pin the same `mbst_sched` needs no hold buffer after
+clock tree synthesis and 75 after global routing, none of them on an input
+path.
+
+The attempts on the earlier constraints are kept here for their figures.
 `mbst_prpg` did not complete in two attempts, both at 8 partitions (27,177
 cells, 3,110 ports). On a 20% core hold repair after clock tree synthesis
 stopped at the resizer's buffer limit (6,211 buffers) with -306.4 ps of
 hold slack left, and on a 30% core it stopped at the same limit (6,041
 buffers) with -181.0 ps left, on the input paths from `i_resp_result` into
-the channels' done registers and into the seed RAM write data. The 30%
-attempt is its best figure. No layout reached routing.
+the channels' done registers and into the seed RAM write data. No layout
+reached routing.
 
 `mbst_sched` on a 40% core met hold after 6,468 repair buffers, but the
 detailed placement that follows hold repair could not legalize them
@@ -390,8 +428,9 @@ synthesis and global routing with 689.8 ps of setup slack at the slow
 corner with estimated parasitics, ended the first detailed routing pass
 with 12,595 violations at a peak of 13.2 GB, and was in the router's
 optimization passes (45 violations at 80% of the third) when its session
-ended. A fourth run of the same size was stopped in clock tree synthesis to free the
-machine for the other units. The third attempt is its best figure.
+ended. A fourth run of the same size was stopped in clock tree synthesis
+to free the machine for the other units. The third attempt is its best
+figure.
 
 `make gate` ran on the netlist of that `make synth` run, with the JTAG unit
 mapped again. The two tests took 1,478 seconds of simulation on the shared
