@@ -5,6 +5,7 @@ dv/cover/mbst_prpg_cover.sv
 dv/cover/mbst_boot_cover.sv
 dv/cover/mbst_jtag_cover.sv
 dv/cover/mbst_regs_cover.sv
+dv/cover/mbst_march_cover.sv
 dv/cover/mbst_top_bind.sv
 dv/cover/mbst_bira_fuse_bind.sv
 dv/cover/mbst_bira_engine_bind.sv
@@ -12,3 +13,4 @@ dv/cover/mbst_prpg_bind.sv
 dv/cover/mbst_boot_bind.sv
 dv/cover/mbst_jtag_bind.sv
 dv/cover/mbst_regs_bind.sv
+dv/cover/mbst_march_bind.sv

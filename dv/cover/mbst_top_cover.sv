@@ -1,6 +1,8 @@
 module mbst_top_cover
   import mbst_pkg::*;
-(
+#(
+    parameter logic [MACRO_CLASS_W-1:0] MACRO_CLASS = MACRO_CLASS_DEFAULT
+) (
   input logic i_clk,
   input logic i_rst_n,
   input logic i_ref_rst_n,
@@ -24,9 +26,29 @@ module mbst_top_cover
   input logic [ONLINE_TARGET_W-1:0] session_target,
   input boot_status_t boot_status,
   input logic [NUM_SLOTS-1:0] start_valid,
+  input slot_start_t start,
   input logic [NUM_SLOTS-1:0] done_valid,
-  input logic [NUM_SLOTS-1:0] done_ready
+  input logic [NUM_SLOTS-1:0] done_ready,
+  input slot_done_t [NUM_SLOTS-1:0] done
 );
+
+  // a range with an SRAM and a position of another class
+  function automatic logic mixed_range(input mbist_fields_t fields, input logic [PART_W-1:0] group);
+    logic sram;
+    logic other;
+    sram  = 1'b0;
+    other = 1'b0;
+    for (int macro = 0; macro < GROUP_MACROS; macro++) begin
+      if (macro >= int'(fields.first_macro) && macro <= int'(fields.last_macro)) begin
+        if (macro_class_e'(MACRO_CLASS[2*(int'(group)*GROUP_MACROS+macro)+:2]) == MACRO_SRAM) begin
+          sram = 1'b1;
+        end else begin
+          other = 1'b1;
+        end
+      end
+    end
+    return sram && other;
+  endfunction
 
   mbist_detail_t mbist_detail;
   logic osc_running_r;
@@ -38,6 +60,8 @@ module mbst_top_cover
   logic [NUM_PARTITIONS-1:0] gapped_request;
   logic [NUM_PARTITIONS-1:0] los_open_r;
   logic los_ended;
+  logic [NUM_ENGINES-1:0] mixed_repair_r;
+  logic [NUM_ENGINES-1:0] mixed_disabled;
 
   // a zero with ones on both sides
   function automatic logic gapped(logic [PULSE_MASK_W-1:0] mask);
@@ -89,6 +113,31 @@ module mbst_top_cover
 
   assign los_ended = push_valid && push_record.kind == KIND_LBIST && push_record.status != STATUS_SKIPPED
       && los_open_r[push_record.target];
+
+  // repair enabled over a range of mixed classes, per engine
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mixed_repair_r <= '0;
+    end else begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        if (start_valid[SLOT_ENGINE_BASE+engine]) begin
+          mixed_repair_r[engine] <= start.desc.fields.mbist.repair_enable
+              && mixed_range(start.desc.fields.mbist, start.desc.common.target);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    mbist_detail_t engine_detail;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      engine_detail = mbist_detail_t'(done[SLOT_ENGINE_BASE+engine].detail);
+      mixed_disabled[engine] = done_valid[SLOT_ENGINE_BASE+engine]
+          && done_ready[SLOT_ENGINE_BASE+engine] && mixed_repair_r[engine]
+          && done[SLOT_ENGINE_BASE+engine].status == DONE_FAIL
+          && engine_detail.repair == REPAIR_DISABLED;
+    end
+  end
 
   // record status by test kind
   cp_lbist_pass :
@@ -291,6 +340,13 @@ module mbst_top_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     push_valid && push_record.kind == KIND_MBIST && push_record.status != STATUS_SKIPPED
     && mbist_detail.repair == REPAIR_DISABLED);
+  cp_repair_mixed_range_disabled :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    |mixed_disabled);
+  cp_mbist_search_detail :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    push_valid && push_record.kind == KIND_MBIST && push_record.status == STATUS_FAIL
+    && mbist_detail.search);
   cp_repair_cam_overflow :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     push_valid && push_record.kind == KIND_MBIST && mbist_detail.cam_overflow);

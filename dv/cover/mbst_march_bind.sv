@@ -1,0 +1,1 @@
+bind mbst_march_engine mbst_march_cover u_cover (.*);
