@@ -135,6 +135,7 @@ module mbst_top_cover
       mixed_disabled[engine] = done_valid[SLOT_ENGINE_BASE+engine]
           && done_ready[SLOT_ENGINE_BASE+engine] && mixed_repair_r[engine]
           && done[SLOT_ENGINE_BASE+engine].status == DONE_FAIL
+          && done[SLOT_ENGINE_BASE+engine].cause != CAUSE_CLASS_ELEMENT
           && engine_detail.repair == REPAIR_DISABLED;
     end
   end
