@@ -92,11 +92,11 @@ queue_sources=(
 )
 regs_sources=("${queue_sources[@]}" "$root/rtl/regs/mbst_regs.sv")
 bridge_rtl=(
-  "$root/rtl/lint/verilator.vlt" "$root/rtl/common/mbst_sync.sv" "$root/rtl/common/mbst_reset_sync.sv"
+  "$root/rtl/common/mbst_sync.sv" "$root/rtl/common/mbst_reset_sync.sv"
   "$root/rtl/jtag/mbst_jtag_bridge_tck.sv" "$root/rtl/jtag/mbst_jtag_bridge_core.sv"
 )
 tap_rtl=(
-  "$root/rtl/lint/verilator.vlt" "$root/rtl/common/mbst_sync.sv" "$root/rtl/common/mbst_reset_sync.sv"
+  "$root/rtl/common/mbst_sync.sv" "$root/rtl/common/mbst_reset_sync.sv"
   "$root/rtl/jtag/mbst_jtag_tap.sv" "$root/rtl/jtag/mbst_jtag_dr.sv" "$root/rtl/jtag/mbst_jtag_bridge_tck.sv"
 )
 simulations=(
@@ -133,7 +133,7 @@ simulate() {
   # shellcheck disable=SC2086
   if ! verilator --binary --assert --timing -Wall -Wno-UNUSEDPARAM -j 1 $options \
       --top-module "$top" --Mdir "$work" -o sim \
-      "$pkg" $sources "$root/formal/$harness.sv" "$root/formal/$top.sv" > "$work.log" 2>&1; then
+      "$root/rtl/lint/verilator.vlt" "$pkg" $sources "$root/formal/$harness.sv" "$root/formal/$top.sv" > "$work.log" 2>&1; then
     status=ERROR
   elif ! "$work/sim" +verilator+seed+1 >> "$work.log" 2>&1; then
     status=FAIL
