@@ -17,6 +17,12 @@ def fast_row_for(name):
     return name == "port interaction column"
 
 
+def escapes(name, fast_row):
+    """Whether a fault class is out of reach of every program in an address order: the port
+    interaction between words that are not neighbours in that order."""
+    return name.startswith("port interaction") and fast_row != fast_row_for(name)
+
+
 def run(faults, program=None, background=rec.BG_SOLID, fast_row=False, address_bits=ADDRESS_BITS,
         column_bits=COLUMN_BITS, width=WIDTH, seed=5):
     test = march.MarchTest(
@@ -75,6 +81,17 @@ def test_port_decoder_faults_act_on_their_own_port():
     assert (macro.access(read=2), macro.access(read=3)) == (0xF0, 0xF0)
 
 
+def test_read_beside_a_stray_write_returns_the_old_word():
+    # the write decoder of word 2 also reaches word 3, which the read port reads in that cycle
+    macro = regfile.RegisterFile(3, width=8)
+    macro.inject(regfile.write_decoder_both(2, 3))
+    macro.access(write=(3, 0x0F))
+    assert macro.access(write=(2, 0xF0), read=3) == 0x0F
+    assert macro.access(read=3) == 0xF0
+    with pytest.raises(march.CollarError):
+        macro.access(write=(2, 0), read=2)
+
+
 def test_port_interaction_needs_the_same_cycle():
     macro = regfile.RegisterFile(3, width=8)
     macro.inject(regfile.port_interaction(4, 5, 2))
@@ -85,11 +102,62 @@ def test_port_interaction_needs_the_same_cycle():
 
 
 # every fault class against the built-in program
+@pytest.mark.parametrize("fast_row", [False, True])
 @pytest.mark.parametrize("background", BACKGROUNDS)
 @pytest.mark.parametrize("name", sorted(CATALOGUE))
-def test_builtin_program_finds_every_fault_class(name, background):
+def test_builtin_program_finds_every_fault_class(name, background, fast_row):
     for fault in CATALOGUE[name]:
-        assert detected([fault], background=background, fast_row=fast_row_for(name)), (name, fault)
+        assert detected([fault], background=background, fast_row=fast_row) != escapes(name, fast_row), (name, fault)
+
+
+# every placement in an 8-word file
+PLACE_BITS = (0, 5)
+
+
+def every_placement(address_bits=3):
+    words = 1 << address_bits
+    faults = []
+    for address in range(words):
+        for bit in PLACE_BITS:
+            for value in (0, 1):
+                faults += [march.stuck_at(address, bit, value), march.transition(address, bit, bool(value))]
+        for other in range(words):
+            if other == address:
+                continue
+            faults += [make(address, other) for make in (march.decoder_other, march.decoder_both,
+                                                         regfile.read_decoder_other, regfile.read_decoder_both,
+                                                         regfile.write_decoder_other, regfile.write_decoder_both)]
+            for rising in (True, False):
+                faults.append(march.coupling_inversion((address, 1), (other, 4), rising))
+                faults += [march.coupling_idempotent((address, 1), (other, 4), rising, value) for value in (0, 1)]
+    return faults
+
+
+@pytest.mark.parametrize("fast_row", [False, True])
+@pytest.mark.parametrize("background", BACKGROUNDS)
+def test_builtin_program_finds_every_placement(background, fast_row):
+    faults = every_placement()
+    assert len(faults) == 736
+    missed = [fault for fault in faults
+              if not detected([fault], background=background, fast_row=fast_row, address_bits=3, column_bits=1,
+                              width=8)]
+    assert not missed, missed[:4]
+
+
+@pytest.mark.parametrize("fast_row", [False, True])
+@pytest.mark.parametrize("background", BACKGROUNDS)
+def test_port_interaction_found_between_neighbours_of_the_order_only(background, fast_row):
+    order = march.address_sequence(3, 1, fast_row)
+    place = {address: index for index, address in enumerate(order)}
+    for writer in range(8):
+        for reader in range(8):
+            if reader == writer:
+                continue
+            fault = regfile.port_interaction(writer, reader, 6)
+            options = dict(background=background, fast_row=fast_row, address_bits=3, column_bits=1, width=8)
+            neighbours = abs(place[writer] - place[reader]) == 1
+            assert detected([fault], **options) == neighbours, (writer, reader)
+            assert not detected([fault], march.MARCH_C_MINUS, **options), (writer, reader)
 
 
 @pytest.mark.parametrize("background", BACKGROUNDS)
@@ -110,14 +178,17 @@ STORED = {
 }
 
 
+@pytest.mark.parametrize("fast_row", [False, True])
 @pytest.mark.parametrize("background", BACKGROUNDS)
 @pytest.mark.parametrize("program", sorted(STORED))
-def test_stored_programs_find_every_fault_class(program, background):
+def test_stored_programs_find_every_fault_class(program, background, fast_row):
     words = march.encode_program(STORED[program])
     elements = march.decode_program(words, 0)
+    assert not detected([], elements, background=background, fast_row=fast_row)
     for name, faults in CATALOGUE.items():
         for fault in faults:
-            assert detected([fault], elements, background=background, fast_row=fast_row_for(name)), (name, fault)
+            found = detected([fault], elements, background=background, fast_row=fast_row)
+            assert found != escapes(name, fast_row), (name, fault)
 
 
 @pytest.mark.parametrize("background", BACKGROUNDS)
@@ -157,6 +228,23 @@ def test_tr1_faults_found_by_the_one_port_part_only(fault):
     assert eight_words(None, fault)
     assert eight_words(march.MARCH_C_MINUS, fault)
     assert not eight_words(march.RF_TWO_PORT_PART, fault)
+
+
+@pytest.mark.parametrize("fast_row", [False, True])
+def test_tr1_faults_to_the_next_word_of_the_order(fast_row):
+    # in fast-row order the word that the two-port element reads beside a write is in the next row
+    order = march.address_sequence(3, 1, fast_row)
+    options = dict(address_bits=3, column_bits=1, fast_row=fast_row)
+    for word, following in zip(order, order[1:]):
+        faults = [regfile.write_decoder_both(word, following)]
+        for bit in (0, 9):
+            for rising in (True, False):
+                faults.append(march.coupling_inversion((word, bit), (following, bit), rising))
+                faults += [march.coupling_idempotent((word, bit), (following, bit), rising, value) for value in (0, 1)]
+        for fault in faults:
+            assert detected([fault], **options), fault
+            assert detected([fault], march.MARCH_C_MINUS, **options), fault
+            assert not detected([fault], march.RF_TWO_PORT_PART, **options), fault
 
 
 def test_tr1_write_decoder_hides_from_the_two_port_march():
