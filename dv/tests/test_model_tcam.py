@@ -81,6 +81,104 @@ def test_one_strobe_a_cycle():
         macro.access(search=0, plane=rec.PLANE_MASK)
 
 
+def test_key_bits_above_the_width_are_not_compared():
+    macro = tcam.Tcam(2, width=4)
+    for entry in range(4):
+        macro.access(write=(entry, 0xF0 | entry))
+        macro.access(write=(entry, 0), plane=rec.PLANE_MASK)
+    assert macro.access(read=2) == 0x2
+    assert macro.access(search=0xA2) == (True, False, 2)
+    assert macro.access(search=0x1F0) == (True, False, 0)
+
+
+def test_encoder_fault_shows_on_a_miss():
+    # the index of a miss is passed on as the macro gives it
+    macro = tcam.Tcam(3, width=4)
+    macro.inject(tcam.encoder(1, 1))
+    for entry in range(8):
+        macro.access(write=(entry, 0xF))
+        macro.access(write=(entry, 0), plane=rec.PLANE_MASK)
+    assert macro.access(search=0) == (False, False, 2)
+    macro.access(write=(4, 0))
+    assert macro.access(search=0) == (True, False, 6)
+
+
+def fault_reference(data, masks, faults, key, width):
+    """Search result with faults, written from the fault definitions alone."""
+    lines = {fault.address: fault.value for fault in faults if fault.kind == tcam.MATCH_LINE}
+    forced = {fault.cell: fault.value for fault in faults if fault.kind == tcam.COMPARATOR}
+    deaf = {fault.cell for fault in faults if fault.kind == tcam.MASK_NO_EFFECT}
+    hits = []
+    for entry in range(len(data)):
+        if entry in lines:
+            match = bool(lines[entry])
+        else:
+            match = True
+            for bit in range(width):
+                if (entry, bit) in forced:
+                    match &= bool(forced[(entry, bit)])
+                elif masks[entry] >> bit & 1 and (entry, bit) not in deaf:
+                    continue
+                else:
+                    match &= (data[entry] >> bit & 1) == (key >> bit & 1)
+        if match:
+            hits.append(entry)
+    index = hits[0] if hits else 0
+    multi = len(hits) > 1
+    for fault in faults:
+        if fault.kind == tcam.ENCODER:
+            index = index & ~(1 << fault.bit) | fault.value << fault.bit
+        elif fault.kind == tcam.MULTI_HIT:
+            multi = bool(fault.value)
+    return bool(hits), multi, index
+
+
+def random_faults(rng, address_bits, width):
+    entries = 1 << address_bits
+    makers = [
+        lambda: tcam.stuck_cell(rng.randrange(entries), rng.randrange(width), rng.randrange(2), rng.randrange(2)),
+        lambda: tcam.comparator(rng.randrange(entries), rng.randrange(width), rng.random() < 0.5),
+        lambda: tcam.match_line(rng.randrange(entries), rng.random() < 0.5),
+        lambda: tcam.mask_no_effect(rng.randrange(entries), rng.randrange(width)),
+        lambda: tcam.encoder(rng.randrange(address_bits), rng.randrange(2)),
+        lambda: tcam.multi_hit(rng.randrange(2)),
+    ]
+    # one fault a site, so that no two faults disagree on one cell, line or output bit
+    faults = {}
+    for _ in range(rng.randrange(1, 5)):
+        fault = rng.choice(makers)()
+        faults.setdefault((fault.kind, fault.cell, fault.address, fault.bit, fault.plane), fault)
+    return list(faults.values())
+
+
+def test_faulty_search_against_the_fault_definitions():
+    # stuck cells are followed through the writes here, so the index of the model is checked too
+    rng = random.Random(23)
+    width = 5
+    for trial in range(60):
+        faults = random_faults(rng, 4, width)
+        macro = tcam.Tcam(4, width=width, seed=trial)
+        macro.inject(*faults)
+        stuck = {(fault.plane, *fault.cell): fault.value for fault in faults if fault.kind == tcam.TCAM_STUCK}
+        planes = [list(macro.planes[0]), list(macro.planes[1])]
+        for _ in range(150):
+            entry = rng.randrange(16)
+            plane = rng.randrange(2)
+            value = rng.choice([0, 0x1F, rng.getrandbits(width), 1 << rng.randrange(width)])
+            if plane and rng.random() < 0.5:
+                value = 0
+            macro.access(write=(entry, value), plane=plane)
+            for bit in range(width):
+                if (plane, entry, bit) in stuck:
+                    value = value & ~(1 << bit) | stuck[(plane, entry, bit)] << bit
+            planes[plane][entry] = value
+            assert macro.access(read=entry, plane=plane) == value
+            key = rng.choice([rng.getrandbits(width), planes[0][rng.randrange(16)]])
+            expected = fault_reference(planes[0], planes[1], faults, key, width)
+            assert macro.access(search=key) == expected, (faults, key)
+            assert macro.search_slow(key) == expected
+
+
 def test_later_search_sees_the_write():
     macro = tcam.Tcam(2, width=4)
     for entry in range(4):
@@ -97,6 +195,34 @@ def test_later_search_sees_the_write():
 def test_builtin_program_finds_every_fault_class(name, background):
     for fault in CATALOGUE[name]:
         assert detected([fault], background=background), (name, fault)
+
+
+def every_placement(address_bits=3, width=4):
+    entries = 1 << address_bits
+    faults = [tcam.multi_hit(0), tcam.multi_hit(1)]
+    faults += [tcam.encoder(bit, value) for bit in range(address_bits) for value in (0, 1)]
+    for entry in range(entries):
+        faults += [tcam.match_line(entry, True), tcam.match_line(entry, False)]
+        for bit in range(width):
+            faults += [tcam.stuck_cell(entry, bit, value, plane) for value in (0, 1)
+                       for plane in (rec.PLANE_DATA, rec.PLANE_MASK)]
+            faults += [tcam.comparator(entry, bit, True), tcam.comparator(entry, bit, False),
+                       tcam.mask_no_effect(entry, bit)]
+        for other in range(entries):
+            if other != entry:
+                faults += [tcam.decoder_other(entry, other), tcam.decoder_both(entry, other)]
+    return faults
+
+
+@pytest.mark.parametrize("fast_row", [False, True])
+@pytest.mark.parametrize("background", BACKGROUNDS)
+def test_builtin_program_finds_every_placement(background, fast_row):
+    faults = every_placement()
+    assert len(faults) == 360
+    options = dict(background=background, address_bits=3, width=4, fast_row=fast_row, column_bits=1)
+    assert not detected([], **options)
+    missed = [fault for fault in faults if not detected([fault], **options)]
+    assert not missed, missed[:4]
 
 
 @pytest.mark.parametrize("address_bits", range(1, 12))
@@ -117,11 +243,12 @@ def test_fault_free_tcam_of_4096_entries_passes():
     assert time.monotonic() - start < 60
 
 
+@pytest.mark.parametrize("background", BACKGROUNDS)
 @pytest.mark.parametrize("address_bits", [1, 2, 3, 6])
-def test_every_encoder_bit_found_at_every_size(address_bits):
+def test_every_encoder_bit_found_at_every_size(address_bits, background):
     for bit in range(address_bits):
         for value in (0, 1):
-            assert detected([tcam.encoder(bit, value)], address_bits=address_bits), (bit, value)
+            assert detected([tcam.encoder(bit, value)], address_bits=address_bits, background=background), (bit, value)
 
 
 def test_top_encoder_bits_of_the_largest_tcam():
