@@ -320,6 +320,77 @@ def test_two_port_element_pairs_each_write_with_the_next_read():
     assert [access[:2] for access in cycles[8]] == [(march.WRITE, order[7])]
 
 
+@pytest.mark.parametrize("fast_row", [False, True])
+@pytest.mark.parametrize("order", ["up", "down"])
+def test_two_port_element_in_every_order(order, fast_row):
+    test = group_test(first_macro=13, last_macro=13, address_bits=4, column_bits=2, fast_row=fast_row,
+                      background=rec.BG_COLUMN_STRIPE, elements=(march.two_port(order, "r0", "w1"),))
+    visits = march.address_sequence(4, 2, fast_row, down=order == "down")
+    cycles = [cycle for _, cycle in march.march_accesses(test)]
+    pairs = [tuple((access[0], access[1]) for access in cycle) for cycle in cycles]
+    assert pairs == ([((march.READ, visits[0]),)]
+                     + [((march.WRITE, visits[k - 1]), (march.READ, visits[k])) for k in range(1, 16)]
+                     + [((march.WRITE, visits[15]),)])
+    ones = (1 << 16) - 1
+    for cycle in cycles:
+        for action, address, data, plane, _ in cycle:
+            background = march.background_word(address, 2, rec.BG_COLUMN_STRIPE, 16)
+            assert data == (background if action == march.READ else background ^ ones) and plane == 0
+
+
+def test_tcam_solid_bit_and_planes():
+    # a TCAM element reads and writes either plane, with 0 in place of the background when solid,
+    # and a one-port element on a TCAM reaches the data plane
+    test = group_test(first_macro=14, last_macro=14, address_bits=2, column_bits=1, background=rec.BG_CHECKERBOARD,
+                      data_width=8, elements=(march.element("down", "w1"), march.tcam("up", "wm1", "rd0", solid=True),
+                                              march.tcam("down", "wm0", "wd1")))
+    accesses = [cycle[0] for _, cycle in march.march_accesses(test)]
+
+    def background(address):
+        return march.background_word(address, 1, rec.BG_CHECKERBOARD, 8)
+
+    data, mask = rec.PLANE_DATA, rec.PLANE_MASK
+    assert accesses[:4] == [(march.WRITE, address, background(address) ^ 0xFF, data, 0) for address in (3, 2, 1, 0)]
+    assert accesses[4:12] == [access for address in range(4)
+                              for access in ((march.WRITE, address, 0xFF, mask, 0), (march.READ, address, 0, data, 0))]
+    assert accesses[12:] == [access for address in (3, 2, 1, 0)
+                             for access in ((march.WRITE, address, background(address), mask, 0),
+                                            (march.WRITE, address, background(address) ^ 0xFF, data, 0))]
+
+
+def test_search_expectations():
+    highest = 7
+    for address in (0, 3, highest):
+        for hit in (False, True):
+            for multi in (False, True):
+                for index in (0, address, address ^ 4):
+                    right = hit and index == address
+                    fails = {
+                        rec.OUTCOME_MISS: hit or multi,
+                        rec.OUTCOME_HIT_MULTI: not (right and multi),
+                        rec.OUTCOME_HIT_SINGLE: not (right and not multi),
+                        rec.OUTCOME_HIT_MULTI_BELOW: not (right and multi == (address < highest)),
+                    }
+                    for outcome, fail in fails.items():
+                        result = (hit, multi, index)
+                        assert march.search_failed(result, outcome, address, highest) == fail, (result, outcome)
+
+
+STORED_CLASS_PROGRAMS = ["RF_MIRRORED", "RF_INVERTED", "RF_MARCH_SS_TWO_PORT", "RF_MATS_TWO_PORT", "RF_TWO_PORT_MARCH_C",
+                         "RF_TWO_PORT_PART", "TCAM_MATS", "TCAM_SEARCHES", "TCAM_INVERTED", "TCAM_WITHOUT_MASK_WALK"]
+
+
+@pytest.mark.parametrize("name", STORED_CLASS_PROGRAMS)
+def test_stored_class_programs_keep_the_instruction_rules(name):
+    program = getattr(march, name)
+    words = march.encode_program(program)
+    assert len(words) <= rec.UCODE_DEPTH
+    assert [march.instruction_rule(word) for word in words] == [None] * len(words)
+    assert march.decode_program(words, 0) == list(program)
+    macro_class = rec.MACRO_REGFILE if name.startswith("RF") else rec.MACRO_TCAM
+    assert march.lacking_element(program, macro_class) is None
+
+
 def test_tcam_element_visits_entries_in_numeric_order_and_searches_solid_keys():
     test = group_test(first_macro=14, last_macro=14, address_bits=3, column_bits=1, fast_row=True,
                       background=rec.BG_CHECKERBOARD, data_width=8,
