@@ -41,6 +41,18 @@ def port_interaction(writer, reader, bit):
     return Fault(PORT_INTERACTION, cell=(reader, bit), address=writer, other=reader, bit=bit)
 
 
+def check_placement(fault, words, width):
+    """Raises for a fault placed off the macro. A negative address would otherwise reach a word
+    from the top of the array, and a victim past the end fail only when its aggressor flips."""
+    addresses = [fault.address, fault.other]
+    cells = [fault.cell, fault.aggressor]
+    addresses += [cell[0] for cell in cells if cell is not None]
+    bits = [fault.bit] + [cell[1] for cell in cells if cell is not None]
+    if any(address is not None and not 0 <= address < words for address in addresses) or \
+            any(bit is not None and not 0 <= bit < width for bit in bits):
+        raise ValueError(f"fault {fault} outside a macro of {words} words of {width} bits")
+
+
 def row_neighbour(address, column_bits):
     """The next word in the same row, None at the last column."""
     if (address + 1) & ((1 << column_bits) - 1) == 0:
@@ -63,6 +75,8 @@ class RegisterFile(Macro):
     OWN_FAULTS = (READ_DECODER_OTHER, READ_DECODER_BOTH, WRITE_DECODER_OTHER, WRITE_DECODER_BOTH, PORT_INTERACTION)
 
     def _index(self):
+        for fault in self.faults:
+            check_placement(fault, self.words, self.width)
         super()._index()
         self.read_decoder = {}
         self.write_decoder = {}
@@ -116,9 +130,11 @@ def fault_catalogue(address_bits, column_bits, width=rec.MEM_DATA_WIDTH):
     the middle of a macro of at least four words with a row of at least two columns."""
     from .march import coupling_idempotent, coupling_inversion, decoder_both, decoder_other, stuck_at, transition
 
+    if address_bits < 2:
+        raise ValueError("the catalogue needs a file of at least four words")
     words = 1 << address_bits
     columns = 1 << column_bits
-    word = words // 2 + (1 if columns > 2 else 0)
+    word = words // 2 + (1 if 2 < columns < words else 0)
     far = words - 2 if word < words - 2 else 0
     bit = min(width - 1, 3)
     other_bit = min(width - 1, 1)

@@ -3,6 +3,7 @@ import random
 
 from . import records as rec
 from .march import CollarError, Fault
+from .regfile import check_placement
 
 TCAM_STUCK = "tcam_stuck"
 COMPARATOR = "comparator"
@@ -95,6 +96,10 @@ class Tcam:
         self.multi_stuck = None
         self.decoder = {}
         for fault in self.faults:
+            if fault.kind == ENCODER:
+                check_placement(fault, self.words, rec.MEM_ADDR_WIDTH)
+            else:
+                check_placement(fault, self.words, self.width)
             if fault.kind == TCAM_STUCK:
                 entry, bit = fault.cell
                 self.stuck[fault.plane].setdefault(entry, {})[bit] = fault.value

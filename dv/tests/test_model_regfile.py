@@ -92,6 +92,27 @@ def test_read_beside_a_stray_write_returns_the_old_word():
         macro.access(write=(2, 0), read=2)
 
 
+@pytest.mark.parametrize("fault", [regfile.write_decoder_both(0, -1), regfile.up_coupling(7, 2),
+                                   regfile.port_interaction(3, 8, 0), march.coupling_inversion((-1, 0), (2, 0)),
+                                   regfile.read_decoder_other(1, 9)],
+                         ids=str)
+def test_fault_off_the_macro_is_refused(fault):
+    macro = regfile.RegisterFile(3, width=8)
+    with pytest.raises(ValueError):
+        macro.inject(fault)
+
+
+def test_catalogue_fits_every_geometry():
+    for address_bits in range(2, 9):
+        for column_bits in range(address_bits + 1):
+            for width in (1, 4, 144):
+                for faults in regfile.fault_catalogue(address_bits, column_bits, width).values():
+                    macro = regfile.RegisterFile(address_bits, column_bits=column_bits)
+                    macro.inject(*faults)
+    with pytest.raises(ValueError):
+        regfile.fault_catalogue(1, 0)
+
+
 def test_port_interaction_needs_the_same_cycle():
     macro = regfile.RegisterFile(3, width=8)
     macro.inject(regfile.port_interaction(4, 5, 2))

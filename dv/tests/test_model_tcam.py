@@ -179,6 +179,21 @@ def test_faulty_search_against_the_fault_definitions():
             assert macro.search_slow(key) == expected
 
 
+@pytest.mark.parametrize("fault", [tcam.stuck_cell(4, 0, 1), tcam.comparator(1, 4, True), tcam.match_line(-1, False),
+                                   tcam.encoder(12, 1), tcam.decoder_both(3, 4)], ids=str)
+def test_fault_off_the_macro_is_refused(fault):
+    macro = tcam.Tcam(2, width=4)
+    with pytest.raises(ValueError):
+        macro.inject(fault)
+
+
+def test_catalogue_fits_every_size():
+    for address_bits in range(1, 13):
+        for width in (1, 3, 144):
+            for faults in tcam.fault_catalogue(address_bits, width).values():
+                tcam.Tcam(address_bits, width=width).inject(*faults)
+
+
 def test_later_search_sees_the_write():
     macro = tcam.Tcam(2, width=4)
     for entry in range(4):
