@@ -343,7 +343,9 @@ def test_tr4_searches_use_solid_data_whatever_the_background():
         march.tcam("up", "s0-below", "wd1"),
     )
     assert not detected([], rejected, background=rec.BG_SOLID)
-    assert detected([], rejected, background=rec.BG_CHECKERBOARD)
+    for background in (rec.BG_CHECKERBOARD, rec.BG_ROW_STRIPE, rec.BG_COLUMN_STRIPE):
+        assert detected([], rejected, background=background), background
+        assert not detected([], background=background), background
 
 
 def test_bit_walk_names_the_key_bit():
