@@ -376,8 +376,9 @@ def test_search_expectations():
                         assert march.search_failed(result, outcome, address, highest) == fail, (result, outcome)
 
 
-STORED_CLASS_PROGRAMS = ["RF_MIRRORED", "RF_INVERTED", "RF_MARCH_SS_TWO_PORT", "RF_MATS_TWO_PORT", "RF_TWO_PORT_MARCH_C",
-                         "RF_TWO_PORT_PART", "TCAM_MATS", "TCAM_SEARCHES", "TCAM_INVERTED", "TCAM_WITHOUT_MASK_WALK"]
+STORED_CLASS_PROGRAMS = ["RF_MIRRORED", "RF_INVERTED", "RF_MARCH_SS_TWO_PORT", "RF_MATS_TWO_PORT",
+                         "RF_TWO_PORT_MARCH_C", "RF_TWO_PORT_PART", "TCAM_MATS", "TCAM_SEARCHES", "TCAM_INVERTED",
+                         "TCAM_WITHOUT_MASK_WALK"]
 
 
 @pytest.mark.parametrize("name", STORED_CLASS_PROGRAMS)
