@@ -203,6 +203,15 @@ module mbst_formal_march_engine
   localparam logic [3:0] STATE_RUN = 4'd3;
   localparam logic [3:0] STATE_DRAIN = 4'd4;
 
+  // element types that each class lacks, as the interface specification lists them
+  function automatic logic lacks(input macro_class_e macro_class, input march_element_e element);
+    case (macro_class)
+      MACRO_SRAM: return element != ELEMENT_ONE_PORT;
+      MACRO_REGFILE: return element inside {ELEMENT_TCAM, ELEMENT_BIT_WALK};
+      default: return element == ELEMENT_TWO_PORT;
+    endcase
+  endfunction
+
   logic running;
   logic strobe;
   logic [MEM_ADDR_WIDTH-1:0] row_limit;
@@ -225,6 +234,7 @@ module mbst_formal_march_engine
       pending_two_port : assert (!u_engine.pending_r || u_engine.two_port);
       tail_pending : assert (!u_engine.tail_r || u_engine.pending_r);
       if (running) begin
+        class_has_element : assert (!lacks(u_engine.class_r, u_engine.cur_r.element));
         row_inside : assert (u_engine.row_r <= u_engine.element_row_max);
         column_inside : assert (u_engine.col_r <= u_engine.element_col_max);
         pending_other_word :
@@ -237,9 +247,15 @@ module mbst_formal_march_engine
   // reachability
   always_comb begin
     if (checking_r && i_rst_n) begin
-      cover (mem_rd && mem_we);
-      cover (mem_search);
-      cover (mem_plane);
+      two_port_pair : cover (mem_rd && mem_we);
+      read_port_alone : cover (mem_rd && !mem_we);
+      write_port_alone : cover (mem_en && mem_we && selected == MACRO_REGFILE && !mem_rd);
+      search_seen : cover (mem_search);
+      walk_search : cover (mem_search && u_engine.u_issue.walk_r);
+      plane_write : cover (mem_plane && mem_we);
+      plane_read : cover (mem_plane && !mem_we);
+      class_end : cover (u_engine.class_fail_r);
+      tcam_of_group_one : cover (mem_search && group == GROUP_INDEX_W'(1));
     end
   end
 `endif

@@ -242,6 +242,29 @@ module mbst_march_compare #(
   )))
   else $error("mbst_march_compare: search result compared away from its latency");
 
+  // A reset clears the delay line, so a search is followed only once the
+  // line has run without reset for its whole latency.
+  logic [2:0] settled_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settled_r <= '0;
+    end else if (settled_r != 3'd7) begin
+      settled_r <= settled_r + 1'b1;
+    end
+  end
+
+  a_search_compared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    settled_r > 3'({1'b0, i_latency} + 3'd2) && ((i_latency == 2'd1 && $past(
+      i_issue_search, 4
+  )) || (i_latency == 2'd2 && $past(
+      i_issue_search, 5
+  )) || (i_latency == 2'd3 && $past(
+      i_issue_search, 6
+  ))) |-> compare_search_r)
+  else $error("mbst_march_compare: search issued but not compared at its latency");
+
   a_one_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_issue_read && i_issue_search))
   else $error("mbst_march_compare: read and search issued together");
