@@ -823,36 +823,40 @@ async def class_cycle_budget(dut):
     assert not bench.errors, bench.errors[:5]
 
 
-# stored programs of each class, the built-in ones taken from their own constant tables
-REGFILE_PROGRAMS = (march.RF_MIRRORED, march.RF_INVERTED, march.RF_MARCH_SS_TWO_PORT)
-TCAM_PROGRAMS = (march.TCAM_INVERTED, march.TCAM_MATS, march.TCAM_PROGRAM)
+# stored programs of each class: three that find every fault class, then two weaker ones, whose
+# escapes the model must predict as well
+REGFILE_PROGRAMS = (march.RF_MIRRORED, march.RF_INVERTED, march.RF_MARCH_SS_TWO_PORT, march.RF_MATS_TWO_PORT)
+TCAM_PROGRAMS = (march.TCAM_INVERTED, march.TCAM_MATS, march.TCAM_PROGRAM, march.TCAM_WITHOUT_MASK_WALK)
 REGFILE_START = 0
 TCAM_START = 8
+BACKGROUND_NAMES = ("solid", "checkerboard", "row stripe", "column stripe")
 
 
 def class_fault_cases():
-    """(class, name, faults, test settings) for every fault class of both models, the settings
-    rotating through the backgrounds, orders and read latencies."""
-    cases = []
+    """(class, name, faults, test settings) for every fault class of both models under each of the
+    four backgrounds, register file faults in both address orders, the read latency rotating."""
+    faults = []
     for fast_row in (False, True):
-        for name, faults in regfile.fault_catalogue(4, 1).items():
-            cases.append((rec.MACRO_REGFILE, name, faults,
-                          {"address_bits": 4, "column_bits": 1, "data_width": 144, "fast_row": fast_row}))
-    for name, faults in tcam.fault_catalogue(4, 12).items():
-        cases.append((rec.MACRO_TCAM, name, faults,
-                      {"address_bits": 4, "column_bits": 1, "data_width": 12, "fast_row": len(cases) % 2 == 1}))
-    for index, (_, _, _, settings) in enumerate(cases):
-        settings["background"] = index % 4
-        settings["read_latency"] = 1 + index % 3
+        for name, fault_list in regfile.fault_catalogue(4, 1).items():
+            faults.append((rec.MACRO_REGFILE, name, fault_list,
+                           {"address_bits": 4, "column_bits": 1, "data_width": 144, "fast_row": fast_row}))
+    for name, fault_list in tcam.fault_catalogue(4, 12).items():
+        faults.append((rec.MACRO_TCAM, name, fault_list,
+                       {"address_bits": 4, "column_bits": 1, "data_width": 12, "fast_row": len(faults) % 2 == 1}))
+    cases = []
+    for background in range(4):
+        for index, (macro_class, name, fault_list, settings) in enumerate(faults):
+            cases.append((macro_class, name, fault_list,
+                          dict(settings, background=background, read_latency=1 + (index + background) % 3)))
     return cases
 
 
 @cocotb.test()
-@cocotb.parametrize(stored=[0, 1, 2, None])
+@cocotb.parametrize(stored=[0, 1, 2, 3, None])
 async def class_faults(dut, stored):
-    """Every fault class of the register file and TCAM models under the built-in programs and three
-    stored programs of each class: fail words, macro and run ends, status, cause and detail as the
-    model gives them, eight engines at a time."""
+    """Every fault class of the register file and TCAM models under the built-in programs and four
+    stored programs of each class, with each background: fail words, macro and run ends, status,
+    cause and detail as the model gives them, eight engines at a time."""
     bench = await new_bench(dut, use_model=False, ready_probability=0.8, seed=11)
     await wait_repair_ready(dut)
     starts = {rec.MACRO_REGFILE: None, rec.MACRO_TCAM: None}
@@ -863,6 +867,7 @@ async def class_faults(dut, stored):
             starts[macro_class] = start
     cases = class_fault_cases()
     detected = {}
+    agreed = {}
     for batch in range(0, len(cases), rec.NUM_ENGINES):
         faults = {}
         runs = []
@@ -894,13 +899,27 @@ async def class_faults(dut, stored):
             finally:
                 bench.fails[engine] = saved
             result = check_done(done, test, bench.faults, group)
-            key = (rec.MACRO_CLASS_NAMES[macro_class], name)
+            key = (rec.MACRO_CLASS_NAMES[macro_class], name, test.background)
             detected[key] = detected.get(key, False) or result.run.detected
+            agreed[key] = agreed.get(key, 0) + 1
+
+    # agreement matrix: every run above matched the model, or the test stopped there
+    program = "built-in" if stored is None else f"stored {stored}"
+    for class_name in sorted({key[0] for key in agreed}):
+        keys = [key for key in agreed if key[0] == class_name]
+        per_background = []
+        for background, background_name in enumerate(BACKGROUND_NAMES):
+            found = sum(detected[key] for key in keys if key[2] == background)
+            total = sum(1 for key in keys if key[2] == background)
+            per_background.append(f"{background_name} {found}/{total}")
+        dut._log.info("%s program, %s: %d fault classes, %d runs agree with the model; detected per background: %s",
+                      program, class_name, len({key[1] for key in keys}), sum(agreed[key] for key in keys),
+                      ", ".join(per_background))
+    assert len(agreed) == len({(key[0], key[1]) for key in agreed}) * 4, "a fault class missed a background"
     missed = sorted(key for key, found in detected.items() if not found)
-    dut._log.info("%d fault classes, %d detected in some address order, missed by this program: %s",
-                  len(detected), len(detected) - len(missed), missed)
-    if stored is None:
-        assert not missed, f"the built-in programs miss {missed}"
+    dut._log.info("%s program: missed %s", program, missed)
+    if stored is None or stored < 3:
+        assert not missed, f"the {program} programs miss {missed}"
     assert not bench.errors, bench.errors[:5]
 
 
