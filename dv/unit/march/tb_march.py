@@ -1003,3 +1003,88 @@ async def mixed_range(dut, background):
         else:
             assert result.status == rec.DONE_PASS
     assert not bench.errors, bench.errors[:5]
+
+
+@cocotb.test()
+async def class_fail_queue_full(dut):
+    """A register file whose every read fails and a TCAM whose every read and hit search fails,
+    under a slow fail stream at read latency 3: two-port pairs and searches wait for queue room
+    and no fail word is lost or reordered."""
+    bench = await new_bench(dut, ready_probability=0.15, seed=13)
+    bench.response_delay = (1, 5)
+    address_bits = 4
+    entries = range(1 << address_bits)
+    faults = {
+        (3, 13): [march.stuck_at(address, 9, 1) for address in entries]
+        + [march.stuck_at(address, 71, 0) for address in entries],
+        (5, 15): [tcam.stuck_cell(entry, 2, 1) for entry in entries]
+        + [tcam.stuck_cell(entry, 4, 0) for entry in entries]
+        + [tcam.match_line(entry, False) for entry in entries],
+    }
+    bench.set_faults(faults)
+    runs = []
+    for engine, (group, number, width) in enumerate(((3, 13, 144), (5, 15, 12))):
+        test = march.MarchTest(first_macro=number, last_macro=number, address_bits=address_bits, column_bits=1,
+                               data_width=width, read_latency=3, background=rec.BG_CHECKERBOARD)
+        bench.latency[group] = 3
+        bench.start(engine, group, test)
+        runs.append((engine, group, test))
+    for engine, group, test in runs:
+        done = await bench.wait_done(engine, limit=400_000)
+        seen = bench.check_operations(group, test)
+        expected = bench.check_fail_stream(engine, group, test, run_passed=False)
+        span = seen[-1][0] - seen[0][0] + 1
+        dut._log.info("group %d: %d strobe cycles in %d cycles, %d fail words", group, len(seen), span,
+                      len(expected))
+        assert span > 2 * len(seen), f"group {group}: the fail queue never held the march back"
+        assert done["status"] == rec.DONE_FAIL
+    assert not bench.errors, bench.errors[:5]
+
+
+@cocotb.test()
+async def class_abort_mid_element(dut):
+    """An abort inside a two-port element of a register file and inside the match walks of a TCAM:
+    the strobes up to the abort follow the model, none come after it, and the run ends aborted."""
+    bench = await new_bench(dut, ready_probability=0.6, seed=17)
+    address_bits = 5
+    words = 1 << address_bits
+    cases = (
+        # engine, group, position, operation cycles before the abort
+        (2, 6, 12, 10 * words + words // 2),
+        (5, 9, 14, 20 * words + 2 * words + words // 3),
+    )
+    runs = []
+    for engine, group, number, cycles in cases:
+        test = march.MarchTest(first_macro=number, last_macro=number, address_bits=address_bits, column_bits=2,
+                               data_width=24, read_latency=2, background=rec.BG_ROW_STRIPE)
+        bench.latency[group] = 2
+        bench.start(engine, group, test)
+        runs.append((engine, group, test, cycles))
+
+    async def abort_after(engine, group, cycles):
+        while len(bench.strobes[group]) < cycles:
+            await RisingEdge(dut.i_clk)
+        bench.abort(engine, bench.cycle + 1)
+        return bench.cycle + 1
+
+    aborts = [await abort_after(engine, group, cycles) for engine, group, _, cycles in runs]
+    for (engine, group, test, _), abort_cycle in zip(runs, aborts):
+        done = await bench.wait_done(engine, limit=5000)
+        assert (done["status"], done["cause"]) == (rec.DONE_ABORTED, rec.CAUSE_NONE), done
+        seen = bench.strobes[group]
+        assert seen[-1][0] <= abort_cycle + 4, f"group {group}: strobes after the abort"
+        expected = list(march.march_accesses(test, bench.classes))[:len(seen)]
+        got = [(macro, [(action, address, plane) for action, address, _, plane in accesses])
+               for _, macro, accesses in seen]
+        want = [(macro, [(action, address, plane) for action, address, _, plane, _ in accesses])
+                for macro, accesses in expected]
+        assert got == want, f"group {group}: strobes before the abort differ from the model"
+        entries = [entry for _, entry in bench.fails[engine]]
+        assert [entry["kind"] for entry in entries] == [rec.FAIL_RUN_END]
+        assert (entries[0]["run_passed"], entries[0]["run_failed"]) == (0, 0)
+        dut._log.info("group %d: aborted after %d strobe cycles, completion %d cycles after the abort", group,
+                      len(seen), done["cycle"] - abort_cycle)
+    for _ in range(10):
+        await RisingEdge(dut.i_clk)
+    assert not int(dut.o_mem_test.value) & ((1 << 6) | (1 << 9)), "group still in test mode"
+    assert not bench.errors, bench.errors[:5]
