@@ -789,6 +789,149 @@ power-on value while TRST was held with TCK stopped, and the core performed
 an access with an unknown payload. It passes on the present version, whose
 control flops take the synchronizer output as an asynchronous reset.
 
+March engine
+------------
+
+The collar rules of register files and TCAMs are proved on the march engine
+and on its compare unit, each in a harness of its own. These two harnesses
+have no random testbench. The same rules are stated as concurrent
+assertions in ``mbst_march_issue``, in ``mbst_march`` at the group ports
+against ``MACRO_CLASS``, and in ``mbst_march_compare``, and those run in
+every unit and top-level test.
+
+The engine harness (``mbst_formal_march_engine``) instantiates
+``mbst_march_engine`` with its issue stage and built-in program table. The
+start descriptor, the microcode word and its parity error at every fetch,
+the aborts, the compare results, the fail queue level (up to its capacity)
+and the repair answers are free inputs. A stored instruction can therefore
+break the instruction rules that the boot unit checks, and the properties
+still hold. Group 0 has the default classes, and group 1 cycles SRAM,
+register file and TCAM from position 0 up. The properties are stated at the
+engine's strobe outputs, which the crossbar registers unchanged for the one
+engine bound to a group.
+
+The compare harness (``mbst_formal_march_compare``) drives
+``mbst_march_compare`` with free operations, read data and search results
+and keeps its own record of every issued operation by age. It assumes one
+kind of operation per cycle, and a read latency of 1 to 3 and a data mask
+that change only while nothing is in flight, because the engine sets both
+at a test start after the previous run has drained. Its reference takes the
+operation issued latency + 3 cycles before the compare stage and the result
+returned in the cycle before it, and applies the outcome rules of the
+interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 12 10 8
+
+   * - Property
+     - Meaning
+     - Harness
+     - Proof
+     - Result
+   * - ``regfile_word_pair``
+     - never a read and a write of one register file word in one cycle
+     - engine
+     - unbounded
+     - pass
+   * - ``tcam_strobes``
+     - a search or plane select only on a TCAM position
+     - engine
+     - unbounded
+     - pass
+   * - ``regfile_read_port``
+     - a read-port strobe only on a register file position
+     - engine
+     - unbounded
+     - pass
+   * - ``regfile_write_only``, ``plane_with_strobe``
+     - ``o_mem_en`` on a register file only with a write, and a plane
+       select only with ``o_mem_en``
+     - engine
+     - unbounded
+     - pass
+   * - ``class_has_element``
+     - while the engine runs an element, the class of the current macro
+       has that element type, so an element the class lacks issues nothing
+     - engine
+     - unbounded
+     - pass
+   * - ``search_at_latency``, ``retire_at_latency``
+     - a search or read is compared exactly latency + 3 cycles after it is
+       issued, and nothing else is compared
+     - compare
+     - unbounded
+     - pass
+   * - ``search_outcome``, ``read_outcome``
+     - a compared search fails exactly when the result returned at its
+       latency breaks its expected outcome, and a read exactly when a bit
+       below the data width differs
+     - compare
+     - unbounded
+     - pass
+   * - ``search_result_kept``, ``search_address_kept``,
+       ``fail_follows_push``, ``search_detail_kept``
+     - a failing search pushes the returned hit, multiple hit and index with
+       its macro and searched address, and the failure detail of the next
+       cycle carries the same
+     - compare
+     - unbounded
+     - pass
+
+Both harnesses also assert induction helpers. In the engine these state
+that the class follows the macro, that the address stays inside the
+element and that a pending two-port write is for the word read in the cycle
+before. In the compare they state that its delay line holds the reference's
+operations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 12 40
+
+   * - Harness
+     - Size
+     - Engine
+     - Depth
+   * - engine
+     - 2 groups, 3 address bits, 8 data bits, fail queue of 4
+     - smtbmc, Yices
+     - k-induction at depth 8, cover to 24 cycles
+   * - compare
+     - 3 address bits, 16 data bits
+     - smtbmc, Boolector
+     - k-induction at depth 10, cover to 12 cycles
+
+The compare harness keeps 16 data bits because a failing search is pushed
+in the data field of the fail word, and its 16-bit result must fit there.
+Boolector is used for it because the base case at depth 10 ran past the
+300 s limit with Yices 2 on a loaded machine, and passed in 23 s to 68 s
+with Boolector.
+
+The engine cover task reaches a two-port pair, a read-port read and a write
+alone on a register file, a search, a bit walk search, a plane read and a
+plane write, a search on group 1 and a class end, all by cycle 6. The
+compare cover task reaches a passing and a failing search at each read
+latency (cycles 5 to 7), a passing miss, a failing read and the detail of a
+failing search.
+
+Each property was also seen to fail on a changed copy of the RTL. Taking
+the compare one stage late fails ``retire_at_latency``, dropping the index
+compare fails ``search_outcome``, and a compare stage fed from a fixed
+delay stage fails ``search_at_latency``. Giving the read port the write
+address fails ``regfile_word_pair``, strobing the read port on TCAMs fails
+``regfile_read_port``, and a class table in which TCAMs take two-port
+elements fails ``class_has_element``. With the class gate on the search
+strobe removed, ``tcam_strobes`` still passes, because
+``class_has_element`` already keeps searches to TCAM positions.
+
+The four march tasks, run as ``formal/run.sh`` runs them with four cores
+on a machine loaded by layouts and tests, took 1 s (engine ``prove``), 2 s
+(engine ``cover``), 23 s (compare ``prove``) and 15 s (compare ``cover``).
+
+The proofs cover neither the crossbar nor the fail queue, and they check no
+addresses, data or element order. The march unit testbench checks those
+cycle by cycle against the reference model.
+
 Not covered
 -----------
 
