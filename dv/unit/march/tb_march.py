@@ -823,7 +823,7 @@ async def class_cycle_budget(dut):
     assert not bench.errors, bench.errors[:5]
 
 
-# stored programs of each class: three that find every fault class, then two weaker ones, whose
+# stored programs of each class: three that find every fault class, then a weaker one whose
 # escapes the model must predict as well
 REGFILE_PROGRAMS = (march.RF_MIRRORED, march.RF_INVERTED, march.RF_MARCH_SS_TWO_PORT, march.RF_MATS_TWO_PORT)
 TCAM_PROGRAMS = (march.TCAM_INVERTED, march.TCAM_MATS, march.TCAM_PROGRAM, march.TCAM_WITHOUT_MASK_WALK)
