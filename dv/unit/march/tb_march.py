@@ -823,36 +823,40 @@ async def class_cycle_budget(dut):
     assert not bench.errors, bench.errors[:5]
 
 
-# stored programs of each class, the built-in ones taken from their own constant tables
-REGFILE_PROGRAMS = (march.RF_MIRRORED, march.RF_INVERTED, march.RF_MARCH_SS_TWO_PORT)
-TCAM_PROGRAMS = (march.TCAM_INVERTED, march.TCAM_MATS, march.TCAM_PROGRAM)
+# stored programs of each class: three that find every fault class, then a weaker one whose
+# escapes the model must predict as well
+REGFILE_PROGRAMS = (march.RF_MIRRORED, march.RF_INVERTED, march.RF_MARCH_SS_TWO_PORT, march.RF_MATS_TWO_PORT)
+TCAM_PROGRAMS = (march.TCAM_INVERTED, march.TCAM_MATS, march.TCAM_PROGRAM, march.TCAM_WITHOUT_MASK_WALK)
 REGFILE_START = 0
 TCAM_START = 8
+BACKGROUND_NAMES = ("solid", "checkerboard", "row stripe", "column stripe")
 
 
 def class_fault_cases():
-    """(class, name, faults, test settings) for every fault class of both models, the settings
-    rotating through the backgrounds, orders and read latencies."""
-    cases = []
+    """(class, name, faults, test settings) for every fault class of both models under each of the
+    four backgrounds, register file faults in both address orders, the read latency rotating."""
+    faults = []
     for fast_row in (False, True):
-        for name, faults in regfile.fault_catalogue(4, 1).items():
-            cases.append((rec.MACRO_REGFILE, name, faults,
-                          {"address_bits": 4, "column_bits": 1, "data_width": 144, "fast_row": fast_row}))
-    for name, faults in tcam.fault_catalogue(4, 12).items():
-        cases.append((rec.MACRO_TCAM, name, faults,
-                      {"address_bits": 4, "column_bits": 1, "data_width": 12, "fast_row": len(cases) % 2 == 1}))
-    for index, (_, _, _, settings) in enumerate(cases):
-        settings["background"] = index % 4
-        settings["read_latency"] = 1 + index % 3
+        for name, fault_list in regfile.fault_catalogue(4, 1).items():
+            faults.append((rec.MACRO_REGFILE, name, fault_list,
+                           {"address_bits": 4, "column_bits": 1, "data_width": 144, "fast_row": fast_row}))
+    for name, fault_list in tcam.fault_catalogue(4, 12).items():
+        faults.append((rec.MACRO_TCAM, name, fault_list,
+                       {"address_bits": 4, "column_bits": 1, "data_width": 12, "fast_row": len(faults) % 2 == 1}))
+    cases = []
+    for background in range(4):
+        for index, (macro_class, name, fault_list, settings) in enumerate(faults):
+            cases.append((macro_class, name, fault_list,
+                          dict(settings, background=background, read_latency=1 + (index + background) % 3)))
     return cases
 
 
 @cocotb.test()
-@cocotb.parametrize(stored=[0, 1, 2, None])
+@cocotb.parametrize(stored=[0, 1, 2, 3, None])
 async def class_faults(dut, stored):
-    """Every fault class of the register file and TCAM models under the built-in programs and three
-    stored programs of each class: fail words, macro and run ends, status, cause and detail as the
-    model gives them, eight engines at a time."""
+    """Every fault class of the register file and TCAM models under the built-in programs and four
+    stored programs of each class, with each background: fail words, macro and run ends, status,
+    cause and detail as the model gives them, eight engines at a time."""
     bench = await new_bench(dut, use_model=False, ready_probability=0.8, seed=11)
     await wait_repair_ready(dut)
     starts = {rec.MACRO_REGFILE: None, rec.MACRO_TCAM: None}
@@ -863,6 +867,7 @@ async def class_faults(dut, stored):
             starts[macro_class] = start
     cases = class_fault_cases()
     detected = {}
+    agreed = {}
     for batch in range(0, len(cases), rec.NUM_ENGINES):
         faults = {}
         runs = []
@@ -894,13 +899,27 @@ async def class_faults(dut, stored):
             finally:
                 bench.fails[engine] = saved
             result = check_done(done, test, bench.faults, group)
-            key = (rec.MACRO_CLASS_NAMES[macro_class], name)
+            key = (rec.MACRO_CLASS_NAMES[macro_class], name, test.background)
             detected[key] = detected.get(key, False) or result.run.detected
+            agreed[key] = agreed.get(key, 0) + 1
+
+    # agreement matrix: every run above matched the model, or the test stopped there
+    program = "built-in" if stored is None else f"stored {stored}"
+    for class_name in sorted({key[0] for key in agreed}):
+        keys = [key for key in agreed if key[0] == class_name]
+        per_background = []
+        for background, background_name in enumerate(BACKGROUND_NAMES):
+            found = sum(detected[key] for key in keys if key[2] == background)
+            total = sum(1 for key in keys if key[2] == background)
+            per_background.append(f"{background_name} {found}/{total}")
+        dut._log.info("%s program, %s: %d fault classes, %d runs agree with the model; detected per background: %s",
+                      program, class_name, len({key[1] for key in keys}), sum(agreed[key] for key in keys),
+                      ", ".join(per_background))
+    assert len(agreed) == len({(key[0], key[1]) for key in agreed}) * 4, "a fault class missed a background"
     missed = sorted(key for key, found in detected.items() if not found)
-    dut._log.info("%d fault classes, %d detected in some address order, missed by this program: %s",
-                  len(detected), len(detected) - len(missed), missed)
-    if stored is None:
-        assert not missed, f"the built-in programs miss {missed}"
+    dut._log.info("%s program: missed %s", program, missed)
+    if stored is None or stored < 3:
+        assert not missed, f"the {program} programs miss {missed}"
     assert not bench.errors, bench.errors[:5]
 
 
@@ -983,4 +1002,89 @@ async def mixed_range(dut, background):
             assert result.status == rec.DONE_FAIL
         else:
             assert result.status == rec.DONE_PASS
+    assert not bench.errors, bench.errors[:5]
+
+
+@cocotb.test()
+async def class_fail_queue_full(dut):
+    """A register file whose every read fails and a TCAM whose every read and hit search fails,
+    under a slow fail stream at read latency 3: two-port pairs and searches wait for queue room
+    and no fail word is lost or reordered."""
+    bench = await new_bench(dut, ready_probability=0.15, seed=13)
+    bench.response_delay = (1, 5)
+    address_bits = 4
+    entries = range(1 << address_bits)
+    faults = {
+        (3, 13): [march.stuck_at(address, 9, 1) for address in entries]
+        + [march.stuck_at(address, 71, 0) for address in entries],
+        (5, 15): [tcam.stuck_cell(entry, 2, 1) for entry in entries]
+        + [tcam.stuck_cell(entry, 4, 0) for entry in entries]
+        + [tcam.match_line(entry, False) for entry in entries],
+    }
+    bench.set_faults(faults)
+    runs = []
+    for engine, (group, number, width) in enumerate(((3, 13, 144), (5, 15, 12))):
+        test = march.MarchTest(first_macro=number, last_macro=number, address_bits=address_bits, column_bits=1,
+                               data_width=width, read_latency=3, background=rec.BG_CHECKERBOARD)
+        bench.latency[group] = 3
+        bench.start(engine, group, test)
+        runs.append((engine, group, test))
+    for engine, group, test in runs:
+        done = await bench.wait_done(engine, limit=400_000)
+        seen = bench.check_operations(group, test)
+        expected = bench.check_fail_stream(engine, group, test, run_passed=False)
+        span = seen[-1][0] - seen[0][0] + 1
+        dut._log.info("group %d: %d strobe cycles in %d cycles, %d fail words", group, len(seen), span,
+                      len(expected))
+        assert span > 2 * len(seen), f"group {group}: the fail queue never held the march back"
+        assert done["status"] == rec.DONE_FAIL
+    assert not bench.errors, bench.errors[:5]
+
+
+@cocotb.test()
+async def class_abort_mid_element(dut):
+    """An abort inside a two-port element of a register file and inside the match walks of a TCAM:
+    the strobes up to the abort follow the model, none come after it, and the run ends aborted."""
+    bench = await new_bench(dut, ready_probability=0.6, seed=17)
+    address_bits = 5
+    words = 1 << address_bits
+    cases = (
+        # engine, group, position, operation cycles before the abort
+        (2, 6, 12, 10 * words + words // 2),
+        (5, 9, 14, 20 * words + 2 * words + words // 3),
+    )
+    runs = []
+    for engine, group, number, cycles in cases:
+        test = march.MarchTest(first_macro=number, last_macro=number, address_bits=address_bits, column_bits=2,
+                               data_width=24, read_latency=2, background=rec.BG_ROW_STRIPE)
+        bench.latency[group] = 2
+        bench.start(engine, group, test)
+        runs.append((engine, group, test, cycles))
+
+    async def abort_after(engine, group, cycles):
+        while len(bench.strobes[group]) < cycles:
+            await RisingEdge(dut.i_clk)
+        bench.abort(engine, bench.cycle + 1)
+        return bench.cycle + 1
+
+    aborts = [await abort_after(engine, group, cycles) for engine, group, _, cycles in runs]
+    for (engine, group, test, _), abort_cycle in zip(runs, aborts):
+        done = await bench.wait_done(engine, limit=5000)
+        assert (done["status"], done["cause"]) == (rec.DONE_ABORTED, rec.CAUSE_NONE), done
+        seen = bench.strobes[group]
+        assert seen[-1][0] <= abort_cycle + 4, f"group {group}: strobes after the abort"
+        expected = list(march.march_accesses(test, bench.classes))[:len(seen)]
+        got = [(macro, [(action, address, plane) for action, address, _, plane in accesses])
+               for _, macro, accesses in seen]
+        want = [(macro, [(action, address, plane) for action, address, _, plane, _ in accesses])
+                for macro, accesses in expected]
+        assert got == want, f"group {group}: strobes before the abort differ from the model"
+        entries = [entry for _, entry in bench.fails[engine]]
+        assert [entry["kind"] for entry in entries] == [rec.FAIL_RUN_END]
+        assert (entries[0]["run_passed"], entries[0]["run_failed"]) == (0, 0)
+        dut._log.info("group %d: aborted after %d strobe cycles, completion %d cycles after the abort", group,
+                      len(seen), done["cycle"] - abort_cycle)
+    for _ in range(10):
+        await RisingEdge(dut.i_clk)
+    assert not int(dut.o_mem_test.value) & ((1 << 6) | (1 << 9)), "group still in test mode"
     assert not bench.errors, bench.errors[:5]
