@@ -40,23 +40,35 @@ def run_seed(seed, profile, build):
 
 
 def test_random_class_draws():
-    """The fixed seeds draw register file, TCAM and mixed ranges, with faults that the model
-    finds and without faults."""
+    """The fixed seeds draw register file, TCAM and mixed ranges that run, with faults of each
+    class that the model finds, without faults, and with an element that a macro lacks.
+    Entries skipped by role (over budget, after a timeout) never reach a macro and do not count."""
     drawn = Counter()
+    faulty_classes = Counter()
+    lacking = 0
     for profile, seeds in (("base", SEEDS), ("clock", CLOCK_SEEDS), ("reduced", REDUCED_SEEDS)):
         for seed in seeds:
             plan = Plan(seed, None, profile)
             for item in plan.items:
                 entry = item.entry
                 shape = plan.groups.get(entry.target, {}).get("shape") if entry.kind == rec.KIND_MBIST else None
-                if shape is None:
+                if shape is None or item.role != "normal":
                     continue
                 result = entry.outcome(plan.scenario, plan.build)
-                drawn[(shape, bool(entry.faults), result["status"] != rec.STATUS_PASS)] += 1
-    print(dict(sorted(drawn.items())))
+                detected = result["status"] != rec.STATUS_PASS
+                drawn[(shape, bool(entry.faults), detected)] += 1
+                if detected and result["cause"] == rec.CAUSE_MISMATCH:
+                    macro = rec.mbist_detail_fields(result["detail"])["macro"]
+                    if entry.faults.get(macro):
+                        faulty_classes[rec.DEFAULT_GROUP_CLASSES[macro]] += 1
+                lacking += result["cause"] == rec.CAUSE_CLASS_ELEMENT
+    print(dict(sorted(drawn.items())), dict(sorted(faulty_classes.items())), lacking)
     for shape in CLASS_SHAPES:
         assert drawn[(shape, True, True)], f"no {shape} range with a fault that the model finds"
         assert drawn[(shape, False, False)], f"no passing {shape} range without faults"
+    for macro_class in (rec.MACRO_REGFILE, rec.MACRO_TCAM):
+        assert faulty_classes[macro_class], f"no failure found on a faulty macro of class {macro_class}"
+    assert lacking, "no program with an element that a macro of its range lacks"
 
 
 @pytest.mark.parametrize("seed", SEEDS)

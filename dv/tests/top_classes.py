@@ -562,43 +562,65 @@ async def class_sessions(dut, boot):
 
 
 # cycle counts at the top
-COUNT_GROUPS = {1: (REGFILE, 8, 1), 2: (REGFILE, 8, 2), 3: (REGFILE, 8, 3),
-                4: (TCAM, 6, 1), 5: (TCAM, 6, 2), 6: (TCAM, 6, 3)}
+# group: class, address bits, read latency, data width
+COUNT_GROUPS = {0: (REGFILE, 12, 3, rec.MEM_DATA_WIDTH),
+                1: (REGFILE, 8, 1, rec.MEM_DATA_WIDTH), 2: (REGFILE, 8, 2, rec.MEM_DATA_WIDTH),
+                3: (REGFILE, 8, 3, rec.MEM_DATA_WIDTH), 4: (TCAM, 6, 1, rec.MEM_DATA_WIDTH),
+                5: (TCAM, 6, 2, rec.MEM_DATA_WIDTH), 6: (TCAM, 6, 3, rec.MEM_DATA_WIDTH), 7: (TCAM, 5, 2, 23)}
 
 
-@cocotb.test(timeout_time=100_000 * CYCLE_NS, timeout_unit="ns")
+def specified_cycles(macro_class, words, width):
+    return 12 * words + 2 if macro_class == REGFILE else 30 * words + 2 * width
+
+
+@cocotb.test(timeout_time=150_000 * CYCLE_NS, timeout_unit="ns")
 async def class_cycle_counts(dut):
     """A fault-free register file of N words takes 12N + 2 cycles and a TCAM 30N + 2W, each plus at
-    most 32, from the first strobe on the macro to its last result, at read latencies 1 to 3."""
+    most 32, from the first strobe on the macro to its last result, at read latencies 1 to 3, on
+    register files of 256 and 4,096 words and TCAMs of 64 entries and of 32 entries with 23-bit keys."""
     bench = Bench(dut, seed=52)
     bench.unmeasured_counter_clocks()
     scenario = Scenario(rec.DEFAULT_BUILD)
-    for group, (macro_class, address_bits, latency) in COUNT_GROUPS.items():
+    for group, (macro_class, address_bits, latency, width) in COUNT_GROUPS.items():
         macro = POSITIONS[macro_class][0]
+        cycles = specified_cycles(macro_class, 1 << address_bits, width)
         scenario.add(MbistEntry(group, first_macro=macro, last_macro=macro, address_bits=address_bits, column_bits=2,
-                                latency=latency, watchdog=32))
-    records, results, strobes, problems = await run_session(bench, scenario, 60_000)
+                                latency=latency, data_width=width,
+                                watchdog=2 * cycles // rec.WDOG_UNIT_CYCLES + 8))
+    records, results, strobes, problems = await run_session(bench, scenario, 100_000)
 
+    by_entry = {record.entry: record for record in records}
+    measured = Counter()
     for index, entry in enumerate(scenario.entries):
-        macro_class, address_bits, latency = COUNT_GROUPS[entry.group]
+        macro_class, address_bits, latency, width = COUNT_GROUPS[entry.group]
         words = 1 << address_bits
         test = entry.march_test()
         operations = march.macro_cycles(test, macro_class)
-        formula = 12 * words + 2 if macro_class == REGFILE else 30 * words + 2 * entry.data_width
+        formula = specified_cycles(macro_class, words, width)
         span = strobes.span(entry.group, entry.first_macro)
         count = strobes.strobes[(entry.group, entry.first_macro)]
         log.info("%s N=%d W=%d latency %d: %d cycles from the first strobe to the last result, %d strobes, "
-                 "%d operation cycles, bound %d", CLASS_NAMES[macro_class], words, entry.data_width, latency,
-                 span or 0, count, operations, operations + march.CYCLE_SLACK)
+                 "%d operation cycles, bound %d", CLASS_NAMES[macro_class], words, width, latency,
+                 span or 0, count, operations, formula + march.CYCLE_SLACK)
+        record = by_entry.get(index)
+        if record is None or record.status != rec.STATUS_PASS:
+            problems.append(f"fault-free {CLASS_NAMES[macro_class]} of {words} words: "
+                            f"{record.describe() if record else 'no record'}")
         if operations != formula:
             problems.append(f"group {entry.group}: the model counts {operations} operation cycles, the "
                             f"specification {formula}")
-        if span is None or span > operations + march.CYCLE_SLACK:
+        if span is None or span > formula + march.CYCLE_SLACK:
             problems.append(f"{CLASS_NAMES[macro_class]} at latency {latency}: {span} cycles, bound "
-                            f"{operations + march.CYCLE_SLACK}")
-        if span is not None and span < operations:
+                            f"{formula + march.CYCLE_SLACK}")
+        if span is not None and span < formula:
             problems.append(f"{CLASS_NAMES[macro_class]} at latency {latency}: {span} cycles, fewer than its "
-                            f"{operations} operation cycles")
+                            f"{formula} operation cycles")
+        if span is not None:
+            measured[(macro_class, latency)] += 1
+    for macro_class in (REGFILE, TCAM):
+        missing = [latency for latency in (1, 2, 3) if not measured[(macro_class, latency)]]
+        if missing:
+            problems.append(f"{CLASS_NAMES[macro_class]} not measured at latency {missing}")
     offline.conclude(bench, problems)
 
 
@@ -651,11 +673,45 @@ FALLBACK_FAULTS = {
     0: {POSITIONS[REGFILE][0]: [regfile.write_decoder_both(0x123, 0x124)]},
     1: {POSITIONS[TCAM][1]: [tcam.match_line(0x7A5, True)]},
 }
+# first failure of each faulty group as the specification gives it: (macro, search, address or None,
+# returned index or None); the write of 0x123 also sets 0x124, which up(r0,w1) then reads, and the
+# stuck match line makes 0x7A5 the lowest hit of a later search
+FALLBACK_FAILURES = {
+    0: (POSITIONS[REGFILE][0], 0, 0x124, None),
+    1: (POSITIONS[TCAM][1], 1, None, 0x7A5),
+}
+
+
+def fallback_model_problems(group, result, faults):
+    """The model's record of a fallback group against the outcome the specification gives."""
+    fields = rec.mbist_detail_fields(result["detail"])
+    if group not in faults:
+        if (result["status"], result["runs"], result["cause"]) != (rec.STATUS_PASS, 1, rec.CAUSE_NONE):
+            return [f"group {group}: the model fails a fault-free group: {describe(**record_fields(result))}"]
+        return []
+    macro, search, address, index = FALLBACK_FAILURES[group]
+    problems = []
+    if (result["status"], result["runs"], result["cause"]) != (rec.STATUS_FAIL, 1, rec.CAUSE_MISMATCH):
+        problems.append(f"group {group}: the model gives {describe(**record_fields(result))}, not a failure")
+    if (fields["macro"], fields["search"], fields["repair"]) != (macro, search, rec.REPAIR_DISABLED):
+        problems.append(f"group {group}: the model names macro {fields['macro']}, search {fields['search']}, "
+                        f"repair outcome {fields['repair']}, not macro {macro}, search {search}, outcome 3")
+    if address is not None and fields["address"] != address:
+        problems.append(f"group {group}: the model names address {fields['address']:#x}, not {address:#x}")
+    if index is not None and (fields.get("hit"), fields.get("index")) != (1, index):
+        problems.append(f"group {group}: the model returns hit {fields.get('hit')} index {fields.get('index')}, "
+                        f"not a hit at {index:#x}")
+    return problems
+
+
+def record_fields(result):
+    return {name: result[name] for name in ("status", "runs", "cause", "detail")}
 
 
 async def fallback_session(dut, seed, faults):
     """Boot an image whose microcode record fails its CRC, so that the built-in schedule runs on
-    macros of 4,096 words with the given faults; every record against the model."""
+    macros of 4,096 words with the given faults; every record against the model, and every macro
+    of a fault-free group within the bound of its own class program."""
     bench = Bench(dut, seed=seed)
     bench.unmeasured_counter_clocks()
     scenario = bootcheck.boot_scenario()
@@ -671,6 +727,8 @@ async def fallback_session(dut, seed, faults):
     await offline.wait_boot(bench, 20_000)
     problems = []
     expected = {}
+    tests = {}
+    operations = Counter()
     for entry, desc in enumerate(boot.schedule):
         fields = rec.unpack_desc(desc)
         if fields["kind"] != rec.KIND_MBIST:
@@ -680,8 +738,13 @@ async def fallback_session(dut, seed, faults):
         classes = rec.group_classes(group)
         macros = march.build_macros(test, classes, seed=200 + group, faults=faults.get(group, {}))
         result = march.mbist_test(macros, test, classes=classes)
+        problems += fallback_model_problems(group, result, faults)
         expected[entry] = rec.ResultRecord(entry, rec.KIND_MBIST, group, result["status"], result["runs"],
                                            result["cause"], 0, result["detail"])
+        tests[group] = test
+        operations[group] += sum(run.run.operations for run in result["run_results"])
+    if sorted(tests) != list(range(rec.NUM_GROUPS)):
+        problems.append(f"the built-in schedule marches groups {sorted(tests)}")
     await offline.wait_idle(bench, 2_400_000)
     records = await bench.apb.drain()
     by_entry = {record.entry: record for record in records}
@@ -691,12 +754,34 @@ async def fallback_session(dut, seed, faults):
         if seen != want:
             problems.append(f"fallback entry {entry}: {seen.describe() if seen else 'no record'}, model "
                             f"{want.describe()}")
+
+    # every position marched with the program of its own class
+    spans = {}
     for group in range(rec.NUM_GROUPS):
-        spans = [(number, strobes.span(group, number)) for number in range(rec.GROUP_MACROS)]
-        if any(span is None for _, span in spans):
-            problems.append(f"group {group}: macros {[number for number, span in spans if span is None]} untested")
+        if strobes.group_strobes[group] != operations[group]:
+            problems.append(f"group {group}: {strobes.group_strobes[group]} strobes, the model issues "
+                            f"{operations[group]}")
+        classes = rec.group_classes(group)
+        for number in range(rec.GROUP_MACROS):
+            span = strobes.span(group, number)
+            if span is None:
+                problems.append(f"group {group} macro {number} untested")
+                continue
+            if group in faults or group not in tests:
+                continue
+            low = march.macro_cycles(tests[group], classes[number])
+            high = march.cycle_bound(tests[group], classes[number])
+            spans.setdefault(classes[number], []).append(span)
+            if not low <= span <= high:
+                problems.append(f"group {group} macro {number} ({CLASS_NAMES[classes[number]]}): {span} cycles, "
+                                f"its program {low} plus at most {march.CYCLE_SLACK}")
+    for macro_class, values in sorted(spans.items()):
+        log.info("fallback %s macros of 4,096 words: %d to %d cycles over %d macros", CLASS_NAMES[macro_class],
+                 min(values), max(values), len(values))
     sources = await bench.apb.fault_status()
     wanted = offline.record_sources(records) | boot.fault_sources()
+    if faults and not wanted >> rec.FAULT_MBIST_FAIL & 1:
+        problems.append("no MBIST failure expected in FAULT_STATUS with faulty groups")
     if sources != wanted:
         problems.append(f"FAULT_STATUS {sources:#x}, expected {wanted:#x}")
     offline.conclude(bench, problems)
@@ -751,6 +836,30 @@ async def element_lacking_class(dut):
     causes = [results[index]["cause"] for index in range(4)]
     if causes != [rec.CAUSE_CLASS_ELEMENT] * 3 + [rec.CAUSE_NONE]:
         problems.append(f"the model gives causes {causes}")
+
+    # records and strobes as the specification gives them, apart from the model
+    words = 1 << common["address_bits"]
+    wanted = {
+        0: ((rec.STATUS_FAIL, 1, rec.CAUSE_CLASS_ELEMENT), (10, 0, 0, 0, rec.REPAIR_DISABLED), {10: 6 * words}),
+        1: ((rec.STATUS_FAIL, 2, rec.CAUSE_CLASS_ELEMENT), (12, 0, 0, 0, rec.REPAIR_DISABLED), {12: 4 * words}),
+        2: ((rec.STATUS_FAIL, 1, rec.CAUSE_CLASS_ELEMENT), (11, 5, 17, 1, rec.REPAIR_DISABLED), {11: 2 * words}),
+        3: ((rec.STATUS_PASS, 1, rec.CAUSE_NONE), (0, 0, 0, 0, rec.REPAIR_NONE), {14: 2 * words + 20, 15: 2 * words + 20}),
+    }
+    by_entry = {record.entry: record for record in records}
+    for index, (outcome, detail, macro_strobes) in wanted.items():
+        entry = scenario.entries[index]
+        record = by_entry.get(index)
+        if record is None:
+            problems.append(f"entry {index}: no record")
+            continue
+        fields = rec.mbist_detail_fields(record.detail)
+        seen = (fields["macro"], fields["address"], fields["low_bit"], fields["fail_bits"], fields["repair"])
+        if (record.status, record.runs, record.cause) != outcome or seen != detail or fields["search"]:
+            problems.append(f"entry {index}: {record.describe()}, specified {outcome} with macro, address, bit, "
+                            f"count and repair {detail}")
+        seen_strobes = {number: strobes.strobes[(entry.group, number)] for number in strobes.tested(entry.group)}
+        if seen_strobes != macro_strobes:
+            problems.append(f"entry {index}: strobes by macro {seen_strobes}, specified {macro_strobes}")
     offline.conclude(bench, problems)
 
 
@@ -800,6 +909,14 @@ async def fuse_words_for_class_positions(dut):
     problems += session_problems
     log.info("class position fuse words: %s, record %s", status,
              records[0].describe() if records else "none")
+
+    # the register file keeps its fault because its fuse word was dropped, and r1 of up(r1,w0) finds it
+    fields = rec.mbist_detail_fields(expected[0].detail)
+    want = (rec.STATUS_FAIL, regfile_position, 2 << column_bits, 9, 1, rec.REPAIR_DISABLED)
+    seen = (expected[0].status, fields["macro"], fields["address"], fields["low_bit"], fields["fail_bits"],
+            fields["repair"])
+    if seen != want:
+        problems.append(f"the model gives status, macro, address, bit, count and repair {seen}, specified {want}")
     offline.conclude(bench, problems)
 
 
@@ -840,6 +957,18 @@ async def repair_over_mixed_ranges(dut):
             want = result["memories"][number].repair
             if (active.rows, active.columns) != (want.rows, want.columns):
                 problems.append(f"group {entry.group} macro {number} collar holds {active}, model {want}")
-    if outcomes[:3] != [rec.REPAIR_REPAIRED, rec.REPAIR_DISABLED, rec.REPAIR_DISABLED]:
+    if outcomes != [rec.REPAIR_REPAIRED, rec.REPAIR_DISABLED, rec.REPAIR_DISABLED, rec.REPAIR_REPAIRED]:
         problems.append(f"the model gives repair outcomes {outcomes}")
+
+    # only the SRAM repair whose verifying run passed is programmed
+    statuses = [(results[index]["status"], results[index]["runs"]) for index in range(4)]
+    if statuses != [(rec.STATUS_RETRIED, 2), (rec.STATUS_FAIL, 1), (rec.STATUS_FAIL, 1), (rec.STATUS_FAIL, 2)]:
+        problems.append(f"the model gives status and runs {statuses}")
+    programmed = sorted((word >> 64) & 0xFF for _, word in bench.fuses.programs)
+    if programmed != [7 * rec.GROUP_MACROS + 11]:
+        problems.append(f"fuse program requests for macros {programmed}, specified macro 123 only")
+    failures = [(rec.mbist_detail_fields(results[index]["detail"])["macro"],
+                 rec.mbist_detail_fields(results[index]["detail"])["search"]) for index in (1, 2, 3)]
+    if failures != [(13, 0), (15, 1), (14, 1)]:
+        problems.append(f"the model names macro and search {failures}")
     offline.conclude(bench, problems)
