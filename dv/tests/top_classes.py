@@ -643,16 +643,20 @@ async def tcam_sizes(dut, sizes, seed):
     for index, entry in enumerate(scenario.entries):
         record = next((record for record in records if record.entry == index), None)
         span = strobes.span(entry.group, SIZE_MACRO)
-        operations = march.macro_cycles(entry.march_test(), TCAM)
+        operations = specified_cycles(TCAM, 1 << entry.address_bits, entry.data_width)
         log.info("TCAM of %d entries, latency %d, %s background: %s, %s cycles, bound %d", 1 << entry.address_bits,
                  entry.latency, BACKGROUND_NAMES[entry.background], record.describe() if record else "no record",
                  span, operations + march.CYCLE_SLACK)
         if record is None or record.status != rec.STATUS_PASS:
             problems.append(f"fault-free TCAM of {1 << entry.address_bits} entries: "
                             f"{record.describe() if record else 'no record'}")
-        if span is None or span > operations + march.CYCLE_SLACK:
-            problems.append(f"TCAM of {1 << entry.address_bits} entries took {span} cycles, bound "
-                            f"{operations + march.CYCLE_SLACK}")
+        if march.macro_cycles(entry.march_test(), TCAM) != operations:
+            problems.append(f"TCAM of {1 << entry.address_bits} entries: the model counts "
+                            f"{march.macro_cycles(entry.march_test(), TCAM)} operation cycles, the specification "
+                            f"{operations}")
+        if span is None or not operations <= span <= operations + march.CYCLE_SLACK:
+            problems.append(f"TCAM of {1 << entry.address_bits} entries took {span} cycles, its program "
+                            f"{operations} plus at most {march.CYCLE_SLACK}")
     offline.conclude(bench, problems)
 
 
