@@ -677,9 +677,9 @@ FALLBACK_FAULTS = {
     0: {POSITIONS[REGFILE][0]: [regfile.write_decoder_both(0x123, 0x124)]},
     1: {POSITIONS[TCAM][1]: [tcam.match_line(0x7A5, True)]},
 }
-# first failure of each faulty group as the specification gives it: (macro, search, address or None,
-# returned index or None); the write of 0x123 also sets 0x124, which up(r0,w1) then reads, and the
-# stuck match line makes 0x7A5 the lowest hit of a later search
+# First failure of each faulty group as (macro, search, address, returned index), None where not
+# checked. The write of 0x123 also sets 0x124, which up(r0,w1) then reads, and the stuck match line
+# makes 0x7A5 the lowest hit of a later search.
 FALLBACK_FAILURES = {
     0: (POSITIONS[REGFILE][0], 0, 0x124, None),
     1: (POSITIONS[TCAM][1], 1, None, 0x7A5),
