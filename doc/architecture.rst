@@ -188,12 +188,14 @@ and an element that the class of the current macro lacks ends the test
 before it issues anything on that macro. The built-in program bit runs the
 program of each macro's class from constant tables: March C- on SRAMs,
 March C- followed by a two-port pair on register files, and a 19-element
-program on TCAMs. In a two-port element the read of the next address rides
-beside the write of the current one, so the element takes N + 1 cycles.
-Searches carry their expected outcome down the same delay line as read
-data, and a 14-bit search compare (hit, multiple hit, index) sits beside
-the data compare. Register files and TCAMs have no spares, so their failing
-words are marked uncovered and never reach the fault CAM.
+program on TCAMs. In a two-port element the issue stage places the read of
+the next address beside the write of the current one. Searches carry their
+expected outcome down the same delay line as read data, and a 14-bit search
+compare (hit, multiple hit, index) sits beside the data compare. Register
+files and TCAMs have no spares, so their failing words are marked uncovered
+and never reach the fault CAM. ``mbst_boot`` checks every stored
+instruction against the rules of its element type, and the fuse load in
+``mbst_bira`` drops a fuse word for a position that is not an SRAM.
 
 Oscillator
 ----------

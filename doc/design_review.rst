@@ -1,9 +1,9 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part
-in it. Each row gives a failing case they showed, its severity, the fix taken
-into the design, and the test or run that covers it. Tests are named as module and cocotb test,
+The architecture was reviewed before design work. Each row gives a failing
+case the review showed, its severity, the fix taken into the design, and
+the test or run that covers it. Tests are named as module and cocotb test,
 and a row whose test fails is also listed in ``KNOWN_ISSUES.md``.
 
 First review

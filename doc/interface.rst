@@ -42,9 +42,9 @@ Parameters and builds
      - largest macro, 4,096 words of 144 bits
    * - ``MACRO_CLASS``
      - ``{16{32'hA500_0000}}``
-     - class of every macro position, 2 bits per position, position p of
-       group g at bits [32g+2p+1:32g+2p]: 0 SRAM, 1 two-port register file,
-       2 TCAM; 3 is reserved and fails elaboration
+     - class of every macro position, 2 bits per position, with position p
+       of group g at bits [32g+2p+1:32g+2p] (0 SRAM, 1 two-port register
+       file, 2 TCAM, 3 reserved, which fails elaboration)
    * - ``ONLINE_EN``, ``REPAIR_EN``, ``OSC_EN``
      - 1, 1, 1
      - on-line mode, repair logic, oscillator unit
@@ -325,8 +325,8 @@ Memory groups
    * - ``i_mem_hit[g]``, ``i_mem_multi_hit[g]``
      - in
      - 1
-     - search result of the selected TCAM: some entry matched, more than
-       one matched
+     - search result of the selected TCAM (at least one entry matched, and
+       more than one matched)
    * - ``i_mem_hit_index[g]``
      - in
      - 12
@@ -336,9 +336,10 @@ Memory groups
      - 1
      - soft-repair chain strobe, data and update
 
-A read strobe in cycle t returns its data on ``i_mem_rdata[g]`` in cycle
-t + L, where L (1 to 3) is the read latency programmed in the test record.
-The collar ring must keep that latency exactly.
+A read strobe in cycle t, on ``o_mem_en`` with ``o_mem_we`` low or on
+``o_mem_rd``, returns its data on ``i_mem_rdata[g]`` in cycle t + L, where L
+(1 to 3) is the read latency programmed in the test record. The collar ring
+must keep that latency exactly.
 
 Each class uses the group bus in its own way. ``o_mem_sel[g]`` selects the
 macro for every strobe.
@@ -376,21 +377,20 @@ search records its value in either case. ``o_mem_addr`` and
 ``o_mem_rd_addr`` are meaningful only with their strobes.
 
 A TCAM entry holds a data word and a mask word. Mask bit b set to 1 makes
-bit b of the entry a don't care. An entry matches a key when every bit
-below the data width is either a don't care or equal to the key bit. The
-result names the lowest matching entry, ``i_mem_hit`` is high when at least
-one entry matches, and ``i_mem_multi_hit`` when two or more do. A TCAM
-tested with a words of address has 2^a entries, and the test record's data
-width is its key width.
+bit b of the entry a don't care, and 0 makes it a care bit. An entry matches
+a key when every bit below the data width is either a don't care or equal
+to the key bit. The result names the lowest matching entry, ``i_mem_hit``
+is high when at least one entry matches, and ``i_mem_multi_hit`` when two
+or more do. A TCAM tested with a address bits has 2^a entries, and the test
+record's data width is its key width.
 
-The collar ring and the macros must keep these rules, and the engine relies
-on them:
+The engine never issues a read and a write of the same register file word
+in one cycle. The collar ring and the macros must keep the following rules,
+because the engine relies on them.
 
-- the engine never issues a read and a write of the same word of a
-  register file in one cycle;
-- a read issued in the same cycle as a write of another word returns that
-  word's contents before the write;
-- a read or search issued in any later cycle than a write sees the write.
+- A read issued in the same cycle as a write of another word returns the
+  contents that the read word had before the write.
+- A read or search issued in any cycle after a write sees the write.
 
 Clocks and trim
 ~~~~~~~~~~~~~~~
@@ -896,8 +896,7 @@ record in the result queue.
      -
      -
 
-The cause is five bits, bit 4 at record bit 23 and bits 3 to 0 at record
-bits 21:18. Causes 17 to 31 are not used.
+Causes 17 to 31 are not used.
 
 Detail, bits relative to bit 32 of the record:
 
@@ -938,12 +937,10 @@ Detail, bits relative to bit 32 of the record:
      - 35:16, 43:36
      - final median count and windows used
 
-The MBIST detail names the first failure of the last run. For a failing
-search, bits 15:4 hold the searched address (the key bit in a bit walk),
-bits 31:16 hold the returned search result as listed, with bits 31:30 at
-0, and bit 35 is set. The index is returned as the macro gave it, also on
-a miss. For cause 16 without an earlier failure the detail names the macro
-and every other failure field is 0.
+The MBIST detail names the first failure of the last run. A failing
+search sets bit 35 and leaves bits 31:30 at 0, and its index is the one the
+macro returned, also on a miss. For cause 16 without an earlier failure the
+detail names the macro and every other failure field is 0.
 
 The MBIST repair outcome is 2 (unrepairable) when a macro of the last run
 could not be repaired, otherwise 1 (repaired) when either run allocated a
@@ -2010,7 +2007,7 @@ stripe). The data of a read or write is the background, or its inverse when
 the operation's data-inverted bit is set. In a TCAM element with the solid
 data bit set, reads and writes of both planes use 0 instead of the
 background, so a mask plane written with inverted solid data is all don't
-care and with plain solid data all care. A search key is always solid: all
+care and with plain solid data all care. A search key is always solid, all
 zeros, or all ones when the operation's data-inverted bit is set. A bit walk
 at key bit b searches for that solid key with bit b inverted. Bits at or
 above the data width are written 0, sent as 0 in a key and not compared.
@@ -2034,14 +2031,18 @@ for coupling and decoder faults between neighbouring words.
 The built-in program bit of the test record runs on every macro the
 built-in program of its class. In the notation below d and m are reads (r)
 and writes (w) of the data and mask plane, s is a search with its key
-polarity, and the outcome of a search follows it in brackets.
+polarity, and the outcome of a search follows it in brackets. The
+operation cycles of a program are the cycles in which it issues strobes on
+a macro of N words and W data bits. A paired cycle of a two-port element
+counts once, so the register file program takes 10N + 2(N + 1) operation
+cycles.
 
 .. list-table::
    :header-rows: 1
 
    * - Class
      - Built-in program
-     - Operations
+     - Operation cycles
    * - SRAM
      - March C-: up(w0), up(r0,w1), up(r1,w0), down(r0,w1), down(r1,w0),
        up(r0), one-port
@@ -2115,14 +2116,11 @@ retried under its own retry policy, like any failure.
 Every element issues one operation per cycle (two in the paired cycles of a
 two-port element) and never stalls on a fault-free macro. From the first
 strobe on a macro to its last read data or search result, a fault-free
-macro takes at most the operation count of its program plus 32 cycles, at
-read latency 1 to 3. The SRAM figure is March C- of 4,096 words in 10N + 32
-cycles.
+macro takes at most the operation cycles of its program plus 32 cycles, at
+read latency 1 to 3.
 
-The record names the first failure of the last run: for a read, the macro,
-address, lowest failing bit and number of failing bits, and for a search the
-fields given under Result record. A stored program without an end flag ends
-after instruction 31. A parity error in the microcode store raises the
+The record names the first failure of the last run, as given under Result
+record. A stored program without an end flag ends after instruction 31. A parity error in the microcode store raises the
 parity fault and fails the test with cause mismatch. An aborted march run
 finishes its reads and searches in flight, lets the repair logic close the
 run (including a chain shift for a repair allocated earlier in the run),

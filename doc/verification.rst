@@ -63,12 +63,14 @@ the known issues, and the target fails once such a point is hit, so that the
 line is removed. The report is written to ``build/coverage/report.txt``.
 
 The cover points are concurrent ``cover property`` statements in
-``dv/cover/mbst_top_cover.sv``, which is bound into ``mbst_top`` in every
-top-level build. They observe the record push of the scheduler, the session
-state, the boot status and the ports, so they count what the top level
-reached, not what a unit test drove. The fuse word, seed reload and seed
-boot points are bound into ``mbst_bira_fuse``, ``mbst_prpg_channel`` and
-``mbst_boot``, so a unit test of those units also counts toward them.
+``dv/cover``, bound into their units in every top-level build. Those of
+``mbst_top`` observe the record push of the scheduler, the session state,
+the boot status and the ports, so they count what the top level reached,
+not what a unit test drove. The points of the march engines count at the
+top level only. The points bound into ``mbst_boot``, ``mbst_bira_fuse``,
+``mbst_bira_engine``, ``mbst_prpg_channel``, ``mbst_regs`` and
+``mbst_jtag`` are also bound in the unit tests of those units, which count
+toward them.
 
 .. list-table::
    :header-rows: 1
@@ -117,6 +119,21 @@ boot points are bound into ``mbst_bira_fuse``, ``mbst_prpg_channel`` and
    * - Trim and trace outcomes
      - trim out of tolerance or with an invalid window, trace out of limits
        or with an invalid window
+   * - Register files and TCAMs
+     - each element type issued, a macro of each class tested, a two-port
+       pair, a search of each expected outcome issued (outcome 3 at the
+       highest address and below it) and failing, a failing read of a
+       register file and of a TCAM, a class-lacks-element end on the first
+       macro of a range and on a later one, its record, a search in a
+       record's detail, and repair outcome 3 from a failing run over a mixed
+       range with repair enabled
+   * - Instruction rules
+     - a stored instruction refused for each rule of each element type
+   * - Uncovered fail words
+     - a failing read and a failing search of a register file or TCAM
+       taken by the repair logic, alone and beside a new repair or an
+       unrepairable macro, and a fuse word for a register file and for a
+       TCAM position
    * - Resets in mid-traffic
      - a core reset during a session, an APB transfer, an AXI burst, the
        fuse load, a march and a scan shift, and a ref, osc or pll reset
@@ -184,7 +201,7 @@ weaker stored programs miss, including the programs that the design review
 rejected (TR-1 to TR-4). ``tb_march`` checks every strobe, fail word and
 record of the engine against the model for each fault class under the
 built-in and three stored programs of each class. ``top_classes`` runs
-groups of all three classes in one session on every engine at read latency
+groups of all three classes in one session on several engines at read latency
 1 to 3 with each background, compares every record with the model's, and
 prints the agreement per class and the cycle count of each class program. It
 also holds the bad inputs (an element that a macro of the range lacks, fuse
