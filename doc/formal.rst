@@ -128,8 +128,8 @@ core side free. The cover task uses ``smtbmc`` with Boolector to 40 steps.
 The march engine harness instantiates ``mbst_march_engine`` with its issue
 stage and built-in programs, and a class table in which group 0 has the
 default classes and group 1 repeats SRAM, register file and TCAM from
-position 0 up, so every class meets every neighbour. The properties are
-stated at the engine's group strobes against the class of the selected
+position 0 up, so every class sits beside each of the others. The properties
+are stated at the engine's group strobes against the class of the selected
 position. Its induction helpers tie the engine's class register to its
 current macro, keep the address inside the element and the geometry, and
 require a pending two-port write to name a word other than the read beside

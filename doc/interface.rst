@@ -2119,16 +2119,16 @@ strobe on a macro to its last read data or search result, a fault-free
 macro takes at most the operation cycles of its program plus 32 cycles, at
 read latency 1 to 3.
 
-The record names the first failure of the last run, as given under Result
-record. A stored program without an end flag ends after instruction 31. A parity error in the microcode store raises the
-parity fault and fails the test with cause mismatch. An aborted march run
-finishes its reads and searches in flight, lets the repair logic close the
-run (including a chain shift for a repair allocated earlier in the run),
-and keeps its first failure in the record. An abort that arrives while the
-repair logic closes a run with a failing read or a parity error, as during
-the chain shift that ends it, aborts the test in the same way. A run
-without either keeps its own status once its run end is queued for the
-repair logic, because fuse program requests can be released from then on.
+A stored program without an end flag ends after instruction 31. A parity
+error in the microcode store raises the parity fault and fails the test with
+cause mismatch. An aborted march run finishes its reads and searches in
+flight, lets the repair logic close the run (including a chain shift for a
+repair allocated earlier in the run), and keeps its first failure in the
+record. An abort that arrives while the repair logic closes a run with a
+failing read or a parity error, as during the chain shift that ends it,
+aborts the test in the same way. A run without either keeps its own status
+once its run end is queued for the repair logic, because fuse program
+requests can be released from then on.
 
 Repair
 ------
