@@ -1591,8 +1591,8 @@ Records
    * - 0x03
      - microcode
      - count 1 to 4 instructions of 48 bits, instruction i at
-       [48i+47:48i]; index plus count at most 32; every instruction
-       passes the instruction rules
+       [48i+47:48i], with index plus count at most 32 and every
+       instruction within the instruction rules
    * - 0x04
      - X-mask
      - index is the partition; payload [127:0], bit c masks chain c
