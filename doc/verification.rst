@@ -104,9 +104,10 @@ toward them.
        timeout while a launch-on-shift request is up
    * - Fuse words
      - a word dropped for its CRC, reserved bits, a spare column or a spare
-       row past the build, a second word that does not keep the first
-       word's spares, and a core reset while a program request waits (the
-       row case is reached only by the build with ``MEM_ADDR_WIDTH`` 10)
+       row past the build, or for a register file or a TCAM position, a
+       second word that does not keep the first word's spares, and a core
+       reset while a program request waits (the row case is reached only by
+       the build with ``MEM_ADDR_WIDTH`` 10)
    * - Reseeding
      - a reload, a reload at L = 1 under launch-on-shift, two seeds
        buffered, a retry and an abort of a seeded test, a sequencer stall
@@ -132,8 +133,7 @@ toward them.
    * - Uncovered fail words
      - a failing read and a failing search of a register file or TCAM
        taken by the repair logic, alone and beside a new repair or an
-       unrepairable macro, and a fuse word for a register file and for a
-       TCAM position
+       unrepairable macro
    * - Resets in mid-traffic
      - a core reset during a session, an APB transfer, an AXI burst, the
        fuse load, a march and a scan shift, and a ref, osc or pll reset
