@@ -1,12 +1,12 @@
 Formal verification
 ===================
 
-Ten blocks are proved with SymbiYosys where simulation reaches their corner
+Eleven blocks are proved with SymbiYosys where simulation reaches their corner
 cases poorly: the result queue, its pop path through the register block, the
 slot watchdog, the capture channel, the scheduler, the partition channel, the
 partition unit around the channels, the debug bridge between TCK and the
-core clock, the TAP controller with the JTAG data registers, and the march
-engine with its issue stage. Each proof runs on a small harness in
+core clock, the TAP controller with the JTAG data registers, the march
+engine with its issue stage, and the march compare unit. Each proof runs on a small harness in
 ``formal/`` (``mbst_formal_<unit>.sv``) that instantiates one unit, keeps a
 reference model of it written from the interface specification, and states
 every property twice. The immediate assertion is what Yosys proves. The same
@@ -16,9 +16,8 @@ in Verilator while a random testbench of the same harness
 Harnesses are not part of the design and are not listed in any ``rtl/*.f``.
 The testbenches use a fixed seed, run between 200,000 and 2,000,000 cycles,
 and fail if a case they count, such as an expiry, a stuck channel or a
-retry, never occurs. The march engine harness has no testbench and states
-its properties once, because the same strobe rules are concurrent
-assertions of ``mbst_march`` and hold in every simulation of the engines.
+retry, never occurs. The two march harnesses have no testbench, as
+described under March engine.
 
 ``make formal`` runs every task of every ``formal/*.sby`` file and then the
 testbenches side by side, prints one line per task with its result and
@@ -125,23 +124,12 @@ harness assumes this rule of the free status inputs and proves it on an
 instance of ``mbst_jtag_bridge_tck`` driven by the data registers, with its
 core side free. The cover task uses ``smtbmc`` with Boolector to 40 steps.
 
-The march engine harness instantiates ``mbst_march_engine`` with its issue
-stage and built-in programs, and a class table in which group 0 has the
-default classes and group 1 repeats SRAM, register file and TCAM from
-position 0 up, so every class sits beside each of the others. The properties
-are stated at the engine's group strobes against the class of the selected
-position. Its induction helpers tie the engine's class register to its
-current macro, keep the address inside the element and the geometry, and
-require a pending two-port write to name a word other than the read beside
-it. The start descriptor, the microcode words, aborts, compare results and
-repair responses are free, so the proof holds for stored programs of every
-element type, the illegal ones included.
-
 Properties
 ----------
 
 The result column gives the outcome of the last run of ``make formal``, and
-for the TAP and march engine rows of the runs described under Run time. Unbounded proofs are
+for the TAP rows of the runs described under Run time. The march properties
+are listed under March engine. Unbounded proofs are
 by k-induction with ``smtbmc`` and by property-directed reachability with
 ``abc pdr``, and bounded ones count clock cycles from reset. Of the two bounds given for the scheduler, the first is the
 full-size check and the second the check of the reduced configuration.
@@ -544,31 +532,6 @@ full-size check and the second the check of the reduced configuration.
      - smtbmc, Yices
      - bounded, 14 and 22 cycles
      - pass
-   * - ``regfile_word_pair``
-     - never a read and a write of one register file word in one cycle
-     - ``mbst_march_engine``
-     - smtbmc, Yices
-     - unbounded
-     - pass
-   * - ``tcam_strobes``
-     - a search or a plane select only on a TCAM position
-     - ``mbst_march_engine``
-     - smtbmc, Yices
-     - unbounded
-     - pass
-   * - ``regfile_read_port``, ``regfile_write_only``
-     - a read-port strobe only on a register file position, and an access
-       strobe on a register file position only with a write
-     - ``mbst_march_engine``
-     - smtbmc, Yices
-     - unbounded
-     - pass
-   * - ``plane_with_strobe``
-     - a plane select only with an access strobe
-     - ``mbst_march_engine``
-     - smtbmc, Yices
-     - unbounded
-     - pass
 
 Several of these are also stated inside the units and run in every unit and
 top-level test: the scheduler's running weight against the budget, its one
@@ -668,10 +631,6 @@ Sizes and environments
        empty and is not popped, and zero details. With two entries, or with
        the events, pops and details left free, each further cycle took
        more than a minute from cycle 17 to 19 on, too slow for the run.
-   * - ``mbst_march_engine``
-     - 2 groups, 3 address bits, 8 data bits, a fail queue of 4 entries
-     - Reset first. A start comes only while the engine is idle, and the
-       fail queue never counts above its capacity. Everything else is free.
 
 Cycles are counted from 0, the reset cycle, so a bound of 15 cycles checks
 cycles 0 to 14. At full size the cover task reaches a skip record and a
@@ -705,10 +664,6 @@ minutes) nor ``btormc`` (step 100 after 5 minutes) reached within the time
 limit. The proof holds at every depth, so it covers such scans, and the
 testbench runs about 760 of them among 40,000 scans of random length,
 over 1,000,000 TCK periods in all.
-
-The march engine proof is by k-induction at depth 8. Its cover task, to 24
-cycles, reaches a search and a plane select at cycle 5 and a two-port pair
-(a read-port strobe beside a write) at cycle 6.
 
 Run time
 --------
@@ -764,8 +719,7 @@ load of about 17. The ``tdo`` task took 65 s, ``cover`` 35 s, ``value``
 17 s, ``control`` 8 s and ``bridge`` 4 s, each testbench 18 s with its
 build, and the whole 70 s.
 
-The march engine tasks were also added after that run and were timed alone
-with ``sby`` on the present RTL. ``prove`` and ``cover`` took 3 s each.
+The march tasks were added after that run and are timed under March engine.
 
 Defect found by the proofs
 --------------------------
@@ -1002,6 +956,6 @@ runs with the built ``JTAG_IDCODE`` only, while the testbench also runs a
 second value. Its
 cover task stops short of a complete DBG_ACCESS scan, which only the
 testbench reaches. The march engine is proved at 2 groups, 3 address bits
-and 8 data bits, without the crossbar, the compare stage and the fail
-queue. The rule that a search result is compared only at its latency is a
-Verilator assertion of ``mbst_march_compare`` and is not proved.
+and 8 data bits and the compare unit at 3 address bits and 16 data bits,
+without the crossbar and the fail queue, and neither march harness is run
+in Verilator.
