@@ -103,7 +103,7 @@ enum mbst_fault_source {
   MBST_FAULT_OSC_TIMEOUT = 5,
   MBST_FAULT_BOOT_FALLBACK = 6,
   MBST_FAULT_BOOT_WATCHDOG = 7,
-  MBST_FAULT_FUSE_CRC = 8,
+  MBST_FAULT_FUSE_CRC = 8, /* every corrupt fuse word, a class mismatch included */
   MBST_FAULT_LOCK_TIMEOUT = 9,
   MBST_FAULT_LOCK_LOSS = 10,
   MBST_FAULT_CLKSEL_TIMEOUT = 11,
