@@ -373,7 +373,9 @@ one strobe per cycle. A search strobe in cycle t returns its result on
 ``i_mem_hit``, ``i_mem_multi_hit`` and ``i_mem_hit_index`` in cycle t + L,
 as read data. Those inputs are sampled only in that cycle.
 ``i_mem_hit_index`` is compared only with ``i_mem_hit`` high, and a failing
-search records its value in either case. ``o_mem_addr`` and
+search records its value in either case. What a macro drives on the index
+after a miss is not specified, so the record of a failing search that
+missed carries whatever the macro gave (the testbench macros drive 0). ``o_mem_addr`` and
 ``o_mem_rd_addr`` are meaningful only with their strobes.
 
 A TCAM entry holds a data word and a mask word. Mask bit b set to 1 makes
