@@ -146,9 +146,9 @@ by a run that is not listed.
 | LBIST per-pattern overhead with seed reloads, unit level | at most 4 cycles | worst 4 (launch-on-shift at L = 1, as without seeds), and a reloaded pattern never costs more than a pattern of the same procedure without a reload | `make test` (dv/unit/prpg) |
 | The same at the top level, 16 partitions at N·L = 8, L = 1, P·L = 8 started together by the clock-select acknowledge | at most 4 cycles | 1 cycle on every pattern, the 64 reloaded patterns included, no seed stall | `make test` (top_reseed) |
 | March C- at the top level, N = 1,024, read latency 1 / 2 / 3, first access to last read data | at most 10N + 32 | 10N + 1 / 2 / 3 | `make test` (top_figures) |
-| Built-in register file program (12N + 2 operations), first strobe to last read data, N = 256 and 1,024, read latency 1 / 2 / 3 | at most 12N + 2 + 32 | 12N + 2 + 0 / 1 / 2, and the same at N = 4,096 in the unit bench | `make test` (top_classes, dv/unit/march) |
+| Built-in register file program (12N + 2 operation cycles), first strobe to last read data, N = 256 and 1,024, read latency 1 / 2 / 3 | at most 12N + 2 + 32 | 12N + 2 + 0 / 1 / 2, and the same at N = 4,096 in the unit bench | `make test` (top_classes, dv/unit/march) |
 | Built-in TCAM program (30N + 2W operations), first strobe to last search result, W = 144, N = 64 and 256, read latency 1 / 2 / 3 | at most 30N + 2W + 32 | 30N + 2W + 0 / 1 / 2, and the same at N = 4,096 in the unit bench; TCAMs of 2 to 1,024 entries fault-free within the bound | `make test` (top_classes, dv/unit/march) |
-| RTL and model agreeing on the record of every injected fault, built-in and three stored programs per class, four backgrounds, read latency 1 to 3, groups of all three classes | every case | 194 of 194 (SRAM 40, register file 70, TCAM 84), of which 142 detected by both | `make test` (top_classes) |
+| RTL and model agreeing on detection of every injected fault, built-in and three or more stored programs per class, each of the four backgrounds | every case | unit level, one fault a run, built-in and three stored programs, four backgrounds, both address orders: 2,464 of 2,464 runs (SRAM 384, register file 1,024, TCAM 1,056), record, strobes and fail stream compared; the unit fault-class matrix, built-in and four stored programs, four backgrounds: 1,100 of 1,100; top level, groups of all three classes at read latency 1 to 3, one background a case: 194 of 194 (SRAM 40, register file 70, TCAM 84), of which 142 detected by both | `make test` (dv/unit/march test_march_agree and class_faults, top_classes) |
 | March C- with repair, N = 4,096, one stuck-at-0 column (3 CAM writes), start to last read data | at most 10N + 32 + 16 per CAM write | 10N + 6 | `make test` (dv/unit/bira, bira_rate) |
 | The same at the top level, first access to last read data, first / verifying run | at most 10N + 80 / 10N + 32 | 10N + 1 / 10N + 1 | `make test` (top_repair_rate) |
 | March C- with repair under repair RAM contention, eight groups failing beside chain shifts and program requests, macros of 8 to 64 words | at most 10N + 32 per macro, 16 per CAM write and 24 per repair RAM read | every run within its bound, for example 10,713 cycles against 12,720 in a first run and 10,406 against 10,752 in its verifying run | `make test` (top_repair_contention) |
