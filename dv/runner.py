@@ -1,4 +1,5 @@
 import fcntl
+import hashlib
 import os
 import re
 import shutil
@@ -32,11 +33,14 @@ VERILATOR_ARGS = [
     "unique",
     "--x-initial",
     "unique",
-    "-CFLAGS",
-    "-O2",
     "-j",
     str(JOBS),
 ]
+
+# The evaluation code is compiled at -O2. The construction, initial and coverage
+# set-up code runs once and is left at the Verilator default of no optimization,
+# because its largest files take most of the compile time at -O2.
+MAKE_ARGS = ["OPT_FAST=-O2", "OPT_GLOBAL=-O2"]
 
 # Line, branch and user coverage in every build, merged by make coverage. The
 # counters added to combinational blocks join blocks that Verilator otherwise
@@ -59,6 +63,13 @@ if shutil.which("ccache"):
 os.environ["PATH"] = os.pathsep.join([str(Path(sys.executable).parent), os.environ["PATH"]])
 
 _builds = {}
+
+
+class Verilator(cocotb_runner.Verilator):
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[-1] += MAKE_ARGS
+        return commands
 
 
 def expand(filelist):
@@ -87,7 +98,7 @@ def build(toplevel=TOP, sources=TOP_SOURCES, parameters=None, defines=None, name
     """Build a toplevel once per session for each set of sources, parameters and defines."""
     parameters = dict(parameters or {})
     defines = dict(defines or {})
-    key = (toplevel, tuple(sources), tuple(sorted(parameters.items())), tuple(sorted(defines.items())))
+    key = (toplevel, tuple(str(source) for source in sources), tuple(sorted(parameters.items())), tuple(sorted(defines.items())))
     if key in _builds:
         if _builds[key] is None:
             raise RuntimeError(f"the build of {toplevel} failed earlier in this session")
@@ -110,22 +121,33 @@ def build(toplevel=TOP, sources=TOP_SOURCES, parameters=None, defines=None, name
     if name is None:
         words = [toplevel] + [f"{parameter}{value}" for parameter, value in parameters.items()] + list(defines)
         name = re.sub(r"[^\w.-]", "_", "-".join(words))
-    simulator = cocotb_runner.get_runner("verilator")
-    # Parallel test workers share build folders, so one builds while the others wait and
-    # then find the build up to date.
-    lock_path = BUILD_ROOT / f"{name}.lock"
-    lock_path.parent.mkdir(parents=True, exist_ok=True)
-    with open(lock_path, "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        simulator.build(
-            sources=[cocotb_runner.VerilatorControlFile(WAIVERS)] + files,
-            includes=includes,
-            hdl_toplevel=toplevel,
-            parameters=parameters,
-            defines=defines,
-            build_args=VERILATOR_ARGS,
-            build_dir=BUILD_ROOT / name,
-        )
+
+    # Test files that ask for the same build under different names share the folder of
+    # the first one built, which is recorded under a digest of the build. Parallel test
+    # workers share build folders too, so one builds while the others wait and then find
+    # the build up to date.
+    digest = hashlib.sha256(repr((key, VERILATOR_ARGS, MAKE_ARGS)).encode()).hexdigest()[:20]
+    record = BUILD_ROOT / "shared" / digest
+    record.parent.mkdir(parents=True, exist_ok=True)
+    with open(record.with_suffix(".lock"), "w") as shared_lock:
+        fcntl.flock(shared_lock, fcntl.LOCK_EX)
+        if record.is_file():
+            name = record.read_text().strip()
+        lock_path = BUILD_ROOT / f"{name}.lock"
+        lock_path.parent.mkdir(parents=True, exist_ok=True)
+        simulator = Verilator()
+        with open(lock_path, "w") as lock:
+            fcntl.flock(lock, fcntl.LOCK_EX)
+            simulator.build(
+                sources=[cocotb_runner.VerilatorControlFile(WAIVERS)] + files,
+                includes=includes,
+                hdl_toplevel=toplevel,
+                parameters=parameters,
+                defines=defines,
+                build_args=VERILATOR_ARGS,
+                build_dir=BUILD_ROOT / name,
+            )
+        record.write_text(name + "\n")
     _builds[key] = simulator
     return simulator
 
@@ -141,7 +163,8 @@ def run(
     env=None,
     name=None,
 ):
-    """Run cocotb test modules, given as .py paths or module names, on a shared build."""
+    """Run cocotb test modules, given as .py paths or module names, on a shared build, and
+    return the folder of the run."""
     if isinstance(modules, (str, Path)):
         modules = [modules]
     names = []
@@ -165,6 +188,7 @@ def run(
     coverage_file = "coverage_" + re.sub(r"[^\w.-]", "_", item) + ".dat" if item else "coverage.dat"
 
     simulator = build(toplevel, sources, parameters, defines, name)
+    test_dir = simulator.build_dir / names[0]
     simulator.test(
         test_module=names,
         hdl_toplevel=toplevel,
@@ -172,5 +196,6 @@ def run(
         seed=seed,
         extra_env=env or {},
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+verilator+coverage+file+{coverage_file}"],
-        test_dir=simulator.build_dir / names[0],
+        test_dir=test_dir,
     )
+    return test_dir

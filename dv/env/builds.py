@@ -60,9 +60,9 @@ def run(module, build="default", seed=1, tests=None):
     env = {}
     if tests:
         env["COCOTB_TEST_FILTER"] = r"\.(" + "|".join(re.escape(name) for name in tests) + r")(/.*)?$"
-    runner.run([module], parameters=parameters, name=f"top/{build}", seed=seed, env=env)
+    folder = runner.run([module], parameters=parameters, name=f"top/{build}", seed=seed, env=env)
     if tests:
-        ran = tests_run(runner.BUILD_ROOT / "top" / build / Path(module).stem)
+        ran = tests_run(folder)
         missing = [name for name in tests if not any(test.split("/")[0] == name for test in ran)]
         assert not missing, f"cocotb ran {sorted(ran)}, not {missing}"
 
@@ -73,8 +73,8 @@ def run_case(module, case, build="default", seed=1):
 
     parameters, _ = BUILDS[build]
     env = {"COCOTB_TEST_FILTER": r"\." + re.escape(case) + "$"}
-    runner.run([module], parameters=parameters, name=f"top/{build}", seed=seed, env=env)
-    ran = tests_run(runner.BUILD_ROOT / "top" / build / Path(module).stem)
+    folder = runner.run([module], parameters=parameters, name=f"top/{build}", seed=seed, env=env)
+    ran = tests_run(folder)
     assert case in ran, f"cocotb ran {sorted(ran)}, not {case}"
 
 
