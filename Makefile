@@ -52,7 +52,7 @@ elab:
 test:
 	$(call need,verilator)
 	@test -x $(VENV)/bin/pytest || { echo "error: $(VENV) is not set up, run make setup" >&2; exit 1; }
-	$(VENV)/bin/pytest -n $(TEST_JOBS) dv $(if $(TESTS),-k '$(TESTS)')
+	$(VENV)/bin/pytest -n $(TEST_JOBS) --maxschedchunk=1 --durations=40 dv $(if $(TESTS),-k '$(TESTS)')
 
 # line, branch and cover-point coverage of the last make test, merged
 coverage:

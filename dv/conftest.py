@@ -12,3 +12,25 @@ def pytest_configure(config):
 def pytest_itemcollected(item):
     if "slow" in item.keywords and not item.config.getoption("--slow"):
         item.add_marker(pytest.mark.skip(reason="slow: run by make test-slow"))
+
+
+def rank(item):
+    if item.get_closest_marker("skip"):
+        return 4
+    if item.path.name.startswith("test_top_"):
+        return 2
+    if "unit" in item.path.relative_to(item.config.rootpath).parts:
+        return 1
+    return 3
+
+
+def pytest_collection_modifyitems(config, items):
+    # Long items go first and the short model checks last, so that no worker is left with a
+    # long item at the end. The first top-level item starts the top-level build while the
+    # other workers take the unit benches. The order is the same in every worker, as xdist
+    # requires, and is kept within each rank.
+    order = {id(item): (rank(item), index) for index, item in enumerate(items)}
+    first_top = next((item for item in items if order[id(item)][0] == 2), None)
+    if first_top is not None:
+        order[id(first_top)] = (0, 0)
+    items.sort(key=lambda item: order[id(item)])
