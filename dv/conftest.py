@@ -26,11 +26,17 @@ def rank(item):
 
 def pytest_collection_modifyitems(config, items):
     # Long items go first and the short model checks last, so that no worker is left with a
-    # long item at the end. The first top-level item starts the top-level build while the
-    # other workers take the unit benches. The order is the same in every worker, as xdist
-    # requires, and is kept within each rank.
-    order = {id(item): (rank(item), index) for index, item in enumerate(items)}
-    first_top = next((item for item in items if order[id(item)][0] == 2), None)
-    if first_top is not None:
-        order[id(first_top)] = (0, 0)
+    # long item at the end. The first top-level item starts the default build while the
+    # other workers take the unit benches. The first item of every other top-level test
+    # function comes next, so that the reduced and narrow builds start early too. The order
+    # is the same in every worker, as xdist requires.
+    order = {}
+    functions = set()
+    for index, item in enumerate(items):
+        group = rank(item)
+        function = (item.path, item.originalname)
+        if group == 2 and function not in functions:
+            functions.add(function)
+            group = 0 if len(functions) == 1 else 1.5
+        order[id(item)] = (group, index)
     items.sort(key=lambda item: order[id(item)])
