@@ -66,10 +66,16 @@ _builds = {}
 
 
 class Verilator(cocotb_runner.Verilator):
+    # The top-level tests reach the design only through the ports of mbst_top, so its
+    # builds make public only the top module's own signals instead of every signal in the
+    # design, which Verilator would otherwise have to keep and update. A top-level
+    # simulation takes less than half the time. The unit benches still see every signal.
     def _build_command(self):
-        commands = super()._build_command()
-        commands[-1] += MAKE_ARGS
-        return commands
+        verilate, make = super()._build_command()
+        if self.hdl_toplevel == TOP:
+            index = verilate.index("--public-flat-rw")
+            verilate[index:index + 1] = ["--public-depth", "1"]
+        return [verilate, make + MAKE_ARGS]
 
 
 def expand(filelist):
