@@ -104,7 +104,8 @@ def build(toplevel=TOP, sources=TOP_SOURCES, parameters=None, defines=None, name
     """Build a toplevel once per session for each set of sources, parameters and defines."""
     parameters = dict(parameters or {})
     defines = dict(defines or {})
-    key = (toplevel, tuple(str(source) for source in sources), tuple(sorted(parameters.items())), tuple(sorted(defines.items())))
+    key = (toplevel, tuple(str(source) for source in sources), tuple(sorted(parameters.items())),
+           tuple(sorted(defines.items())))
     if key in _builds:
         if _builds[key] is None:
             raise RuntimeError(f"the build of {toplevel} failed earlier in this session")
