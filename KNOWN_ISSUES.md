@@ -35,7 +35,7 @@ yet built, or a weakness found by review, with its reason.
 - Testbench counters: `dv/env/strobes.py` counts each macro's first strobe and last result for the cycle figures beside the same counters of the memory bank, so the two could drift apart.
 - Fuse load speed: the fuse tests poll `FUSE_STATUS` after boot as firmware does, bounded by the boot watchdog (50,000 cycles in the test builds), so they do not check the specified load time of at most 7 cycles a word. `top_fuse_words.fuse_load_after_boot` runs a fuse controller slow enough that the load outlasts the boot fetch.
 - Reseeding at the top: a seed that is late at its shift stalls the sequencer, and the assertion that this never happens in a legal configuration is exercised negatively only by the unit test `tb_prpg.late_seed_stalls` (a seed port held by boot writes), because the boot unit cannot load an illegal configuration. The reduced build draws no reseeded tests in `top_random`, the reseeded watchdog abort of `top_reseed` lands while a capture handshake is held rather than in a shift, and the seed RAM contents after a failed boot cannot be seen at the ports and are not tested.
-- Stored scan seeds: `dv/tests/cases/seeds_march.txt` and `seeds_sched.txt` were solved against the netlists of the present RTL and lose their effect when a unit's RTL changes, until `make seeds` is run again. The generator has no full test generation, so most faults it targets find no propagation path, and `mbst_march` used all 512 seeds from its first round of candidates. The generator and `make fault-coverage` count 886 and 888 faults left in `mbst_sched`; the cause of the difference was not found.
+- Stored scan seeds: `dv/tests/cases/seeds_march.txt` and `seeds_sched.txt` were solved against the netlists of the present RTL, with the register file and TCAM elements, and lose their effect when a unit's RTL changes, until `make seeds` is run again. The generator has no full test generation, so most faults it targets find no propagation path, and `mbst_march` used all 512 seeds from its first round of candidates. The generator and `make fault-coverage` count 1,085 and 1,087 faults left in `mbst_sched`; the cause of the difference was not found.
 
 - Repeated logic: the seed read port of `mbst_prpg` repeats the round-robin read port of the signature RAM in `mbst_resp` (first reads ahead, boot writes hold the port), differing only in that its pointer does not move on a first read. A shared wrapper was not made.
 - Fault CAM size: each engine's 8-entry fault CAM is about 11,500 cells, nearly the same at 72-bit and 144-bit data, and with the allocator and engine it is 88% of `mbst_bira` at full size. Its cost is not in the column masks, and it was not reduced; the repair RAM and the fuse unit's per-macro clear vector were.

@@ -126,8 +126,9 @@ and `KNOWN_ISSUES.md` says why:
   complete in two or more attempts, `mbst_sched` has one failed attempt and
   one stopped for lack of memory, and `mbst_resp` was still routing. The
   synthesis notes give each attempt.
-- `make fault-coverage` ran on the RTL before JTAG access, which changed
-  neither `mbst_march` nor `mbst_sched`.
+- `make fault-coverage` ran on the present RTL, with the register file and
+  TCAM elements, after `make seeds` had solved the stored seeds of both
+  units again for it.
 
 ## Measured results
 
@@ -152,7 +153,7 @@ by a run that is not listed.
 | March C- with repair, N = 4,096, one stuck-at-0 column (3 CAM writes), start to last read data | at most 10N + 32 + 16 per CAM write | 10N + 6 | `make test` (dv/unit/bira, bira_rate) |
 | The same at the top level, first access to last read data, first / verifying run | at most 10N + 80 / 10N + 32 | 10N + 1 / 10N + 1 | `make test` (top_repair_rate) |
 | March C- with repair under repair RAM contention, eight groups failing beside chain shifts and program requests, macros of 8 to 64 words | at most 10N + 32 per macro, 16 per CAM write and 24 per repair RAM read | every run within its bound, for example 10,713 cycles against 12,720 in a first run and 10,406 against 10,752 in its verifying run | `make test` (top_repair_contention) |
-| Stuck-at coverage with 16,384 PRPG patterns, full scan, `mbst_march` / `mbst_sched` | at least 90% | 95.46% / 95.83% on the present RTL, and 97.35% / 98.83% with 512 / 355 stored seeds of one pattern each added | `make fault-coverage` |
+| Stuck-at coverage with 16,384 PRPG patterns, full scan, `mbst_march` / `mbst_sched` | at least 90% | 96.04% / 95.72% on the present RTL, and 97.72% / 98.58% with 512 / 364 stored seeds of one pattern each added | `make fault-coverage` |
 | Debug access over OpenOCD at 50 MHz TCK, Run-Test/Idle edges between an access and the capture of its result | the specification's 4 edges always suffice | busy with 0 and 1 edges, the right result from 2 edges on | `make test` (top_jtag_openocd) |
 | APB wait states beside debug accesses | 1, or 2 when a debug access is taken first (specified) | 7,856 APB transfers beside 80 debug accesses, 11 with 2 wait states, each next to a debug access | `make test` (top_debug_mix) |
 | Line / branch coverage of the RTL, every test of every build merged | at least 90% / 90% | 97.64% / 97.71%, 110 of 110 cover points hit, no exclusion | `make coverage` |

@@ -256,27 +256,36 @@ netlist, so a rerun on an unchanged netlist skips that simulation. The seeds
 depend on the netlist and must be regenerated when the RTL of a unit
 changes, otherwise the second figure drifts back towards the first.
 
-The stored seeds were written by `scripts/gen_seeds.py march --jobs 2
---minutes 9 --round-seconds 30` and `scripts/gen_seeds.py sched --jobs 2
---minutes 3`. In `mbst_march` the 512 seeds were all kept from the first
-1,024 candidates, and in `mbst_sched` five rounds gave 355 seeds before
-every fault had used its tries. The figures below come from `make
-fault-coverage FAULT_UNITS=march FAULT_JOBS=2` followed by the same with
-`FAULT_UNITS=sched`, on the present RTL and a machine shared with a layout.
-The march run took 110 s of synthesis, 65 s of netlist load and 288 s of
-simulation, and the sched run 27 s, 14 s and 163 s.
+The stored seeds were written by `make seeds SEED_UNITS=march SEED_MINUTES=15
+FAULT_JOBS=2` and `make seeds SEED_UNITS=sched SEED_MINUTES=10 FAULT_JOBS=2`
+on the present RTL, with the register file and TCAM elements of the march
+engine and the five-bit cause field of the result record. In `mbst_march`
+the 512 seeds were all kept from the first 1,024 candidates, and in
+`mbst_sched` five rounds gave 364 seeds before every fault had used its
+tries. The two runs took 6 min 36 s and 5 min 26 s on a machine shared with
+a layout.
+
+The figures below come from `make fault-coverage FAULT_UNITS=march
+FAULT_JOBS=2` followed by the same with `FAULT_UNITS=sched`, on the same RTL
+and machine. The march run took 107 s of synthesis, 64 s of netlist load and
+709 s of simulation, and the sched run 21 s, 9 s and 267 s. The simulation
+time varies with the load of the machine, and an earlier march run on the
+same netlist took 284 s.
 
 | Unit | Collapsed faults | Random patterns | Coverage | Seeds (P) | Patterns with seeds | Coverage with seeds |
 |---|---|---|---|---|---|---|
-| `mbst_march` | 414,936 | 16,384 | 95.46% | 512 (1) | 16,896 | 97.35% |
-| `mbst_sched` | 75,590 | 16,384 | 95.83% | 355 (1) | 16,739 | 98.83% |
+| `mbst_march` | 509,226 | 16,384 | 96.04% | 512 (1) | 16,896 | 97.72% |
+| `mbst_sched` | 76,698 | 16,384 | 95.72% | 364 (1) | 16,748 | 98.58% |
 
-The seeds detect 7,842 more faults in `mbst_march` and 2,264 more in
-`mbst_sched`. The lowest-failing-bit encoders of `mbst_march` still hold the
-largest class (`fail_low_bit`, 5,754 not propagated and 2,117 never driven
-to 0), followed by the queue head pointer (`head_r`, 1,787). In
-`mbst_sched` the record push (`o_push_record`, 199) and the per-slot
-registers (`weight_r` 154, `slot_entry` 129) lead the 888 faults left.
+The seeds detect 8,570 more faults in `mbst_march` and 2,197 more in
+`mbst_sched`. The seeds solved for the RTL before the register file and TCAM
+change detected only 2,666 and 96 more on the present netlists (96.56% and
+95.84%). In `mbst_march` the lowest-failing-bit encoders still hold the
+largest classes, seen at the failure detail they write for the fail queue
+(`fail_detail`, 5,460 not propagated and 2,248 never driven to 0), followed
+by the queue head pointer (`head_r`, 2,251). In `mbst_sched` the record push
+(`o_push_record`, 202) and the per-slot registers (`weight_r` 189,
+`slot_entry` 163) lead the 1,087 faults left.
 
 ## Results
 
