@@ -6,6 +6,7 @@ module mbst_march_cover
   input logic issue,
   input logic query,
   input march_instr_t cur_r,
+  input march_instr_t next_r,
   input logic [2:0] op_r,
   input macro_class_e class_r,
   input logic at_top,
@@ -141,6 +142,26 @@ module mbst_march_cover
   cp_class_end_later :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     class_end && issue);
+
+  // class lacks element, by class and the element it lacks
+  cp_class_end_sram_two_port :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    class_end && class_r == MACRO_SRAM && next_r.element == ELEMENT_TWO_PORT);
+  cp_class_end_sram_tcam :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    class_end && class_r == MACRO_SRAM && next_r.element == ELEMENT_TCAM);
+  cp_class_end_sram_bit_walk :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    class_end && class_r == MACRO_SRAM && next_r.element == ELEMENT_BIT_WALK);
+  cp_class_end_regfile_tcam :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    class_end && class_r == MACRO_REGFILE && next_r.element == ELEMENT_TCAM);
+  cp_class_end_regfile_bit_walk :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    class_end && class_r == MACRO_REGFILE && next_r.element == ELEMENT_BIT_WALK);
+  cp_class_end_tcam_two_port :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    class_end && class_r == MACRO_TCAM && next_r.element == ELEMENT_TWO_PORT);
 
   // The history is only of use if it lines up with the compare stage.
   a_history_retire :

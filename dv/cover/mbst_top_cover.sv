@@ -62,6 +62,7 @@ module mbst_top_cover
   logic los_ended;
   logic [NUM_ENGINES-1:0] mixed_repair_r;
   logic [NUM_ENGINES-1:0] mixed_disabled;
+  logic [NUM_ENGINES-1:0] mixed_repaired;
 
   // a zero with ones on both sides
   function automatic logic gapped(logic [PULSE_MASK_W-1:0] mask);
@@ -137,6 +138,9 @@ module mbst_top_cover
           && done[SLOT_ENGINE_BASE+engine].status == DONE_FAIL
           && done[SLOT_ENGINE_BASE+engine].cause != CAUSE_CLASS_ELEMENT
           && engine_detail.repair == REPAIR_DISABLED;
+      mixed_repaired[engine] = done_valid[SLOT_ENGINE_BASE+engine]
+          && done_ready[SLOT_ENGINE_BASE+engine] && mixed_repair_r[engine]
+          && engine_detail.repair == REPAIR_REPAIRED;
     end
   end
 
@@ -344,6 +348,9 @@ module mbst_top_cover
   cp_repair_mixed_range_disabled :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     |mixed_disabled);
+  cp_repair_mixed_range_repaired :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    |mixed_repaired);
   cp_mbist_search_detail :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     push_valid && push_record.kind == KIND_MBIST && push_record.status == STATUS_FAIL

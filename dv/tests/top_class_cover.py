@@ -64,3 +64,35 @@ async def search_hit_with_multiple_hit(dut):
     if [detail["search"] for detail in details] != [1, 1]:
         problems.append(f"the model finds no failing search: {details}")
     offline.conclude(bench, problems)
+
+
+@cocotb.test(timeout_time=60_000 * CYCLE_NS, timeout_unit="ns")
+async def class_end_each_lacking_element(dut):
+    """Bit walks reach an SRAM as the first element and a register file after one-port elements,
+    and a two-port element reaches a TCAM after its plane writes, each refused with cause 16 at
+    that macro."""
+    bench = Bench(dut, seed=63)
+    bench.unmeasured_counter_clocks()
+    scenario = Scenario(rec.DEFAULT_BUILD)
+    walk = (march.bit_walk("up", "s1-miss"),)
+    checked_walk = (march.element("up", "w0"), march.element("down", "r0", "w1")) + walk
+    planes_then_pair = (march.tcam("up", "wd0", "wm0", solid=True),) + TWO_PORT_PAIR
+    common = {"address_bits": 3, "column_bits": 1, "builtin": False}
+    scenario.add(MbistEntry(1, first_macro=10, last_macro=11, elements=walk, program_start=0, latency=3, **common))
+    scenario.add(MbistEntry(6, first_macro=12, last_macro=14, elements=checked_walk, program_start=1, latency=1,
+                            **common))
+    scenario.add(MbistEntry(7, first_macro=14, last_macro=15, elements=planes_then_pair, program_start=4,
+                            latency=2, data_width=12, **common))
+    records, results, _, problems = await run_session(bench, scenario, 30_000)
+    report(records, results, scenario)
+
+    # the macro and element type that end each test, by the model
+    wanted = [(10, rec.ELEMENT_BIT_WALK), (12, rec.ELEMENT_BIT_WALK), (14, rec.ELEMENT_TWO_PORT)]
+    for index, entry in enumerate(scenario.entries):
+        result = results[index]
+        lacks = result["run_results"][0].run.lacks
+        ending = None if lacks is None else (lacks[0], march.Element.of(entry.elements[lacks[1]]).kind)
+        if result["cause"] != rec.CAUSE_CLASS_ELEMENT or ending != wanted[index]:
+            problems.append(f"entry {index}: the model ends with cause {result['cause']} at {ending}, "
+                            f"not cause {rec.CAUSE_CLASS_ELEMENT} at {wanted[index]}")
+    offline.conclude(bench, problems)
