@@ -125,9 +125,10 @@ toward them.
        pair, a search of each expected outcome issued (outcome 3 at the
        highest address and below it) and failing, a failing read of a
        register file and of a TCAM, a class-lacks-element end on the first
-       macro of a range and on a later one, its record, a search in a
-       record's detail, and repair outcome 3 from a failing run over a mixed
-       range with repair enabled
+       macro of a range and on a later one and for each element that each
+       class lacks, its record, a search in a record's detail, repair
+       outcome 3 from a failing run over a mixed range with repair enabled,
+       and an SRAM repaired inside a mixed range
    * - Instruction rules
      - a stored instruction refused for each rule of each element type
    * - Uncovered fail words
