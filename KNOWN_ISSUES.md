@@ -41,6 +41,7 @@ yet built, or a weakness found by review, with its reason.
 - Fault CAM size: each engine's 8-entry fault CAM is about 11,500 cells, nearly the same at 72-bit and 144-bit data, and with the allocator and engine it is 88% of `mbst_bira` at full size. Its cost is not in the column masks, and it was not reduced; the repair RAM and the fuse unit's per-macro clear vector were.
 - Partition unit testbench: `tb_part` checks every edge in the same cycle as its model, from the latencies of the Quiesce section of the interface specification. The unit's internal ports (window request, session end) have no specified latency, so there the bench's model is the only reference.
 - Mutants m06 and m31 are marked gone in the table, because their lines were rewritten for the seed blocks of the boot image. m65 and m66 were drawn on the boot unit's lines in their place.
+- Mutant draw of the register file and TCAM lines: rows m67 to m74 were drawn by `scripts/mutants.py draw` on the lines of `mbst_march` and `mbst_boot` changed by the feature, but the revision given to `--since` was not recorded, and a later draw from the candidate revisions did not give the same rows again. Each row was checked to be a candidate the script offers on a line changed since the feature began, with the script's own operator and text.
 - OpenOCD after TRST: OpenOCD 0.12 treats the TAP as bypassed after it drives TRST, and a `drscan` without an `irscan` then stops OpenOCD on an internal assertion, so `top_jtag_openocd` reads the IDCODE after TRST through `jtag arp_init` and an explicit IDCODE `irscan`. That the instruction becomes IDCODE on TRST alone is checked by `tb_jtag` only.
 - OpenOCD slow form: `openocd_10mhz` runs the identification, busy, TRST and core reset sections of the script at 10 MHz TCK, not the whole script, because the whole script took 376 s at that rate. The idle counts from 0 to 4 edges run at 50 MHz only.
 - Debug bridge phases reached only with a stopped core clock: an Update-DR while an access is outstanding, and a Test-Logic-Reset while the request is raised but not yet taken, cannot occur with a 400 MHz core clock and a 46-bit scan at 50 MHz TCK. `tb_jtag` reaches them by stopping `i_clk`, which the specification allows, and the top-level tests do not.
