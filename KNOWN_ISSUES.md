@@ -3,7 +3,7 @@
 Each line is a failing test, a missed or unmeasured target, a feature not
 yet built, or a weakness found by review, with its reason.
 
-- Long forms outside `make test`: `top_fallback.fallback_fails_faulty_group` (DR-1) and `top_review.fallback_trace_requests_pll` (SR-3) march all 16 groups of 4,096-word macros and run only with `make test-slow`. Their short forms run in `make test`. With the register file and TCAM programs at positions 12 to 15 a fallback session is now about 1.67 million cycles, about 30% longer. `top_classes.fallback_fault_free_chip` and `top_classes.fallback_faulty_regfile_and_tcam` (TR-5) take 22 to 37 minutes each and `top_classes.tcam_sizes_largest` (TR-2, 2,048 and 4,096 entries) 128 s, so they run only with `make test-slow`, and `make test` runs TCAMs of 2 to 1,024 entries and the class-lacks-element case of TR-5. `top_review.fallback_trace_requests_pll` was not rerun after the class programs were added.
+- Long forms outside `make test`: `top_fallback.fallback_fails_faulty_group` (DR-1) and `top_review.fallback_trace_requests_pll` (SR-3) march all 16 groups of 4,096-word macros and run only with `make test-slow`. Their short forms run in `make test`. With the register file and TCAM programs at positions 12 to 15 a fallback session is now about 1.67 million cycles, about 30% longer. `top_classes.fallback_fault_free_chip` and `top_classes.fallback_faulty_regfile_and_tcam` (TR-5) take 22 to 37 minutes each and `top_classes.tcam_sizes_largest` (TR-2, 2,048 and 4,096 entries) 128 s, so they run only with `make test-slow`, and `make test` runs TCAMs of 2 to 1,024 entries and the class-lacks-element case of TR-5. `top_review.fallback_trace_requests_pll` passed with the class programs in a `--slow` run of that item alone (30 min 51 s on a shared machine).
 - Simulation speed: the Verilator model runs at about 900 cycles per CPU second with all four clocks, most of it in logic driven by the inputs, which Verilator evaluates again at every clock edge. The environment adds under 10%. Tests that measure neither counter clock run the oscillator at 25 MHz and the PLL observation clock at 50 MHz (`Bench.unmeasured_counter_clocks`), which raised the idle simulation speed by about half. `top_random` sets both clocks per session (`Bench.counter_clocks`): the oscillator runs at its measured rate only in sessions with a trim or trace whose counts are checked, and the PLL observation clock only while such a session holds `o_pll_req` high.
 - Undriven nets: Yosys `read_slang` ties undriven nets to x, so `make elab` cannot see them. They are caught by `make lint` (Verilator UNDRIVEN and the slang checks in `rtl/lint/slang.f`).
 - Formal depth: the scheduler proof is bounded, at 15 cycles from reset at full size (14 for the record properties), and at 22 cycles on a reduced package (4 partitions, 2 engines, 16 entries) with one entry per session, no clock or quiesce events and an unpopped queue, which includes one complete retry. Deferred and cancelled retries, and retries beside other entries, are covered by simulation only. The capture channel is proved at a small timeout and the partition unit at 2 partitions. The debug bridge is proved for 64 solver steps (32 core cycles) with TCK at most half the core clock and the reset-answer wait scaled to 6 cycles, which covers the first request with a reset of either side in each phase but not a long series of requests; its Verilator testbench runs the built 8:1 ratio and 24-cycle wait. The TAP controller and the JTAG data registers are proved at every depth against an IEEE 1149.1 reference, with the bridge status held to the rule that the bridge is proved to keep, but their cover task reaches only partial DBG_ACCESS scans (a complete scan from TRST is 124 solver steps), and complete scans are run by their Verilator testbench only.
