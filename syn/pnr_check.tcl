@@ -33,6 +33,42 @@ foreach clock [all_clocks] {
   }
 }
 
+# reference pins of the port delays, early and late arrival at each corner
+proc clock_arrival {pin corner delay} {
+  sta::redirect_string_begin
+  report_checks -from $pin -corner $corner -path_delay $delay -format full_clock_expanded
+  set report [sta::redirect_string_end]
+  set name [get_full_name $pin]
+  foreach line [split $report "\n"] {
+    set fields [regexp -inline -all {\S+} $line]
+    if {[lindex $fields 3] eq $name} {
+      return [lindex $fields 1]
+    }
+  }
+  return {}
+}
+
+set references {}
+set sdc [open $results/6_final.sdc]
+foreach line [split [read $sdc] "\n"] {
+  if {[regexp {\-clock \[get_clocks \{([^\}]+)\}\].*-reference_pin \[get_pins \{([^\}]+)\}\]} $line -> clock pin]} {
+    dict set references $clock $pin
+  }
+}
+close $sdc
+dict for {clock name} $references {
+  set pin [get_pins $name]
+  foreach corner {WC BC} {
+    set early [clock_arrival $pin $corner min]
+    set late [clock_arrival $pin $corner max]
+    if {$early eq {} || $late eq {}} {
+      puts "$clock reference pin $name at the $corner corner: no path from it"
+    } else {
+      puts [format "%s reference pin %s at the %s corner: early %.1f ps, late %.1f ps" $clock $name $corner $early $late]
+    }
+  }
+}
+
 # routing
 set block [ord::get_db_block]
 set unrouted 0
