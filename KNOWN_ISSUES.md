@@ -14,10 +14,9 @@ yet built, or a weakness found by review, with its reason.
 - Memory fault classes at the top: the 252 cases of `top_memory_faults` run on the default build with fuse programming off. The 51 cases of one boot, which cover every class, also run on the reduced build with repair cleared. With fuse programming on, `top_fuse` runs all 36 variants of the SRAM model's fault classes, three to a group on 32- and 64-word macros, not every placement.
 - Fuse row check: the fuse unit knows only the build's largest macro, so a valid spare row past a smaller macro's words is loaded, takes a spare row and never matches a used address (specified under Repair word). The check of row bits at or above `MEM_ADDR_WIDTH` cannot fire in the default build. It runs at the top only on the narrow build (`MEM_ADDR_WIDTH` 10, `top_narrow`), which reaches `cp_fuse_reject_row`. The reference model's range check of a march record assumes 12 address bits, so records asking for 11 or 12 address bits on the narrow build are not modelled, and `top_narrow` uses none.
 - Fuse load during a RAM upset: a stored word that reads back with bad parity during the fuse load raises the parity fault and counts as no word, so the next word for that macro loads as if it were the first. Found by reading, no test.
-- Layout (`make pnr`): on the present RTL and constraints `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core), `mbst_regs` (20 ps hold repair margin), `mbst_boot`, `mbst_fault`, `mbst_part`, `mbst_clk`, `mbst_osc` and `mbst_jtag` have completed layouts that meet every check. `mbst_prpg` (8 partitions, 27,177 cells) did not complete in two attempts: hold repair after clock tree synthesis stopped at the resizer's buffer limit with -306.4 ps of hold slack on a 20% core and -181.0 ps on a 30% core (its best figure), on input paths (see Input hold below). `mbst_bira` did not complete in three attempts; its best, at 1 group, 1 engine and 72-bit data on a 25% core, passed global routing with 689.8 ps of setup slack at the slow corner with estimated parasitics and was down to 45 detailed routing violations in the router's third optimization pass when its session ended. `mbst_sched` has no completed layout: its first attempt (40% core) met hold after 6,468 repair buffers but detailed placement could not legalize them, and its second (30% core) passed clock tree synthesis and global routing and was killed for lack of memory (15.1 GB) in the first detailed routing pass beside another layout. `mbst_resp` (2 partitions) was in its first layout's detailed routing, 4,693 violations into the second pass, when the session ended.
+- Layout (`make pnr`): with the port delays at the reference pin of the present constraints, `mbst_sched` (full size, 30% core) and `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) have completed layouts on the present RTL that meet every check. `mbst_regs`, `mbst_bira` (1 group, 1 engine, 72-bit data), `mbst_resp` (2 partitions) and `mbst_prpg` (8 partitions) have no completed layout on these constraints yet, and are laid out one at a time. `mbst_boot`, `mbst_fault`, `mbst_part`, `mbst_clk`, `mbst_osc`, `mbst_jtag` and `mbst_regs` (20 ps hold repair margin) have completed layouts on the earlier port-edge delays only, `mbst_fault` and `mbst_part` on the RTL before reseeding. On the port edge `mbst_prpg` and `mbst_bira` did not complete in two and three attempts, and the synthesis notes give every attempt.
 - Gate-level check: `make gate` runs two tests from an all-X start (reset to known control outputs with TRST held low and TCK stopped, and a bypass boot with ID and BUILD reads). On the netlist of the present RTL both pass: every control output, `o_tdo_en` and the debug port between `u_jtag` and `u_regs` included, is known from core cycle 2 of the reset, after the release and over six TCK cycles with TMS high, and the bypass boot is seen done by cycle 31 (1,478 s of simulation). It covers no test session, no debug access and no run with random flop start values. `o_fuse_prog_data` and `o_scan_in` stay X until first written, because their registers have no reset and are written before their valid or enable output is raised.
-- Input hold in layouts: the minimum input delay of 90 ps stands for a launching flop clocked about 60 ps after the clock port, but the clock trees of the units with about 5,000 flops have four to six levels, and their input paths showed -271.3 to -384.6 ps of hold slack at the slow corner after clock tree synthesis, so hold repair adds thousands of buffers on the input paths (6,745 in `mbst_sched`, 4,667 in `mbst_resp`) and, in `mbst_prpg`, runs out of buffers. At the chip level the launching flops hang from the same balanced tree. A constraint that gives the inputs the insertion of the unit's own tree was not made, because every unit would have to be laid out again.
-- Output hold: the minimum output delay of zero leaves out the receiving flop's clock insertion, so the reported output hold slack is optimistic by that amount.
+- Port hold in layouts: the port delays refer to the clock pin of one of the unit's own flops, which stands for the chip's launching and capturing flops on the same balanced tree. Hold repair after clock tree synthesis fell from 6,745 buffers to none in `mbst_sched`, and `mbst_march` needed 2. The model is off by the spread of the unit's tree around that pin, from 41.4 ps earlier to 24.4 ps later in `mbst_sched` at the slow corner, and the minimum output delay of zero takes the receiver's hold time as covered by its own wire.
 - Response testbench constant: `tb_resp` keeps the shift strobe period of four cycles as a local number, because the package has no constant for it.
 - eqy proofs of the equivalent mutants (m04, m13, m19, m24, m36, m37, configs in `formal/eqy/`) are not rerun by CI. m24 was proved again after its file changed for the capture table registers, and m36 and m37 were proved on the present RTL; the files of m04, m13 and m19 have not changed since their proofs.
 - The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its short form in `make test`, `test_top_trim_short`, is two items of two trims in one session each. The first item has the targets and oscillator curves of the figure's runs 0 and 1, and the second draws its two from the seed of run 2, so they differ from the figure's runs 2 and 3.

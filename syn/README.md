@@ -138,7 +138,7 @@ Units past 40,000 cells are laid out at reduced sizes, set in `config.mk`.
 |---|---|---|---|
 | `mbst_resp` | 137,392 | 2 partitions | 22,832 |
 | `mbst_prpg` | 50,662 | 8 partitions | 27,177 |
-| `mbst_march` | 208,221 | 2 groups, 2 engines, 72-bit data | 32,369 |
+| `mbst_march` | 233,269 | 2 groups, 2 engines, 72-bit data | 43,564 |
 | `mbst_bira` | 183,559 | 1 group, 1 engine, 72-bit data | 32,722 |
 | other units | 2,390 to 30,666 | full size | |
 
@@ -329,7 +329,7 @@ the port edge with a 90 ps minimum input delay of the earlier ones.
 | Unit | Port delays | Run time | Nets | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
 |---|---|---|---|---|---|---|---|
 | `mbst_sched`, 30% core | reference pin | 117 min | 41,172 | 435.3 | 48.8 | 1,122.8 | 8.1 |
-| `mbst_march`, 2 groups, 2 engines, 72-bit data, 25% core | port edge | 83 min | 33,240 | 783.9 | 64.5 | 1,318.5 | 32.1 |
+| `mbst_march`, 2 groups, 2 engines, 72-bit data, 25% core | reference pin | 66 min | 41,647 | 602.8 | 31.3 | 1,255.1 | 21.6 |
 | `mbst_regs`, 20 ps hold repair margin | port edge | 78 min | 7,182 | 824.0 | 41.1 | 1,345.3 | 19.5 |
 | `mbst_boot` | port edge | 153 min | 19,145 | 1,119.9 | 47.6 | 1,545.5 | 41.8 |
 | `mbst_clk` | port edge | 10 min | 3,611 | 634.5 | 11.6 | 830.0 | 45.0 |
@@ -354,27 +354,45 @@ which have a 50 ps hold time. The first detailed routing pass left 13,332
 violations, which the optimization passes removed, and the router peaked at
 16.4 GB with four threads.
 
+The layouts on the reference pin have the following cells (from the flow's
+own synthesis), core use and hold repair. The hold buffers are those that
+the resizer inserts after clock tree synthesis and after global routing.
+
+| Unit | Cells | Core use | Hold buffers, clock tree synthesis | Hold buffers, global routing | Router peak |
+|---|---|---|---|---|---|
+| `mbst_sched` | 36,221 | 30% | 0 | 75 | 16.4 GB |
+| `mbst_march` | 43,564 | 26% | 2 | 0 | 16.2 GB |
+
 The first layout of `mbst_regs` on the earlier constraints, without a hold
 margin, missed hold at the fast corner by 1.8 ps on the write address of the
 result queue's register file macro, which has a 50 ps hold time. Hold
 repair with a 20 ps margin inserted 965 buffers after clock tree synthesis
 and left every path positive after routing.
 
-`mbst_march` at 2 groups has 32,369 cells and a design area of 4,705 µm² on
-a 17,661 µm² core. Its first detailed routing pass left 8,701 violations,
-mostly end-of-line keep-out and spacing on M2, which the optimization passes
-removed, and the router peaked at 13.7 GB. The earlier attempt at 4 groups
-on a 40% core was killed for lack of memory at 12.8 GB in the first
-optimization pass.
+`mbst_march` at 2 groups, 2 engines and 72-bit data has 43,564 cells with
+the register files and TCAMs (32,369 before them) and a design area of
+6,043 µm² on a 23,544 µm² core. Its clock tree has five levels of buffers to
+7,057 clock pins. Hold repair inserted 2 buffers after clock tree synthesis,
+on the group read data into the crossbar's read data registers, and none
+after global routing. The first detailed routing pass left 12,398
+violations, which the optimization passes removed, and the router peaked at
+16.2 GB with four threads. The last layout on the port edge, before the
+register files and TCAMs, had 783.9 / 1,318.5 ps of setup and 64.5 /
+32.1 ps of hold slack at the slow / fast corner. An attempt at 4 groups on a
+40% core was killed for lack of memory at 12.8 GB in the first optimization
+pass.
 
 The clock insertion and the reference pin of each layout are given below,
 rising edge, from `pnr_check.tcl` on the routed database. The spread from
 the reference pin to the earliest and the latest clock pin of the tree
-bounds the error of the port delays.
+bounds the error of the port delays. The reference pin columns give the
+pin's early and late arrival. The single figure of `mbst_sched` comes from
+an earlier form of the check.
 
 | Unit | Clock | Insertion WC (ps) | Reference pin WC (ps) | Insertion BC (ps) | Reference pin BC (ps) |
 |---|---|---|---|---|---|
 | `mbst_sched` | `core` | 287.3 to 353.1 | 328.7 | 166.3 to 210.7 | 190.8 |
+| `mbst_march` | `core` | 236.1 to 277.2 | 246.2 to 263.5 | 144.1 to 174.0 | 150.7 to 161.4 |
 
 ### Input hold in the larger units
 
@@ -390,7 +408,8 @@ hold repair the worst hold slack at the slow corner was -271.3 ps in
 
 With the reference pin the same `mbst_sched` needs no hold buffer after
 clock tree synthesis and 75 after global routing, none of them on an input
-path.
+path. `mbst_march` needs 2 after clock tree synthesis and none after global
+routing.
 
 The attempts on the earlier constraints are kept here for their figures.
 `mbst_prpg` did not complete in two attempts, both at 8 partitions (27,177
@@ -518,6 +537,6 @@ flops. Flattened, `make synth-bira` on the present RTL gives 183,559 cells,
 of setup slack, on the program clears into `pending_r` of the fuse unit.
 
 `mbst_bira` is now laid out at 1 group, 1 engine and 72-bit data on a 25%
-core, where it has 32,722 cells flattened, close to the 32,369 cells of the
+core, where it has 32,722 cells flattened, fewer than the 43,564 cells of the
 `mbst_march` layout that completed. The flattened count at 2 groups and
 2 engines with 144-bit data is 59,780 cells.
