@@ -54,9 +54,11 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 
 # timing repair
-# The write address of the result queue's register file in mbst_regs has a
-# 50 ps hold time at the macro, and routing took back the last few picoseconds
-# that hold repair left at the fast corner, so its repair aims higher.
+# The write pins of the result queue's register file in mbst_regs have a 50 ps
+# hold time, and the macro is clocked later than the unit's flops. Routing
+# takes back the last few picoseconds that hold repair leaves at the fast
+# corner (-5.3 ps from i_push_record into the write data without a margin), so
+# the repair of this unit aims higher.
 HOLD_MARGIN_regs = 20
 ifneq ($(HOLD_MARGIN_$(UNIT)),)
 export HOLD_SLACK_MARGIN = $(HOLD_MARGIN_$(UNIT))

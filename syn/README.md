@@ -369,6 +369,16 @@ result queue's register file macro, which has a 50 ps hold time. Hold
 repair with a 20 ps margin inserted 965 buffers after clock tree synthesis
 and left every path positive after routing.
 
+On the reference pin `mbst_regs` was laid out without the margin (4,821
+cells, 43% core use, 9 minutes). Hold repair inserted 2 buffers after clock
+tree synthesis and 27 after global routing, and every net was routed with
+no DRC violation, but the routed layout missed hold at the fast corner by
+5.3 ps, from `i_push_record` into the write data of the same macro (setup
+711.3 / 1,280.6 ps and hold 14.8 / -5.3 ps at the slow / fast corner). The
+macro's write clock arrives at 90.1 ps at the fast corner, 10.5 ps after the
+reference pin, and its 50 ps hold time leaves the path no room, so the unit
+keeps its 20 ps margin.
+
 `mbst_march` at 2 groups, 2 engines and 72-bit data has 43,564 cells with
 the register files and TCAMs (32,369 before them) and a design area of
 6,043 µm² on a 23,544 µm² core. Its clock tree has five levels of buffers to
