@@ -163,7 +163,7 @@ by a run that is not listed.
 | Worst setup slack before placement, slow corner, 2.5 ns, per unit | at least 0 | on the present RTL, 657,145 cells: `mbst_bira` 465.0 ps, `mbst_march` 810.5 ps, `mbst_boot` 949.1 ps, every other unit 1,024.8 ps (`mbst_sched`) to 2,104.8 ps (`mbst_jtag`), worst hold 47.3 ps, and 3,910.9 ps on the tck output paths at 20 ns | `make synth` |
 | Worst setup slack before placement, slow corner, 2.5 ns, units changed for register files and TCAMs | at least 0 | `mbst_march` 637.4 ps (233,269 cells), `mbst_boot` 936.6 ps (16,328 cells), `mbst_bira` 546.6 ps (183,936 cells); the full `make synth` was not rerun on this RTL | `make synth-march`, `make synth-boot`, `make synth-bira` |
 | Gate-level netlist from X: control outputs known after reset, bypass boot and ID read | pass | both pass on the netlist of the present RTL, TRST held with TCK stopped, control outputs and `o_tdo_en` known from the second core cycle of reset, boot done by cycle 31 | `make gate` |
-| Layout at 2.5 ns: nets routed, no router DRC violation, setup and hold at slow and fast corners | every unit | every net routed and no DRC violation. With the port delays at the reference pin of the present constraints, on the present RTL: `mbst_sched` (full size, 30% core) setup 435.3 / 1,122.8 ps and hold 48.8 / 8.1 ps at the slow / fast corner, `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) setup 602.8 / 1,255.1 ps and hold 31.3 / 21.6 ps. With the earlier port-edge delays: `mbst_regs` (20 ps hold repair margin) setup 824.0 / 1,345.3 ps and hold 41.1 / 19.5 ps, `mbst_boot` setup 1,119.9 / 1,545.5 ps and hold 47.6 / 41.8 ps, `mbst_fault` setup 1,247.0 / 1,511.6 ps and hold 12.8 / 46.6 ps, `mbst_part` setup 1,040.6 / 1,429.9 ps and hold 23.9 / 44.2 ps, `mbst_clk` setup 634.5 / 830.0 ps and hold 11.6 / 45.0 ps, `mbst_osc` setup 1,194.9 / 1,544.0 ps and hold 15.3 / 36.6 ps, `mbst_jtag` setup 1,502.1 / 1,634.0 ps and hold 20.4 / 26.8 ps (`mbst_fault` and `mbst_part` on the RTL before reseeding). Not yet completed on the present constraints: `mbst_regs` (hold -5.3 ps at the fast corner without its margin, the layout with the margin not run yet), `mbst_bira` (1 group, 1 engine, 72-bit data), `mbst_resp` (2 partitions) and `mbst_prpg` (8 partitions), laid out one at a time | `make pnr` |
+| Layout at 2.5 ns: nets routed, no router DRC violation, setup and hold at slow and fast corners | every unit | every net routed and no DRC violation. With the port delays at the reference pin of the present constraints, on the present RTL: `mbst_sched` (full size, 30% core) setup 435.3 / 1,122.8 ps and hold 48.8 / 8.1 ps at the slow / fast corner, `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) setup 602.8 / 1,255.1 ps and hold 31.3 / 21.6 ps, `mbst_bira` (1 group, 1 engine, 72-bit data, 25% core) setup 747.6 / 1,382.1 ps and hold 66.0 / 35.1 ps. With the earlier port-edge delays: `mbst_regs` (20 ps hold repair margin) setup 824.0 / 1,345.3 ps and hold 41.1 / 19.5 ps, `mbst_boot` setup 1,119.9 / 1,545.5 ps and hold 47.6 / 41.8 ps, `mbst_fault` setup 1,247.0 / 1,511.6 ps and hold 12.8 / 46.6 ps, `mbst_part` setup 1,040.6 / 1,429.9 ps and hold 23.9 / 44.2 ps, `mbst_clk` setup 634.5 / 830.0 ps and hold 11.6 / 45.0 ps, `mbst_osc` setup 1,194.9 / 1,544.0 ps and hold 15.3 / 36.6 ps, `mbst_jtag` setup 1,502.1 / 1,634.0 ps and hold 20.4 / 26.8 ps (`mbst_fault` and `mbst_part` on the RTL before reseeding). Not yet completed on the present constraints: `mbst_regs` (hold -5.3 ps at the fast corner without its margin, the layout with the margin not run yet), `mbst_resp` (2 partitions) and `mbst_prpg` (8 partitions), laid out one at a time | `make pnr` |
 
 `syn/README.md` gives the synthesis, layout and scan coverage runs in full,
 with the slack of every unit and the reduced sizes used for layout.

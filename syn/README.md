@@ -330,6 +330,7 @@ the port edge with a 90 ps minimum input delay of the earlier ones.
 |---|---|---|---|---|---|---|---|
 | `mbst_sched`, 30% core | reference pin | 117 min | 41,172 | 435.3 | 48.8 | 1,122.8 | 8.1 |
 | `mbst_march`, 2 groups, 2 engines, 72-bit data, 25% core | reference pin | 66 min | 41,647 | 602.8 | 31.3 | 1,255.1 | 21.6 |
+| `mbst_bira`, 1 group, 1 engine, 72-bit data, 25% core | reference pin | 59 min | 31,513 | 747.6 | 66.0 | 1,382.1 | 35.1 |
 | `mbst_regs`, 20 ps hold repair margin | port edge | 78 min | 7,182 | 824.0 | 41.1 | 1,345.3 | 19.5 |
 | `mbst_boot` | port edge | 153 min | 19,145 | 1,119.9 | 47.6 | 1,545.5 | 41.8 |
 | `mbst_clk` | port edge | 10 min | 3,611 | 634.5 | 11.6 | 830.0 | 45.0 |
@@ -341,8 +342,8 @@ the port edge with a 90 ps minimum input delay of the earlier ones.
 The layouts of `mbst_fault` and `mbst_part` ran on the RTL before
 reseeding. Their RTL has since changed only in the names of widths and of
 unused descriptor fields. Every other layout in the table ran on the
-present RTL. The units laid out on the port edge have not been laid out
-again on the reference pin.
+present RTL. Of the units laid out on the port edge, only `mbst_regs` has
+been laid out again on the reference pin, without its margin (below).
 
 `mbst_sched` is laid out at full size. The flow's own synthesis gives
 36,221 cells with 5,468 flops and the two macros of the first-run detail
@@ -362,6 +363,7 @@ the resizer inserts after clock tree synthesis and after global routing.
 |---|---|---|---|---|---|
 | `mbst_sched` | 36,221 | 30% | 0 | 75 | 16.4 GB |
 | `mbst_march` | 43,564 | 26% | 2 | 0 | 16.2 GB |
+| `mbst_bira` | 33,053 | 25% | 0 | 0 | 12.7 GB |
 
 The first layout of `mbst_regs` on the earlier constraints, without a hold
 margin, missed hold at the fast corner by 1.8 ps on the write address of the
@@ -392,6 +394,14 @@ register files and TCAMs, had 783.9 / 1,318.5 ps of setup and 64.5 /
 40% core was killed for lack of memory at 12.8 GB in the first optimization
 pass.
 
+`mbst_bira` completed for the first time on the reference pin, at 1 group,
+1 engine and 72-bit data on a 25% core (33,053 cells, 4,495 µm² on a
+17,690 µm² core). Its clock tree has five levels of buffers to 4,485 clock
+pins, and hold repair found no violation after clock tree synthesis or
+after global routing. The first detailed routing pass left 11,640
+violations, and the fourth optimization pass removed the last 114. The
+router peaked at 12.7 GB with four threads.
+
 The clock insertion and the reference pin of each layout are given below,
 rising edge, from `pnr_check.tcl` on the routed database. The spread from
 the reference pin to the earliest and the latest clock pin of the tree
@@ -403,6 +413,7 @@ an earlier form of the check.
 |---|---|---|---|---|---|
 | `mbst_sched` | `core` | 287.3 to 353.1 | 328.7 | 166.3 to 210.7 | 190.8 |
 | `mbst_march` | `core` | 236.1 to 277.2 | 246.2 to 263.5 | 144.1 to 174.0 | 150.7 to 161.4 |
+| `mbst_bira` | `core` | 213.7 to 246.7 | 224.4 to 238.4 | 128.3 to 152.0 | 136.6 to 145.6 |
 
 ### Input hold in the larger units
 
@@ -419,7 +430,7 @@ hold repair the worst hold slack at the slow corner was -271.3 ps in
 With the reference pin the same `mbst_sched` needs no hold buffer after
 clock tree synthesis and 75 after global routing, none of them on an input
 path. `mbst_march` needs 2 after clock tree synthesis and none after global
-routing.
+routing, and `mbst_bira` none at all.
 
 The attempts on the earlier constraints are kept here for their figures.
 `mbst_prpg` did not complete in two attempts, both at 8 partitions (27,177
