@@ -16,7 +16,7 @@ yet built, or a weakness found by review, with its reason.
 - Fuse load during a RAM upset: a stored word that reads back with bad parity during the fuse load raises the parity fault and counts as no word, so the next word for that macro loads as if it were the first. Found by reading, no test.
 - Layout (`make pnr`): with the port delays at the reference pin of the present constraints, `mbst_sched` (full size, 30% core), `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) and `mbst_bira` (1 group, 1 engine, 72-bit data, 25% core) have completed layouts on the present RTL that meet every check. `mbst_regs` still needs its 20 ps hold repair margin: without it the routed layout missed hold at the fast corner by 5.3 ps, from `i_push_record` into the write data of the result queue's register file, whose clock arrives 10.5 ps after the reference pin and which has a 50 ps hold time. Its layout with the margin on these constraints has not run yet. `mbst_resp` (2 partitions) and `mbst_prpg` (8 partitions) have no completed layout on these constraints yet, and are laid out one at a time. `mbst_boot`, `mbst_fault`, `mbst_part`, `mbst_clk`, `mbst_osc`, `mbst_jtag` and `mbst_regs` (20 ps hold repair margin) have completed layouts on the earlier port-edge delays only, `mbst_fault` and `mbst_part` on the RTL before reseeding. On the port edge `mbst_prpg` and `mbst_bira` did not complete in two and three attempts, and the synthesis notes give every attempt.
 - Gate-level check: `make gate` runs two tests from an all-X start (reset to known control outputs with TRST held low and TCK stopped, and a bypass boot with ID and BUILD reads). On the netlist of the present RTL both pass: every control output, `o_tdo_en` and the debug port between `u_jtag` and `u_regs` included, is known from core cycle 2 of the reset, after the release and over six TCK cycles with TMS high, and the bypass boot is seen done by cycle 31 (1,478 s of simulation). It covers no test session, no debug access and no run with random flop start values. `o_fuse_prog_data` and `o_scan_in` stay X until first written, because their registers have no reset and are written before their valid or enable output is raised.
-- Port hold in layouts: the port delays refer to the clock pin of one of the unit's own flops, which stands for the chip's launching and capturing flops on the same balanced tree. Hold repair after clock tree synthesis fell from 6,745 buffers to none in `mbst_sched`, `mbst_march` needed 2 and `mbst_bira` none. The model is off by the spread of the unit's tree around that pin, from 41.4 ps earlier to 24.4 ps later in `mbst_sched` at the slow corner, and the minimum output delay of zero takes the receiver's hold time as covered by its own wire.
+- Port hold in layouts: the port delays refer to the clock pin of one of the unit's own flops, which stands for the chip's launching and capturing flops on the same balanced tree. Hold repair after clock tree synthesis fell from 6,745 buffers to none in `mbst_sched` and from 4,667 to 1 in `mbst_resp`, `mbst_march` needed 2 and `mbst_bira` none. The model is off by the spread of the unit's tree around that pin, from 41.4 ps earlier to 24.4 ps later in `mbst_sched` at the slow corner, and the minimum output delay of zero takes the receiver's hold time as covered by its own wire.
 - Response testbench constant: `tb_resp` keeps the shift strobe period of four cycles as a local number, because the package has no constant for it.
 - eqy proofs of the equivalent mutants (m04, m13, m19, m24, m36, m37, configs in `formal/eqy/`) are not rerun by CI. m24 was proved again after its file changed for the capture table registers, and m36 and m37 were proved on the present RTL; the files of m04, m13 and m19 have not changed since their proofs.
 - The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its short form in `make test`, `test_top_trim_short`, is two items of two trims in one session each. The first item has the targets and oscillator curves of the figure's runs 0 and 1, and the second draws its two from the seed of run 2, so they differ from the figure's runs 2 and 3.

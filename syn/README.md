@@ -430,7 +430,11 @@ hold repair the worst hold slack at the slow corner was -271.3 ps in
 With the reference pin the same `mbst_sched` needs no hold buffer after
 clock tree synthesis and 75 after global routing, none of them on an input
 path. `mbst_march` needs 2 after clock tree synthesis and none after global
-routing, and `mbst_bira` none at all.
+routing, and `mbst_bira` none at all. In the first layout of `mbst_resp` at
+2 partitions on these constraints, hold repair inserted 1 buffer after clock
+tree synthesis, against 4,667 on the port edge, and none after global
+routing. That layout had not finished routing when these figures were
+taken.
 
 The attempts on the earlier constraints are kept here for their figures.
 `mbst_prpg` did not complete in two attempts, both at 8 partitions (27,177
