@@ -14,7 +14,7 @@ yet built, or a weakness found by review, with its reason.
 - Memory fault classes at the top: the 252 cases of `top_memory_faults` run on the default build with fuse programming off. The 51 cases of one boot, which cover every class, also run on the reduced build with repair cleared. With fuse programming on, `top_fuse` runs all 36 variants of the SRAM model's fault classes, three to a group on 32- and 64-word macros, not every placement.
 - Fuse row check: the fuse unit knows only the build's largest macro, so a valid spare row past a smaller macro's words is loaded, takes a spare row and never matches a used address (specified under Repair word). The check of row bits at or above `MEM_ADDR_WIDTH` cannot fire in the default build. It runs at the top only on the narrow build (`MEM_ADDR_WIDTH` 10, `top_narrow`), which reaches `cp_fuse_reject_row`. The reference model's range check of a march record assumes 12 address bits, so records asking for 11 or 12 address bits on the narrow build are not modelled, and `top_narrow` uses none.
 - Fuse load during a RAM upset: a stored word that reads back with bad parity during the fuse load raises the parity fault and counts as no word, so the next word for that macro loads as if it were the first. Found by reading, no test.
-- Layout (`make pnr`): with the port delays at the reference pin of the present constraints, `mbst_sched` (full size, 30% core), `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) and `mbst_bira` (1 group, 1 engine, 72-bit data, 25% core) have completed layouts on the present RTL that meet every check. `mbst_regs` still needs its 20 ps hold repair margin: without it the routed layout missed hold at the fast corner by 5.3 ps, from `i_push_record` into the write data of the result queue's register file, whose clock arrives 10.5 ps after the reference pin and which has a 50 ps hold time. Its layout with the margin on these constraints has not run yet. `mbst_resp` (2 partitions) and `mbst_prpg` (8 partitions) have no completed layout on these constraints yet, and are laid out one at a time. `mbst_boot`, `mbst_fault`, `mbst_part`, `mbst_clk`, `mbst_osc`, `mbst_jtag` and `mbst_regs` (20 ps hold repair margin) have completed layouts on the earlier port-edge delays only, `mbst_fault` and `mbst_part` on the RTL before reseeding. On the port edge `mbst_prpg` and `mbst_bira` did not complete in two and three attempts, and the synthesis notes give every attempt.
+- Layout (`make pnr`): with the port delays at the reference pin of the present constraints, `mbst_sched` (full size, 30% core), `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) and `mbst_bira` (1 group, 1 engine, 72-bit data, 25% core) have completed layouts on the present RTL that meet every check. `mbst_regs` still needs its 20 ps hold repair margin: without it the routed layout missed hold at the fast corner by 5.3 ps, from `i_push_record` into the write data of the result queue's register file, whose clock arrives 10.5 ps after the reference pin and which has a 50 ps hold time. Its layout with the margin on these constraints has not run yet. `mbst_resp` (2 partitions) and `mbst_prpg` (8 partitions) have no completed layout on these constraints yet, and are laid out one at a time. `mbst_boot`, `mbst_fault`, `mbst_part`, `mbst_clk`, `mbst_osc`, `mbst_jtag` and `mbst_regs` (20 ps hold repair margin) have completed layouts on the earlier port-edge delays only, `mbst_fault` and `mbst_part` on the RTL before reseeding and `mbst_boot` on the RTL before the register file and TCAM instruction checks. On the port edge `mbst_prpg` and `mbst_bira` did not complete in two and three attempts, and the synthesis notes give every attempt.
 - Gate-level check: `make gate` runs two tests from an all-X start (reset to known control outputs with TRST held low and TCK stopped, and a bypass boot with ID and BUILD reads). On the netlist of the present RTL both pass: every control output, `o_tdo_en` and the debug port between `u_jtag` and `u_regs` included, is known from core cycle 2 of the reset, after the release and over six TCK cycles with TMS high, and the bypass boot is seen done by cycle 31 (1,478 s of simulation). It covers no test session, no debug access and no run with random flop start values. `o_fuse_prog_data` and `o_scan_in` stay X until first written, because their registers have no reset and are written before their valid or enable output is raised.
 - Port hold in layouts: the port delays refer to the clock pin of one of the unit's own flops, which stands for the chip's launching and capturing flops on the same balanced tree. Hold repair after clock tree synthesis fell from 6,745 buffers to none in `mbst_sched` and from 4,667 to 1 in `mbst_resp`, `mbst_march` needed 2 and `mbst_bira` none. The model is off by the spread of the unit's tree around that pin, from 41.4 ps earlier to 24.4 ps later in `mbst_sched` at the slow corner, and the minimum output delay of zero takes the receiver's hold time as covered by its own wire.
 - Response testbench constant: `tb_resp` keeps the shift strobe period of four cycles as a local number, because the package has no constant for it.
@@ -45,5 +45,5 @@ yet built, or a weakness found by review, with its reason.
 - OpenOCD slow form: `openocd_10mhz` runs the identification, busy, TRST and core reset sections of the script at 10 MHz TCK, not the whole script, because the whole script took 376 s at that rate. The idle counts from 0 to 4 edges run at 50 MHz only.
 - Debug bridge phases reached only with a stopped core clock: an Update-DR while an access is outstanding, and a Test-Logic-Reset while the request is raised but not yet taken, cannot occur with a 400 MHz core clock and a 46-bit scan at 50 MHz TCK. `tb_jtag` reaches them by stopping `i_clk`, which the specification allows, and the top-level tests do not.
 - Reset answer after a core reset: a debug request that rises in the first cycles after a core reset ends is answered with the reset status and not performed, and the answer comes 24 core cycles after the reset ends (specified under Debug access). A debugger therefore repeats such an access.
-- Back-to-back register accesses: an access taken in the cycle after one from the other requester is decided on forwarded views of the first one's effects (lock, key, configuration, queue, status clears, accepted start), a wide multiplexer in front of the read data and the checks. It meets timing in `make synth` (1,065.3 ps in `mbst_regs`) and is exercised by `tb_regs` and `top_debug_mix`, but its layout on the present RTL misses fast-corner hold elsewhere (above).
+- Back-to-back register accesses: an access taken in the cycle after one from the other requester is decided on forwarded views of the first one's effects (lock, key, configuration, queue, status clears, accepted start), a wide multiplexer in front of the read data and the checks. It meets timing in `make synth` (1,065.3 ps in `mbst_regs`) and is exercised by `tb_regs` and `top_debug_mix`, and its layout needs the unit's own 20 ps hold repair margin (above).
 - Repeated code in the proofs: the bridge proof harness restates the unit's wiring of the two bridge halves, the TAP proof harness restates the wiring of the TAP and the data registers, and its reference holds the IEEE 1149.1 state table that the TAP also holds, and the miter of m57 keeps its own copies of the done and reset status codes, because it is read with the plain Verilog front end after flattening. A change of the package encoding must be made there too.
