@@ -119,13 +119,15 @@ are dropped with a fault. Scan dumps over AXI are not built.
 `KNOWN_ISSUES.md` lists no known data corruption or hang. Not every sign-off item of a release is met,
 and `KNOWN_ISSUES.md` says why:
 
-- `make pnr` has completed on the present RTL and constraints on
-  `mbst_regs`, `mbst_boot`, `mbst_fault`, `mbst_part`, `mbst_clk`, `mbst_osc`
-  and `mbst_jtag` at full size and on `mbst_march` (2 groups, 2 engines,
-  72-bit data, 25% core). `mbst_prpg` (8 partitions) and `mbst_bira` did not
-  complete in two or more attempts, `mbst_sched` has one failed attempt and
-  one stopped for lack of memory, and `mbst_resp` was still routing. The
-  synthesis notes give each attempt.
+- `make pnr` on the present constraints, whose port delays refer to a clock
+  pin of the unit's own tree, has met every check on `mbst_sched` (full
+  size), `mbst_march` (2 groups, 2 engines, 72-bit data) and `mbst_bira` (1
+  group, 1 engine, 72-bit data). `mbst_regs` missed fast-corner hold by
+  5.3 ps there without its own hold repair margin, and `mbst_resp` and
+  `mbst_prpg` have no completed layout on these constraints yet. `mbst_boot`,
+  `mbst_fault`, `mbst_part`, `mbst_clk`, `mbst_osc`, `mbst_jtag` and
+  `mbst_regs` with its margin were laid out on the earlier port-edge delays.
+  The synthesis notes give each attempt.
 - `make fault-coverage` ran on the present RTL, with the register file and
   TCAM elements, after `make seeds` had solved the stored seeds of both
   units again for it.
