@@ -464,7 +464,7 @@ violations, while `mbst_resp` was routed beside it.
 `mbst_resp` at 2 partitions (40% core) met hold after clock tree synthesis
 with 4,667 repair buffers, passed global routing with no setup or hold
 violation, and was in the router's second pass (first optimization
-iteration) when the session ended, with 10,514 violations after the first
+iteration) when it was stopped, with 10,514 violations after the first
 pass and 4,693 at 80% of the second.
 
 `mbst_bira` did not complete in two attempts. The first, at 4 groups and
@@ -480,8 +480,8 @@ repair RAM and the fuse unit were reduced, passed placement, clock tree
 synthesis and global routing with 689.8 ps of setup slack at the slow
 corner with estimated parasitics, ended the first detailed routing pass
 with 12,595 violations at a peak of 13.2 GB, and was in the router's
-optimization passes (45 violations at 80% of the third) when its session
-ended. A fourth run of the same size was stopped in clock tree synthesis
+optimization passes (45 violations at 80% of the third) when it was
+stopped. A fourth run of the same size was stopped in clock tree synthesis
 to free the machine for the other units. The third attempt is its best
 figure.
 
