@@ -1061,11 +1061,14 @@ async def class_abort_mid_element(dut):
         bench.start(engine, group, test)
         runs.append((engine, group, test, cycles))
 
+    # bounded, so that a run that ends or stalls before its abort point fails the test
     async def abort_after(engine, group, cycles):
-        while len(bench.strobes[group]) < cycles:
+        for _ in range(4 * cycles + 1000):
+            if len(bench.strobes[group]) >= cycles:
+                bench.abort(engine, bench.cycle + 1)
+                return bench.cycle + 1
             await RisingEdge(dut.i_clk)
-        bench.abort(engine, bench.cycle + 1)
-        return bench.cycle + 1
+        raise AssertionError(f"group {group}: {len(bench.strobes[group])} strobe cycles, abort point {cycles} not reached")
 
     aborts = [await abort_after(engine, group, cycles) for engine, group, _, cycles in runs]
     for (engine, group, test, _), abort_cycle in zip(runs, aborts):
