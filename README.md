@@ -162,7 +162,7 @@ by a run that is not listed.
 | Formal proofs | pass, bounded depths stated | every task and Verilator run passes, 174 s in all within a `.ci/run` on 6 cores: result queue with its head sequence number, its pop path through `mbst_regs` with the debug port (one access a cycle, at most two waits), slot watchdog, capture channel, partition channel and partition unit unbounded; scheduler bounded at 15 cycles at full size (14 for the record properties) and 22 cycles on a reduced package; the debug bridge with both clocks and resets of either side bounded at 64 solver steps (32 core cycles); the TAP controller and the JTAG data registers against an IEEE 1149.1 reference at every depth; the register file and TCAM collar rules on the march engine (k-induction at depth 8, 2 groups, 3 address bits, 8 data bits) and the search latency and outcome rules on the march compare unit (k-induction at depth 10, 3 address bits, 16 data bits) unbounded | `make formal` |
 | Mutants, one-line RTL faults | 30, at most 2 waived, and rows added on the lines of each later feature | 73 rows (29 of release 1.0, 10 on the launch-on-shift lines, 12 on the lines of reseeding, the repair unit's reduction and the named widths, 12 on the lines of JTAG access, 2 on the boot unit's lines in place of m06 and m31, which are marked gone, and 8 on the register file and TCAM lines of `mbst_march` and `mbst_boot`; m22 left the table when its line was rewritten for the debug port): 64 killed, 7 proved equivalent (6 with eqy, m57 with a SymbiYosys miter), 2 gone, none waived | `make mutants` |
 | `make test` wall time | about 10 minutes | 7 min 38 s for 1,171 items (1,165 passed, 6 slow forms skipped) with 6 workers, and 22 min 54 s with 2 workers pinned to 2 cores, 2,528 to 2,571 processor seconds | `make test` in `.ci/run` |
-| `.ci/run` wall time | about 30 minutes on 8 cores, within 120 minutes on 2 | 22 min 14 s (1,334 s, 5,933 processor seconds) pinned to 6 idle cores, the other two running the 2-core run; 2-core run: TWOCORE; both on a clean clone with an empty HOME, all steps passing | `.ci/run` |
+| `.ci/run` wall time | about 30 minutes on 8 cores, within 120 minutes on 2 | 22 min 14 s (1,334 s, 5,933 processor seconds) pinned to 6 idle cores, the other two running the 2-core run; 2-core run with two test workers: 50 min 14 s (3,014 s, 5,720 processor seconds: formal 246 s, test 1,374 s, coverage 14 s, mutants 1,360 s); both on a clean clone with an empty HOME, all steps passing | `.ci/run` |
 | Worst setup slack before placement, slow corner, 2.5 ns, per unit | at least 0 | on the present RTL, 657,145 cells: `mbst_bira` 465.0 ps, `mbst_march` 810.5 ps, `mbst_boot` 949.1 ps, every other unit 1,024.8 ps (`mbst_sched`) to 2,104.8 ps (`mbst_jtag`), worst hold 47.3 ps, and 3,910.9 ps on the tck output paths at 20 ns | `make synth` |
 | Worst setup slack before placement, slow corner, 2.5 ns, units changed for register files and TCAMs | at least 0 | `mbst_march` 637.4 ps (233,269 cells), `mbst_boot` 936.6 ps (16,328 cells), `mbst_bira` 546.6 ps (183,936 cells); the full `make synth` was not rerun on this RTL | `make synth-march`, `make synth-boot`, `make synth-bira` |
 | Gate-level netlist from X: control outputs known after reset, bypass boot and ID read | pass | both pass on the netlist of the present RTL, TRST held with TCK stopped, control outputs and `o_tdo_en` known from the second core cycle of reset, boot done by cycle 31 | `make gate` |
