@@ -124,8 +124,9 @@ whose test window is open, and all are released when the off-line session
 ends (at once in bypass). A warm restart is not offered, because the state
 of a partition caught in a test cannot be recovered. While ``i_rst_n`` is
 low, no port accepts a transfer: ``o_pready``, ``o_arvalid``, ``o_rready``,
-``o_fuse_ready``, ``o_mem_en``, ``o_shift`` and ``o_rep_shift`` stay low.
-``o_rready`` is high from the first cycle after reset ends.
+``o_awvalid``, ``o_wvalid``, ``o_bready``, ``o_fuse_ready``, ``o_mem_en``,
+``o_shift`` and ``o_rep_shift`` stay low. ``o_rready`` and ``o_bready`` are
+high from the first cycle after reset ends.
 
 A ref, osc or pll reset alone affects the oscillator unit only. Each counter
 domain sends a running flag, set after its own reset ends, to the ref domain.
@@ -180,8 +181,11 @@ with two wait states instead (see Debug access). Never more than two. A write ta
 the end of the cycle in which ``o_pready`` is high. Reads have no side
 effects. An unmapped or unaligned address returns PSLVERR and read data 0.
 
-AXI4 read manager
-~~~~~~~~~~~~~~~~~
+AXI4 manager
+~~~~~~~~~~~~
+
+The read channels carry the boot fetch and nothing else. The write channels
+carry the scan dumps (section Scan dumps).
 
 .. list-table::
    :header-rows: 1
@@ -225,6 +229,66 @@ AXI4 read manager
 
 Bursts never cross a 4 KB boundary. Any RRESP other than OKAY, or an RLAST
 missing on the last beat or set on an earlier one, is an AXI error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_awvalid``, ``i_awready``
+     - out, in
+     - 1
+     - write address handshake
+   * - ``o_awid``
+     - out
+     - 4
+     - always 0
+   * - ``o_awaddr``
+     - out
+     - 32
+     - byte address, aligned to the burst's own size
+   * - ``o_awlen``
+     - out
+     - 8
+     - beats minus one, at most 15
+   * - ``o_awsize``, ``o_awburst``
+     - out
+     - 3, 2
+     - always 3 (8 bytes) and INCR
+   * - ``o_awlock``, ``o_awcache``, ``o_awprot``
+     - out
+     - 1, 4, 3
+     - always 0
+   * - ``o_wvalid``, ``i_wready``
+     - out, in
+     - 1
+     - write data handshake
+   * - ``o_wdata``, ``o_wstrb``, ``o_wlast``
+     - out
+     - 64, 8, 1
+     - write data, strobes (always all set) and last beat
+   * - ``i_bvalid``, ``o_bready``
+     - in, out
+     - 1
+     - write response handshake; ``o_bready`` is held high
+   * - ``i_bid``, ``i_bresp``
+     - in
+     - 4, 2
+     - response ID (not checked) and response
+
+A write burst has 1 to 16 beats and starts at an address that is a multiple
+of its own length in bytes rounded up to a power of two, so it never
+crosses a 4 KB boundary. The beats of a burst are sent in address order,
+bursts are sent in the order of their addresses, and WLAST marks the last
+beat of each. At most four bursts are outstanding. Any BRESP other than
+OKAY is an AXI error. A response that arrives while no burst is outstanding
+breaks the protocol and is not handled.
+
+The AXI port is reset by ``i_rst_n``. Integration rule: the interconnect's
+port on this manager must be reset together with it, as AXI requires of both
+ends of a link, because bursts in flight at a core reset are abandoned.
 
 Scan partitions
 ~~~~~~~~~~~~~~~
@@ -702,7 +766,10 @@ are released. It
 runs every stored entry marked off-line, in list order. When it ends, every
 partition is released from reset, the global reset request pulses for
 ``GLOBAL_RESET_CYCLES`` if a tested partition's policy asks for it, and the
-session-done event is raised. The controller is not reset by the global
+session-done event is raised. The end of every session, off-line or
+on-line, first waits until the dump unit has no write burst outstanding, for
+at most ``DUMP_TIMEOUT`` cycles (section Scan dumps), so that neither
+firmware nor a reset of the fabric meets a dump still in flight. The controller is not reset by the global
 reset, so the results stay in the queue.
 
 Once the off-line session has ended, firmware can start an on-line session
@@ -789,7 +856,8 @@ of the run that allocated the repair, and the verifying run is not started.
 
 Every test watchdog starts when its run starts, is restarted for a retry,
 and expires ``watchdog`` times 1,024 cycles later unless the run has
-completed. The watchdog stops when the slot reports completion, so a run
+completed. A cycle in which the dump holds the run's sequencer (section
+Scan dumps) is not counted. The watchdog stops when the slot reports completion, so a run
 that finished in time and waits for the scheduler is never timed out.
 
 Result record
@@ -914,6 +982,10 @@ Detail, bits relative to bit 32 of the record:
    * - LBIST
      - 87:64
      - first failing interval, or the number of intervals on a pass
+   * - LBIST
+     - 90:88, 95:91
+     - dump status and bits 4:0 of the dump sequence number (section Scan
+       dumps), 0 for a run that took no dump
    * - MBIST
      - 3:0, 15:4
      - first failing macro and address
@@ -1026,7 +1098,7 @@ register returns PSLVERR and changes nothing.
      - FAULT_STATUS
      - W1C, lock
      - 0
-     - [16:0] sticky sources, [30] injected recoverable, [31] injected
+     - [17:0] sticky sources, [30] injected recoverable, [31] injected
        unrecoverable
    * - 0x024
      - FAULT_CLASS0
@@ -1036,13 +1108,13 @@ register returns PSLVERR and changes nothing.
    * - 0x028
      - FAULT_CLASS1
      - RW, lock
-     - 0x1
-     - [1:0] class of source 16
+     - 0x5
+     - [1:0] class of source 16, [3:2] class of source 17
    * - 0x02C
      - FAULT_IRQ_EN
      - RW, lock
      - 0
-     - [16:0] per source, [29] session done, [30] result queue level
+     - [17:0] per source, [29] session done, [30] result queue level
    * - 0x030
      - FAULT_INJECT
      - WO, lock
@@ -1121,6 +1193,38 @@ register returns PSLVERR and changes nothing.
      - RO
      - 0x01010101
      - capture table entries 4 to 7, entry e at [8(e-4)+4:8(e-4)]
+   * - 0x078
+     - DUMP_BASE
+     - RW, lock, idle
+     - 0
+     - [31:7] dump buffer base address bits [31:7], [6:0] 0
+   * - 0x07C
+     - DUMP_SIZE
+     - RW, lock, idle
+     - 0
+     - [31:7] dump buffer size in bytes, bits [31:7], [6:0] 0; 0 takes no
+       dumps
+   * - 0x080
+     - DUMP_LIMIT
+     - RW, lock, idle
+     - 0
+     - [20:0] pattern limit, at most 2^20
+   * - 0x084
+     - DUMP_TIMEOUT
+     - RW, lock, idle
+     - 0x400
+     - [15:0] dump timeout in cycles
+   * - 0x088
+     - DUMP_PTR
+     - RW, lock, idle
+     - 0
+     - [31:0] offset of the next region from ``DUMP_BASE``, a multiple of
+       128; writing 0 resets it
+   * - 0x08C
+     - DUMP_STATUS
+     - RO
+     - 0
+     - [0] busy, [1] hung, [15:8] next dump sequence number
 
 Every fault class defaults to recoverable (1), except the parity source,
 which is unrecoverable (2) and is treated as unrecoverable whatever its
@@ -1130,6 +1234,16 @@ the header's values when a flash image passes its checks.
 ``OSC_EN``), ``FUSE_CTRL`` and ``FUSE_STATUS`` only with ``REPAIR_EN``, and
 ``TRIM_STATUS`` only with ``OSC_EN``. A start written in any state other
 than idle returns PSLVERR.
+
+The dump registers exist in every build. A write to ``DUMP_BASE`` or
+``DUMP_SIZE`` with any of bits [6:0] set, or that would make the base plus
+the size exceed 2^32, a write to ``DUMP_LIMIT`` above 2^20, a write to
+``DUMP_TIMEOUT`` with any of bits [31:16] set, and a write to ``DUMP_PTR``
+other than 0 or while ``DUMP_STATUS`` shows busy, return PSLVERR and change
+nothing. ``DUMP_BASE``, ``DUMP_SIZE``, ``DUMP_LIMIT`` and ``DUMP_TIMEOUT``
+take the values of the dump buffer record when a flash image that holds one
+passes its checks, and ``DUMP_PTR`` is then 0. Parity covers those four
+registers and not ``DUMP_PTR``.
 
 Key and lock
 ~~~~~~~~~~~~
@@ -1215,11 +1329,12 @@ Faults and interrupt
      - capture timeout
    * - 8
      - corrupt fuse word
-     -
-     -
+     - 17
+     - scan dump
 
 The test sources are raised when the record is pushed, for status fail or
-timeout. Each source sets its sticky bit in ``FAULT_STATUS``, which is
+timeout. The scan dump source is raised by an AXI error on the write
+channels and by an expiry of the dump timeout. Each source sets its sticky bit in ``FAULT_STATUS``, which is
 cleared by writing 1. A set and a clear in the same cycle leave the bit set.
 ``o_fault_rec`` is high while a sticky source of class recoverable, or the
 injected recoverable bit, is set. ``o_fault_unrec`` is high while a sticky
@@ -1612,6 +1727,10 @@ Records
      - capture table
      - payload [63:0], capture procedure e at [8e+4:8e]; at most one, before
        every test record
+   * - 0x09
+     - dump buffer
+     - payload [31:0] base, [63:32] size, [95:64] pattern limit, [111:96]
+       dump timeout; at most one, see Scan dumps
 
 Any other type is an error, and so is a seed block among the
 ``record_count`` records. The trim table and the trim and trace tests
@@ -1638,6 +1757,9 @@ Test descriptor, payload bits:
    * - 8
      - retry
      -
+   * - 9
+     - dump (LBIST only)
+     - needs retry
    * - 23:16
      - weight
      -
@@ -1660,7 +1782,7 @@ Test descriptor, payload bits:
      - kind fields
      - below
 
-Bits [63:40] must be 0 in every record whose kind is not LBIST. In an LBIST
+Bits [63:40] and bit 9 must be 0 in every record whose kind is not LBIST. In an LBIST
 record with S not 0, b + S must not exceed the header's seed count, P times
 L must be at least 8, and N times L must be at least 8. With S = 0 the seed
 base and the patterns-per-seed field are not used and not checked. The test
@@ -1812,6 +1934,12 @@ checked for every instruction of a microcode record:
    * - bit walk
      - every operation a search expecting a miss, solid data 0
 
+Dump buffer record: the base and the size must be multiples of 128 and
+their sum must not exceed 2^32, the pattern limit must not exceed 2^20, and
+payload bits [191:112] must be 0. The index and count are not checked. A
+second dump buffer record is out of range. The record is loaded into the
+dump registers only when the whole image passes its checks.
+
 More than 64 test records marked off-line is an error.
 
 Checks and fallback
@@ -1962,6 +2090,222 @@ scan enable stays high until the test ends. A verdict that arrives in the
 cycle of an abort wins over the abort, and a mismatch found while a capture
 is in flight is kept over a later abort or capture timeout. An aborted run
 and a capture timeout leave the LBIST detail at zero.
+
+Scan dumps
+----------
+
+An interval signature says which interval of an LBIST failed but not which
+pattern or which cell. For diagnosis the block writes the raw scan-out of the
+failing interval's patterns to system memory over the AXI write channels,
+where a tool outside the chip compares it with simulated responses. The dump
+unit takes one dump at a time.
+
+Trigger
+~~~~~~~
+
+A test record with the dump flag (descriptor bit 9, which needs the retry
+flag) takes a dump on its second run when its first run is recorded with
+status fail and cause mismatch in interval i and the retry starts. The
+mismatch that a run keeps over a later abort or lock loss counts, because
+the trigger is the recorded cause. A first run with any other cause, a
+retry that cannot start and a first run that passes take no dump. The second
+run replays the patterns of the first from the same seeds, and it is
+otherwise an ordinary retry with the usual verdict rules, so a test still
+runs at most twice and yields one record.
+
+When the second run starts, the dump unit decides in that cycle:
+
+- with ``DUMP_SIZE`` 0 no dump is taken and the dump status is none;
+- when the unit has given up on unanswered bursts the status is hung;
+- when a dump is in progress or bursts are still outstanding the status is
+  busy;
+- otherwise the dump is taken and gets the next sequence number.
+
+The sequence number counts the dumps taken since the cold reset, modulo
+256, from 0. A run without a dump is not held and its record carries its
+dump status with sequence bits 0.
+
+Content
+~~~~~~~
+
+Let T be the test's pattern count (section LBIST), k its interval exponent,
+L its chain length and F = i·2^k. The dump covers the responses of the C
+patterns F to F + C - 1, with C the least of 2^k, T - F and the pattern
+limit in ``DUMP_LIMIT``. The response of pattern j is the L words that the
+response channel absorbs for it (section LBIST), in the order of
+absorption, so the word that the launch shift of a launch-on-shift pattern
+moves out is the last word of the previous response. A word is the 128 bits
+of ``i_scan_out[p]`` as sampled, bit c from chain c, before the X-mask, the
+range masks and the compactor. Word w of the dump (from 0) is word w mod L
+of the response of pattern F + w div L.
+
+Buffer and regions
+~~~~~~~~~~~~~~~~~~
+
+The buffer is ``DUMP_SIZE`` bytes from ``DUMP_BASE``. When a dump is
+taken, the unit reserves a region at ``DUMP_BASE + DUMP_PTR`` and moves
+``DUMP_PTR`` past the whole region in the same cycle, so the buffer can
+always be walked from header to header. The region is a 128-byte header slot
+followed by 16 bytes per word, rounded up to a multiple of 128 bytes:
+
+    length = min(128 + 128·ceil(C·L / 8), DUMP_SIZE - DUMP_PTR)
+
+A region clipped at the end of the buffer holds (length - 128) / 16 words.
+When ``DUMP_PTR`` equals ``DUMP_SIZE`` the buffer is full: the dump keeps
+its sequence number but writes nothing, leaves ``DUMP_PTR`` unchanged and
+ends at once with status truncated. Word w is at byte address
+A + 128 + 16w, where A is the region's start, with bits [63:0] in the beat
+at that address and bits [127:64] in the next.
+
+The header is 32 bytes at A, written first with the open status and zero
+counts, and rewritten last with the final status and counts. The other 96
+bytes of the slot are not written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 31:0
+     - magic 0x4D424450
+   * - 0
+     - 39:32
+     - dump sequence number
+   * - 0
+     - 42:40
+     - header status: 7 open, else the final dump status
+   * - 0
+     - 54:48, 59:56
+     - schedule entry, partition
+   * - 1
+     - 31:0
+     - region length in bytes, the header slot included
+   * - 1
+     - 41:32, 46:42
+     - chain length L, interval exponent k
+   * - 2
+     - 23:0, 47:24
+     - first pattern F, patterns written (0 while open)
+   * - 3
+     - 23:0
+     - interval i
+   * - 3
+     - 63:32
+     - words written (0 while open)
+
+Every other header bit is 0. The words written are the words sent on the
+write data channel, and the patterns written are the words written divided
+by L, rounded down. A header that is not open therefore describes data that
+is in memory, and an open header marks a region whose data may be missing or
+stale. Firmware reads ``DUMP_PTR`` to find the end of the last region and
+writes 0 to it to reuse the buffer.
+
+Write bursts
+~~~~~~~~~~~~
+
+The open header is one burst of 4 beats at A. No data burst is addressed
+before its response has arrived. The words then go out in bursts of 16 beats
+at A + 128, A + 256 and so on, and the last burst of a dump can be shorter.
+A burst is addressed only once all its beats are in the unit's FIFO, so the
+data of an addressed burst is always sent in full. Once every word is sent
+and every data burst answered, the final header is written as a burst of 4
+beats at A, and the dump ends with its response.
+
+Flow control
+~~~~~~~~~~~~
+
+The words reach the unit through a FIFO of 32 words. While the dump still
+takes words and fewer than two words of the FIFO are free, the unit holds
+the sequencer of the dumping partition. A held sequencer gives no shift
+strobe, and it does not raise the capture request of a launch-on-shift
+pattern, whose launch shift also moves a word out of every chain. That is
+safe, because scan shifting has no minimum rate and no launch happens before
+the request rises. Once a request is up, the capture is never held, and a
+launch-on-capture request is never held. A cycle in which a strobe or such a
+request is due and held is a held cycle. Held cycles are not counted by the
+test watchdog.
+
+At two beats per strobe and one strobe every four cycles a dump needs half
+of the write data channel. With a slave that accepts a beat every cycle and
+answers within the time the FIFO covers, the sequencer is never held, so a
+dumping run keeps the per-pattern overhead limit of four cycles (section
+LBIST).
+
+Dump timeout
+~~~~~~~~~~~~
+
+``DUMP_TIMEOUT`` bounds every wait of the dump, counted in consecutive
+cycles. A timeout of 0 expires in the first cycle of a wait.
+
+- A hold of the sequencer expires after ``DUMP_TIMEOUT`` consecutive held
+  cycles. The unit releases the sequencer, takes no further word, raises the
+  scan dump fault and ends the dump as below with status incomplete.
+- A wait on the slave expires after ``DUMP_TIMEOUT`` consecutive cycles
+  with an address, a data beat or a response outstanding and no handshake
+  on the write address, write data or write response channel. The dump ends
+  at once with status incomplete and raises the scan dump fault, and its
+  header is not rewritten. Because AXI cannot withdraw a burst, the unit
+  keeps its valid signals up, sends the data of every addressed burst and
+  waits for every response. Until the last one arrives it is hung:
+  ``DUMP_STATUS`` shows busy and hung, and every dump due meanwhile gets
+  status hung and is not taken. No test waits for it.
+
+End of a dump
+~~~~~~~~~~~~~
+
+A dump stops taking words when it has taken every word it covers, when the
+region is full, when the run ends (a verdict, an abort or a capture timeout
+of the run), when its hold expires or after an AXI error. Words that arrive
+later are not written. The unit then sends the words it holds in a last
+burst, waits for every response, writes the final header, and ends with
+that header's response. After an AXI error no further burst is addressed,
+the words not yet addressed are dropped, and the final header is still
+written with status bus error.
+
+The scheduler takes the completion of a dumping run only once its dump has
+ended, so the record carries the final dump status. The verdict of the run
+is fixed at its mismatch or last compare, and an abort during the dump
+leaves a verdict already reached unchanged. The run's watchdog stops at the
+run's own end, so the wait for the dump is never counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Dump status
+     - Meaning
+   * - 0
+     - none
+     - no dump was due, or ``DUMP_SIZE`` is 0
+   * - 1
+     - complete
+     - every word of patterns F to the end of interval i is in memory
+   * - 2
+     - truncated
+     - the pattern limit or the end of the buffer cut the dump, and the
+       words it covers are in memory
+   * - 3
+     - busy
+     - another dump was in progress, no dump taken
+   * - 4
+     - bus error
+     - an AXI error ended the dump
+   * - 5
+     - incomplete
+     - the run ended before the dump had its words, or the dump timeout
+       expired
+   * - 6
+     - hung
+     - the unit had given up on unanswered bursts, no dump taken
+
+When several apply, the first of incomplete by a wait on the slave, bus
+error, incomplete, truncated is reported.
+
+A core reset ends every dump at once and abandons the bursts in flight,
+which is why the interconnect's port must be reset with the block.
+``DUMP_PTR`` returns to 0 and the sequence number to 0.
 
 MBIST
 -----

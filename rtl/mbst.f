@@ -7,6 +7,7 @@
 -f rtl/clk/clk.f
 -f rtl/prpg/prpg.f
 -f rtl/resp/resp.f
+-f rtl/dump/dump.f
 -f rtl/march/march.f
 -f rtl/bira/bira.f
 -f rtl/osc/osc.f

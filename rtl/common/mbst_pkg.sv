@@ -172,8 +172,28 @@ package mbst_pkg;
     REPAIR_DISABLED     = 2'd3
   } repair_outcome_e;
 
+  // scan dumps
+  typedef enum logic [2:0] {
+    DUMP_NONE       = 3'd0,
+    DUMP_COMPLETE   = 3'd1,
+    DUMP_TRUNCATED  = 3'd2,
+    DUMP_BUSY       = 3'd3,
+    DUMP_BUS_ERROR  = 3'd4,
+    DUMP_INCOMPLETE = 3'd5,
+    DUMP_HUNG       = 3'd6,
+    DUMP_OPEN       = 3'd7
+  } dump_status_e;
+
+  localparam int DUMP_SEQ_W = 8;
+  localparam int DUMP_RECORD_SEQ_W = 5;
+
   typedef struct packed {
-    logic [7:0] reserved;
+    logic [DUMP_RECORD_SEQ_W-1:0] seq;
+    dump_status_e status;
+  } dump_result_t;
+
+  typedef struct packed {
+    dump_result_t dump;
     logic [PATTERN_W-1:0] interval;
     logic [MISR_W-1:0] misr;
   } lbist_detail_t;
@@ -321,7 +341,8 @@ package mbst_pkg;
     logic [SEED_ADDR_W-1:0] seed_base;
     logic [WDOG_W-1:0] watchdog;
     logic [WEIGHT_W-1:0] weight;
-    logic [6:0] reserved_low;
+    logic [5:0] reserved_low;
+    logic dump;
     logic retry;
     logic online;
     logic offline;
@@ -374,7 +395,8 @@ package mbst_pkg;
     RECORD_RANGE_MASK = 8'h05,
     RECORD_TRIM_TABLE = 8'h06,
     RECORD_SEED_BLOCK = 8'h07,
-    RECORD_CAPTURE_TABLE = 8'h08
+    RECORD_CAPTURE_TABLE = 8'h08,
+    RECORD_DUMP_BUFFER = 8'h09
   } record_type_e;
 
   typedef struct packed {
@@ -547,10 +569,11 @@ package mbst_pkg;
     FAULT_QUIESCE_LOSS    = 13,
     FAULT_KEY_SEQUENCE    = 14,
     FAULT_PARITY          = 15,
-    FAULT_CAPTURE_TIMEOUT = 16
+    FAULT_CAPTURE_TIMEOUT = 16,
+    FAULT_DUMP            = 17
   } fault_source_e;
 
-  localparam int NUM_FAULT_SRC = 17;
+  localparam int NUM_FAULT_SRC = 18;
 
   typedef logic [NUM_FAULT_SRC-1:0] fault_vec_t;
 
@@ -580,7 +603,43 @@ package mbst_pkg;
     logic done;
   } boot_status_t;
 
+  // dump buffer, from the dump registers or the dump buffer record
+  localparam int DUMP_LIMIT_W = 21;
+  localparam int DUMP_TIMEOUT_W = 16;
+  localparam int DUMP_SLOT_BYTES = 128;
+  localparam int DUMP_HEADER_BEATS = 4;
+  localparam int DUMP_BURST_BEATS = 16;
+  localparam int DUMP_FIFO_WORDS = 32;
+  localparam int DUMP_MAX_OUTSTANDING = 4;
+  localparam int DUMP_LIMIT_MAX = 1 << 20;
+  localparam logic [31:0] DUMP_MAGIC = 32'h4D42_4450;
+  localparam logic [DUMP_TIMEOUT_W-1:0] DUMP_TIMEOUT_RESET = 16'h0400;
+
   typedef struct packed {
+    logic [AXI_ADDR_W-1:0] base;
+    logic [AXI_ADDR_W-1:0] size;
+    logic [DUMP_LIMIT_W-1:0] limit;
+    logic [DUMP_TIMEOUT_W-1:0] timeout;
+  } dump_config_t;
+
+  localparam dump_config_t DUMP_CONFIG_RESET = '{
+    base: '0,
+    size: '0,
+    limit: '0,
+    timeout: DUMP_TIMEOUT_RESET
+  };
+
+  // dump buffer record payload
+  typedef struct packed {
+    logic [79:0] reserved;
+    logic [DUMP_TIMEOUT_W-1:0] timeout;
+    logic [31:0] limit;
+    logic [31:0] size;
+    logic [31:0] base;
+  } dump_record_t;
+
+  typedef struct packed {
+    dump_config_t dump;
     logic [15:0] quiesce_timeout;
     logic [15:0] quiesce_debounce;
     logic [15:0] clksel_timeout;
@@ -687,6 +746,12 @@ package mbst_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_BUILD = 12'h06C;
   localparam logic [APB_ADDR_W-1:0] REG_CAPTURE_TABLE0 = 12'h070;
   localparam logic [APB_ADDR_W-1:0] REG_CAPTURE_TABLE1 = 12'h074;
+  localparam logic [APB_ADDR_W-1:0] REG_DUMP_BASE = 12'h078;
+  localparam logic [APB_ADDR_W-1:0] REG_DUMP_SIZE = 12'h07C;
+  localparam logic [APB_ADDR_W-1:0] REG_DUMP_LIMIT = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_DUMP_TIMEOUT = 12'h084;
+  localparam logic [APB_ADDR_W-1:0] REG_DUMP_PTR = 12'h088;
+  localparam logic [APB_ADDR_W-1:0] REG_DUMP_STATUS = 12'h08C;
 
   localparam logic [31:0] ID_VALUE = 32'h4D42_0100;
 

@@ -57,6 +57,27 @@ module mbst_top
   input logic [1:0] i_rresp,
   input logic i_rlast,
 
+  // axi write manager
+  output logic o_awvalid,
+  input logic i_awready,
+  output logic [AXI_ID_W-1:0] o_awid,
+  output logic [AXI_ADDR_W-1:0] o_awaddr,
+  output logic [7:0] o_awlen,
+  output logic [2:0] o_awsize,
+  output logic [1:0] o_awburst,
+  output logic o_awlock,
+  output logic [3:0] o_awcache,
+  output logic [2:0] o_awprot,
+  output logic o_wvalid,
+  input logic i_wready,
+  output logic [AXI_DATA_W-1:0] o_wdata,
+  output logic [AXI_DATA_W/8-1:0] o_wstrb,
+  output logic o_wlast,
+  input logic i_bvalid,
+  output logic o_bready,
+  input logic [AXI_ID_W-1:0] i_bid,
+  input logic [1:0] i_bresp,
+
   // scan partitions
   output logic [NUM_PARTITIONS-1:0][NUM_CHAINS-1:0] o_scan_in,
   input logic [NUM_PARTITIONS-1:0][NUM_CHAINS-1:0] i_scan_out,
@@ -155,6 +176,7 @@ module mbst_top
   fault_vec_t march_events;
   fault_vec_t bira_events;
   fault_vec_t osc_events;
+  fault_vec_t dump_events;
 
   // boot loads
   logic sched_write;
@@ -237,6 +259,26 @@ module mbst_top
   logic repair_ready;
   logic [7:0] fuse_bad_count;
 
+  // scan dumps
+  dump_config_t dump_config;
+  logic dump_ptr_reset;
+  logic [AXI_ADDR_W-1:0] dump_ptr;
+  logic dump_busy;
+  logic dump_hung;
+  logic [DUMP_SEQ_W-1:0] dump_next_seq;
+  logic dump_arm_valid;
+  logic [PART_W-1:0] dump_arm_partition;
+  logic [PATTERN_W-1:0] dump_arm_interval;
+  logic [NUM_PARTITIONS-1:0] dump_pending;
+  dump_result_t [NUM_PARTITIONS-1:0] dump_result;
+  logic dump_end_request;
+  logic dump_end_clear;
+  logic [NUM_PARTITIONS-1:0] dump_hold;
+  logic [NUM_PARTITIONS-1:0] lbist_held;
+  logic [PART_W-1:0] raw_select;
+  logic [NUM_PARTITIONS-1:0] raw_valid;
+  logic [NUM_CHAINS-1:0] raw_word;
+
   // debug access
   logic dbg_valid;
   dbg_request_t dbg_request;
@@ -304,6 +346,12 @@ module mbst_top
     .i_fuse_bad_count(fuse_bad_count),
     .i_trim_codes(trim_codes),
     .i_capture_table(capture_table),
+    .o_dump_config(dump_config),
+    .o_dump_ptr_reset(dump_ptr_reset),
+    .i_dump_ptr(dump_ptr),
+    .i_dump_busy(dump_busy),
+    .i_dump_hung(dump_hung),
+    .i_dump_next_seq(dump_next_seq),
     .o_fault_events(regs_events)
   );
 
@@ -400,6 +448,13 @@ module mbst_top
     .o_session_state(session_state),
     .o_session_target(session_target),
     .o_session_done(session_done),
+    .o_dump_arm_valid(dump_arm_valid),
+    .o_dump_arm_partition(dump_arm_partition),
+    .o_dump_arm_interval(dump_arm_interval),
+    .i_dump_pending(dump_pending),
+    .i_dump_result(dump_result),
+    .o_dump_end_request(dump_end_request),
+    .i_dump_end_clear(dump_end_clear),
     .o_fault_events(sched_events)
   );
 
@@ -416,6 +471,7 @@ module mbst_top
     .i_start(start),
     .i_done_valid(done_valid),
     .o_watchdog_expired(watchdog_expired),
+    .i_lbist_held(lbist_held),
     .i_regs_events(regs_events),
     .i_boot_events(boot_events),
     .i_sched_events(sched_events),
@@ -424,6 +480,7 @@ module mbst_top
     .i_march_events(march_events),
     .i_bira_events(bira_events),
     .i_osc_events(osc_events),
+    .i_dump_events(dump_events),
     .i_fault_clear(fault_clear),
     .i_inject_set(inject_set),
     .i_inject_clear(inject_clear),
@@ -528,6 +585,8 @@ module mbst_top
     .i_capture_stuck(capture_stuck),
     .o_at_speed(at_speed),
     .i_clock_ready(clock_ready),
+    .i_hold(dump_hold),
+    .o_held(lbist_held),
     .i_seed_write(seed_write),
     .i_seed_write_addr(seed_write_addr),
     .i_seed_write_data(seed_write_data)
@@ -550,6 +609,9 @@ module mbst_top
     .o_resp_fail(resp_fail),
     .o_resp_pass(resp_pass),
     .o_resp_result(resp_result),
+    .i_raw_select(raw_select),
+    .o_raw_valid(raw_valid),
+    .o_raw_word(raw_word),
     .i_sig_write(sig_write),
     .i_sig_write_addr(sig_write_addr),
     .i_sig_write_data(sig_write_data),
@@ -559,6 +621,55 @@ module mbst_top
     .i_range_write(range_write),
     .i_range_write_index(range_write_index),
     .i_range_write_data(range_write_data)
+  );
+
+  mbst_dump #(
+    .NUM_PARTITIONS(NUM_PARTITIONS),
+    .NUM_CHAINS(NUM_CHAINS)
+  ) u_dump (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_config(dump_config),
+    .i_ptr_reset(dump_ptr_reset),
+    .o_ptr(dump_ptr),
+    .o_busy(dump_busy),
+    .o_hung(dump_hung),
+    .o_next_seq(dump_next_seq),
+    .i_arm_valid(dump_arm_valid),
+    .i_arm_partition(dump_arm_partition),
+    .i_arm_interval(dump_arm_interval),
+    .i_start_valid(start_valid[SLOT_LBIST_BASE+:NUM_PARTITIONS]),
+    .i_start(start),
+    .o_pending(dump_pending),
+    .o_result(dump_result),
+    .i_end_request(dump_end_request),
+    .o_end_clear(dump_end_clear),
+    .o_hold(dump_hold),
+    .i_held(lbist_held),
+    .i_channel_stop(channel_stop),
+    .o_raw_select(raw_select),
+    .i_raw_valid(raw_valid),
+    .i_raw_word(raw_word),
+    .o_awvalid(o_awvalid),
+    .i_awready(i_awready),
+    .o_awid(o_awid),
+    .o_awaddr(o_awaddr),
+    .o_awlen(o_awlen),
+    .o_awsize(o_awsize),
+    .o_awburst(o_awburst),
+    .o_awlock(o_awlock),
+    .o_awcache(o_awcache),
+    .o_awprot(o_awprot),
+    .o_wvalid(o_wvalid),
+    .i_wready(i_wready),
+    .o_wdata(o_wdata),
+    .o_wstrb(o_wstrb),
+    .o_wlast(o_wlast),
+    .i_bvalid(i_bvalid),
+    .o_bready(o_bready),
+    .i_bid(i_bid),
+    .i_bresp(i_bresp),
+    .o_fault_events(dump_events)
   );
 
   mbst_march #(
@@ -710,8 +821,8 @@ module mbst_top
   // no transfer is accepted in reset, from the second cycle of reset on
   core_reset_quiet :
   assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |->
-    !o_pready && !o_arvalid && !o_rready && !o_fuse_ready && o_mem_en == '0 && o_shift == '0 &&
-      o_rep_shift == '0);
+    !o_pready && !o_arvalid && !o_rready && !o_awvalid && !o_wvalid && !o_bready &&
+      !o_fuse_ready && o_mem_en == '0 && o_shift == '0 && o_rep_shift == '0);
 
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_partition_checks
     logic scan_active;

@@ -1,0 +1,1 @@
+rtl/dump/mbst_dump.sv
