@@ -14,7 +14,7 @@ organized.
 Units
 -----
 
-``mbst_top`` instantiates the twelve units and contains no logic of its
+``mbst_top`` instantiates the thirteen units and contains no logic of its
 own. Each unit is one folder of ``rtl/``, and the per-partition and
 per-engine copies are generate loops inside their unit.
 
@@ -59,6 +59,9 @@ per-engine copies are generate loops inside their unit.
    * - ``mbst_jtag``
      - TAP controller, instruction and data registers, the TDO stage, and
        both halves of the debug bridge
+   * - ``mbst_dump``
+     - AXI4 write manager, the dump FIFO, region and header logic, the hold
+       of the dumping sequencer and the dump timeout
 
 Shared types (test descriptor, slot start and completion, result record,
 flash layouts, repair words, fault sources, register addresses) are in
@@ -163,6 +166,29 @@ buffer filled while earlier patterns shift, so the PRPG is loaded at the
 first shift of pattern N + iP without a lost cycle. The response channel
 counts intervals over all N + SP patterns, and the MISR runs on across the
 reloads.
+
+Scan dumps
+----------
+
+A test that asks for dumps keeps a failing first run's interval, and its
+retry writes the raw scan-out of that interval's patterns to system memory.
+The scheduler passes the interval to ``mbst_dump`` when it decides the
+retry (the arm event), and ``mbst_dump`` takes the dump when the retry
+starts, unless its buffer size is zero or a dump is still in flight. The
+response channel of every partition offers the word it has just sampled,
+before any mask, and ``mbst_resp`` puts the dumping partition's word on one
+128-bit path. ``mbst_dump`` skips the words before the interval, writes the
+rest into a 32-word FIFO, and sends them in 16-beat INCR bursts behind a
+4-beat open header. A burst is addressed only once its data is in the FIFO,
+so an error or an abort never leaves a burst without its data.
+
+When the FIFO is nearly full, ``mbst_dump`` holds the dumping sequencer:
+``mbst_prpg`` delays a due strobe, or a due launch-on-shift request, and
+reports the held cycle, which ``mbst_fault`` leaves out of the test
+watchdog. A per-wait dump timeout bounds every hold and every wait on the
+slave. The scheduler keeps the completion of a dumping run until the dump
+has ended and puts the dump status into the record, and it holds the end of
+a session while bursts are outstanding, for at most the dump timeout.
 
 MBIST and repair
 ----------------
@@ -284,6 +310,9 @@ RAMs
      - ``mbst_ram_1r1w``
    * - first-run details
      - 25 by 96 bits
+     - ``mbst_ram_1r1w``
+   * - dump FIFO
+     - 32 by 128 bits
      - ``mbst_ram_1r1w``
 
 Arrays over 4,096 bits map to the ASAP7 fake macros in the implementation
