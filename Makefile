@@ -95,7 +95,7 @@ clean:
 # outside the per-landing CI.
 ASAP7 = $(FLOW_HOME)/platforms/asap7
 ASAP7_LIB = $(ASAP7)/lib/NLDM
-UNITS := regs boot sched fault part clk prpg resp march bira osc jtag
+UNITS := regs boot sched fault part clk prpg resp dump march bira osc jtag
 MACROS := fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram_256x64 fakeram_256x128 \
 	fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 corner_libs = $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_$(1)_nldm_211120.lib.gz \
