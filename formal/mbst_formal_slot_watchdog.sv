@@ -5,6 +5,7 @@ module mbst_formal_slot_watchdog
     input logic              i_rst_n,
     input logic              i_start,
     input logic [WDOG_W-1:0] i_bound,
+    input logic              i_pause,
     input logic              i_done
 );
 
@@ -19,12 +20,14 @@ module mbst_formal_slot_watchdog
       .i_rst_n  (i_rst_n),
       .i_start  (i_start),
       .i_bound  (i_bound),
+      .i_pause  (i_pause),
       .i_done   (i_done),
       .o_expired(expired)
   );
 
   // reference timer
   // live_r: started, and neither done nor an expiry seen since the start
+  // elapsed_r: one plus the cycles counted since the start, paused cycles left out
   logic                 checking_r;
   logic                 live_r;
   logic                 fired_r;
@@ -56,7 +59,7 @@ module mbst_formal_slot_watchdog
         live_r      <= live_r && !i_done && !expect_expiry;
         fired_r     <= fired_r || expired;
         done_seen_r <= done_seen_r || i_done;
-        if (elapsed_r != ELAPSED_MAX) begin
+        if (elapsed_r != ELAPSED_MAX && !i_pause) begin
           elapsed_r <= elapsed_r + ELAPSED_W'(1);
         end
       end
@@ -90,10 +93,19 @@ module mbst_formal_slot_watchdog
   // induction helpers, the timer state against the reference
   logic [   WDOG_W-1:0] bound_r;
   logic [UNIT_W+WDOG_W-1:0] ticks;
+  logic                 paused_r;
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       bound_r <= i_bound;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      paused_r <= 1'b0;
+    end else if (live_r && i_pause) begin
+      paused_r <= 1'b1;
     end
   end
 
@@ -117,6 +129,7 @@ module mbst_formal_slot_watchdog
   always_comb begin
     if (checking_r && i_rst_n) begin
       cover (expired && bound_r == WDOG_W'(1));
+      cover (expired && bound_r == WDOG_W'(1) && paused_r);
     end
   end
 `else

@@ -13,6 +13,7 @@ module mbst_fault
     input  slot_start_t                 i_start,
     input  logic        [NUM_SLOTS-1:0] i_done_valid,
     output logic        [NUM_SLOTS-1:0] o_watchdog_expired,
+    input  logic   [NUM_PARTITIONS-1:0] i_lbist_held,
     input  fault_vec_t                  i_regs_events,
     input  fault_vec_t                  i_boot_events,
     input  fault_vec_t                  i_sched_events,
@@ -21,6 +22,7 @@ module mbst_fault
     input  fault_vec_t                  i_march_events,
     input  fault_vec_t                  i_bira_events,
     input  fault_vec_t                  i_osc_events,
+    input  fault_vec_t                  i_dump_events,
     input  fault_vec_t                  i_fault_clear,
     input  logic        [          1:0] i_inject_set,
     input  logic        [          1:0] i_inject_clear,
@@ -64,7 +66,8 @@ module mbst_fault
                           i_start.desc.common.reserved_seed, i_start.desc.common.seed_period_log,
                           i_start.desc.common.seed_count, i_start.desc.common.seed_base,
                           i_start.desc.common.weight,
-                          i_start.desc.common.reserved_low, i_start.desc.common.retry,
+                          i_start.desc.common.reserved_low, i_start.desc.common.dump,
+                          i_start.desc.common.retry,
                           i_start.desc.common.online, i_start.desc.common.offline,
                           i_start.desc.common.target, i_start.desc.common.kind};
   assign unused_config = ^{i_config.budget, i_config.quiesce_debounce, i_config.quiesce_timeout,
@@ -99,13 +102,22 @@ module mbst_fault
 
   assign o_boot_watchdog_expired = boot_expired_r;
 
-  // test watchdogs
+  // test watchdogs, paused in the held cycles of a dumping LBIST
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
+    logic pause;
+
+    if (slot >= SLOT_LBIST_BASE && slot < SLOT_LBIST_BASE + NUM_PARTITIONS) begin : g_lbist
+      assign pause = i_lbist_held[slot-SLOT_LBIST_BASE];
+    end else begin : g_other
+      assign pause = 1'b0;
+    end
+
     mbst_slot_watchdog u_watchdog (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
         .i_start  (i_start_valid[slot]),
         .i_bound  (i_start.desc.common.watchdog),
+        .i_pause  (pause),
         .i_done   (i_done_valid[slot]),
         .o_expired(o_watchdog_expired[slot])
     );
@@ -114,7 +126,7 @@ module mbst_fault
   // sticky status
   always_comb begin
     events = i_regs_events | i_boot_events | i_sched_events | i_part_events | i_clk_events |
-        i_march_events | i_bira_events | i_osc_events;
+        i_march_events | i_bira_events | i_osc_events | i_dump_events;
     events[FAULT_BOOT_WATCHDOG] = events[FAULT_BOOT_WATCHDOG] || boot_event_r;
   end
 

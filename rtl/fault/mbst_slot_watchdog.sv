@@ -5,6 +5,7 @@ module mbst_slot_watchdog
     input  logic              i_rst_n,
     input  logic              i_start,
     input  logic [WDOG_W-1:0] i_bound,
+    input  logic              i_pause,
     input  logic              i_done,
     output logic              o_expired
 );
@@ -22,8 +23,10 @@ module mbst_slot_watchdog
   // The prescaler restarts with every start, so unit k ends exactly k*1024
   // cycles after the start pulse. The expiry is decided one cycle early and
   // registered, which puts the pulse on exactly bound*1024. A bound of zero
-  // wraps and behaves as 65,536 units.
-  assign expire = armed_r && !i_done && units_left_r == WDOG_W'(1) && prescale_r == PRESCALE_FIRE;
+  // wraps and behaves as 65,536 units. A paused cycle is not counted, so it
+  // moves the expiry one cycle later.
+  assign expire = armed_r && !i_done && !i_pause && units_left_r == WDOG_W'(1) &&
+      prescale_r == PRESCALE_FIRE;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -41,9 +44,11 @@ module mbst_slot_watchdog
         if (i_done || expire) begin
           armed_r <= 1'b0;
         end
-        prescale_r <= prescale_r + PRESCALE_W'(1);
-        if (prescale_r == PRESCALE_LAST) begin
-          units_left_r <= units_left_r - WDOG_W'(1);
+        if (!i_pause) begin
+          prescale_r <= prescale_r + PRESCALE_W'(1);
+          if (prescale_r == PRESCALE_LAST) begin
+            units_left_r <= units_left_r - WDOG_W'(1);
+          end
         end
       end
     end

@@ -39,6 +39,10 @@ module mbst_prpg #(
     output logic [NUM_PARTITIONS-1:0] o_at_speed,
     input logic i_clock_ready,
 
+    // dump flow control
+    input logic [NUM_PARTITIONS-1:0] i_hold,
+    output logic [NUM_PARTITIONS-1:0] o_held,
+
     // seed RAM load from boot
     input logic i_seed_write,
     input logic [mbst_pkg::SEED_ADDR_W-1:0] i_seed_write_addr,
@@ -167,6 +171,8 @@ module mbst_prpg #(
         .i_capture_stuck(i_capture_stuck[p]),
         .o_at_speed(o_at_speed[p]),
         .i_clock_ready(i_clock_ready),
+        .i_hold(i_hold[p]),
+        .o_held(o_held[p]),
         .o_seed_request(seed_request[p]),
         .o_seed_first(seed_first[p]),
         .o_seed_addr(seed_addr[p]),

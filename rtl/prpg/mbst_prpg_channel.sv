@@ -40,6 +40,10 @@ module mbst_prpg_channel #(
     output logic o_at_speed,
     input logic i_clock_ready,
 
+    // dump flow control
+    input logic i_hold,
+    output logic o_held,
+
     // seed read port
     output logic o_seed_request,
     output logic o_seed_first,
@@ -149,6 +153,7 @@ module mbst_prpg_channel #(
   logic strobe;
   logic launch;
   logic pattern_begin;
+  logic held;
   slot_done_t verdict_fail;
   slot_done_t verdict_pass;
   slot_done_t verdict_aborted;
@@ -165,6 +170,7 @@ module mbst_prpg_channel #(
     i_common.watchdog,
     i_common.weight,
     i_common.reserved_low,
+    i_common.dump,
     i_common.retry,
     i_common.online,
     i_common.offline,
@@ -257,6 +263,7 @@ module mbst_prpg_channel #(
     strobe = 1'b0;
     launch = 1'b0;
     pattern_begin = 1'b0;
+    held = 1'b0;
 
     case (state_r)
       SEQ_IDLE: begin
@@ -302,6 +309,8 @@ module mbst_prpg_channel #(
           finish   = 1'b1;
         end else if (phase_r != '0) begin
           phase_nxt = phase_r - 1'b1;
+        end else if (!seed_wait_r && i_hold) begin
+          held = 1'b1;
         end else if (!seed_wait_r) begin
           strobe = 1'b1;
           phase_nxt = PHASE_W'(STROBE_PERIOD - 1);
@@ -331,8 +340,13 @@ module mbst_prpg_channel #(
             done_nxt = verdict_stuck;
             finish   = 1'b1;
           end else if (!i_capture_busy && (!at_speed_r || i_clock_ready) && !seed_wait_r) begin
-            capture_req_nxt = 1'b1;
-            launch = proc_r.los;
+            // the launch shift of a launch-on-shift request moves a word out, so it waits for the dump
+            if (proc_r.los && i_hold) begin
+              held = 1'b1;
+            end else begin
+              capture_req_nxt = 1'b1;
+              launch = proc_r.los;
+            end
           end
         end else begin
           // a request in flight is held until the channel acknowledges or gives up
@@ -573,6 +587,7 @@ module mbst_prpg_channel #(
   assign o_capture_los = capture_req_r && proc_r.los;
   assign o_launch_absorb = capture_req_r && proc_r.los && absorb_pass_r;
   assign o_at_speed = at_speed_r;
+  assign o_held = held;
   assign o_done_valid = done_valid_r;
   assign o_done = done_r;
   assign o_seed_request = seed_active_r && !seed_inflight_r && (seeds_unfetched_r != '0) &&
@@ -643,6 +658,12 @@ module mbst_prpg_channel #(
   assert property (o_capture_req && !i_capture_ack && !i_capture_stuck |=> o_capture_req);
   assert property (i_capture_ack |-> o_capture_req);
   assert property ($rose(o_capture_req) && at_speed_r |-> $past(i_clock_ready));
+
+  // dump hold
+  assert property (o_held |-> i_hold);
+  assert property (i_hold |-> !strobe);
+  assert property (i_hold && proc_r.los |-> !(capture_req_nxt && !capture_req_r));
+  assert property (o_held |-> state_r inside {SEQ_SHIFT, SEQ_CAPTURE} && !finish);
 
   // a pass arrives only after the final unload, or in the cycle after an abort
   assert property (i_resp_pass |-> state_r inside {SEQ_VERDICT, SEQ_DONE});

@@ -18,6 +18,11 @@ module mbst_resp #(
     output logic [NUM_PARTITIONS-1:0] o_resp_pass,
     output mbst_pkg::lbist_detail_t [NUM_PARTITIONS-1:0] o_resp_result,
 
+    // raw words for the dump
+    input logic [mbst_pkg::PART_W-1:0] i_raw_select,
+    output logic [NUM_PARTITIONS-1:0] o_raw_valid,
+    output logic [NUM_CHAINS-1:0] o_raw_word,
+
     // boot loads
     input logic i_sig_write,
     input logic [mbst_pkg::SIG_ADDR_W-1:0] i_sig_write_addr,
@@ -55,6 +60,7 @@ module mbst_resp #(
   logic [MISR_W-1:0] ram_wdata_r;
   logic [MISR_W-1:0] ram_rdata;
   logic [PATTERN_W-1:0] total_patterns;
+  logic [NUM_PARTITIONS-1:0][NUM_CHAINS-1:0] raw_words;
   logic unused_start;
 
   assign unused_start = ^{i_start.entry, i_start.run, i_start.online, i_start.desc.common};
@@ -180,9 +186,14 @@ module mbst_resp #(
         .i_sig_data(ram_rdata),
         .o_resp_fail(o_resp_fail[p]),
         .o_resp_pass(o_resp_pass[p]),
-        .o_resp_result(o_resp_result[p])
+        .o_resp_result(o_resp_result[p]),
+        .o_raw_valid(o_raw_valid[p]),
+        .o_raw_word(raw_words[p])
     );
   end
+
+  // raw word of the dumping channel
+  assign o_raw_word = raw_words[i_raw_select];
 
 `ifndef SYNTHESIS
   default clocking assert_clock @(posedge i_clk);

@@ -32,7 +32,11 @@ module mbst_resp_channel #(
     // verdict
     output logic o_resp_fail,
     output logic o_resp_pass,
-    output mbst_pkg::lbist_detail_t o_resp_result
+    output mbst_pkg::lbist_detail_t o_resp_result,
+
+    // raw words for the dump
+    output logic o_raw_valid,
+    output logic [NUM_CHAINS-1:0] o_raw_word
 );
 
   import mbst_pkg::*;
@@ -224,11 +228,11 @@ module mbst_resp_channel #(
         cmp_pending_r <= 1'b0;
         if (!cmp_match) begin
           fail_r   <= 1'b1;
-          result_r <= '{reserved: '0, interval: interval_index_r, misr: cmp_misr_r};
+          result_r <= '{dump: '0, interval: interval_index_r, misr: cmp_misr_r};
           active_r <= 1'b0;
         end else if (cmp_last_r) begin
           pass_r   <= 1'b1;
-          result_r <= '{reserved: '0, interval: interval_index_r + 1'b1, misr: cmp_misr_r};
+          result_r <= '{dump: '0, interval: interval_index_r + 1'b1, misr: cmp_misr_r};
           active_r <= 1'b0;
         end else begin
           interval_index_r <= interval_index_r + 1'b1;
@@ -309,6 +313,8 @@ module mbst_resp_channel #(
   assign o_resp_fail = fail_r;
   assign o_resp_pass = pass_r;
   assign o_resp_result = result_r;
+  assign o_raw_valid = absorb_r;
+  assign o_raw_word = scan_r;
 
 `ifndef SYNTHESIS
   default clocking assert_clock @(posedge i_clk);

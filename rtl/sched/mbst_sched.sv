@@ -53,6 +53,16 @@ module mbst_sched
     output session_state_e o_session_state,
     output logic [ONLINE_TARGET_W-1:0] o_session_target,
     output logic o_session_done,
+
+    // scan dumps
+    output logic o_dump_arm_valid,
+    output logic [PART_W-1:0] o_dump_arm_partition,
+    output logic [PATTERN_W-1:0] o_dump_arm_interval,
+    input logic [NUM_PARTITIONS-1:0] i_dump_pending,
+    input dump_result_t [NUM_PARTITIONS-1:0] i_dump_result,
+    output logic o_dump_end_request,
+    input logic i_dump_end_clear,
+
     output fault_vec_t o_fault_events
 );
 
@@ -81,6 +91,7 @@ module mbst_sched
   logic end_now;
   logic done_now;
   logic drained;
+  logic end_request;
   logic scan_done;
 
   // schedule RAM
@@ -229,6 +240,9 @@ module mbst_sched
   assign drained = scan_done && !read1_valid_r && !read2_valid_r && window_fill == '0 &&
       slots_idle && !record_busy && !o_push_valid;
 
+  // a drained session ends once the dump unit has no burst in flight
+  assign end_request = (state_r == SESSION_OFFLINE || state_r == SESSION_ONLINE) && drained;
+
   always_comb begin
     state_nxt = state_r;
     session_start = 1'b0;
@@ -249,7 +263,7 @@ module mbst_sched
         end
       end
       SESSION_OFFLINE, SESSION_ONLINE: begin
-        if (drained) begin
+        if (end_request && i_dump_end_clear) begin
           state_nxt = SESSION_CLOSING;
           end_now   = 1'b1;
         end
@@ -697,6 +711,11 @@ module mbst_sched
       .o_timed_out(record_timed_out),
       .o_timed_out_kind(record_timed_out_kind),
       .o_timed_out_target(record_timed_out_target),
+      .i_dump_pending(i_dump_pending),
+      .i_dump_result(i_dump_result),
+      .o_arm_valid(o_dump_arm_valid),
+      .o_arm_partition(o_dump_arm_partition),
+      .o_arm_interval(o_dump_arm_interval),
       .i_record_valid(side_record_valid),
       .i_record(side_record),
       .o_push_valid(o_push_valid),
@@ -850,6 +869,7 @@ module mbst_sched
   assign o_session_state = state_r;
   assign o_session_target = session_target_r;
   assign o_session_done = session_done_r;
+  assign o_dump_end_request = end_request;
 
   assign unused_inputs = ^{i_config, i_boot_status};
 

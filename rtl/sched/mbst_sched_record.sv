@@ -34,6 +34,13 @@ module mbst_sched_record
     output test_kind_e o_timed_out_kind,
     output logic [PART_W-1:0] o_timed_out_target,
 
+    // scan dumps
+    input logic [NUM_PARTITIONS-1:0] i_dump_pending,
+    input dump_result_t [NUM_PARTITIONS-1:0] i_dump_result,
+    output logic o_arm_valid,
+    output logic [PART_W-1:0] o_arm_partition,
+    output logic [PATTERN_W-1:0] o_arm_interval,
+
     // records without a completion: skips and dropped retries
     input logic i_record_valid,
     input result_record_t i_record,
@@ -50,6 +57,7 @@ module mbst_sched_record
   logic [NUM_SLOTS-1:0] ready_r;
   logic [SLOT_W-1:0] last_r;
   logic [NUM_SLOTS-1:0] take;
+  logic [NUM_SLOTS-1:0] dump_wait;
   logic [NUM_SLOTS-1:0] requests;
   logic [NUM_SLOTS-1:0] above_last;
   logic [NUM_SLOTS-1:0] masked;
@@ -70,7 +78,15 @@ module mbst_sched_record
   logic final_record;
   result_status_e status;
   cause_e cause;
+  lbist_detail_t comp_first;
+  lbist_detail_t comp_lbist;
   result_record_t comp_record;
+
+  // dump arm
+  logic arm;
+  logic arm_valid_r;
+  logic [PART_W-1:0] arm_partition_r;
+  logic [PATTERN_W-1:0] arm_interval_r;
 
   // push
   logic push_valid_nxt;
@@ -83,8 +99,15 @@ module mbst_sched_record
   // The ready mask is registered. A slot holds valid until ready, so a grant
   // made from last cycle's valid is still good, except for the slot that
   // transfers now, which is left out.
+  // An LBIST completion waits for the end of its run's dump. The dump is
+  // decided at the run's start, so the wait never begins under a grant.
+  always_comb begin
+    dump_wait = '0;
+    dump_wait[SLOT_LBIST_BASE+:NUM_PARTITIONS] = i_dump_pending;
+  end
+
   assign take = ready_r & i_done_valid;
-  assign requests = i_done_valid & ~take & SLOT_MASK;
+  assign requests = i_done_valid & ~take & ~dump_wait & SLOT_MASK;
 
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -163,6 +186,14 @@ module mbst_sched_record
 
   assign final_record = comp_valid_r && !retry;
 
+  // an LBIST record carries the dump outcome of its last run
+  assign comp_first = lbist_detail_t'(comp_done_r.detail);
+
+  always_comb begin
+    comp_lbist = comp_first;
+    comp_lbist.dump = i_dump_result[i_slot_target[comp_slot_r]];
+  end
+
   always_comb begin
     comp_record = '0;
     comp_record.entry = i_slot_entry[comp_slot_r];
@@ -173,6 +204,28 @@ module mbst_sched_record
     comp_record = record_with_cause(comp_record, cause);
     comp_record.online = i_online;
     comp_record.detail = comp_done_r.detail;
+    if (i_slot_kind[comp_slot_r] == KIND_LBIST) begin
+      comp_record.detail = comp_lbist;
+    end
+  end
+
+  // a first run failed on a mismatch and goes again, so its second run can dump
+  assign arm = comp_valid_r && retry && i_slot_kind[comp_slot_r] == KIND_LBIST &&
+      comp_done_r.status == DONE_FAIL && comp_done_r.cause == CAUSE_MISMATCH;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arm_valid_r <= 1'b0;
+    end else begin
+      arm_valid_r <= arm;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (arm) begin
+      arm_partition_r <= i_slot_target[comp_slot_r];
+      arm_interval_r  <= comp_first.interval;
+    end
   end
 
   // push register
@@ -228,6 +281,9 @@ module mbst_sched_record
   assign o_push_valid = push_valid_r;
   assign o_push_record = push_record_r;
   assign o_fault_events = fault_r;
+  assign o_arm_valid = arm_valid_r;
+  assign o_arm_partition = arm_partition_r;
+  assign o_arm_interval = arm_interval_r;
 
 `ifndef SYNTHESIS
   // The simulator can show a clock edge at time zero, before the testbench
@@ -248,6 +304,10 @@ module mbst_sched_record
         i_done[slot]
     ));
   end
+
+  // no completion is taken during its dump
+  assert property (@(posedge i_clk) disable iff (!checking) (take & dump_wait) == '0);
+  assert property (@(posedge i_clk) disable iff (!checking) arm |-> !run);
 
   // one record source at a time
   assert property (@(posedge i_clk) disable iff (!checking) !(final_record && i_record_valid));
