@@ -1,7 +1,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from env import unit_bench
 from env.ports import reader
@@ -15,7 +15,7 @@ MAX_OVERHEAD = 4
 ABORT_BOUND = 3
 INPUTS = ("i_start_valid", "i_start", "i_abort", "i_done_ready", "i_resp_fail", "i_resp_pass",
           "i_resp_result", "i_capture_ack", "i_capture_busy", "i_capture_stuck", "i_clock_ready",
-          "i_capture_table", "i_seed_write", "i_seed_write_addr", "i_seed_write_data")
+          "i_capture_table", "i_seed_write", "i_seed_write_addr", "i_seed_write_data", "i_hold")
 OUTPUTS = ("shift", "absorb", "scan_en", "scan_in", "response_end", "channel_stop", "capture_req", "capture_mask",
            "capture_los", "launch_absorb", "at_speed", "done_valid", "done")
 SEED_DEPTH = 512
@@ -74,6 +74,10 @@ class Lane:
         self.fail_on_strobe = None
         self.fail_on_capture = None
         self.stuck_capture = None
+        # dump hold: a function of the lane and the cycle, and what the bench saw of it
+        self.hold_rule = None
+        self.holds = {}
+        self.held = set()
 
         # trace
         self.start_cycle = None
@@ -142,7 +146,7 @@ class Lane:
             "at_speed": (out["at_speed"] >> p) & 1,
         }
         inputs = {"abort": 0, "ready": 0, "fail": 0, "pass": 0, "ack": 0, "busy": 0,
-                  "stuck": self.stuck}
+                  "stuck": self.stuck, "hold": 0}
 
         if shift:
             self.strobes.append((cycle, scan_in, absorb))
@@ -197,6 +201,10 @@ class Lane:
 
         if cycle in self.abort_cycles:
             inputs["abort"] = 1
+
+        if self.hold_rule is not None:
+            inputs["hold"] = int(bool(self.hold_rule(self, cycle)))
+            self.holds[cycle] = inputs["hold"]
 
         # completion port
         if done_valid:
@@ -347,6 +355,53 @@ class Lane:
         self.check_done(DONE_PASS, CAUSE_NONE, self.result)
         return overheads
 
+    def rises(self):
+        """Cycles in which a capture request is first seen, with its launch mode."""
+        return [(request, self.trace[request]["los"]) for request, _ in self.captures]
+
+    def check_holds(self):
+        """The held cycles against the hold input and the strobes and requests around them.
+
+        A decision made in bench cycle c shows on the outputs in cycle c + 1. A strobe in a pass
+        is due three cycles after the previous one is seen, and a launch-on-shift request in the
+        cycle its last strobe is seen, so the held cycles between them are exactly those from
+        the due cycle to the one before the decision."""
+        assert all(self.holds.get(cycle) == 1 for cycle in self.held), "held without the hold"
+        for cycle, _, _ in self.strobes:
+            assert not self.holds.get(cycle - 1), f"strobe at {cycle} decided under the hold"
+        requests = set()
+        for request, ack in self.captures:
+            end = ack if ack is not None else max(self.trace)
+            requests.update(range(request, end + 1))
+        for request, los in self.rises():
+            if los:
+                assert not self.holds.get(request - 1), f"launch-on-shift request at {request} held"
+            else:
+                assert request - 1 not in self.held, f"launch-on-capture request at {request} held"
+        assert not (self.held & requests), "held while a request was up"
+
+        for index, group in enumerate(self.passes()):
+            for (first, _, _), (second, _, _) in zip(group, group[1:]):
+                window = {c for c in self.held if first <= c < second}
+                assert window == set(range(first + 3, second - 1)), \
+                    f"held cycles {sorted(window)} between strobes at {first} and {second}"
+            if group and index < len(self.captures) and self.procedure(index).los:
+                last, request = group[-1][0], self.captures[index][0]
+                window = {c for c in self.held if last <= c < request}
+                assert window == set(range(last, request - 1)), \
+                    f"held cycles {sorted(window)} before the launch-on-shift request at {request}"
+
+        # every run of held cycles ends in a strobe, a request or the end of the run
+        strobes = {cycle for cycle, _, _ in self.strobes}
+        rises = {request for request, _ in self.rises()}
+        for cycle in sorted(self.held):
+            if cycle + 1 in self.held:
+                continue
+            assert (cycle + 2 in strobes | rises and not self.holds.get(cycle + 1)) or \
+                cycle + 2 in self.stops, f"held run ending at {cycle} not followed by a strobe, request or stop"
+        end = self.done_cycles[0] if self.done_cycles else max(self.trace) + 1
+        assert all(self.start_cycle < cycle < end for cycle in self.held), "held outside the run"
+
     def check_done(self, status, cause, detail):
         assert self.done is not None, f"partition {self.partition}: no completion"
         cycle, done = self.done
@@ -373,6 +428,8 @@ class Bench:
         self.seed_hold = set()
         # called with the cycle number after every step
         self.watchers = []
+        # o_held depends on i_hold in the same cycle, so it is read once the inputs have settled
+        self.sample_held = False
         self.outputs = {name: reader(getattr(dut, f"o_{name}")) for name in OUTPUTS}
         self.written = {}
 
@@ -406,7 +463,7 @@ class Bench:
         await FallingEdge(dut.i_clk)
         self.cycle += 1
         out = {name: read() for name, read in self.outputs.items()}
-        names = ("abort", "ready", "fail", "pass", "ack", "busy", "stuck")
+        names = ("abort", "ready", "fail", "pass", "ack", "busy", "stuck", "hold")
         vectors = dict.fromkeys(names, 0)
         result = 0
         for lane in self.lanes:
@@ -431,6 +488,7 @@ class Bench:
         self.drive("i_capture_ack", vectors["ack"])
         self.drive("i_capture_busy", vectors["busy"])
         self.drive("i_capture_stuck", vectors["stuck"])
+        self.drive("i_hold", vectors["hold"])
         self.drive("i_clock_ready", self.clock_ready)
         if self.written.get("table") != self.table:
             self.written["table"] = self.table
@@ -442,6 +500,12 @@ class Bench:
         dut.i_seed_write_data.value = self.seed_table[address]
         for watcher in self.watchers:
             watcher(self.cycle)
+        if self.sample_held:
+            await ReadOnly()
+            held = int(dut.o_held.value)
+            for lane in self.lanes:
+                if (held >> lane.partition) & 1:
+                    lane.held.add(self.cycle)
         return out
 
     async def run_until_done(self, limit=20000):
@@ -950,3 +1014,96 @@ async def late_seed_stalls(dut):
     lane.check_done(DONE_PASS, CAUSE_NONE, lane.result)
     reload_strobe = [cycle for cycle, _, _ in lane.strobes][lane.patterns * lane.chain_length]
     assert reload_strobe > lane.start_cycle + 120, "the reloaded pattern shifted before its seed"
+
+
+def burst_hold(on_chance=0.2, off_chance=0.12):
+    """A hold rule of random bursts, as the dump unit gives them while its FIFO fills."""
+    state = {"on": False}
+
+    def rule(lane, cycle):
+        if random.random() < (off_chance if state["on"] else on_chance):
+            state["on"] = not state["on"]
+        return state["on"] and random.random() < 0.9
+
+    return rule
+
+
+@cocotb.test()
+async def held_strobes_and_requests(dut):
+    """Random hold bursts on runs of both launch modes: the scan-in words and responses of the
+    model, no strobe or launch-on-shift request under the hold, and held cycles exactly where one
+    was due."""
+    bench = Bench(dut)
+    await bench.reset()
+    bench.table = TABLE_MIXED
+    bench.sample_held = True
+    lanes = [
+        loc_lane(0, 5, 6),
+        at_speed_lane(2, 6, 4, first=2, count=1),
+        at_speed_lane(5, 8, 3, first=0, count=4, ack_delay=(1, 2)),
+        at_speed_lane(9, 6, 1, first=3, count=1),
+        at_speed_lane(14, 7, 5, first=4, count=4),
+    ]
+    for lane in lanes:
+        lane.hold_rule = burst_hold()
+        bench.start(lane)
+    await bench.run_until_done(40000)
+
+    los_held = loc_rose_under_hold = 0
+    for lane in lanes:
+        lane.check_stream((lane.total + 1) * lane.chain_length)
+        lane.check_responses()
+        lane.check_captures()
+        lane.check_done(DONE_PASS, CAUSE_NONE, lane.result)
+        lane.check_holds()
+        assert lane.held, f"partition {lane.partition}: never held"
+        for index, (request, los) in enumerate(lane.rises()):
+            if los and request - 2 in lane.held:
+                los_held += 1
+            if not los and lane.holds.get(request - 1):
+                loc_rose_under_hold += 1
+        dut._log.info("partition %d: %d held cycles", lane.partition, len(lane.held))
+    assert los_held > 0, "no launch-on-shift request was held"
+    assert loc_rose_under_hold > 0, "no launch-on-capture request rose under the hold"
+
+
+@cocotb.test()
+async def held_sequencer_takes_abort_and_fail(dut):
+    """A sequencer held for good, in shift or before a launch-on-shift request, still ends on an
+    abort or a failing verdict within the usual bound."""
+    bench = Bench(dut)
+    await bench.reset()
+    bench.table = TABLE_MIXED
+    bench.sample_held = True
+    shift_abort = loc_lane(1, 3, 6)
+    shift_fail = loc_lane(3, 3, 6)
+    launch_abort = at_speed_lane(6, 4, 4, first=2, count=1)
+    launch_fail = at_speed_lane(8, 4, 4, first=2, count=1)
+    lanes = (shift_abort, shift_fail, launch_abort, launch_fail)
+    for lane in lanes:
+        lane.hold_rule = lambda lane, cycle: len(lane.strobes) >= 3
+        bench.start(lane)
+
+    ended = {}
+
+    def end_when_held(cycle):
+        for lane in lanes:
+            if len(lane.held) == 10 and lane.partition not in ended:
+                ended[lane.partition] = cycle + 1
+                if lane in (shift_abort, launch_abort):
+                    lane.abort_cycles.add(cycle + 1)
+                else:
+                    lane.verdict = ("fail", cycle + 1)
+
+    bench.watchers.append(end_when_held)
+    await bench.run_until_done()
+
+    for lane in lanes:
+        assert len(lane.strobes) == 3, f"partition {lane.partition}: strobe under the hold"
+        assert lane.captures == [], f"partition {lane.partition}: request under the hold"
+        assert lane.done_cycles[0] - ended[lane.partition] <= ABORT_BOUND, "end took too long"
+        lane.check_holds()
+    for lane in (shift_abort, launch_abort):
+        lane.check_done(DONE_ABORTED, CAUSE_NONE, 0)
+    for lane in (shift_fail, launch_fail):
+        lane.check_done(DONE_FAIL, CAUSE_MISMATCH, lane.result)
