@@ -14,7 +14,7 @@ CYCLE_LIMIT = 50_000
 INPUTS = ("i_start_valid", "i_start", "i_scan_out", "i_absorb", "i_response_end", "i_channel_stop",
           "i_sig_write", "i_sig_write_addr", "i_sig_write_data", "i_xmask_write",
           "i_xmask_write_partition", "i_xmask_write_data", "i_range_write", "i_range_write_index",
-          "i_range_write_data", "i_launch_sample", "i_launch_absorb")
+          "i_range_write_data", "i_launch_sample", "i_launch_absorb", "i_raw_select")
 # launch modes of the mixed tests, with launch-on-shift first so that pattern 0 launches as well
 TABLE_MIXED = (rec.CaptureProc(0b0001, True), rec.CaptureProc(0b0011), rec.CaptureProc(0b0101, True),
                rec.CaptureProc(0b1010), rec.CaptureProc(0b0001, True)) + (rec.CaptureProc(0b0001),) * 3
@@ -25,6 +25,8 @@ FASTEST_HANDSHAKE = (8, 12)
 SEED_DEPTH = 512
 # common descriptor bits below the seed fields
 COMMON_LOW_W = 40
+# dump status and sequence bits of the LBIST detail, filled in by the scheduler
+DETAIL_DUMP_LSB = 88
 
 
 def value(signal):
@@ -121,6 +123,7 @@ class RespLane:
 
     def step(self, cycle, fail, passed, result):
         if fail or passed:
+            assert result >> DETAIL_DUMP_LSB == 0, f"partition {self.partition}: dump bits set in the result"
             self.verdicts.append(("fail" if fail else "pass", rec.LBIST_DETAIL.unpack(result)))
             self.events = {c: e for c, e in self.events.items() if c <= cycle}
             self.window = {c for c in self.window if c <= cycle}
@@ -137,6 +140,10 @@ class Bench:
         self.start_period = 2
         self.blocked = set()
         self.stops = {}
+        # raw words: the select driven in the last step, and per partition every raw valid with
+        # the word when that partition was selected, else None
+        self.select = 0
+        self.raw = {}
 
     async def reset(self):
         await unit_bench.reset(self.dut, INPUTS)
@@ -178,6 +185,11 @@ class Bench:
         fail = value(dut.o_resp_fail)
         passed = value(dut.o_resp_pass)
         results = value(dut.o_resp_result)
+        raw_valid = value(dut.o_raw_valid)
+        raw_word = value(dut.o_raw_word)
+        for p in range(rec.NUM_PARTITIONS):
+            if (raw_valid >> p) & 1:
+                self.raw.setdefault(p, []).append((self.cycle, raw_word if p == self.select else None))
 
         absorb = 0
         response_end = 0
@@ -221,6 +233,9 @@ class Bench:
         dut.i_scan_out.value = scan_out
         dut.i_launch_sample.value = launch_sample
         dut.i_launch_absorb.value = launch_absorb
+        if self.lanes:
+            self.select = random.choice(self.lanes).partition
+        dut.i_raw_select.value = self.select
 
         # boot writes to a spare address take the signature port from the channels
         blocked = self.cycle in self.blocked
@@ -236,6 +251,25 @@ class Bench:
                     await self.step()
                 return
         raise AssertionError("runs did not end with a verdict")
+
+
+def check_raw(bench, lane, words=None):
+    """Raw valids of a run against the model's responses in absorb order, each word compared in the
+    cycles its partition was selected, and none after the stop."""
+    expected = [word for response in lane.driven for word in response]
+    if words is not None:
+        expected = expected[:words]
+    seen = bench.raw.get(lane.partition, [])
+    assert len(seen) == len(expected), \
+        f"partition {lane.partition}: {len(seen)} raw words, expected {len(expected)}"
+    compared = 0
+    for index, ((cycle, word), model) in enumerate(zip(seen, expected)):
+        if word is not None:
+            assert word == model, f"partition {lane.partition}: raw word {index} at cycle {cycle}"
+            compared += 1
+    assert compared > 0, f"partition {lane.partition}: no raw word compared"
+    if lane.stop_cycle is not None and seen:
+        assert seen[-1][0] <= lane.stop_cycle, f"partition {lane.partition}: raw word after the stop"
 
 
 def check_pass(lane):
@@ -566,3 +600,33 @@ async def seeded_pattern_counts(dut):
         check_pass(lane)
     check_fail(late, 2, lbist.response_signatures(late.test, late.driven)[2])
     check_fail(early, 0, lbist.response_signatures(early.test, early.driven)[0])
+
+
+@cocotb.test()
+async def raw_words(dut):
+    """The raw word of the selected channel and the raw valids of every channel follow the absorbed
+    scan-out, launch samples included, before any mask, and stop with the verdict."""
+    bench = Bench(dut)
+    await bench.reset()
+    entries = [{"valid": 1, "partition": 3, "chain": 21, "first": 0, "last": 3}]
+    plain = RespLane(1, 10, 3, 2, 0)
+    masked = RespLane(3, 9, 2, 2, 10, xmask=random_masks(30, [21]), entries=entries)
+    launch = RespLane(8, 8, 2, 2, 20, first=0, count=4, table=TABLE_MIXED, gap=(1, 3))
+    failing = RespLane(12, 12, 2, 2, 30)
+    failing.stored[1] ^= 1 << random.randrange(64)
+    lanes = [plain, masked, launch, failing]
+    await bench.load(lanes, entries)
+    for lane in lanes:
+        bench.start(lane)
+    await bench.run()
+    for lane in (plain, masked, launch):
+        check_pass(lane)
+        check_raw(bench, lane)
+    check_fail(failing, 1, failing.expected[1])
+    # the compare of interval 1 ends the run after the responses of intervals 0 and 1 and at most
+    # part of the next, so the raw words stop with it
+    absorbed = len(bench.raw[failing.partition])
+    covered = 2 * (1 << failing.interval_log) * failing.chain_length
+    assert covered <= absorbed < len(failing.driven) * failing.chain_length
+    check_raw(bench, failing, absorbed)
+    assert set(bench.raw) == {lane.partition for lane in lanes}, "raw valid of an idle channel"
