@@ -11,11 +11,42 @@ from model import records as rec
 from model.records import (CLASS_NONE, CLASS_RECOVERABLE, CLASS_UNRECOVERABLE, FAULT_BOOT_WATCHDOG,
                            FAULT_PARITY, NUM_SLOTS)
 
-NUM_FAULT_SRC = rec.NUM_FAULT_SOURCES
+# The scan dump source is 17 of 18 in the interface specification. The model still counts 17
+# sources, so the bench widens the fault fields of config_t itself.
+FAULT_DUMP = 17
+NUM_FAULT_SRC = max(rec.NUM_FAULT_SOURCES, FAULT_DUMP + 1)
 WATCHDOG_UNIT = rec.WDOG_UNIT_CYCLES
 BOOT_WATCHDOG_CYCLES = int(os.environ.get("BOOT_WATCHDOG_CYCLES", "3000"))
 SOURCES_MASK = (1 << NUM_FAULT_SRC) - 1
-UNITS = ("regs", "boot", "sched", "part", "clk", "march", "bira", "osc")
+UNITS = ("regs", "boot", "sched", "part", "clk", "march", "bira", "osc", "dump")
+NUM_PARTITIONS = rec.NUM_PARTITIONS
+FAULT_WIDTHS = {"fault_irq_enable": NUM_FAULT_SRC, "fault_class": 2 * NUM_FAULT_SRC}
+
+
+def config_layout():
+    """config_t in the model's field order, with a fault field per source."""
+    fields = []
+    lsb = 0
+    for name, (_, size) in sorted(rec.CONFIG_LAYOUT.fields.items(), key=lambda item: item[1][0]):
+        size = FAULT_WIDTHS.get(name, size)
+        fields.append((name, lsb, size))
+        lsb += size
+    return rec.Layout(lsb, fields)
+
+
+CONFIG_LAYOUT = config_layout()
+
+
+def pack_config(**values):
+    return CONFIG_LAYOUT.pack(**values)
+
+
+def class_reset():
+    """Every source recoverable but parity, as out of reset."""
+    classes = fault_class_reset()
+    for source in range(rec.NUM_FAULT_SOURCES, NUM_FAULT_SRC):
+        classes |= CLASS_RECOVERABLE << (2 * source)
+    return classes
 
 
 class FaultModel:
@@ -74,10 +105,14 @@ class FaultModel:
             self.boot_expired = True
             self.boot_event = True
 
-        # test watchdogs expire bound*1024 cycles after the start pulse
+        # test watchdogs expire bound*1024 cycles after the start pulse, and every held cycle of
+        # an LBIST slot after its start moves the expiry one cycle later
         for slot in range(NUM_SLOTS):
             if inputs["done_valid"] >> slot & 1:
                 self.deadlines.pop(slot, None)
+        for slot in list(self.deadlines):
+            if slot < NUM_PARTITIONS and inputs["lbist_held"] >> slot & 1:
+                self.deadlines[slot] += 1
         for slot in range(NUM_SLOTS):
             if inputs["start_valid"] >> slot & 1:
                 bound = inputs["bound"] or 1 << 16
@@ -107,7 +142,7 @@ class FaultModel:
 
 
 def default_config():
-    return {"fault_class": fault_class_reset(), "fault_irq_enable": 0, "session_irq_enable": 0,
+    return {"fault_class": class_reset(), "fault_irq_enable": 0, "session_irq_enable": 0,
             "queue_irq_enable": 0, "budget": 0xFFF}
 
 
@@ -123,7 +158,7 @@ class Bench:
     def clear_inputs(self):
         """Pulses return to zero, levels keep their value."""
         levels = {name: self.inputs.get(name, 0)
-                  for name in ("done_valid", "boot_done", "fuse_load_done")}
+                  for name in ("done_valid", "boot_done", "fuse_load_done", "lbist_held")}
         self.inputs = {unit: 0 for unit in UNITS}
         self.inputs.update(fault_clear=0, inject_set=0, inject_clear=0, event_clear=0,
                            session_done=0, queue_alert=0, start_valid=0, bound=0, **levels)
@@ -144,13 +179,14 @@ class Bench:
         desc = rec.COMMON_LAYOUT.pack(watchdog=inputs["bound"], weight=weight)
         dut.i_start.value = rec.START_LAYOUT.pack(desc=desc, entry=entry)
         dut.i_done_valid.value = inputs["done_valid"]
+        dut.i_lbist_held.value = inputs["lbist_held"]
         dut.i_boot_done.value = inputs["boot_done"]
         dut.i_fuse_load_done.value = inputs["fuse_load_done"]
-        dut.i_config.value = rec.pack_config(**self.config)
+        dut.i_config.value = pack_config(**self.config)
 
     async def start(self):
         dut = self.dut
-        assert len(dut.i_config) == rec.CONFIG_LAYOUT.width and len(dut.i_start) == rec.START_W
+        assert len(dut.i_config) == CONFIG_LAYOUT.width and len(dut.i_start) == rec.START_W
         Clock(dut.i_clk, 2500, unit="ps").start()
         cocotb.start_soon(self.monitor())
         await self.reset()
@@ -161,6 +197,7 @@ class Bench:
         self.inputs["done_valid"] = 0
         self.inputs["boot_done"] = 0
         self.inputs["fuse_load_done"] = 0
+        self.inputs["lbist_held"] = 0
         self.clear_inputs()
         self.drive()
         self.applied = dict(self.inputs)
@@ -430,6 +467,8 @@ async def random_mix(dut):
                 done &= ~(1 << slot)
                 running.pop(slot, None)
         bench.inputs["done_valid"] = done
+        if random.random() < 0.05:
+            bench.inputs["lbist_held"] = random.getrandbits(rec.NUM_PARTITIONS) & random.getrandbits(rec.NUM_PARTITIONS)
         idle_slots = [slot for slot in range(NUM_SLOTS) if slot not in running
                       and not done >> slot & 1]
         if idle_slots and random.random() < 0.02:
@@ -439,3 +478,48 @@ async def random_mix(dut):
             values["bound"] = random.choice([1, 2, 3])
         await bench.cycle(**values)
     assert len(bench.model.expiries) > 5
+
+
+@cocotb.test()
+async def watchdog_pause(dut):
+    """Held cycles of an LBIST slot are not counted, including one on the cycle before the expiry,
+    while the held bits of other partitions and the other slots' watchdogs are unaffected."""
+    bench = await new_bench(dut)
+    bench.inputs["boot_done"] = bench.inputs["fuse_load_done"] = 1
+    model = bench.model
+    slots = (2, 11, 16, 24)
+    starts = {}
+    for slot in slots:
+        await bench.cycle(start_valid=1 << slot, bound=1)
+        starts[slot] = model.cycle
+    held = {slot: 0 for slot in slots}
+
+    # bursts on partitions 2 and 5 (5 idle), and partition 11 held from the cycle that would
+    # decide its expiry; the inputs driven now are taken in the model's next cycle
+    while model.cycle < starts[slots[-1]] + 2 * WATCHDOG_UNIT:
+        cycle = model.cycle + 1
+        bits = 0
+        if (cycle // 37) % 3 == 0:
+            bits |= 1 << 2 | 1 << 5
+        if starts[11] + WATCHDOG_UNIT - 1 <= cycle < starts[11] + WATCHDOG_UNIT + 6:
+            bits |= 1 << 11
+        for slot in slots:
+            if bits >> slot & 1 and slot < rec.NUM_PARTITIONS and \
+                    cycle < starts[slot] + WATCHDOG_UNIT + held[slot]:
+                held[slot] += 1
+        await bench.cycle(lbist_held=bits)
+
+    expected = sorted((slot, starts[slot] + WATCHDOG_UNIT + held[slot]) for slot in slots)
+    assert sorted(bench.observed) == expected, (bench.observed, expected)
+    assert held[2] > 100 and held[11] == 7 and held[16] == held[24] == 0
+
+
+@cocotb.test()
+async def dump_source(dut):
+    """The scan dump source is set from the dump unit's events and drives the recoverable line."""
+    bench = await new_bench(dut)
+    bench.inputs["boot_done"] = bench.inputs["fuse_load_done"] = 1
+    await bench.cycle(dump=1 << FAULT_DUMP)
+    await bench.idle(3)
+    assert int(dut.o_fault_status.value) == 1 << FAULT_DUMP
+    assert (int(dut.o_fault_rec.value), int(dut.o_fault_unrec.value)) == (1, 0)
