@@ -52,7 +52,37 @@ FAULT_PARITY = rec.FAULT_PARITY
 
 DESC_W = rec.DESC_W
 DONE_W = rec.DONE_W
-pack_config = rec.pack_config
+
+# Scan dumps of the interface specification, not yet in the model: 18 fault sources, the dump
+# status and sequence bits of the LBIST detail, and the dump result per partition.
+NUM_FAULT_SOURCES = max(rec.NUM_FAULT_SOURCES, 18)
+FAULT_WIDTHS = {"fault_irq_enable": NUM_FAULT_SOURCES, "fault_class": 2 * NUM_FAULT_SOURCES}
+DETAIL_DUMP_LSB = 88
+DUMP_RESULT_W = 8
+DUMP_COMPLETE, DUMP_TRUNCATED, DUMP_INCOMPLETE = 1, 2, 5
+
+
+def config_layout():
+    """config_t in the model's field order, with a fault field per source."""
+    fields = []
+    lsb = 0
+    for name, (_, size) in sorted(rec.CONFIG_LAYOUT.fields.items(), key=lambda item: item[1][0]):
+        size = FAULT_WIDTHS.get(name, size)
+        fields.append((name, lsb, size))
+        lsb += size
+    return rec.Layout(lsb, fields)
+
+
+CONFIG_LAYOUT = config_layout()
+
+
+def pack_config(**values):
+    return CONFIG_LAYOUT.pack(**values)
+
+
+def dump_result(status, sequence):
+    """dump_result_t: the status in bits 2:0, sequence bits 4:0 above it."""
+    return (sequence & 0x1F) << 3 | status
 
 OK = (DONE_PASS, CAUSE_NONE, 0)
 MISMATCH = (DONE_FAIL, CAUSE_MISMATCH, 0)
@@ -88,6 +118,10 @@ class Entry:
     runs: list = field(default_factory=lambda: [OK])
     # the partition loses its quiesce once the first run's completion is taken
     lost_before_retry: int = 0
+    # dump result of the second run, from the dump stand-in, and how long after the run's
+    # completion the dump ends
+    dump: int = 0
+    dump_tail: int = 0
 
     def desc(self, index):
         common = (
@@ -114,12 +148,15 @@ def detail_of(entry, run):
     return (0xD0 << 80) | (entry << 8) | run
 
 
-def model_records(entries, budget, selected, quiesce=None, repair_en=True, osc_en=True, stuck=None):
+def model_records(entries, budget, selected, quiesce=None, repair_en=True, osc_en=True, stuck=None,
+                  arms=None):
     """Records of one session. The schedules are built so that entries of one
     target run in index order, which makes the outcome independent of timing.
     quiesce is None, 'timeout' or 'loss' for the partition of an on-line
     session. stuck is the set of partitions with a stuck capture channel,
-    which lasts until cold reset and grows with the session."""
+    which lasts until cold reset and grows with the session. arms, when given,
+    collects the dump arms as (partition, interval): an LBIST first run
+    recorded as fail with cause mismatch that is retried."""
     if stuck is None:
         stuck = set()
     records = {}
@@ -170,6 +207,9 @@ def model_records(entries, budget, selected, quiesce=None, repair_en=True, osc_e
                 status = {DONE_PASS: PASS, DONE_FAIL: FAIL, DONE_SKIPPED: SKIPPED}[done]
                 detail = detail_of(index, run)
                 retry = done == DONE_FAIL and (entry.retry or (new_repair and repair_en))
+            if run == 0 and retry and arms is not None and entry.kind == KIND_LBIST and \
+                    outcome[:2] == (DONE_FAIL, CAUSE_MISMATCH):
+                arms.append((entry.target, (detail >> 64) & 0xFFFFFF))
             if run == 0 and retry and entry.lost_before_retry:
                 records[index] = (entry.kind, target, FAIL, 1, CAUSE_QUIESCE_LOSS, detail)
                 lost = True
@@ -182,6 +222,9 @@ def model_records(entries, budget, selected, quiesce=None, repair_en=True, osc_e
                 timed_out.add(entry.target_key())
             if outcome[0] == "quiesce_lost":
                 lost = True
+            # the last run of an LBIST carries its dump result, which only a second run has
+            if entry.kind == KIND_LBIST and run == 1:
+                detail |= entry.dump << DETAIL_DUMP_LSB
             records[index] = (entry.kind, target, status, run + 1, cause, detail)
             break
     return records
@@ -239,6 +282,17 @@ class Bench:
         self.session_ends = 0
         self.session_dones = 0
         self.faults = 0
+        # dump stand-in: result and pending state per partition, the arms seen, and the end
+        # wait, in cycles from the rise of the end request to the clear
+        self.dump_results = [0] * NUM_PARTITIONS
+        self.dump_pending = {}
+        self.pending_driven = 0
+        self.arms = []
+        self.end_wait = 0
+        self.end_request_since = None
+        self.end_clear_driven = 1
+        self.end_request_seen = 0
+        self.end_waits = []
 
     def drive_idle(self):
         dut = self.dut
@@ -261,6 +315,9 @@ class Bench:
         dut.i_window_open.value = 0
         dut.i_release_done.value = 0
         dut.i_rq_level.value = 0
+        dut.i_dump_pending.value = 0
+        dut.i_dump_result.value = 0
+        dut.i_dump_end_clear.value = 1
 
     def start_session_records(self, online):
         self.records = []
@@ -316,6 +373,14 @@ class Bench:
             self.first_slot[entry] = slot
             self.dispatch_order.append(entry)
 
+        # the dump unit clears the result of the partition at every start of its LBIST, and a
+        # second run with a dump holds its completion until the dump ends
+        if item.kind == KIND_LBIST:
+            self.dump_results[item.target] = 0
+            if run == 1 and item.dump:
+                self.dump_results[item.target] = item.dump
+                self.dump_pending[item.target] = None
+
         outcome = item.runs[run]
         state = Slot(entry, run, outcome, item.cycles or self.rng.randint(2, 24))
         if outcome[0] == CAPTURE_STUCK:
@@ -354,6 +419,7 @@ class Bench:
         ready = int(dut.o_done_ready.value)
         assert ready & (ready - 1) == 0, "o_done_ready is not one-hot"
         assert ready & ~self.done_valid == 0, "o_done_ready without valid"
+        assert ready & self.pending_driven == 0, f"completion taken while its dump is pending: {ready:#x}"
         if ready:
             slot = ready.bit_length() - 1
             state = self.slots[slot]
@@ -404,6 +470,26 @@ class Bench:
             if state.countdown == 0:
                 self.done_valid |= 1 << slot
                 self.done_payload[slot] = state.payload
+        # dump stand-in: a pending dump ends dump_tail cycles after its run completes
+        pending = 0
+        for partition, ends in list(self.dump_pending.items()):
+            if ends is None and self.done_valid >> partition & 1:
+                state = self.slots[partition]
+                ends = self.cycle + self.entries[state.entry].dump_tail
+                self.dump_pending[partition] = ends
+            if ends is not None and self.cycle >= ends:
+                del self.dump_pending[partition]
+            else:
+                pending |= 1 << partition
+        dut.i_dump_pending.value = pending
+        self.pending_driven = pending
+        results = 0
+        for partition, result in enumerate(self.dump_results):
+            results |= result << (partition * DUMP_RESULT_W)
+        dut.i_dump_result.value = results
+        if int(dut.o_dump_arm_valid.value):
+            self.arms.append((int(dut.o_dump_arm_partition.value), int(dut.o_dump_arm_interval.value)))
+
         done = 0
         for slot in range(NUM_SLOTS):
             done |= self.done_payload[slot] << (slot * DONE_W)
@@ -470,6 +556,22 @@ class Bench:
                 self.request_age[partition] = 0
             if self.closing >> partition & 1 and not busy >> partition & 1:
                 self.window_open &= ~(1 << partition)
+        # session end wait: the end comes only in the cycle after one with the request and the
+        # clear, and the clear is held off for end_wait cycles of the request
+        end_request = int(dut.o_dump_end_request.value)
+        if int(dut.o_session_end.value):
+            assert self.end_request_seen and self.end_clear_driven, "session end without a cleared end request"
+            self.end_waits.append(self.cycle - self.end_request_since)
+            self.end_request_since = None
+        elif self.end_request_since is not None:
+            assert end_request, "end request dropped before the session end"
+        if end_request and self.end_request_since is None:
+            self.end_request_since = self.cycle
+            assert busy == 0 and self.done_valid == 0 and not self.dump_pending, "end request before the drain"
+        clear = int(end_request and self.cycle - self.end_request_since >= self.end_wait)
+        dut.i_dump_end_clear.value = clear
+        self.end_clear_driven = clear
+        self.end_request_seen = end_request
         if int(dut.o_session_end.value):
             self.session_ends += 1
             assert busy == 0, "session end with a partition busy"
@@ -1005,7 +1107,58 @@ DEFAULT_TESTS = [
     "window_parity",
     "reservation_upset",
     "capture_stuck",
+    "scan_dumps",
 ]
+
+@cocotb.test()
+async def scan_dumps(dut):
+    """Dump arms for retried LBIST mismatches only, completions of dumping runs held until
+    their dumps end, the dump result in the record of the last run only, and the session end
+    held until the dump unit clears it, off-line and on-line."""
+    budget = 8
+    complete = dump_result(DUMP_COMPLETE, 3)
+    incomplete = dump_result(DUMP_INCOMPLETE, 30)
+    truncated = dump_result(DUMP_TRUNCATED, 17)
+    entries = [
+        Entry(KIND_LBIST, 1, 2, retry=1, runs=[MISMATCH, OK], dump=complete, dump_tail=40),
+        Entry(KIND_LBIST, 2, 2, retry=1, runs=[MISMATCH, MISMATCH], dump=incomplete, dump_tail=3),
+        Entry(KIND_LBIST, 3, 2, retry=1, runs=[("watchdog", 12), OK]),
+        Entry(KIND_LBIST, 4, 2, runs=[MISMATCH]),
+        Entry(KIND_MBIST, 5, 2, retry=1, runs=[MISMATCH, OK]),
+        Entry(KIND_LBIST, 6, 2, retry=1, runs=[OK, MISMATCH]),
+        # over budget, after a dumping run of the same partition whose result is still up
+        Entry(KIND_LBIST, 1, 12),
+        Entry(KIND_LBIST, 7, 2, retry=1, runs=[MISMATCH, OK], dump=truncated, dump_tail=0),
+        Entry(KIND_LBIST, 9, 2, offline=0, online=1, retry=1, runs=[MISMATCH, OK], dump=complete,
+              dump_tail=25),
+        Entry(KIND_LBIST, 9, 2, offline=0, online=1),
+        Entry(KIND_LBIST, 11, 2, offline=0, online=1, retry=1, runs=[MISMATCH, OK],
+              lost_before_retry=1),
+    ]
+    bench = await start_bench(dut, entries, budget, seed=41)
+    bench.end_wait = 30
+    await offline_session(bench)
+    arms = []
+    expected = model_records(entries, budget, offline, arms=arms)
+    check_session(bench, expected, online=0)
+    assert sorted(bench.arms) == sorted(arms), f"arms {bench.arms}, expected {arms}"
+    assert [partition for partition, _ in arms] == [1, 2, 7]
+    assert bench.end_waits == [bench.end_wait + 1], bench.end_waits
+    assert expected[0][5] >> DETAIL_DUMP_LSB == complete and expected[6][5] == 0
+
+    for target, wait in ((9, 12), (11, 0)):
+        bench.arms = []
+        bench.end_wait = wait
+        await bench.online_session(target)
+        arms = []
+        expected = model_records(entries, budget, online_for(target), arms=arms)
+        check_session(bench, expected, online=1)
+        assert sorted(bench.arms) == sorted(arms), f"arms {bench.arms}, expected {arms}"
+        assert bench.end_waits[-1] == wait + 1, bench.end_waits
+    # the dropped retry of partition 11 was armed, and its record keeps the first run's detail
+    assert arms == [(11, (detail_of(10, 0) >> 64) & 0xFFFFFF)]
+    assert expected[10][4] == CAUSE_QUIESCE_LOSS and expected[10][5] == detail_of(10, 0)
+
 
 SOURCES = ["rtl/common/common.f", "rtl/sched/sched.f"]
 
