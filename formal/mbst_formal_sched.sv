@@ -27,7 +27,10 @@ module mbst_formal_sched
     input logic         [NUM_PARTITIONS-1:0] i_window_open,
     input logic                              i_release_done,
     input logic                              i_pop,
-    input logic         [    RQ_LEVEL_W-1:0] i_initial_level
+    input logic         [    RQ_LEVEL_W-1:0] i_initial_level,
+    input logic         [NUM_PARTITIONS-1:0] i_dump_pending,
+    input dump_result_t [NUM_PARTITIONS-1:0] i_dump_result,
+    input logic                              i_dump_end_clear
 );
 
   localparam int SUM_W = BUDGET_W + 1;
@@ -52,6 +55,10 @@ module mbst_formal_sched
   logic                                 session_done;
   fault_vec_t                           fault_events;
   logic                                 sched_write;
+  logic                                 dump_arm_valid;
+  logic           [         PART_W-1:0] dump_arm_partition;
+  logic           [      PATTERN_W-1:0] dump_arm_interval;
+  logic                                 dump_end_request;
 
   // The proof ties the schedule write off, so the RAM keeps its arbitrary
   // first content and the solver sees no write path.
@@ -101,8 +108,15 @@ module mbst_formal_sched
       .i_rq_level         (rq_level),
       .o_session_state    (session_state),
       .o_session_target   (session_target),
-      .o_session_done     (session_done),
-      .o_fault_events     (fault_events)
+      .o_session_done       (session_done),
+      .o_dump_arm_valid     (dump_arm_valid),
+      .o_dump_arm_partition (dump_arm_partition),
+      .o_dump_arm_interval  (dump_arm_interval),
+      .i_dump_pending       (i_dump_pending),
+      .i_dump_result        (i_dump_result),
+      .o_dump_end_request   (dump_end_request),
+      .i_dump_end_clear     (i_dump_end_clear),
+      .o_fault_events       (fault_events)
   );
 
 
@@ -178,7 +192,8 @@ module mbst_formal_sched
     session_target,
     session_done,
     fault_events,
-    running_r
+    running_r,
+    dump_arm_interval
   };
 
   assign in_session = session_state == SESSION_OFFLINE || session_state == SESSION_ONLINE;
@@ -288,9 +303,41 @@ module mbst_formal_sched
     end
   end
 
+  // scan dumps: the pending dumps and the end request of the last cycle
+  logic [NUM_PARTITIONS-1:0] dump_pending_r;
+  logic                      end_cleared_r;
+  logic                      end_in_session_r;
+  logic [NUM_PARTITIONS-1:0] lbist_done_ready;
+  logic [NUM_PARTITIONS-1:0] lbist_running;
+  logic [NUM_PARTITIONS-1:0] lbist_retried;
+
+  assign lbist_done_ready = done_ready[SLOT_LBIST_BASE+:NUM_PARTITIONS];
+  assign lbist_running = running_r[SLOT_LBIST_BASE+:NUM_PARTITIONS];
+  assign lbist_retried = retried_r[SLOT_LBIST_BASE+:NUM_PARTITIONS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dump_pending_r   <= '0;
+      end_cleared_r    <= 1'b0;
+      end_in_session_r <= 1'b0;
+    end else begin
+      dump_pending_r   <= i_dump_pending;
+      end_cleared_r    <= dump_end_request && i_dump_end_clear;
+      end_in_session_r <= in_session;
+    end
+  end
+
   // immediate properties for the check
   always_comb begin
     if (checking_r && i_rst_n) begin
+      // a dumping run's completion waits for its dump, and a session for the dump unit
+      completion_after_dump : assert (!(|(lbist_done_ready & dump_pending_r)));
+      end_after_dump_clear : assert (!(session_end && end_in_session_r && !end_cleared_r));
+      dump_arm_between_runs :
+      assert (!(dump_arm_valid &&
+                (!lbist_taken_r[dump_arm_partition] ||
+                 lbist_running[dump_arm_partition] || lbist_retried[dump_arm_partition])));
+
       // running weights within the budget
       weight_within_budget : assert (weight_r <= SUM_W'(i_config.budget));
 
@@ -378,6 +425,12 @@ module mbst_formal_sched
         assume (i_config == config_r);
       end
     end
+    // a dump is decided at the start of its run, so it never begins under a completion
+    for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
+      if (i_dump_pending[partition] && (initial_r || !dump_pending_r[partition])) begin
+        assume (lbist_running[partition] && !i_done_valid[SLOT_LBIST_BASE+partition]);
+      end
+    end
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       if (i_done_valid[slot] || i_watchdog_expired[slot]) begin
         assume (running_r[slot]);
@@ -399,6 +452,7 @@ module mbst_formal_sched
       assume (i_quiesce_lost == '0 && i_quiesce_timeout == '0);
       assume (i_capture_stuck == '0);
       assume (i_initial_level == '0 && !i_pop);
+      assume (i_dump_pending == '0 && i_dump_end_clear);
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         assume (i_done[slot].detail == '0);
       end
@@ -468,6 +522,15 @@ module mbst_formal_sched
   assert property (retry_start |-> (start_valid & ~retry_allowed) == '0);
   record_counts_runs_a :
   assert property (record_taken |-> push_record.runs == (retried_r[record_slot] ? 2'd2 : 2'd1));
+
+  // scan dumps
+  completion_after_dump_a :
+  assert property ((lbist_done_ready & dump_pending_r) == '0);
+  end_after_dump_clear_a :
+  assert property (session_end && end_in_session_r |-> end_cleared_r);
+  dump_arm_between_runs_a :
+  assert property (dump_arm_valid |-> lbist_taken_r[dump_arm_partition] &&
+                   !lbist_running[dump_arm_partition] && !lbist_retried[dump_arm_partition]);
 `endif
 
 endmodule

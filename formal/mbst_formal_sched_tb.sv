@@ -26,6 +26,9 @@ module mbst_formal_sched_tb
   logic                              release_done;
   logic                              pop;
   logic         [    RQ_LEVEL_W-1:0] initial_level;
+  logic         [NUM_PARTITIONS-1:0] dump_pending;
+  dump_result_t [NUM_PARTITIONS-1:0] dump_result;
+  logic                              dump_end_clear;
 
   mbst_formal_sched u_harness (
       .i_clk              (clk),
@@ -49,7 +52,10 @@ module mbst_formal_sched_tb
       .i_window_open      (window_open),
       .i_release_done     (release_done),
       .i_pop              (pop),
-      .i_initial_level    (initial_level)
+      .i_initial_level    (initial_level),
+      .i_dump_pending     (dump_pending),
+      .i_dump_result      (dump_result),
+      .i_dump_end_clear   (dump_end_clear)
   );
 
   initial begin
@@ -77,7 +83,9 @@ module mbst_formal_sched_tb
   // random time with a random status, aborts end a run soon, windows open a
   // few cycles after their request, and the queue is drained at a random
   // rate, sometimes not at all. Now and then an LBIST run ends with a stuck
-  // capture channel, which stays stuck until the next reset.
+  // capture channel, which stays stuck until the next reset. Some LBIST runs
+  // dump, and their completions wait a random time for the dump to end, and
+  // the dump unit holds off a session end now and then.
   logic counting;
   int   session_count;
   int   start_count;
@@ -91,6 +99,10 @@ module mbst_formal_sched_tb
   logic aborted          [     NUM_SLOTS];
   int   window_delay     [NUM_PARTITIONS];
   int   release_delay;
+  int   dump_tail        [NUM_PARTITIONS];
+  int   dump_wait_count;
+  int   end_wait_count;
+  int   arm_count;
 
   initial begin
     counting = 1'b0;
@@ -115,6 +127,9 @@ module mbst_formal_sched_tb
     release_done = 1'b0;
     pop = 1'b0;
     initial_level = '0;
+    dump_pending = '0;
+    dump_result = '0;
+    dump_end_clear = 1'b1;
     pop_rate = 0;
     release_delay = 0;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -137,6 +152,7 @@ module mbst_formal_sched_tb
         boot_status <= '0;
         repair_ready <= 1'b0;
         done_valid <= '0;
+        dump_pending <= '0;
         capture_stuck <= '0;
         window_open <= '0;
         pop_rate = $urandom_range(3) == 0 ? 0 : $urandom_range(60);
@@ -191,6 +207,22 @@ module mbst_formal_sched_tb
         ) == 0;
       end
 
+      // dumps start with their run and end a while after its completion
+      for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
+        if (u_harness.start_valid[SLOT_LBIST_BASE+partition]) begin
+          dump_pending[partition] <= $urandom_range(2) == 0;
+          dump_result[partition] <= dump_result_t'($urandom());
+          dump_tail[partition] = $urandom_range(30);
+        end else if (dump_pending[partition] && done_valid[SLOT_LBIST_BASE+partition]) begin
+          if (dump_tail[partition] == 0) begin
+            dump_pending[partition] <= 1'b0;
+          end else begin
+            dump_tail[partition]--;
+          end
+        end
+      end
+      dump_end_clear <= $urandom_range(3) != 0;
+
       // clock and partition events
       lock_lost       <= $urandom_range(1999) == 0;
       lock_timeout    <= $urandom_range(1999) == 0;
@@ -238,8 +270,11 @@ module mbst_formal_sched_tb
     $display(
         "scheduler: %0d sessions, %0d starts, %0d retry starts, %0d two-run records, %0d skips, %0d stuck skips",
         session_count, start_count, retry_count, two_run_count, skip_count, stuck_skip_count);
+    $display("scheduler: %0d completions held by a dump, %0d end waits, %0d dump arms", dump_wait_count,
+             end_wait_count, arm_count);
     if (session_count == 0 || start_count == 0 || retry_count == 0 || two_run_count == 0 ||
-        skip_count == 0 || stuck_skip_count == 0) begin
+        skip_count == 0 || stuck_skip_count == 0 || dump_wait_count == 0 || end_wait_count == 0 ||
+        arm_count == 0) begin
       $fatal(1, "scheduler: stimulus missed a case");
     end
     $finish;
@@ -254,7 +289,14 @@ module mbst_formal_sched_tb
       two_run_count <= 0;
       skip_count    <= 0;
       stuck_skip_count <= 0;
+      dump_wait_count <= 0;
+      end_wait_count <= 0;
+      arm_count <= 0;
     end else if (rst_n) begin
+      dump_wait_count <= dump_wait_count +
+          int'(|(dump_pending & done_valid[SLOT_LBIST_BASE+:NUM_PARTITIONS]));
+      end_wait_count <= end_wait_count + int'(u_harness.dump_end_request && !dump_end_clear);
+      arm_count <= arm_count + int'(u_harness.dump_arm_valid);
       session_count <= session_count + int'(u_harness.session_done);
       start_count <= start_count + int'(u_harness.first_start);
       retry_count <= retry_count + int'(u_harness.retry_start);

@@ -41,7 +41,34 @@ def describe(view):
     return " ".join(words)
 
 
-pack_config = rec.pack_config
+# config_t has a fault field per source, 18 in the interface specification, where the model
+# still counts 17
+FAULT_SOURCES = max(rec.NUM_FAULT_SOURCES, 18)
+FAULT_WIDTHS = {"fault_irq_enable": FAULT_SOURCES, "fault_class": 2 * FAULT_SOURCES}
+
+
+def config_layout():
+    fields = []
+    lsb = 0
+    for name, (_, size) in sorted(rec.CONFIG_LAYOUT.fields.items(), key=lambda item: item[1][0]):
+        size = FAULT_WIDTHS.get(name, size)
+        fields.append((name, lsb, size))
+        lsb += size
+    return rec.Layout(lsb, fields)
+
+
+CONFIG_LAYOUT = config_layout()
+
+# An LBIST slot reports its detail with the dump bits 95:88 at 0, the scheduler fills them in.
+LBIST_SLOT_DETAIL = (1 << 88) - 1
+
+
+def slot_detail(slot, detail):
+    return detail & LBIST_SLOT_DETAIL if slot < rec.NUM_PARTITIONS else detail
+
+
+def pack_config(**values):
+    return CONFIG_LAYOUT.pack(**values)
 
 
 FAIL_CAUSES = {
@@ -189,8 +216,10 @@ class Bench:
         for name in ("i_online_cmd", "i_sched_write", "i_sched_write_index", "i_sched_write_desc", "i_boot_status",
                      "i_repair_ready", "i_done_valid", "i_done", "i_watchdog_expired", "i_lock_lost",
                      "i_lock_timeout", "i_clksel_timeout", "i_quiesce_lost", "i_quiesce_timeout", "i_capture_stuck",
-                     "i_window_open", "i_release_done", "i_rq_level"):
+                     "i_window_open", "i_release_done", "i_rq_level", "i_dump_pending", "i_dump_result"):
             getattr(dut, name).value = 0
+        # the model has no dump unit, so no dump holds a completion or the session end
+        dut.i_dump_end_clear.value = 1
         for _ in range(5):
             await RisingEdge(dut.i_clk)
         await FallingEdge(dut.i_clk)
@@ -251,7 +280,7 @@ class Bench:
                 standin.countdown = max(1, behaviour.complete_at - self.t)
             standin.payload = rec.DONE_LAYOUT.pack(
                 status=behaviour.status, cause=behaviour.cause, new_repair=behaviour.new_repair,
-                detail=behaviour.detail)
+                detail=slot_detail(slot, behaviour.detail))
             if behaviour.watchdog is not None:
                 self.watchdogs.append((view.cycle + behaviour.watchdog, slot, standin.token))
         for slot in range(rec.NUM_SLOTS):
@@ -259,7 +288,8 @@ class Bench:
             if view.abort >> slot & 1 and standin.state in ("run", "hang"):
                 standin.state = "abort"
                 standin.countdown = self.rng.randint(1, 3)
-                standin.payload = rec.DONE_LAYOUT.pack(status=rec.DONE_ABORTED, detail=self.rng.getrandbits(96))
+                standin.payload = rec.DONE_LAYOUT.pack(status=rec.DONE_ABORTED,
+                                                       detail=slot_detail(slot, self.rng.getrandbits(96)))
         if view.push_valid:
             self.level += 1
             self.records.append(rec.ResultRecord.unpack(view.push_record))
