@@ -28,6 +28,10 @@ module mbst_formal_regs
     input logic           [                7:0] i_fuse_bad_count,
     input trim_codes_t                          i_trim_codes,
     input capture_table_t                       i_capture_table,
+    input logic           [     AXI_ADDR_W-1:0] i_dump_ptr,
+    input logic                                 i_dump_busy,
+    input logic                                 i_dump_hung,
+    input logic           [     DUMP_SEQ_W-1:0] i_dump_next_seq,
     input result_record_t                       i_token,
     input logic                                 i_token_pick
 );
@@ -48,6 +52,8 @@ module mbst_formal_regs
   logic                           queue_alert;
   logic          [RQ_LEVEL_W-1:0] rq_level;
   fault_vec_t                     fault_events;
+  dump_config_t                   dump_config;
+  logic                           dump_ptr_reset;
   logic                           dbg_valid;
   dbg_request_t                   dbg_request;
   logic                           dbg_ready;
@@ -96,6 +102,12 @@ module mbst_formal_regs
       .i_fuse_bad_count   (i_fuse_bad_count),
       .i_trim_codes       (i_trim_codes),
       .i_capture_table    (i_capture_table),
+      .o_dump_config      (dump_config),
+      .o_dump_ptr_reset   (dump_ptr_reset),
+      .i_dump_ptr         (i_dump_ptr),
+      .i_dump_busy        (i_dump_busy),
+      .i_dump_hung        (i_dump_hung),
+      .i_dump_next_seq    (i_dump_next_seq),
       .o_fault_events     (fault_events)
   );
 
@@ -110,7 +122,9 @@ module mbst_formal_regs
     inject_clear,
     event_clear,
     queue_alert,
-    fault_events
+    fault_events,
+    dump_config,
+    dump_ptr_reset
   };
 
   // completed accesses

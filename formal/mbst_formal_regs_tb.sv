@@ -50,6 +50,10 @@ module mbst_formal_regs_tb
       .i_fuse_bad_count   (8'd0),
       .i_trim_codes       ('0),
       .i_capture_table    (CAPTURE_TABLE_RESET),
+      .i_dump_ptr         ('0),
+      .i_dump_busy        (1'b0),
+      .i_dump_hung        (1'b0),
+      .i_dump_next_seq    ('0),
       .i_token            (token),
       .i_token_pick       (token_pick)
   );

@@ -43,6 +43,12 @@ module mbst_regs
     input  logic           [                7:0] i_fuse_bad_count,
     input  trim_codes_t                          i_trim_codes,
     input  capture_table_t                       i_capture_table,
+    output dump_config_t                         o_dump_config,
+    output logic                                 o_dump_ptr_reset,
+    input  logic           [     AXI_ADDR_W-1:0] i_dump_ptr,
+    input  logic                                 i_dump_busy,
+    input  logic                                 i_dump_hung,
+    input  logic           [     DUMP_SEQ_W-1:0] i_dump_next_seq,
     output fault_vec_t                           o_fault_events
 );
 
@@ -55,6 +61,9 @@ module mbst_regs
   localparam int INJECT_STATUS_LSB = 30;
   localparam int SESSION_START_BIT = 8;
   localparam int CAPTURE_PER_WORD = DATA_W / 8;
+  localparam int DUMP_ALIGN_W = $clog2(DUMP_SLOT_BYTES);
+  localparam int DUMP_BLOCK_W = AXI_ADDR_W - DUMP_ALIGN_W;
+  localparam int DUMP_SEQ_LSB = 8;
 
   function automatic logic [2*NUM_FAULT_SRC-1:0] class_reset();
     logic [2*NUM_FAULT_SRC-1:0] classes;
@@ -132,6 +141,16 @@ module mbst_regs
   logic                                        hit_trim_status;
   logic                                        hit_build;
   logic           [                       1:0] hit_capture_table;
+  logic                                        hit_dump_base;
+  logic                                        hit_dump_size;
+  logic                                        hit_dump_limit;
+  logic                                        hit_dump_timeout;
+  logic                                        hit_dump_ptr;
+  logic                                        hit_dump_status;
+  logic                                        dump_refused;
+  logic           [          DUMP_BLOCK_W-1:0] dump_other_blocks;
+  logic           [            DUMP_BLOCK_W:0] dump_block_end;
+  logic                                        dump_past_end;
   logic                                        hit_read_only;
   logic                                        hit_absent;
   logic                                        hit_protected;
@@ -164,6 +183,11 @@ module mbst_regs
   logic                                        write_quiesce_cfg_r;
   logic                                        write_clock_cfg_r;
   logic                                        write_fuse_ctrl_r;
+  logic                                        write_dump_base_r;
+  logic                                        write_dump_size_r;
+  logic                                        write_dump_limit_r;
+  logic                                        write_dump_timeout_r;
+  logic                                        write_dump_ptr_r;
   logic                                        pop_r;
   logic                                        parity_flip_r;
   fault_vec_t                                  fault_clear_r;
@@ -182,6 +206,9 @@ module mbst_regs
   logic                                        mismatch_r;
   logic                                        mismatch;
   logic                                        parity_event_r;
+  dump_config_t                                dump_r;
+  dump_config_t                                dump_view;
+  dump_config_t                                dump_nxt;
 
   // result queue
   result_record_t                              rq_head;
@@ -288,23 +315,32 @@ module mbst_regs
   assign hit_build = access_address == REG_BUILD;
   assign hit_capture_table[0] = access_address == REG_CAPTURE_TABLE0;
   assign hit_capture_table[1] = access_address == REG_CAPTURE_TABLE1;
+  assign hit_dump_base = access_address == REG_DUMP_BASE;
+  assign hit_dump_size = access_address == REG_DUMP_SIZE;
+  assign hit_dump_limit = access_address == REG_DUMP_LIMIT;
+  assign hit_dump_timeout = access_address == REG_DUMP_TIMEOUT;
+  assign hit_dump_ptr = access_address == REG_DUMP_PTR;
+  assign hit_dump_status = access_address == REG_DUMP_STATUS;
 
   assign mapped = hit_id || hit_key || hit_lock || hit_boot_status || hit_session_status ||
       hit_session_ctrl || hit_budget || hit_reset_policy || hit_fault_status ||
       hit_fault_class0 || hit_fault_class1 || hit_fault_irq_en || hit_fault_inject ||
       hit_event_status || hit_rq_status || hit_rq_threshold || (|hit_rq_data) || hit_rq_pop ||
       hit_parity_inject || hit_quiesce_cfg || hit_clock_cfg || hit_fuse_ctrl ||
-      hit_fuse_status || hit_trim_status || hit_build || (|hit_capture_table);
+      hit_fuse_status || hit_trim_status || hit_build || (|hit_capture_table) ||
+      hit_dump_base || hit_dump_size || hit_dump_limit || hit_dump_timeout || hit_dump_ptr ||
+      hit_dump_status;
 
   assign hit_read_only = hit_id || hit_boot_status || hit_session_status || hit_reset_policy ||
       hit_rq_status || (|hit_rq_data) || hit_fuse_status || hit_trim_status || hit_build ||
-      (|hit_capture_table);
+      (|hit_capture_table) || hit_dump_status;
 
   assign hit_absent = (hit_session_ctrl && !ONLINE_EN) ||
       ((hit_fuse_ctrl || hit_fuse_status) && !REPAIR_EN) || (hit_trim_status && !OSC_EN);
 
   assign hit_protected = !hit_key && !hit_lock;
-  assign hit_idle_only = hit_session_ctrl || hit_budget || hit_quiesce_cfg || hit_clock_cfg;
+  assign hit_idle_only = hit_session_ctrl || hit_budget || hit_quiesce_cfg || hit_clock_cfg ||
+      hit_dump_base || hit_dump_size || hit_dump_limit || hit_dump_timeout || hit_dump_ptr;
 
   // on-line start checks
   always_comb begin
@@ -319,6 +355,32 @@ module mbst_regs
     end
   end
 
+  // dump register checks
+  // Base plus size is added in units of the 128-byte slot. A sum of exactly
+  // 2^32 is a legal buffer that ends at the top of the address space.
+  always_comb begin
+    dump_other_blocks = hit_dump_base ? dump_view.size[AXI_ADDR_W-1:DUMP_ALIGN_W] :
+        dump_view.base[AXI_ADDR_W-1:DUMP_ALIGN_W];
+    dump_block_end = (DUMP_BLOCK_W + 1)'(access_data[AXI_ADDR_W-1:DUMP_ALIGN_W]) +
+        (DUMP_BLOCK_W + 1)'(dump_other_blocks);
+    dump_past_end = dump_block_end[DUMP_BLOCK_W] && (dump_block_end[DUMP_BLOCK_W-1:0] != '0);
+
+    dump_refused = 1'b0;
+    if ((hit_dump_base || hit_dump_size)
+        && ((access_data[DUMP_ALIGN_W-1:0] != '0) || dump_past_end)) begin
+      dump_refused = 1'b1;
+    end
+    if (hit_dump_limit && (access_data > DATA_W'(DUMP_LIMIT_MAX))) begin
+      dump_refused = 1'b1;
+    end
+    if (hit_dump_timeout && (access_data[DATA_W-1:DUMP_TIMEOUT_W] != '0)) begin
+      dump_refused = 1'b1;
+    end
+    if (hit_dump_ptr && ((access_data != '0) || i_dump_busy)) begin
+      dump_refused = 1'b1;
+    end
+  end
+
   // a pop names the head record by its sequence number
   assign pop_refused = empty_view || access_data[RQ_SEQ_W-1:0] != head_seq_view;
 
@@ -326,7 +388,7 @@ module mbst_regs
   assign write_error = !hit_key && (!mapped || hit_read_only || hit_absent ||
       access_strobe != FULL_STROBE || (locked_view && hit_protected) ||
       (hit_idle_only && !session_idle) || (hit_session_ctrl && start_refused) ||
-      (hit_rq_pop && pop_refused));
+      (hit_rq_pop && pop_refused) || dump_refused);
 
   assign access_error = access_write ? write_error : !mapped;
   assign write_accept = write_access && !write_error;
@@ -415,6 +477,26 @@ module mbst_regs
       read_data[23:16] = 8'(NUM_GROUPS);
       read_data[31:24] = 8'(NUM_ENGINES);
     end
+    if (hit_dump_base) begin
+      read_data = dump_view.base;
+    end
+    if (hit_dump_size) begin
+      read_data = dump_view.size;
+    end
+    if (hit_dump_limit) begin
+      read_data[DUMP_LIMIT_W-1:0] = dump_view.limit;
+    end
+    if (hit_dump_timeout) begin
+      read_data[DUMP_TIMEOUT_W-1:0] = dump_view.timeout;
+    end
+    if (hit_dump_ptr && !write_dump_ptr_r) begin
+      read_data = i_dump_ptr;
+    end
+    if (hit_dump_status) begin
+      read_data[0] = i_dump_busy;
+      read_data[1] = i_dump_hung;
+      read_data[DUMP_SEQ_LSB+:DUMP_SEQ_W] = i_dump_next_seq;
+    end
     for (int word = 0; word < 2; word++) begin
       if (hit_capture_table[word]) begin
         for (int entry = 0; entry < CAPTURE_PER_WORD; entry++) begin
@@ -498,6 +580,11 @@ module mbst_regs
       write_quiesce_cfg_r  <= 1'b0;
       write_clock_cfg_r    <= 1'b0;
       write_fuse_ctrl_r    <= 1'b0;
+      write_dump_base_r    <= 1'b0;
+      write_dump_size_r    <= 1'b0;
+      write_dump_limit_r   <= 1'b0;
+      write_dump_timeout_r <= 1'b0;
+      write_dump_ptr_r     <= 1'b0;
       pop_r                <= 1'b0;
       parity_flip_r        <= 1'b0;
       fault_clear_r        <= '0;
@@ -514,6 +601,11 @@ module mbst_regs
       write_quiesce_cfg_r <= write_accept && hit_quiesce_cfg;
       write_clock_cfg_r <= write_accept && hit_clock_cfg;
       write_fuse_ctrl_r <= write_accept && hit_fuse_ctrl;
+      write_dump_base_r <= write_accept && hit_dump_base;
+      write_dump_size_r <= write_accept && hit_dump_size;
+      write_dump_limit_r <= write_accept && hit_dump_limit;
+      write_dump_timeout_r <= write_accept && hit_dump_timeout;
+      write_dump_ptr_r <= write_accept && hit_dump_ptr;
       pop_r <= write_accept && hit_rq_pop;
       parity_flip_r <= write_accept && hit_parity_inject && access_data[0];
       fault_clear_r <= write_accept && hit_fault_status ? access_data[NUM_FAULT_SRC-1:0] : '0;
@@ -573,8 +665,25 @@ module mbst_regs
     end
   end
 
+  always_comb begin
+    dump_view = dump_r;
+    if (write_dump_base_r) begin
+      dump_view.base = write_data_r;
+    end
+    if (write_dump_size_r) begin
+      dump_view.size = write_data_r;
+    end
+    if (write_dump_limit_r) begin
+      dump_view.limit = write_data_r[DUMP_LIMIT_W-1:0];
+    end
+    if (write_dump_timeout_r) begin
+      dump_view.timeout = write_data_r[DUMP_TIMEOUT_W-1:0];
+    end
+  end
+
   // a read in the cycle of the boot load still returns the old values
   always_comb begin
+    dump_nxt   = i_boot_config_valid ? i_boot_config.dump : dump_view;
     config_nxt = config_view;
     if (i_boot_config_valid) begin
       config_nxt.budget           = i_boot_config.budget;
@@ -588,20 +697,23 @@ module mbst_regs
 
   assign config_update = write_budget_r || write_fault_class0_r || write_fault_class1_r ||
       write_fault_irq_en_r || write_rq_threshold_r || write_quiesce_cfg_r || write_clock_cfg_r ||
-      write_fuse_ctrl_r || i_boot_config_valid;
+      write_fuse_ctrl_r || write_dump_base_r || write_dump_size_r || write_dump_limit_r ||
+      write_dump_timeout_r || i_boot_config_valid;
 
   // parity
-  assign parity_nxt = (config_update ? ^config_nxt : parity_r) ^ parity_flip_r;
-  assign mismatch = ^{config_r, parity_r};
+  assign parity_nxt = (config_update ? ^{config_nxt, dump_nxt} : parity_r) ^ parity_flip_r;
+  assign mismatch = ^{config_r, dump_r, parity_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       config_r       <= CONFIG_RESET;
-      parity_r       <= ^CONFIG_RESET;
+      dump_r         <= DUMP_CONFIG_RESET;
+      parity_r       <= ^{CONFIG_RESET, DUMP_CONFIG_RESET};
       mismatch_r     <= 1'b0;
       parity_event_r <= 1'b0;
     end else begin
       config_r       <= config_nxt;
+      dump_r         <= dump_nxt;
       parity_r       <= parity_nxt;
       mismatch_r     <= mismatch;
       parity_event_r <= mismatch && !mismatch_r;
@@ -609,6 +721,10 @@ module mbst_regs
   end
 
   assign o_config = config_r;
+  assign o_dump_config = dump_r;
+
+  // the pointer restarts with a written 0 and with every boot load
+  assign o_dump_ptr_reset = write_dump_ptr_r || i_boot_config_valid;
 
   always_comb begin
     o_fault_events = '0;
@@ -708,6 +824,8 @@ module mbst_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    locked_r && !i_boot_config_valid |=> $stable(
       config_r
+  ) && $stable(
+      dump_r
   ));
 
   unlock_after_first_key_a :
@@ -716,7 +834,8 @@ module mbst_regs
   boot_load_alone_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_boot_config_valid |-> !(write_budget_r || write_quiesce_cfg_r ||
-                   write_clock_cfg_r));
+                   write_clock_cfg_r || write_dump_base_r || write_dump_size_r ||
+                   write_dump_limit_r || write_dump_timeout_r || write_dump_ptr_r));
 
   online_start_idle_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -735,6 +854,20 @@ module mbst_regs
     no_fuse_enable_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_config.fuse_program_enable);
   end
+
+  // an accepted write keeps the dump buffer inside the address space
+  dump_buffer_fits_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   write_dump_base_r || write_dump_size_r |=>
+                   {1'b0, o_dump_config.base} + {1'b0, o_dump_config.size} <= {1'b1, AXI_ADDR_W'(0)});
+
+  dump_limit_range_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   write_dump_limit_r |=> 32'(o_dump_config.limit) <= DUMP_LIMIT_MAX);
+
+  dump_ptr_write_zero_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_dump_ptr_reset && !i_boot_config_valid |-> write_data_r == '0);
 
   parity_event_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) parity_event_r |-> mismatch_r);
