@@ -57,6 +57,7 @@ module mbst_boot
   localparam int FALLBACK_ENTRIES = NUM_GROUPS + (OSC_EN ? 1 : 0);
   localparam int BEAT_INDEX_W = $clog2(RECORD_BEATS);
   localparam int UNIT_COUNT_W = $clog2(MAX_ENTRIES + SEED_BLOCKS + 1);
+  localparam boot_config_t BOOT_CONFIG_RESET = '{dump: DUMP_CONFIG_RESET, default: '0};
 
   // boot states
   localparam logic [2:0] STATE_HEADER = 3'd0;
@@ -171,6 +172,8 @@ module mbst_boot
   capture_table_t capture_table_r;
   logic capture_loaded_r;
   logic test_seen_r;
+  logic unit_dump_buffer;
+  logic dump_loaded_r;
 
   mbst_boot_crc u_crc (
       .i_clk  (i_clk),
@@ -195,6 +198,7 @@ module mbst_boot
       .i_capture_table (capture_table_r),
       .i_capture_loaded(capture_loaded_r),
       .i_test_seen     (test_seen_r),
+      .i_dump_loaded   (dump_loaded_r),
       .i_seed_count    (seed_count_r),
       .i_seed_block    (seed_block_r),
       .i_seeds_left    (seeds_left_r),
@@ -207,6 +211,7 @@ module mbst_boot
       .o_seed_field_ok (seed_field_ok),
       .o_test          (unit_test),
       .o_capture       (unit_capture),
+      .o_dump          (unit_dump_buffer),
       .o_offline       (unit_offline)
   );
 
@@ -354,19 +359,6 @@ module mbst_boot
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      config_r <= '0;
-    end else if (header_pass) begin
-      config_r.budget           <= header.budget;
-      config_r.reset_policy     <= header.reset_policy;
-      config_r.lock_timeout     <= header.lock_timeout;
-      config_r.clksel_timeout   <= header.clksel_timeout;
-      config_r.quiesce_debounce <= header.quiesce_debounce;
-      config_r.quiesce_timeout  <= header.quiesce_timeout;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
       failed_r       <= 1'b0;
       cause_r        <= BOOT_CAUSE_NONE;
       failed_index_r <= '0;
@@ -415,6 +407,36 @@ module mbst_boot
 
   assign o_capture_table = capture_table_r;
 
+  // header fields, and the dump buffer record when the image holds one
+  dump_record_t unit_dump;
+  logic         unused_dump_fields;
+
+  assign unit_dump = dump_record_t'(unit_record.payload);
+  assign unused_dump_fields = ^{unit_dump.reserved, unit_dump.limit[31:DUMP_LIMIT_W]};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      config_r <= BOOT_CONFIG_RESET;
+      dump_loaded_r <= 1'b0;
+    end else begin
+      if (header_pass) begin
+        config_r.budget           <= header.budget;
+        config_r.reset_policy     <= header.reset_policy;
+        config_r.lock_timeout     <= header.lock_timeout;
+        config_r.clksel_timeout   <= header.clksel_timeout;
+        config_r.quiesce_debounce <= header.quiesce_debounce;
+        config_r.quiesce_timeout  <= header.quiesce_timeout;
+      end
+      if (record_pass && unit_dump_buffer) begin
+        config_r.dump.base    <= unit_dump.base;
+        config_r.dump.size    <= unit_dump.size;
+        config_r.dump.limit   <= unit_dump.limit[DUMP_LIMIT_W-1:0];
+        config_r.dump.timeout <= unit_dump.timeout;
+        dump_loaded_r         <= 1'b1;
+      end
+    end
+  end
+
   // table writes
   logic writer_idle;
   logic writer_push;
@@ -423,7 +445,7 @@ module mbst_boot
   logic [ENTRY_W:0] tests_written;
 
   assign fallback_start = (state_r == STATE_DRAIN) && writer_idle && failed_r;
-  assign writer_push = (record_pass && !unit_capture) || block_pass;
+  assign writer_push = (record_pass && !unit_capture && !unit_dump_buffer) || block_pass;
 
   mbst_boot_writer #(
       .OSC_EN      (OSC_EN),
@@ -672,6 +694,15 @@ module mbst_boot
       test_desc_t'(unit_record.payload), capture_table_r
   ))
   else $error("boot: test passed with capture entries out of the table or launch-on-shift slow");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      record_pass && unit_dump_buffer |-> !dump_loaded_r)
+  else $error("boot: second dump buffer record passed");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      {1'b0, o_boot_config.dump.base} + {1'b0, o_boot_config.dump.size} <= {1'b1, AXI_ADDR_W'(0)}
+          && 32'(o_boot_config.dump.limit) <= DUMP_LIMIT_MAX)
+  else $error("boot: dump buffer configuration out of range");
 
   for (genvar entry = 0; entry < CAPTURE_ENTRIES; entry++) begin : g_capture_mask_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_capture_table[entry].mask != '0)

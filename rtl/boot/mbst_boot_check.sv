@@ -12,6 +12,7 @@ module mbst_boot_check
     input  capture_table_t                      i_capture_table,
     input  logic                                i_capture_loaded,
     input  logic                                i_test_seen,
+    input  logic                                i_dump_loaded,
     input  logic           [  SEED_COUNT_W-1:0] i_seed_count,
     input  logic           [  SEED_BLOCK_W-1:0] i_seed_block,
     input  logic           [  SEED_COUNT_W-1:0] i_seeds_left,
@@ -24,6 +25,7 @@ module mbst_boot_check
     output logic                                o_seed_field_ok,
     output logic                                o_test,
     output logic                                o_capture,
+    output logic                                o_dump,
     output logic                                o_offline
 );
 
@@ -35,6 +37,8 @@ module mbst_boot_check
   localparam int TOTAL_W = ((PATTERN_W > SEEDED_W) ? PATTERN_W : SEEDED_W) + 1;
   localparam int SPAN_W = SIG_ROOM_W + MAX_INTERVAL_LOG;
   localparam int SEED_END_W = SEED_COUNT_W + 1;
+  localparam int DUMP_ALIGN_W = $clog2(DUMP_SLOT_BYTES);
+  localparam int DUMP_BLOCK_W = AXI_ADDR_W - DUMP_ALIGN_W;
 
   // ceil(n / 3) is taken as ((n + 2) * 683) >> 11, which is exact for every
   // n below 1024 and needs no divider.
@@ -56,6 +60,7 @@ module mbst_boot_check
   range_entry_t [RANGE_SLOTS-1:0] range_entries;
   march_instr_t [UCODE_SLOTS-1:0] instrs;
   capture_table_t capture_entries;
+  dump_record_t dump;
 
   assign header = flash_header_t'(i_unit);
   assign record = flash_record_t'(i_unit);
@@ -64,6 +69,7 @@ module mbst_boot_check
   assign mbist  = desc.fields.mbist;
   assign trim   = desc.fields.trim;
   assign trace  = desc.fields.trace;
+  assign dump   = dump_record_t'(record.payload);
 
   always_comb begin
     for (int entry = 0; entry < CAPTURE_ENTRIES; entry++) begin
@@ -97,6 +103,7 @@ module mbst_boot_check
     header.bypass,
     record.crc,
     record.reserved,
+    dump.timeout,
     lbist.reserved,
     lbist.reserved_capture,
     mbist.reserved,
@@ -196,6 +203,7 @@ module mbst_boot_check
   logic                          s1_is_range_r;
   logic                          s1_is_trim_table_r;
   logic                          s1_is_capture_table_r;
+  logic                          s1_is_dump_r;
   logic                          s1_common_ok_r;
   test_kind_e                    s1_kind_r;
   logic                          s1_offline_r;
@@ -213,6 +221,7 @@ module mbst_boot_check
   logic                          s1_range_ok_r;
   logic                          s1_trim_table_ok_r;
   logic                          s1_capture_table_ok_r;
+  logic                          s1_dump_ok_r;
   logic                          s1_is_seed_block_r;
   logic                          s1_block_index_ok_r;
   logic                          s1_block_count_ok_r;
@@ -221,6 +230,7 @@ module mbst_boot_check
   logic                          kind_built;
   logic                          target_ok;
   logic                          mode_ok;
+  logic                          dump_flag_ok;
   logic                          seed_fields_ok;
   logic                          lbist_ok;
   logic       [  SEED_END_W-1:0] seed_end;
@@ -239,6 +249,8 @@ module mbst_boot_check
   logic                          capture_masks_ok;
   logic       [             7:0] block_count;
   logic                          block_seeds_ok;
+  logic       [  DUMP_BLOCK_W:0] dump_block_end;
+  logic                          dump_ok;
 
   always_comb begin
     kind_built = (desc.common.kind == KIND_LBIST) || (desc.common.kind == KIND_MBIST) || OSC_EN;
@@ -249,6 +261,8 @@ module mbst_boot_check
     end
 
     mode_ok = (desc.common.offline || desc.common.online) && (!desc.common.online || ONLINE_EN);
+
+    dump_flag_ok = !desc.common.dump || ((desc.common.kind == KIND_LBIST) && desc.common.retry);
 
     // bits [63:40] belong to LBIST, and bit 63 is reserved in every kind
     seed_fields_ok = !desc.common.reserved_seed
@@ -316,6 +330,16 @@ module mbst_boot_check
       end
     end
 
+    // base plus size at most 2^32, added in units of the 128-byte slot
+    dump_block_end = (DUMP_BLOCK_W + 1)'(dump.base[AXI_ADDR_W-1:DUMP_ALIGN_W])
+        + (DUMP_BLOCK_W + 1)'(dump.size[AXI_ADDR_W-1:DUMP_ALIGN_W]);
+    dump_ok = (dump.base[DUMP_ALIGN_W-1:0] == '0)
+        && (dump.size[DUMP_ALIGN_W-1:0] == '0)
+        && (!dump_block_end[DUMP_BLOCK_W] || (dump_block_end[DUMP_BLOCK_W-1:0] == '0))
+        && (dump.limit <= 32'(DUMP_LIMIT_MAX))
+        && (dump.reserved == '0)
+        && !i_dump_loaded;
+
     block_count = (i_seeds_left >= SEED_COUNT_W'(SEEDS_PER_BLOCK)) ? 8'(SEEDS_PER_BLOCK)
         : 8'(i_seeds_left);
     block_seeds_ok = 1'b1;
@@ -369,8 +393,9 @@ module mbst_boot_check
       s1_is_range_r <= record.kind == RECORD_RANGE_MASK;
       s1_is_trim_table_r <= record.kind == RECORD_TRIM_TABLE;
       s1_is_capture_table_r <= record.kind == RECORD_CAPTURE_TABLE;
+      s1_is_dump_r <= record.kind == RECORD_DUMP_BUFFER;
 
-      s1_common_ok_r <= kind_built && target_ok && mode_ok && seed_fields_ok
+      s1_common_ok_r <= kind_built && target_ok && mode_ok && seed_fields_ok && dump_flag_ok
           && (desc.common.watchdog != '0);
       s1_kind_r <= desc.common.kind;
       s1_offline_r <= desc.common.offline;
@@ -400,6 +425,7 @@ module mbst_boot_check
           && range_entries_ok;
       s1_trim_table_ok_r <= OSC_EN;
       s1_capture_table_ok_r <= capture_masks_ok && !i_capture_loaded && !i_test_seen;
+      s1_dump_ok_r <= dump_ok;
 
       s1_is_seed_block_r <= record.kind == RECORD_SEED_BLOCK;
       s1_block_index_ok_r <= record.index == 8'(i_seed_block);
@@ -439,6 +465,7 @@ module mbst_boot_check
   logic                    seed_field_ok_r;
   logic                    test_r;
   logic                    capture_r;
+  logic                    dump_r;
   logic                    offline_r;
 
   always_ff @(posedge i_clk) begin
@@ -454,18 +481,20 @@ module mbst_boot_check
       header_ok_r <= s1_magic_ok_r && s1_count_ok_r && s1_seed_count_ok_r;
       seed_blocks_r <= s1_seed_blocks_r;
       type_ok_r <= s1_is_test_r || s1_is_sig_r || s1_is_ucode_r || s1_is_xmask_r
-          || s1_is_range_r || s1_is_trim_table_r || s1_is_capture_table_r;
+          || s1_is_range_r || s1_is_trim_table_r || s1_is_capture_table_r || s1_is_dump_r;
       range_ok_r <= (s1_is_test_r && test_ok)
           || (s1_is_sig_r && s1_sig_ok_r)
           || (s1_is_ucode_r && s1_ucode_ok_r)
           || (s1_is_xmask_r && s1_xmask_ok_r)
           || (s1_is_range_r && s1_range_ok_r)
           || (s1_is_trim_table_r && s1_trim_table_ok_r)
-          || (s1_is_capture_table_r && s1_capture_table_ok_r);
+          || (s1_is_capture_table_r && s1_capture_table_ok_r)
+          || (s1_is_dump_r && s1_dump_ok_r);
       seed_order_ok_r <= s1_is_seed_block_r && s1_block_index_ok_r;
       seed_field_ok_r <= s1_block_count_ok_r && s1_block_seeds_ok_r;
       test_r <= s1_is_test_r;
       capture_r <= s1_is_capture_table_r;
+      dump_r <= s1_is_dump_r;
       offline_r <= s1_offline_r;
     end
   end
@@ -479,6 +508,7 @@ module mbst_boot_check
   assign o_seed_field_ok = seed_field_ok_r;
   assign o_test = test_r;
   assign o_capture = capture_r;
+  assign o_dump = dump_r;
   assign o_offline = offline_r;
 
 `ifndef SYNTHESIS
