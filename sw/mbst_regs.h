@@ -31,6 +31,12 @@
 #define MBST_BUILD           0x06Cu
 #define MBST_CAPTURE_TABLE0  0x070u
 #define MBST_CAPTURE_TABLE1  0x074u
+#define MBST_DUMP_BASE       0x078u
+#define MBST_DUMP_SIZE       0x07Cu
+#define MBST_DUMP_LIMIT      0x080u
+#define MBST_DUMP_TIMEOUT    0x084u
+#define MBST_DUMP_PTR        0x088u
+#define MBST_DUMP_STATUS     0x08Cu
 
 #define MBST_ID_VALUE        0x4D420100u
 #define MBST_KEY_FIRST       0x4D425354u
@@ -111,8 +117,12 @@ enum mbst_fault_source {
   MBST_FAULT_QUIESCE_LOSS = 13,
   MBST_FAULT_KEY_SEQUENCE = 14,
   MBST_FAULT_PARITY = 15,
-  MBST_FAULT_CAPTURE_TIMEOUT = 16
+  MBST_FAULT_CAPTURE_TIMEOUT = 16,
+  MBST_FAULT_SCAN_DUMP = 17
 };
+
+#define MBST_FAULT_SOURCES         18u
+#define MBST_FAULT_SOURCE_MASK     0x0003FFFFu
 
 #define MBST_FAULT_INJECTED_REC    (1u << 30)
 #define MBST_FAULT_INJECTED_UNREC  (1u << 31)
@@ -125,6 +135,11 @@ enum mbst_fault_source {
 #define MBST_CLASS_NONE            0u
 #define MBST_CLASS_RECOVERABLE     1u
 #define MBST_CLASS_UNRECOVERABLE   2u
+
+/* class of source s, 2 bits in FAULT_CLASS0 or FAULT_CLASS1 */
+#define MBST_FAULT_CLASS_REG(s)    (MBST_FAULT_CLASS0 + 4u * ((uint32_t)(s) >> 4))
+#define MBST_FAULT_CLASS_SHIFT(s)  (2u * ((uint32_t)(s) & 0xFu))
+#define MBST_FAULT_CLASS1_RESET    0x5u
 
 /* RQ_STATUS */
 #define MBST_RQ_LEVEL(v)     ((v) & 0x7Fu)
@@ -165,6 +180,55 @@ enum mbst_fault_source {
 #define MBST_CAPTURE_PROC(mask, los) \
   (((los) ? MBST_CAPTURE_LOS : 0u) | ((uint32_t)(mask) & 0xFu))
 
+/* DUMP_BASE, DUMP_SIZE, DUMP_LIMIT, DUMP_TIMEOUT and DUMP_PTR */
+#define MBST_DUMP_ALIGN            128u
+#define MBST_DUMP_ALIGN_MASK       0x7Fu
+#define MBST_DUMP_LIMIT_MAX        0x00100000u
+#define MBST_DUMP_LIMIT_MASK       0x001FFFFFu
+#define MBST_DUMP_TIMEOUT_MASK     0xFFFFu
+#define MBST_DUMP_TIMEOUT_RESET    0x400u
+
+/* DUMP_STATUS */
+#define MBST_DUMP_BUSY             (1u << 0)
+#define MBST_DUMP_HUNG             (1u << 1)
+#define MBST_DUMP_NEXT_SEQ_SHIFT   8u
+#define MBST_DUMP_NEXT_SEQ_MASK    (0xFFu << MBST_DUMP_NEXT_SEQ_SHIFT)
+#define MBST_DUMP_NEXT_SEQ(v)      (((v) & MBST_DUMP_NEXT_SEQ_MASK) >> MBST_DUMP_NEXT_SEQ_SHIFT)
+
+/* dump status, in the result record and the dump header */
+enum mbst_dump_status {
+  MBST_DUMP_STATUS_NONE = 0,
+  MBST_DUMP_STATUS_COMPLETE = 1,
+  MBST_DUMP_STATUS_TRUNCATED = 2,
+  MBST_DUMP_STATUS_BUSY = 3,
+  MBST_DUMP_STATUS_BUS_ERROR = 4,
+  MBST_DUMP_STATUS_INCOMPLETE = 5,
+  MBST_DUMP_STATUS_HUNG = 6,
+  MBST_DUMP_STATUS_OPEN = 7
+};
+
+/* dump region: a 128-byte header slot, then 16 bytes per word from its start */
+#define MBST_DUMP_MAGIC            0x4D424450u
+#define MBST_DUMP_SLOT_BYTES       128u
+#define MBST_DUMP_HEADER_BYTES     32u
+#define MBST_DUMP_HEADER_BEATS     4u
+#define MBST_DUMP_WORD_BYTES       16u
+#define MBST_DUMP_WORD_OFFSET(w)   (MBST_DUMP_SLOT_BYTES + MBST_DUMP_WORD_BYTES * (uint32_t)(w))
+
+/* dump header, 64-bit beat b at byte 8b of the region */
+#define MBST_DUMP_HDR_MAGIC(b0)         ((uint32_t)((uint64_t)(b0) & 0xFFFFFFFFu))
+#define MBST_DUMP_HDR_SEQ(b0)           ((uint32_t)(((uint64_t)(b0) >> 32) & 0xFFu))
+#define MBST_DUMP_HDR_STATUS(b0)        ((uint32_t)(((uint64_t)(b0) >> 40) & 0x7u))
+#define MBST_DUMP_HDR_ENTRY(b0)         ((uint32_t)(((uint64_t)(b0) >> 48) & 0x7Fu))
+#define MBST_DUMP_HDR_PARTITION(b0)     ((uint32_t)(((uint64_t)(b0) >> 56) & 0xFu))
+#define MBST_DUMP_HDR_LENGTH(b1)        ((uint32_t)((uint64_t)(b1) & 0xFFFFFFFFu))
+#define MBST_DUMP_HDR_CHAIN_LENGTH(b1)  ((uint32_t)(((uint64_t)(b1) >> 32) & 0x3FFu))
+#define MBST_DUMP_HDR_INTERVAL_LOG(b1)  ((uint32_t)(((uint64_t)(b1) >> 42) & 0x1Fu))
+#define MBST_DUMP_HDR_FIRST_PATTERN(b2) ((uint32_t)((uint64_t)(b2) & 0xFFFFFFu))
+#define MBST_DUMP_HDR_PATTERNS(b2)      ((uint32_t)(((uint64_t)(b2) >> 24) & 0xFFFFFFu))
+#define MBST_DUMP_HDR_INTERVAL(b3)      ((uint32_t)((uint64_t)(b3) & 0xFFFFFFu))
+#define MBST_DUMP_HDR_WORDS(b3)         ((uint32_t)(((uint64_t)(b3) >> 32) & 0xFFFFFFFFu))
+
 /* flash record types */
 enum mbst_record_type {
   MBST_RECORD_TEST = 0x01,
@@ -174,8 +238,17 @@ enum mbst_record_type {
   MBST_RECORD_RANGE_MASK = 0x05,
   MBST_RECORD_TRIM_TABLE = 0x06,
   MBST_RECORD_SEED_BLOCK = 0x07,
-  MBST_RECORD_CAPTURE_TABLE = 0x08
+  MBST_RECORD_CAPTURE_TABLE = 0x08,
+  MBST_RECORD_DUMP_BUFFER = 0x09
 };
+
+/* dump buffer record, byte offsets; bytes 18 to 27 are reserved and 0 */
+#define MBST_DUMP_RECORD_BASE_OFFSET     4u
+#define MBST_DUMP_RECORD_SIZE_OFFSET     8u
+#define MBST_DUMP_RECORD_LIMIT_OFFSET    12u
+#define MBST_DUMP_RECORD_TIMEOUT_OFFSET  16u
+#define MBST_DUMP_RECORD_RESERVED_OFFSET 18u
+#define MBST_DUMP_RECORD_RESERVED_BYTES  10u
 
 /* microcode record: instruction i at payload bits [48i+47:48i], bytes 4 + 6i to 9 + 6i */
 #define MBST_UCODE_DEPTH               32u
@@ -249,6 +322,14 @@ enum mbst_search_outcome {
 #define MBST_SEED_BLOCK_SEED_OFFSET(s) (4u + 8u * (s))
 #define MBST_SEED_BLOCKS(seeds) \
   (((uint32_t)(seeds) + MBST_SEEDS_PER_BLOCK - 1u) / MBST_SEEDS_PER_BLOCK)
+
+/* descriptor flags, in the 32-bit payload word that holds bits 31:0 */
+#define MBST_DESC_KIND(w)               ((w) & 0x3u)
+#define MBST_DESC_TARGET(w)             (((w) >> 2) & 0xFu)
+#define MBST_DESC_OFFLINE               (1u << 6)
+#define MBST_DESC_ONLINE                (1u << 7)
+#define MBST_DESC_RETRY                 (1u << 8)
+#define MBST_DESC_DUMP                  (1u << 9)
 
 /* descriptor seed fields, in the 32-bit payload word that holds bits 63:32 */
 #define MBST_DESC_SEED_WORD             1u
@@ -337,6 +418,8 @@ enum mbst_cause {
 #define MBST_REC_LBIST_MISR(r) \
   (((uint64_t)(r)->word[2] << 32) | (r)->word[1])
 #define MBST_REC_LBIST_INTERVAL(r) ((r)->word[3] & 0xFFFFFFu)
+#define MBST_REC_LBIST_DUMP_STATUS(r) (((r)->word[3] >> 24) & 0x7u)
+#define MBST_REC_LBIST_DUMP_SEQ(r)    (((r)->word[3] >> 27) & 0x1Fu)
 
 /* MBIST detail */
 #define MBST_REC_MBIST_MACRO(r)     ((r)->word[1] & 0xFu)
