@@ -4,7 +4,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from env import unit_bench
 from model import debug as dbg
@@ -37,20 +37,29 @@ FUSE_STATUS = rec.REG_FUSE_STATUS
 TRIM_STATUS = rec.REG_TRIM_STATUS
 BUILD = rec.REG_BUILD
 CAPTURE_TABLE = [rec.REG_CAPTURE_TABLE0, rec.REG_CAPTURE_TABLE1]
+DUMP_BASE = 0x078
+DUMP_SIZE = 0x07C
+DUMP_LIMIT = 0x080
+DUMP_TIMEOUT = 0x084
+DUMP_PTR = 0x088
+DUMP_STATUS = 0x08C
+DUMP_REGS = (DUMP_BASE, DUMP_SIZE, DUMP_LIMIT, DUMP_TIMEOUT, DUMP_PTR, DUMP_STATUS)
+DUMP_FIELDS = {DUMP_BASE: "base", DUMP_SIZE: "size", DUMP_LIMIT: "limit", DUMP_TIMEOUT: "timeout"}
 
 KEY_FIRST = rec.KEY_FIRST
 KEY_SECOND = rec.KEY_SECOND
 ID_VALUE = rec.ID_VALUE
 
 READ_ONLY = {ID, BOOT_STATUS, SESSION_STATUS, RESET_POLICY, RQ_STATUS, *RQ_DATA, FUSE_STATUS,
-             TRIM_STATUS, BUILD, *CAPTURE_TABLE}
+             TRIM_STATUS, BUILD, *CAPTURE_TABLE, DUMP_STATUS}
 WRITE_ONLY = {KEY, SESSION_CTRL, FAULT_INJECT, RQ_POP, PARITY_INJECT}
 MAPPED = {ID, KEY, LOCK, BOOT_STATUS, SESSION_STATUS, SESSION_CTRL, BUDGET, RESET_POLICY,
           FAULT_STATUS, FAULT_CLASS0, FAULT_CLASS1, FAULT_IRQ_EN, FAULT_INJECT, EVENT_STATUS,
           RQ_STATUS, RQ_THRESHOLD, *RQ_DATA, RQ_POP, PARITY_INJECT, QUIESCE_CFG, CLOCK_CFG,
-          FUSE_CTRL, FUSE_STATUS, TRIM_STATUS, BUILD, *CAPTURE_TABLE}
+          FUSE_CTRL, FUSE_STATUS, TRIM_STATUS, BUILD, *CAPTURE_TABLE, *DUMP_REGS}
 WRITABLE = MAPPED - READ_ONLY
-IDLE_ONLY = {SESSION_CTRL, BUDGET, QUIESCE_CFG, CLOCK_CFG}
+IDLE_ONLY = {SESSION_CTRL, BUDGET, QUIESCE_CFG, CLOCK_CFG, DUMP_BASE, DUMP_SIZE, DUMP_LIMIT,
+             DUMP_TIMEOUT, DUMP_PTR}
 CONFIG_REGS = {BUDGET, FAULT_CLASS0, FAULT_CLASS1, FAULT_IRQ_EN, RQ_THRESHOLD, QUIESCE_CFG,
                CLOCK_CFG, FUSE_CTRL}
 
@@ -61,7 +70,8 @@ SESSION_IDLE = rec.SESSION_IDLE
 SESSION_ONLINE = rec.SESSION_ONLINE
 SESSION_CLOSING = rec.SESSION_CLOSING
 
-NUM_FAULT_SRC = rec.NUM_FAULT_SOURCES
+NUM_FAULT_SRC = 18
+FAULT_SOURCE_MASK = (1 << NUM_FAULT_SRC) - 1
 FAULT_KEY_SEQUENCE = rec.FAULT_KEY_SEQUENCE
 FAULT_PARITY = rec.FAULT_PARITY
 RQ_DEPTH = rec.RQ_DEPTH
@@ -69,9 +79,60 @@ NUM_PARTITIONS = rec.NUM_PARTITIONS
 NUM_GROUPS = rec.NUM_GROUPS
 NUM_ENGINES = rec.NUM_ENGINES
 
+# scan dump registers and fault source 17
+# The register model in model.debug knows 17 fault sources and no dump registers, so this
+# bench extends it below with the register table's rules for both.
+DUMP_RESET = {"base": 0, "size": 0, "limit": 0, "timeout": 0x400}
+DUMP_LIMIT_MAX = 1 << 20
+DUMP_CONFIG_LAYOUT = rec.Layout(101, [("timeout", 0, 16), ("limit", 16, 21), ("size", 37, 32), ("base", 69, 32)])
+
+
+def config_layout(sources):
+    """config_t, from the least significant field up."""
+    fields = []
+    lsb = 0
+    for name, size in (("fuse_program_enable", 1), ("queue_threshold", 7), ("queue_irq_enable", 1),
+                       ("session_irq_enable", 1), ("fault_irq_enable", sources), ("fault_class", 2 * sources),
+                       ("reset_policy", 32), ("clksel_timeout", 16), ("lock_timeout", 16),
+                       ("quiesce_timeout", 16), ("quiesce_debounce", 16), ("budget", 12)):
+        fields.append((name, lsb, size))
+        lsb += size
+    return rec.Layout(lsb, fields)
+
+
+CONFIG_LAYOUT = config_layout(NUM_FAULT_SRC)
+BOOT_HEADER_W = rec.BOOT_CONFIG_LAYOUT.width
+BOOT_CONFIG_LAYOUT = rec.Layout(
+    BOOT_HEADER_W + DUMP_CONFIG_LAYOUT.width,
+    [(name, lsb, size) for name, (lsb, size) in rec.BOOT_CONFIG_LAYOUT.fields.items()]
+    + [("dump_" + name, BOOT_HEADER_W + lsb, size) for name, (lsb, size) in DUMP_CONFIG_LAYOUT.fields.items()])
+
+
+def fault_class_reset():
+    classes = 0
+    for source in range(NUM_FAULT_SRC):
+        code = rec.CLASS_UNRECOVERABLE if source == FAULT_PARITY else rec.CLASS_RECOVERABLE
+        classes |= code << (2 * source)
+    return classes
+
+
+def dump_refused(address, data, dump, busy):
+    """The value rules of a dump register write."""
+    if address in (DUMP_BASE, DUMP_SIZE):
+        other = dump["size"] if address == DUMP_BASE else dump["base"]
+        return bool(data & 0x7F) or data + other > 1 << 32
+    if address == DUMP_LIMIT:
+        return data > DUMP_LIMIT_MAX
+    if address == DUMP_TIMEOUT:
+        return data >> 16 != 0
+    if address == DUMP_PTR:
+        return data != 0 or bool(busy)
+    return False
+
+
 # packed ports of the unit
-CONFIG_W = rec.CONFIG_LAYOUT.width
-BOOT_CONFIG_T = rec.BOOT_CONFIG_LAYOUT
+CONFIG_W = CONFIG_LAYOUT.width
+BOOT_CONFIG_T = BOOT_CONFIG_LAYOUT
 
 
 def pack(layout, values):
@@ -86,7 +147,14 @@ class RegsModel(dbg.Registers):
     """The register block cycle by cycle: the access rules of the reference model, applied at
     the cycle each access takes effect, and the arbitration of the shared access path."""
 
+    STATE = dbg.Registers.STATE + ("dump", "dump_ptr", "dump_busy", "dump_hung", "dump_next_seq")
+
     def __init__(self, online_en, repair_en, osc_en):
+        # inputs from the dump unit
+        self.dump_ptr = 0
+        self.dump_busy = 0
+        self.dump_hung = 0
+        self.dump_next_seq = 0
         super().__init__(rec.Build(online_en=online_en, repair_en=repair_en, osc_en=osc_en))
 
     @property
@@ -103,6 +171,11 @@ class RegsModel(dbg.Registers):
 
     def reset(self):
         super().reset()
+        self.config["fault_class"] = fault_class_reset()
+        self.dump = dict(DUMP_RESET)
+        # the dump unit clears its pointer with the core reset
+        self.dump_ptr = 0
+        self.stored_parity = self.parity_value()
         self.pulses = {}
         self.updates = {}
         self.cycle = 0
@@ -114,6 +187,84 @@ class RegsModel(dbg.Registers):
         self.last_served = DEBUG
         self.taken = {APB: 0, DEBUG: 0}
         self.meetings = {APB: 0, DEBUG: 0}
+
+    def snapshot(self):
+        copy = RegsModel.__new__(RegsModel)
+        copy.dump_ptr = copy.dump_busy = copy.dump_hung = copy.dump_next_seq = 0
+        dbg.Registers.__init__(copy, self.build)
+        for name in self.STATE:
+            value = getattr(self, name)
+            if isinstance(value, (dict, deque)):
+                value = type(value)(value)
+            setattr(copy, name, value)
+        return copy
+
+    # 18 fault sources and the dump registers
+    def config_word(self):
+        config = self.config
+        return CONFIG_LAYOUT.pack(
+            **{name: value & ((1 << CONFIG_LAYOUT.fields[name][1]) - 1) for name, value in config.items()})
+
+    def dump_word(self):
+        return DUMP_CONFIG_LAYOUT.pack(**self.dump)
+
+    def parity_value(self):
+        return dbg.parity(self.config_word()) ^ dbg.parity(self.dump_word())
+
+    def mismatch(self):
+        return self.parity_value() != self.stored_parity
+
+    def mapped(self, address):
+        return super().mapped(address) or address in DUMP_REGS
+
+    def read_value(self, address):
+        if address in DUMP_FIELDS:
+            return self.dump[DUMP_FIELDS[address]]
+        if address == DUMP_PTR:
+            return self.dump_ptr
+        if address == DUMP_STATUS:
+            return self.dump_busy | self.dump_hung << 1 | self.dump_next_seq << 8
+        return super().read_value(address)
+
+    def write_error(self, address, data, strobe=dbg.FULL_STROBE):
+        if address not in DUMP_REGS:
+            return super().write_error(address, data, strobe)
+        if address == DUMP_STATUS or strobe != dbg.FULL_STROBE or self.locked:
+            return True
+        if self.session_state != SESSION_IDLE or self.starting:
+            return True
+        return dump_refused(address, data, self.dump, self.dump_busy)
+
+    def write_operations(self, address, data, strobe=dbg.FULL_STROBE):
+        error, fault, operations, pulses = super().write_operations(address, data, strobe)
+        if not error:
+            if address in DUMP_FIELDS or address == DUMP_PTR:
+                operations.append(("dump", (address, data)))
+            if address == DUMP_PTR:
+                pulses["dump_ptr_reset"] = 1
+            if address == FAULT_STATUS:
+                pulses["fault_clear"] = data & FAULT_SOURCE_MASK
+        return error, fault, operations, pulses
+
+    def apply(self, kind, argument=None):
+        if kind != "dump":
+            super().apply(kind, argument)
+            return
+        address, data = argument
+        if address == DUMP_PTR:
+            self.dump_ptr = 0
+            return
+        self.dump[DUMP_FIELDS[address]] = data & ((1 << DUMP_CONFIG_LAYOUT.fields[DUMP_FIELDS[address]][1]) - 1)
+        self.stored_parity = self.parity_value()
+
+    def apply_config_write(self, address, data):
+        super().apply_config_write(address, data)
+        config = self.config
+        if address == FAULT_CLASS1:
+            config["fault_class"] = (config["fault_class"] & 0xFFFFFFFF) | ((data & 0xF) << 32)
+        elif address == FAULT_IRQ_EN:
+            config["fault_irq_enable"] = data & FAULT_SOURCE_MASK
+        self.stored_parity = self.parity_value()
 
     def logical(self):
         """Register state seen by an access taken now, after every access taken before it.
@@ -172,12 +323,19 @@ class RegsModel(dbg.Registers):
         if boot_config is not None:
             for name in ("budget", "quiesce_debounce", "quiesce_timeout", "lock_timeout",
                          "clksel_timeout", "reset_policy"):
-                self.config[name] = rec.BOOT_CONFIG_LAYOUT.get(boot_config, name)
-            self.stored_parity = dbg.parity(self.config_word())
+                self.config[name] = BOOT_CONFIG_LAYOUT.get(boot_config, name)
+            for name in DUMP_RESET:
+                self.dump[name] = BOOT_CONFIG_LAYOUT.get(boot_config, "dump_" + name)
+            self.dump_ptr = 0
+            self.stored_parity = self.parity_value()
         self.pulses.pop(self.cycle, None)
         self.mismatch_history = self.mismatch_history[1:] + [self.mismatch()]
         self.alert_previous = threshold_before != 0 and level_before >= threshold_before
         self.cycle += 1
+
+    def expected_ptr_reset(self, boot_load):
+        """o_dump_ptr_reset in the cycle that ends now."""
+        return int(bool(self.pulses.get(self.cycle, {}).get("dump_ptr_reset")) or boot_load)
 
     def expected_outputs(self):
         pulses = self.pulses.get(self.cycle, {})
@@ -190,6 +348,7 @@ class RegsModel(dbg.Registers):
             events |= 1 << FAULT_PARITY
         return {
             "o_config": self.config_word(),
+            "o_dump_config": self.dump_word(),
             "o_rq_level": len(self.queue),
             "o_fault_clear": pulses.get("fault_clear", 0),
             "o_inject_clear": pulses.get("inject_clear", 0),
@@ -240,6 +399,7 @@ class Bench:
         self.answers = {}
         self.debug_busy = False
         self.history = deque(maxlen=6)
+        self.ptr_resets = 0
 
     # setup
     def drive_idle_inputs(self):
@@ -247,7 +407,8 @@ class Bench:
                      "i_pprot", "i_fault_status", "i_inject_status", "i_session_event",
                      "i_boot_status", "i_boot_config_valid", "i_boot_config", "i_session_state",
                      "i_session_target", "i_push_valid", "i_push_record", "i_fuse_load_done",
-                     "i_fuse_bad_count", "i_trim_codes", "i_dbg_valid", "i_dbg_request"):
+                     "i_fuse_bad_count", "i_trim_codes", "i_dbg_valid", "i_dbg_request", "i_dump_ptr",
+                     "i_dump_busy", "i_dump_hung", "i_dump_next_seq"):
             getattr(self.dut, name).value = 0
         # the boot unit holds the reset table until a capture table record is loaded
         self.set_capture_table(rec.CAPTURE_TABLE_RESET)
@@ -290,6 +451,12 @@ class Bench:
             if not int(dut.i_rst_n.value):
                 continue
             unit_bench.check_outputs(dut, model.cycle, model.expected_outputs())
+            ptr_reset = int(dut.o_dump_ptr_reset.value)
+            expected = model.expected_ptr_reset(int(dut.i_boot_config_valid.value))
+            assert ptr_reset == expected, f"cycle {model.cycle}: o_dump_ptr_reset {ptr_reset}, expected {expected}"
+            self.ptr_resets += ptr_reset
+            # the dump unit's pointer, cleared at the last edge after a reset pulse
+            dut.i_dump_ptr.value = model.dump_ptr
             events = int(dut.o_fault_events.value)
             self.parity_events += (events >> FAULT_PARITY) & 1
             self.key_events += (events >> FAULT_KEY_SEQUENCE) & 1
@@ -508,9 +675,11 @@ async def reset_values(dut):
     model = bench.model
     assert len(dut.o_config) == CONFIG_W
     expected = {ID: ID_VALUE, LOCK: 1, BUDGET: 0xFFF, RESET_POLICY: 0, FAULT_STATUS: 0,
-                FAULT_CLASS0: 0x95555555, FAULT_CLASS1: 0x1, FAULT_IRQ_EN: 0, EVENT_STATUS: 0,
+                FAULT_CLASS0: 0x95555555, FAULT_CLASS1: 0x5, FAULT_IRQ_EN: 0, EVENT_STATUS: 0,
                 RQ_STATUS: 0x100, RQ_THRESHOLD: 0, QUIESCE_CFG: 0x00100010,
                 CLOCK_CFG: 0x01000010, FUSE_CTRL: 0, BOOT_STATUS: 0, SESSION_STATUS: 0,
+                DUMP_BASE: 0, DUMP_SIZE: 0, DUMP_LIMIT: 0, DUMP_TIMEOUT: 0x400, DUMP_PTR: 0,
+                DUMP_STATUS: 0,
                 **{address: rec.REGISTER_RESET[address] for address in CAPTURE_TABLE}}
     for address in sorted(MAPPED):
         data, error = await bench.read(address)
@@ -689,6 +858,14 @@ async def status_views(dut):
         for address in (FAULT_STATUS, EVENT_STATUS, BOOT_STATUS, SESSION_STATUS, FUSE_STATUS,
                         TRIM_STATUS):
             await bench.read(address)
+
+
+def random_dump_config():
+    """Boot-loaded dump fields as the boot unit delivers them, inside their ranges."""
+    size = random.getrandbits(25) << 7
+    base = random.randrange(0, (1 << 32) - size + 1, 128)
+    return {"dump_base": base, "dump_size": size, "dump_limit": random.randrange(DUMP_LIMIT_MAX + 1),
+            "dump_timeout": random.getrandbits(16)}
 
 
 def random_capture_table():
@@ -879,19 +1056,21 @@ async def parity_injection(dut):
 async def random_traffic(dut):
     bench = await new_bench(dut)
     model = bench.model
-    addresses = sorted(MAPPED) + [0x078, 0x0FC, 0xFFC, 0x001, 0x016, 0x072]
+    addresses = sorted(MAPPED) + [0x090, 0x0FC, 0xFFC, 0x001, 0x016, 0x072]
     for step in range(1500):
         if step % 100 == 0:
             bench.set_session(random.choice([SESSION_IDLE, SESSION_IDLE, SESSION_ONLINE,
                                              SESSION_BOOT]), random.getrandbits(5))
             bench.set_status(fault_status=random.getrandbits(NUM_FAULT_SRC),
-                             trim_codes=random.getrandbits(16))
+                             trim_codes=random.getrandbits(16), dump_busy=int(random.random() < 0.3),
+                             dump_hung=random.getrandbits(1), dump_next_seq=random.getrandbits(8))
             bench.set_capture_table(random_capture_table())
             bench.push_rate = random.choice([0.0, 0.05, 0.3, 0.9])
         if step % 250 == 10 and model.session_state == SESSION_BOOT:
             await bench.boot_load({"budget": random.getrandbits(12),
                                    "reset_policy": random.getrandbits(32),
-                                   "lock_timeout": random.getrandbits(16)})
+                                   "lock_timeout": random.getrandbits(16),
+                                   **random_dump_config()})
         choice = random.random()
         if choice < 0.1:
             await bench.access(KEY, True, random.choice([KEY_FIRST, KEY_SECOND,
@@ -909,6 +1088,8 @@ async def random_traffic(dut):
                 data = random.getrandbits(1) << 8 | random.getrandbits(5)
             elif address == RQ_POP and random.random() < 0.7:
                 data = head_number(bench, random.getrandbits(24))
+            elif address in DUMP_REGS:
+                data = dump_write_value(address)
             else:
                 data = random.getrandbits(32)
             strobe = 0xF if random.random() < 0.85 else random.getrandbits(4)
@@ -1009,7 +1190,23 @@ def write_value(bench, address):
         return 1 << 8 | random.choice([3, 16, 17, random.getrandbits(5)])
     if address == RQ_POP:
         return head_number(bench, random.getrandbits(24)) if random.random() < 0.7 else random.getrandbits(32)
+    if address in DUMP_REGS:
+        return dump_write_value(address)
     return random.getrandbits(32)
+
+
+def dump_write_value(address):
+    """A dump register value that is legal about half of the time."""
+    if random.random() < 0.5:
+        return random.getrandbits(32)
+    if address in (DUMP_BASE, DUMP_SIZE):
+        return random.choice([0, 0x80, 0x80000000, 0xFFFFFF80, random.getrandbits(25) << 7,
+                              random.getrandbits(12) << 7])
+    if address == DUMP_LIMIT:
+        return random.choice([0, DUMP_LIMIT_MAX, DUMP_LIMIT_MAX + 1, random.getrandbits(20)])
+    if address == DUMP_TIMEOUT:
+        return random.getrandbits(16)
+    return 0
 
 
 @cocotb.test()
@@ -1018,7 +1215,7 @@ async def debug_register_classes(dut):
     model = bench.model
     bench.set_status(fault_status=random.getrandbits(NUM_FAULT_SRC), boot_status=random.getrandbits(23),
                      trim_codes=random.getrandbits(16), fuse_bad_count=7, fuse_load_done=1)
-    unmapped = [0x078, 0x0FC, 0xFFC, 0x002, 0x015, 0x803]
+    unmapped = [0x090, 0x0FC, 0xFFC, 0x002, 0x015, 0x803]
     refused = 0
     for locked in (True, False):
         if not locked:
@@ -1280,7 +1477,7 @@ async def core_reset_with_debug_waiting(dut):
 async def random_traffic_with_debug(dut):
     bench = await new_bench(dut)
     model = bench.model
-    addresses = sorted(MAPPED - {LOCK}) + [0x078, 0xFFC, 0x016]
+    addresses = sorted(MAPPED - {LOCK}) + [0x090, 0xFFC, 0x016]
     for step in range(12):
         bench.set_session(random.choice([SESSION_IDLE, SESSION_IDLE, SESSION_ONLINE, SESSION_BOOT]),
                           random.getrandbits(5))
@@ -1298,3 +1495,276 @@ async def random_traffic_with_debug(dut):
     bench.push_rate = 0.0
     assert model.meetings[APB] > 10 and model.meetings[DEBUG] > 10, model.meetings
     assert model.popped > 10 and bench.key_events > 0
+
+
+# scan dump registers
+async def dump_value_rules(bench, write, read):
+    """Every refused value of the dump registers through one port; write and read are the
+    port's access functions."""
+    await write(DUMP_BASE, 0)
+    await write(DUMP_SIZE, 0)
+
+    # low bits of base and size
+    for bit in range(7):
+        assert await write(DUMP_BASE, 0x1000 | 1 << bit) == 1
+        assert await write(DUMP_SIZE, 0x1000 | 1 << bit) == 1
+    assert (await read(DUMP_BASE))[0] == 0 and (await read(DUMP_SIZE))[0] == 0
+
+    # base plus size up to 2^32, from either side
+    assert await write(DUMP_SIZE, 0x80000000) == 0
+    assert await write(DUMP_BASE, 0x80000000) == 0
+    assert await write(DUMP_BASE, 0x80000080) == 1
+    assert await write(DUMP_SIZE, 0x80000080) == 1
+    assert await write(DUMP_BASE, 0xFFFFFF80) == 1
+    assert (await read(DUMP_BASE))[0] == 0x80000000 and (await read(DUMP_SIZE))[0] == 0x80000000
+    assert await write(DUMP_BASE, 0) == 0
+    assert await write(DUMP_SIZE, 0xFFFFFF80) == 0
+    assert await write(DUMP_BASE, 0x80) == 0
+    assert await write(DUMP_BASE, 0x100) == 1
+    assert await write(DUMP_SIZE, 0xFFFFFF80) == 0
+    assert (await read(DUMP_BASE))[0] == 0x80 and (await read(DUMP_SIZE))[0] == 0xFFFFFF80
+    assert await write(DUMP_SIZE, 0x1000) == 0
+    assert await write(DUMP_BASE, 0xFFFFF000) == 0
+    assert await write(DUMP_BASE, 0xFFFFF080) == 1
+
+    # pattern limit at most 2^20
+    assert await write(DUMP_LIMIT, DUMP_LIMIT_MAX) == 0
+    assert (await read(DUMP_LIMIT))[0] == DUMP_LIMIT_MAX
+    for value in (DUMP_LIMIT_MAX + 1, 0x1FFFFF, 0x00200000, 0xFFFFFFFF):
+        assert await write(DUMP_LIMIT, value) == 1
+    assert await write(DUMP_LIMIT, 0x5A5A5) == 0
+    assert (await read(DUMP_LIMIT))[0] == 0x5A5A5
+
+    # timeout bits [31:16]
+    assert await write(DUMP_TIMEOUT, 0xFFFF) == 0
+    for bit in range(16, 32):
+        assert await write(DUMP_TIMEOUT, 1 << bit | 0x12) == 1
+    assert await write(DUMP_TIMEOUT, 0) == 0
+    assert (await read(DUMP_TIMEOUT))[0] == 0
+
+    # the pointer takes only 0, the status register nothing
+    for value in (0x80, 0x1, 0x80000000):
+        assert await write(DUMP_PTR, value) == 1
+    assert await write(DUMP_PTR, 0) == 0
+    assert await write(DUMP_STATUS, 0) == 1
+
+    # a partial strobe is refused on every dump register
+    if write == bench.write:
+        for address in DUMP_REGS:
+            for strobe in (0x0, 0x1, 0x7, 0xE):
+                assert await bench.write(address, 0, strobe) == 1
+
+
+@cocotb.test()
+async def dump_register_values(dut):
+    bench = await new_bench(dut)
+    bench.set_session(SESSION_IDLE)
+    await bench.unlock()
+    await dump_value_rules(bench, bench.write, bench.read)
+    assert bench.model.dump == {"base": 0xFFFFF000, "size": 0x1000, "limit": 0x5A5A5, "timeout": 0}
+    await dump_value_rules(bench, bench.debug_write, bench.debug_read)
+    await bench.cycles(4)
+    assert bench.parity_events == 0
+
+
+@cocotb.test()
+async def dump_lock_and_idle(dut):
+    bench = await new_bench(dut)
+    legal = {DUMP_BASE: 0x1000, DUMP_SIZE: 0x2000, DUMP_LIMIT: 0x100, DUMP_TIMEOUT: 0x20, DUMP_PTR: 0}
+    bench.set_session(SESSION_IDLE)
+
+    # locked
+    for address, value in legal.items():
+        assert await bench.write(address, value) == 1
+        assert await bench.debug_write(address, value) == 1
+    assert bench.ptr_resets == 0
+
+    # every state but idle
+    await bench.unlock()
+    for state in (SESSION_RESET, SESSION_BOOT, SESSION_OFFLINE, SESSION_ONLINE, SESSION_CLOSING):
+        bench.set_session(state)
+        for address, value in legal.items():
+            assert await bench.write(address, value) == 1
+            assert await bench.debug_write(address, value) == 1
+    assert bench.ptr_resets == 0
+    for address, value in DUMP_RESET.items():
+        assert bench.model.dump[address] == value
+
+    # idle and unlocked
+    bench.set_session(SESSION_IDLE)
+    for address, value in legal.items():
+        assert await bench.write(address, value) == 0
+        assert (await bench.debug_read(address))[0] == value
+    assert bench.ptr_resets == 1
+
+    # an accepted start makes the next dump write find the block busy
+    if bench.model.online_en:
+        await bench.debug_read(ID)
+        (error, _), (debug_error, _), winner = await meet(bench, (SESSION_CTRL, True, 1 << 8 | 3),
+                                                          (True, DUMP_LIMIT, 0x200))
+        assert winner == APB and (error, debug_error) == (0, 1)
+        assert (await bench.read(DUMP_LIMIT))[0] == 0x100
+
+
+@cocotb.test()
+async def dump_pointer(dut):
+    bench = await new_bench(dut)
+    model = bench.model
+    bench.set_session(SESSION_IDLE)
+    await bench.unlock()
+
+    # the pointer reads through, a written 0 pulses the reset once
+    bench.set_status(dump_ptr=0x1280)
+    assert await bench.read(DUMP_PTR) == (0x1280, 0)
+    assert await bench.debug_read(DUMP_PTR) == (0x1280, 0)
+    assert await bench.write(DUMP_PTR, 0) == 0
+    assert bench.ptr_resets == 1 and model.dump_ptr == 0
+    assert await bench.read(DUMP_PTR) == (0, 0)
+
+    # refused while the dump unit is busy, with no pulse
+    bench.set_status(dump_ptr=0xFFFFFF80, dump_busy=1)
+    assert await bench.write(DUMP_PTR, 0) == 1
+    assert await bench.debug_write(DUMP_PTR, 0) == 1
+    assert bench.ptr_resets == 1
+    assert await bench.read(DUMP_PTR) == (0xFFFFFF80, 0)
+    bench.set_status(dump_busy=0, dump_hung=1)
+    assert await bench.debug_write(DUMP_PTR, 0) == 0
+    assert bench.ptr_resets == 2
+
+    # a read taken right after the reset write sees 0
+    bench.set_status(dump_ptr=0x400, dump_hung=0)
+    await bench.debug_read(ID)
+    _, (_, data), winner = await meet(bench, (DUMP_PTR, True, 0), (False, DUMP_PTR))
+    assert winner == APB and data == 0 and bench.ptr_resets == 3
+    bench.set_status(dump_ptr=0x800)
+    await bench.read(ID)
+    (_, data), _, winner = await meet(bench, (DUMP_PTR, False), (True, DUMP_PTR, 0))
+    assert winner == DEBUG and data == 0 and bench.ptr_resets == 4
+
+    # the pointer is outside the parity
+    await bench.cycles(4)
+    assert bench.parity_events == 0
+
+
+@cocotb.test()
+async def dump_status_fields(dut):
+    bench = await new_bench(dut)
+    for step in range(24):
+        busy, hung, sequence = step & 1, (step >> 1) & 1, random.getrandbits(8)
+        bench.set_status(dump_busy=busy, dump_hung=hung, dump_next_seq=sequence)
+        expected = busy | hung << 1 | sequence << 8
+        assert await bench.read(DUMP_STATUS) == (expected, 0)
+        assert await bench.debug_read(DUMP_STATUS) == (expected, 0)
+    for sequence in (0x01, 0x80, 0xFF):
+        bench.set_status(dump_busy=0, dump_hung=0, dump_next_seq=sequence)
+        assert await bench.read(DUMP_STATUS) == (sequence << 8, 0)
+
+
+@cocotb.test()
+async def dump_boot_load(dut):
+    bench = await new_bench(dut)
+    model = bench.model
+    bench.set_session(SESSION_BOOT)
+    bench.set_status(dump_ptr=0x300)
+    values = {"budget": 0x0AB, "dump_base": 0x12345680, "dump_size": 0x00100000,
+              "dump_limit": DUMP_LIMIT_MAX, "dump_timeout": 0xBEEF}
+    await bench.boot_load(values)
+    await bench.cycles(2)
+    assert bench.ptr_resets == 1
+    assert await bench.read(DUMP_BASE) == (0x12345680, 0)
+    assert await bench.read(DUMP_SIZE) == (0x00100000, 0)
+    assert await bench.read(DUMP_LIMIT) == (DUMP_LIMIT_MAX, 0)
+    assert await bench.read(DUMP_TIMEOUT) == (0xBEEF, 0)
+    assert await bench.read(DUMP_PTR) == (0, 0)
+    assert await bench.read(BUDGET) == (0x0AB, 0)
+    assert model.dump == {"base": 0x12345680, "size": 0x00100000, "limit": DUMP_LIMIT_MAX, "timeout": 0xBEEF}
+
+    # a boot load without a dump buffer record carries the reset values
+    await bench.boot_load({"budget": 0x0CD, "dump_timeout": 0x400})
+    await bench.cycles(2)
+    assert bench.ptr_resets == 2
+    for address, value in ((DUMP_BASE, 0), (DUMP_SIZE, 0), (DUMP_LIMIT, 0), (DUMP_TIMEOUT, 0x400)):
+        assert await bench.read(address) == (value, 0)
+    await bench.cycles(4)
+    assert bench.parity_events == 0
+
+
+async def upset_dump(bench, field, bit):
+    """Flip one stored dump register bit, as an upset would, in the design and the model."""
+    dut = bench.dut
+    # just after the falling edge, once the monitor has checked this cycle's outputs
+    await FallingEdge(dut.i_clk)
+    await Timer(1, unit="ps")
+    lsb = DUMP_CONFIG_LAYOUT.fields[field][0]
+    dut.dump_r.value = int(dut.dump_r.value) ^ (1 << (lsb + bit))
+    bench.model.dump[field] ^= 1 << bit
+    # the stored state after the last edge is the upset one
+    bench.model.mismatch_history[-1] = bench.model.mismatch()
+
+
+@cocotb.test()
+async def dump_parity(dut):
+    bench = await new_bench(dut)
+    model = bench.model
+    bench.set_session(SESSION_IDLE)
+    await bench.unlock()
+
+    # writes of every dump field keep the stored bit right
+    for address, value in ((DUMP_BASE, 0x80), (DUMP_SIZE, 0x180), (DUMP_LIMIT, 0x7), (DUMP_TIMEOUT, 0x1)):
+        assert await bench.write(address, value) == 0
+    await bench.cycles(4)
+    assert bench.parity_events == 0 and not model.mismatch()
+
+    # injection, then a dump register write recomputes the bit
+    assert await bench.write(PARITY_INJECT, 1) == 0
+    await bench.cycles(4)
+    assert bench.parity_events == 1 and model.mismatch()
+    assert await bench.write(DUMP_PTR, 0) == 0
+    await bench.cycles(4)
+    assert model.mismatch()
+    assert await bench.write(DUMP_TIMEOUT, 0x2) == 0
+    await bench.cycles(4)
+    assert not model.mismatch()
+
+    # an upset of any dump field is caught, and a refused write leaves it standing
+    events = bench.parity_events
+    for field, bit in (("base", 31), ("size", 7), ("limit", 20), ("timeout", 0), ("timeout", 15)):
+        await upset_dump(bench, field, bit)
+        await bench.cycles(5)
+        events += 1
+        assert bench.parity_events == events and model.mismatch()
+        assert await bench.write(DUMP_LIMIT, DUMP_LIMIT_MAX + 1) == 1
+        await bench.cycles(4)
+        assert model.mismatch()
+        assert await bench.write(DUMP_LIMIT, 0x10) == 0
+        await bench.cycles(4)
+        assert not model.mismatch()
+    assert bench.parity_events == events
+
+
+@cocotb.test()
+async def fault_source_widths(dut):
+    bench = await new_bench(dut)
+    model = bench.model
+    bench.set_session(SESSION_IDLE)
+    await bench.unlock()
+
+    # FAULT_CLASS1 holds the classes of sources 16 and 17
+    assert await bench.read(FAULT_CLASS1) == (0x5, 0)
+    assert await bench.write(FAULT_CLASS1, 0xFFFFFFFE) == 0
+    assert await bench.read(FAULT_CLASS1) == (0xE, 0)
+    assert await bench.debug_write(FAULT_CLASS1, 0x8) == 0
+    assert await bench.debug_read(FAULT_CLASS1) == (0x8, 0)
+
+    # FAULT_IRQ_EN and FAULT_STATUS take 18 sources
+    assert await bench.write(FAULT_IRQ_EN, 0xFFFFFFFF) == 0
+    assert await bench.read(FAULT_IRQ_EN) == (0x6003FFFF, 0)
+    assert await bench.write(FAULT_IRQ_EN, 1 << 17) == 0
+    assert await bench.read(FAULT_IRQ_EN) == (1 << 17, 0)
+    bench.set_status(fault_status=0x3FFFF, inject_status=0)
+    assert await bench.read(FAULT_STATUS) == (0x3FFFF, 0)
+    await bench.debug_read(ID)
+    _, (_, data), winner = await meet(bench, (FAULT_STATUS, True, 1 << 17), (False, FAULT_STATUS))
+    assert winner == APB and data == 0x1FFFF
+    await bench.cycles(4)
+    assert bench.parity_events == 0
