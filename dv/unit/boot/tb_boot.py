@@ -59,15 +59,94 @@ def descriptor_record(kind, **fields):
     return image.record(rec.RECORD_TEST, 0, 0, rec.pack_desc(kind, **fields))
 
 
+# dump buffer record and dump flag
+# The image model has no dump buffer record (type 0x09) and does not check the dump flag
+# (descriptor bit 9). Until it does, the bench applies their range rules itself and gives the
+# model an image without them. A passing dump buffer record is left out, because it writes no
+# table, and a failing one, or a test record with a dump flag it may not carry, is replaced by
+# a record that the model fails with the same cause, so the writes and the status come from the
+# model as before.
+RECORD_DUMP_BUFFER = 0x09
+DESC_RETRY = 1 << 8
+DESC_DUMP = 1 << 9
+DUMP_LIMIT_MAX = 1 << 20
+DUMP_RESET = {"base": 0, "size": 0, "limit": 0, "timeout": 0x400}
+DUMP_CONFIG_LAYOUT = rec.Layout(101, [("timeout", 0, 16), ("limit", 16, 21), ("size", 37, 32), ("base", 69, 32)])
+BOOT_HEADER_W = rec.BOOT_CONFIG_LAYOUT.width
+WORD_MASK = (1 << 32) - 1
+OUT_OF_RANGE = image.record(RECORD_SIGNATURES, 0, 0, 0)
+RECORD_CAUSES = (BOOT_CAUSE_RECORD_CRC, BOOT_CAUSE_RECORD_TYPE, BOOT_CAUSE_RANGE, BOOT_CAUSE_OFFLINE_COUNT)
+
+
+def dump_payload(base, size, limit, timeout, reserved=0):
+    return base | size << 32 | limit << 64 | timeout << 96 | reserved << 112
+
+
+def dump_record(base, size, limit, timeout, reserved=0, index=0, count=0):
+    return image.record(RECORD_DUMP_BUFFER, index, count, dump_payload(base, size, limit, timeout, reserved))
+
+
+def dump_values(payload):
+    return {"base": payload & WORD_MASK, "size": (payload >> 32) & WORD_MASK,
+            "limit": (payload >> 64) & WORD_MASK, "timeout": (payload >> 96) & 0xFFFF}
+
+
+def dump_in_range(payload):
+    values = dump_values(payload)
+    return (values["base"] % 128 == 0 and values["size"] % 128 == 0
+            and values["base"] + values["size"] <= 1 << 32
+            and values["limit"] <= DUMP_LIMIT_MAX and payload >> 112 == 0)
+
+
+def dump_flag_in_range(payload):
+    kind = rec.COMMON_LAYOUT.get(payload, "kind")
+    return not payload & DESC_DUMP or (kind == KIND_LBIST and bool(payload & DESC_RETRY))
+
+
+def model_units(units):
+    """(units for the model, dump values loaded or None, image position of each model record)."""
+    head = image.unit_word(units[0])
+    count = rec.HEADER_LAYOUT.get(head, "record_count")
+    if image.crc32(units[0][:28]) != rec.HEADER_LAYOUT.get(head, "crc"):
+        return units, None, list(range(len(units)))
+    kept = []
+    positions = []
+    dump = None
+    for position, unit in enumerate(units[1:1 + count]):
+        fields = image.record_fields(unit)
+        checked = image.crc32(unit[:28]) == fields["crc"]
+        if checked and fields["type"] == RECORD_DUMP_BUFFER:
+            if dump is None and dump_in_range(fields["payload"]):
+                dump = dump_values(fields["payload"])
+                continue
+            unit = OUT_OF_RANGE
+        elif checked and fields["type"] == RECORD_TEST and not dump_flag_in_range(fields["payload"]):
+            unit = OUT_OF_RANGE
+        kept.append(unit)
+        positions.append(position)
+    if len(kept) == count:
+        return [units[0]] + kept + list(units[1 + count:]), dump, positions
+    head = rec.HEADER_LAYOUT.set(head, "record_count", len(kept))
+    return [image.seal(head)] + kept + list(units[1 + count:]), dump, positions
+
+
 def expected_boot(units, build, axi_error_unit=None, watchdog_unit=None):
     """The model boot of the given 32-byte units, header first, with an AXI error or a watchdog
-    expiry at a unit of the same numbering."""
-    return image.boot(
-        b"".join(units),
+    expiry at a unit of the same numbering. The result also gives the dump configuration that
+    goes out with the configuration pulse."""
+    converted, dump, positions = model_units(units)
+    if len(converted) != len(units):
+        assert axi_error_unit is None and watchdog_unit is None, "unit numbering changed by a left-out record"
+    result = image.boot(
+        b"".join(converted),
         build,
         axi_error_unit=None if axi_error_unit is None else axi_error_unit - 1,
         watchdog_unit=None if watchdog_unit is None else watchdog_unit - 1,
     )
+    if result.cause in RECORD_CAUSES:
+        result.failed_record = positions[result.failed_record]
+    result.dump = dump if result.valid and dump is not None else dict(DUMP_RESET)
+    return result
 
 
 class FlashRam(AxiRamRead):
@@ -246,7 +325,7 @@ def fmt(write):
     return f"({write[0]}, {write[1]}, {write[2]:#x})"
 
 
-def check_sequence(obs, expected_status, success, config=None):
+def check_sequence(obs, expected_status, success, config=None, dump=None):
     """Status, configuration and fault timing around done."""
     assert not obs.errors, "\n".join(obs.errors[:10])
     done = obs.done_cycle
@@ -262,6 +341,8 @@ def check_sequence(obs, expected_status, success, config=None):
         cycle, value = obs.config_pulses[0]
         assert cycle == done - 1, "configuration pulse not right before done"
         assert rec.BOOT_CONFIG_LAYOUT.unpack(value) == config, "configuration values"
+        seen = DUMP_CONFIG_LAYOUT.unpack(value >> BOOT_HEADER_W)
+        assert seen == (dump or DUMP_RESET), f"dump configuration {seen}, expected {dump or DUMP_RESET}"
         assert not obs.fault_pulses, f"fault events on success: {obs.fault_pulses}"
     else:
         assert not obs.config_pulses, "configuration pulsed on a fallback"
@@ -283,7 +364,7 @@ def check_capture_table(obs, expected):
 
 def check_outcome(obs, expected):
     assert obs.writes == expected.writes, first_difference(obs.writes, expected.writes)
-    check_sequence(obs, expected.port_status(), expected.valid, expected.config)
+    check_sequence(obs, expected.port_status(), expected.valid, expected.config, expected.dump)
     check_capture_table(obs, expected)
 
 
@@ -483,9 +564,9 @@ async def test_record_crc(dut):
 
 @cocotb.test()
 async def test_record_type(dut):
-    """Record types other than 1 to 6 and 8 fall back."""
+    """Record types other than 1 to 6, 8 and 9 fall back."""
     env = Env(dut)
-    for position, kind in ((0, 0x00), (5, 0x07), (7, 0x09), (9, 0xFF)):
+    for position, kind in ((0, 0x00), (5, 0x07), (7, 0x0A), (9, 0xFF)):
         records = image.random_records(env.rng, env.build, 10)
         records[position] = image.with_record_fields(records[position], type=kind)
         obs, _ = await boot_and_check(env, [header_for(records)] + records, expect_cause=BOOT_CAUSE_RECORD_TYPE)
@@ -723,7 +804,7 @@ async def test_axi_slverr(dut):
 
     # a failing record ahead of the error keeps its own cause
     broken = list(records)
-    broken[4] = image.with_record_fields(broken[4], type=0x09)
+    broken[4] = image.with_record_fields(broken[4], type=0x0A)
     units = [header_for(broken)] + broken
     await boot_and_check(env, units, axi_error_unit=6, errors=[env.base + 8 * (6 * 4 + 2)],
                          expect_cause=BOOT_CAUSE_RECORD_TYPE)
@@ -1231,3 +1312,122 @@ async def test_random_seed_images(dut):
         causes.add(expected.cause)
     assert rec.BOOT_CAUSE_NONE in causes and causes & {BOOT_CAUSE_SEED_CRC, BOOT_CAUSE_SEED_ORDER, BOOT_CAUSE_SEED_FIELD}, \
         f"random images reached only causes {sorted(causes)}"
+
+
+# dump buffer record and dump flag
+async def dump_case(env, units_at, position, failing=None, cause=BOOT_CAUSE_RANGE):
+    """Boots random records with the given units placed from position on; failing is the image
+    index of the record that must fail, None for a good image."""
+    records = image.random_records(env.rng, env.build, 8, capture_table=False)
+    records[position:position] = units_at
+    units = [header_for(records, env.rng)] + records
+    obs, expected = await boot_and_check(env, units, expect_cause=None if failing is None else cause)
+    if failing is None:
+        assert expected.valid, f"image expected to pass fails with {expected.port_status()}"
+    else:
+        assert obs.status["failed_record"] == failing
+        assert not obs.config_pulses
+    return obs, expected
+
+
+@cocotb.test()
+async def test_dump_buffer_record(dut):
+    """The dump buffer record loads the dump configuration of a good image, at any position,
+    with its index and count unchecked, and fails on each of its range rules."""
+    env = Env(dut)
+
+    # accepted, at the limits of every field
+    values = {"base": 0x80000000, "size": 0x80000000, "limit": DUMP_LIMIT_MAX, "timeout": 0xBEEF}
+    for position, index, count in ((0, 0, 0), (4, 0xFF, 0xFF), (8, 0x5A, 0xA5)):
+        obs, expected = await dump_case(env, [dump_record(**values, index=index, count=count)], position)
+        assert expected.dump == values
+    for base, size in ((0, 0xFFFFFF80), (0xFFFFFF80, 0x80), (0x12345680, 0), (0, 0)):
+        values = {"base": base, "size": size, "limit": env.rng.randrange(DUMP_LIMIT_MAX),
+                  "timeout": env.rng.randrange(1 << 16)}
+        _, expected = await dump_case(env, [dump_record(**values)], env.rng.randrange(9))
+        assert expected.dump == values
+
+    # without the record the configuration keeps its reset values
+    _, expected = await dump_case(env, [], 0)
+    assert expected.dump == DUMP_RESET
+
+    # low bits of base and size
+    for bit in range(7):
+        await dump_case(env, [dump_record(0x1000 | 1 << bit, 0x1000, 0, 0)], 2, failing=2)
+        await dump_case(env, [dump_record(0x1000, 0x1000 | 1 << bit, 0, 0)], 5, failing=5)
+
+    # base plus size above 2^32
+    await dump_case(env, [dump_record(0x80000080, 0x80000000, 0, 0)], 1, failing=1)
+    await dump_case(env, [dump_record(0xFFFFFF80, 0x100, 0, 0)], 3, failing=3)
+    await dump_case(env, [dump_record(0x80, 0xFFFFFF80, 0, 0)], 3)
+
+    # pattern limit above 2^20
+    for limit in (DUMP_LIMIT_MAX + 1, 0x001FFFFF, 0x80000000, WORD_MASK):
+        await dump_case(env, [dump_record(0, 0x1000, limit, 0)], 4, failing=4)
+
+    # reserved payload bits [191:112]
+    for bit in (112, 127, 150, 191):
+        await dump_case(env, [dump_record(0, 0x1000, 16, 16, reserved=1 << (bit - 112))], 6, failing=6)
+
+    # a second record, equal or not, and a second one after a bad record stops at the first
+    good = dump_record(0x4000, 0x4000, 64, 100)
+    await dump_case(env, [good, good], 2, failing=3)
+    await dump_case(env, [good, dump_record(0, 0x80, 1, 1)], 0, failing=1)
+    await dump_case(env, [dump_record(0x40, 0x80, 1, 1), good], 0, failing=0)
+
+    # a good record does not load when a later record fails, nor with a bad CRC of its own
+    await dump_case(env, [good, OUT_OF_RANGE], 1, failing=2)
+    await dump_case(env, [image.flip_bit(good, 70)], 3, failing=3, cause=BOOT_CAUSE_RECORD_CRC)
+
+
+def dump_flag_test(kind, retry, dump, **fields):
+    """A test record of the given kind with the retry and dump flags as given."""
+    if kind == KIND_LBIST:
+        payload = rec.pack_desc(KIND_LBIST, target=5, offline=1, weight=1, watchdog=1, seed=3, patterns=40,
+                                chain_length=8, interval_log=2, sig_base=0, **fields)
+    elif kind == KIND_MBIST:
+        payload = rec.pack_desc(KIND_MBIST, target=5, offline=1, weight=1, watchdog=1, builtin=1,
+                                address_bits=4, data_width=8, read_latency=1, **fields)
+    elif kind == KIND_TRIM:
+        payload = rec.pack_desc(KIND_TRIM, offline=1, weight=1, watchdog=1, target_count=5, window=1024)
+    else:
+        payload = rec.pack_desc(KIND_TRACE, offline=1, weight=1, watchdog=1, window=1024, samples=3,
+                                osc_high=1, pll_high=1)
+    payload &= ~(DESC_RETRY | DESC_DUMP)
+    payload |= (DESC_RETRY if retry else 0) | (DESC_DUMP if dump else 0)
+    return image.record(RECORD_TEST, 0, 0, payload)
+
+
+@cocotb.test()
+async def test_dump_flag(dut):
+    """Descriptor bit 9 passes only in an LBIST record with the retry flag, and is stored with
+    the descriptor."""
+    env = Env(dut)
+
+    # LBIST with retry, stored with the flag
+    obs, _ = await dump_case(env, [dump_flag_test(KIND_LBIST, retry=1, dump=1)], 3)
+    flagged = [desc for kind, _, desc in obs.writes if kind == "sched" and desc & DESC_DUMP]
+    assert len(flagged) == 1 and flagged[0] & DESC_RETRY
+
+    # LBIST without retry
+    await dump_case(env, [dump_flag_test(KIND_LBIST, retry=0, dump=1)], 0, failing=0)
+    await dump_case(env, [dump_flag_test(KIND_LBIST, retry=0, dump=1, online=1)], 7, failing=7)
+
+    # every other kind, with or without retry
+    kinds = [KIND_MBIST] + ([KIND_TRIM, KIND_TRACE] if env.build.osc_en else [])
+    for kind in kinds:
+        for retry in (0, 1):
+            await dump_case(env, [dump_flag_test(kind, retry=retry, dump=1)], 5, failing=5)
+            await dump_case(env, [dump_flag_test(kind, retry=retry, dump=0)], 5)
+
+    # the dump flag with a dump buffer record, and random tests with the flag set at random
+    await dump_case(env, [dump_record(0x1000, 0x8000, 1 << 10, 0x400),
+                          dump_flag_test(KIND_LBIST, retry=1, dump=1)], 1)
+    for _ in range(4):
+        records = image.random_records(env.rng, env.build, 24, capture_table=False)
+        for position, unit in enumerate(records):
+            fields = image.record_fields(unit)
+            if fields["type"] == RECORD_TEST and env.rng.random() < 0.3:
+                records[position] = image.record(RECORD_TEST, fields["index"], fields["count"],
+                                                 fields["payload"] | DESC_DUMP)
+        await boot_and_check(env, [header_for(records, env.rng)] + records)
