@@ -440,7 +440,7 @@ module mbst_dump #(
           multiplicand_r <= PRODUCT_W'(covered);
           multiplier_r <= chain_length_r;
           product_r <= '0;
-          ready_r <= 1'b1;
+          ready_r <= taking_r;
           phase_r <= PHASE_SIZE;
         end
 
@@ -516,27 +516,37 @@ module mbst_dump #(
           patterns_left_r <= patterns_left_r - 1'b1;
         end
       end
-      unaddressed_r <= unaddressed_r + UNADDRESSED_W'(capture) - (issue_data ? issue_words : '0);
+      if (take) begin
+        unaddressed_r <= '0;
+      end else begin
+        unaddressed_r <= unaddressed_r + UNADDRESSED_W'(capture) - (issue_data ? issue_words : '0);
+      end
 
-      // the end of taking
+      // The end of taking clears ready_r too, so that the counters of this dump cannot end the
+      // next one in its decision cycle.
       if (words_done) begin
         taking_r <= 1'b0;
+        ready_r  <= 1'b0;
       end
       if (run_stop && !capture_finishes) begin
         taking_r <= 1'b0;
+        ready_r <= 1'b0;
         incomplete_r <= 1'b1;
       end
       if (hold_expiry) begin
         taking_r <= 1'b0;
+        ready_r <= 1'b0;
         incomplete_r <= 1'b1;
       end
       if (response_error && (phase_r != PHASE_HUNG)) begin
         taking_r <= 1'b0;
+        ready_r <= 1'b0;
         bus_error_r <= 1'b1;
       end
       if (wait_expiry) begin
         taking_r <= 1'b0;
-        phase_r <= PHASE_HUNG;
+        ready_r  <= 1'b0;
+        phase_r  <= PHASE_HUNG;
       end
 
       // consecutive held and waiting cycles
