@@ -156,10 +156,8 @@ module mbst_dump_axi #(
     end
   end
 
-  // A wait is a cycle with an address or a beat presented, or a burst whose data is all sent
-  // and whose response is due, and no handshake on any channel.
-  assign o_waiting = (awvalid_r || wvalid_r || (outstanding_r != queue_count_r)) &&
-                     !(aw_handshake || w_handshake || b_handshake);
+  // a cycle with a burst outstanding and no handshake on any channel
+  assign o_waiting = (outstanding_r != '0) && !(aw_handshake || w_handshake || b_handshake);
   assign o_outstanding = outstanding_r;
   assign o_word_sent = w_handshake && wword_r;
   assign o_response = b_handshake;

@@ -25,6 +25,8 @@ VERDICT = 3
 DESC_DUMP_BIT = 9
 CYCLE_LIMIT = 200_000
 BASE = 0x0004_0000
+# the 96 bytes of a header slot after the header, never written
+SLOT_FILL = bytes(range(0xA0, 0x100))
 
 
 class DumpAwBus(AxiAWBus):
@@ -290,6 +292,8 @@ class Bench:
             await self.cycles(2)
         plan = expect.plan(config, ptr, lane.patterns, lane.chain_length, lane.interval_log, interval, seq,
                            lane.entry, lane.partition)
+        if not plan.full:
+            self.ram.write(plan.address + 8 * expect.HEADER_BEATS, SLOT_FILL)
         self.start(lane)
         await self.cycles(2)
         if stop_check:
@@ -314,6 +318,8 @@ class Bench:
         assert bursts == expected_bursts, f"bursts {bursts}, expected {expected_bursts}"
 
         # the open header as sent, then the header in memory
+        assert self.ram.read(plan.address + 8 * expect.HEADER_BEATS, len(SLOT_FILL)) == SLOT_FILL, \
+            "header slot written past the header"
         beats = [data for _, data, _ in self.w[w_mark:w_mark + 4]]
         assert beats == expect.header(plan, expect.OPEN, 0), "open header"
         final = self.ram.read_qwords(plan.address, 4)
@@ -646,4 +652,66 @@ async def random_backpressure(dut):
         bench.check_dump(plan, lane, expect.TRUNCATED if plan.truncated else expect.COMPLETE, marks)
         ptr = plan.next_ptr
     assert bench.max_outstanding <= 4
+    assert not bench.fault_cycles
+
+
+@cocotb.test()
+async def zero_timeout(dut):
+    """With DUMP_TIMEOUT 0 the first cycle that waits for the response of the open header ends
+    the dump, and the session end never waits."""
+    config = config_of(timeout=0)
+    bench = await start_bench(dut, "zero", **config)
+    bench.end_request = 1
+    lane = Lane(bench.rng, 6, 20, 4, 3)
+    plan, *marks = await bench.dump(lane, 1, 0, 0, config, stop_check=False)
+    await bench.until(lambda: bench.value("o_hung") or not bench.value("o_busy"), message="end of the dump")
+    await bench.cycles(1)
+    assert bench.result(6) == (expect.INCOMPLETE, 0)
+    assert len(bench.fault_cycles) == 1
+    await bench.until(lambda: not bench.value("o_busy"), message="end of the hung state")
+    await bench.until(lambda: lane.done and bench.cycle > lane.stop_cycle, message="end of the run")
+    bursts = [(address, length) for _, address, length in bench.aw[marks[0]:]]
+    assert bursts == [(plan.address, 3)]
+    assert bench.ram.read_qwords(plan.address, 4) == expect.header(plan, expect.OPEN, 0)
+    assert bench.value("o_end_clear") == 1
+    assert lane.held_cycles == 0
+
+
+@cocotb.test()
+async def sequence_wrap(dut):
+    """The sequence number counts every dump taken, the full-buffer ones included, modulo 256,
+    and the result carries its bits 4:0."""
+    config = config_of(size=128)
+    bench = await start_bench(dut, "wrap", **config)
+    lane = Lane(bench.rng, 0, 8, 2, 2)
+    plan, *marks = await bench.dump(lane, 1, 0, 0, config)
+    assert plan.capacity == 0 and plan.truncated
+    bench.check_dump(plan, lane, expect.TRUNCATED, marks, words_written=0)
+    for seq in range(1, 260):
+        partition = seq % NUM_PARTITIONS
+        lane = Lane(bench.rng, partition, 1, 8, 0)
+        bench.arm(partition, 0)
+        await bench.cycles(1)
+        bench.start(lane)
+        await bench.cycles(2)
+        assert bench.result(partition) == (expect.TRUNCATED, seq % 32)
+        assert bench.value("o_next_seq") == (seq + 1) % 256
+        assert bench.value("o_busy") == 0 and bench.value("o_pending") == 0
+    assert bench.value("o_ptr") == 128
+    assert len(bench.aw) == 2
+
+
+@cocotb.test()
+async def slow_slave_holds(dut):
+    """A slave that takes a beat every fifth cycle, with launch-on-shift patterns of two shifts:
+    the sequencer is held again and again, often between a strobe and the launch right behind
+    it, and the dump still completes with every word."""
+    config = config_of()
+    bench = await start_bench(dut, "slow", **config)
+    bench.ram.w_channel.set_pause_generator(_every(5))
+    lane = Lane(bench.rng, 12, 300, 2, 8, los=True, gap=(6, 9))
+    plan, *marks = await bench.dump(lane, 0, 0, 0, config)
+    bench.check_dump(plan, lane, expect.COMPLETE, marks)
+    assert lane.held_cycles > 100
+    assert lane.longest_hold <= config["timeout"] + 1
     assert not bench.fault_cycles
