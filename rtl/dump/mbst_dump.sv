@@ -293,7 +293,9 @@ module mbst_dump #(
 
   // header beats
   assign header_status = header_final_r ? final_status_r : DUMP_OPEN;
-  assign header[0] = {4'b0, 4'(part_r), 1'b0, 7'(entry_r), 5'b0, header_status, 8'(seq_r), DUMP_MAGIC};
+  assign header[0] = {
+    4'b0, 4'(part_r), 1'b0, 7'(entry_r), 5'b0, header_status, 8'(seq_r), DUMP_MAGIC
+  };
   assign header[1] = {17'b0, 5'(interval_log_r), 10'(chain_length_r), 32'(length_r)};
   assign header[2] = {16'b0, header_final_r ? 24'(patterns_written_r) : 24'b0, 24'(first_r)};
   assign header[3] = {header_final_r ? 32'(words_written_r) : 32'b0, 8'b0, 24'(interval_r)};
@@ -430,7 +432,9 @@ module mbst_dump #(
         PHASE_SETUP: begin
           first_r <= interval_r << interval_log_r;
           skip_left_r <= interval_r << interval_log_r;
-          capacity_left_r <= CAPACITY_W'((avail_r - AXI_ADDR_W'(DUMP_SLOT_BYTES)) >> $clog2(WORD_BYTES));
+          capacity_left_r <= CAPACITY_W'((avail_r - AXI_ADDR_W'(DUMP_SLOT_BYTES)) >> $clog2(
+              WORD_BYTES
+          ));
           phase_r <= PHASE_COUNT;
         end
 
@@ -451,7 +455,7 @@ module mbst_dump #(
               product_r <= product_r + multiplicand_r;
             end
             multiplicand_r <= multiplicand_r << 1;
-            multiplier_r <= multiplier_r >> 1;
+            multiplier_r   <= multiplier_r >> 1;
           end else begin
             bytes_r <= REGION_W'(DUMP_SLOT_BYTES) +
                        (((REGION_W'(product_r) + REGION_W'(BURST_WORDS - 1)) >> SLOT_WORDS_LOG) << SLOT_LOG);
@@ -583,14 +587,14 @@ module mbst_dump #(
       .WIDTH(WORD_W),
       .DEPTH(DUMP_FIFO_WORDS)
   ) u_fifo (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(take),
-      .i_push(capture),
-      .i_data(WORD_W'(i_raw_word)),
+      .i_push (capture),
+      .i_data (WORD_W'(i_raw_word)),
       .o_valid(fifo_valid),
-      .i_pop(fifo_pop),
-      .o_data(fifo_data),
+      .i_pop  (fifo_pop),
+      .o_data (fifo_data),
       .o_count(fifo_count)
   );
 

@@ -192,7 +192,8 @@ module mbst_dump_axi #(
   logic [CHECK_W:0] check_gap;
 
   // Bursts are numbered in address order. The data of burst n may go out while its address
-  // waits for ready, never before the address is presented.
+  // waits for ready, never before the address is presented, so the data channel is at most
+  // one burst ahead of the address handshakes.
   assign check_addressed = check_w_burst_r != check_aw_r;
   assign check_gap = check_aw_r - check_w_burst_r;
   assign check_len = check_addressed ? check_len_r[check_w_burst_r[CHECK_W-1:0]] : o_awlen;
@@ -243,7 +244,7 @@ module mbst_dump_axi #(
   assert property (i_issue |-> o_issue_ready);
   assert property (i_issue |-> i_issue_header || i_issue_len[0]);
   assert property (queue_count_r <= outstanding_r);
-  assert property (32'(check_gap) <= DUMP_MAX_OUTSTANDING);
+  assert property ((32'(check_gap) <= DUMP_MAX_OUTSTANDING) || (check_gap == '1));
 
   // no valid in the first cycle after reset
   assert property ($past(!i_rst_n) |-> !o_awvalid && !o_wvalid);

@@ -1,6 +1,6 @@
 module mbst_dump_fifo #(
-    parameter int WIDTH = 128,
-    parameter int DEPTH = 32,
+    parameter  int WIDTH   = 128,
+    parameter  int DEPTH   = 32,
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic i_clk,
@@ -28,9 +28,9 @@ module mbst_dump_fifo #(
   logic ram_read;
 
   // output position, straight from the RAM in the cycle after its read
-  assign o_valid = head_valid_r || pending_r;
-  assign o_data = pending_r ? ram_rdata : head_r;
-  assign o_count = count_r;
+  assign o_valid  = head_valid_r || pending_r;
+  assign o_data   = pending_r ? ram_rdata : head_r;
+  assign o_count  = count_r;
   assign out_free = !o_valid || i_pop;
   assign ram_read = (ram_count_r != '0) && out_free && !i_flush;
 

@@ -1,5 +1,5 @@
-"""Expected regions, bursts and headers of the scan dumps, from the interface specification
-(section Scan dumps), for the unit bench until the dump model is on this branch."""
+"""Regions, bursts and headers of scan dumps as the interface specification defines them
+(section Scan dumps)."""
 
 from dataclasses import dataclass
 

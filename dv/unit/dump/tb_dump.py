@@ -1,5 +1,4 @@
 import logging
-import os
 import random
 
 import cocotb
@@ -146,7 +145,7 @@ class Lane:
 class Bench:
     def __init__(self, dut, seed_name):
         self.dut = dut
-        self.rng = random.Random(f"{seed_name} {os.environ.get('COCOTB_RANDOM_SEED', '1')}")
+        self.rng = random.Random(f"{seed_name} {cocotb.RANDOM_SEED}")
         self.cycle = 0
         self.lanes = {}
         self.pulses = {}
@@ -297,8 +296,9 @@ class Bench:
         self.start(lane)
         await self.cycles(2)
         if stop_check:
+            limit = 2 * (lane.patterns + 1) * (STROBE_PERIOD * lane.chain_length + lane.gap[1]) + 5000
             await self.until(lambda: lane.done and not self.value("o_pending") >> lane.partition & 1
-                             and self.cycle > lane.stop_cycle, message="end of the dump")
+                             and self.cycle > lane.stop_cycle, limit=limit, message="end of the dump")
         return plan, aw_mark, w_mark, b_mark
 
     def check_dump(self, plan, lane, status, marks, words_written=None, open_only=False):
