@@ -86,6 +86,7 @@ class Lane:
         self.due = None
         self.arrivals = {}
         self.delivered = []
+        self.delivery_cycles = []
         self.stop_cycle = None
         self.held_cycles = 0
         self.longest_hold = 0
@@ -106,6 +107,7 @@ class Lane:
         word = self.arrivals.pop(cycle, None)
         if word is not None:
             self.delivered.append(word)
+            self.delivery_cycles.append(cycle)
             if self.stop_word is not None and len(self.delivered) == self.stop_word + 1:
                 self.stop_cycle = cycle + 1
                 self.arrivals = {}
@@ -155,6 +157,7 @@ class Bench:
         self.w = []
         self.b = []
         self.aw_presented = 0
+        self.aw_starts = []
         self.aw_taken = True
         self.fault_cycles = []
         self.end_clear_errors = []
@@ -230,6 +233,7 @@ class Bench:
             # channel handshakes of this cycle, with the bursts outstanding as the unit counts them
             if self.value("o_awvalid") and self.aw_taken:
                 self.aw_presented += 1
+                self.aw_starts.append((cycle, self.value("o_awaddr"), self.value("o_awlen")))
             outstanding = self.outstanding()
             self.aw_taken = False
             if self.value("o_awvalid") and self.value("i_awready"):
@@ -301,6 +305,21 @@ class Bench:
                              and self.cycle > lane.stop_cycle, limit=limit, message="end of the dump")
         return plan, aw_mark, w_mark, b_mark
 
+    def check_order(self, plan, lane, aw_mark, count, open_only):
+        """A data burst is presented only after the open header is answered and once all its
+        words have reached the unit, and the final header only after every data response."""
+        starts = self.aw_starts[aw_mark:aw_mark + count]
+        responses = [cycle for cycle, _ in self.b if cycle >= starts[0][0]][:count]
+        first_word = plan.first * lane.chain_length
+        data = starts[1:] if open_only else starts[1:-1]
+        for index, (cycle, address, length) in enumerate(data):
+            assert cycle > responses[0], f"data burst {index} presented before the open header's response"
+            words = (address - plan.address - expect.SLOT) // expect.WORD_BYTES + (length + 1) // 2
+            arrived = lane.delivery_cycles[first_word + words - 1]
+            assert arrived < cycle, f"data burst {index} presented before its last word arrived"
+        if not open_only:
+            assert starts[-1][0] > responses[-2], "final header before the last data response"
+
     def check_dump(self, plan, lane, status, marks, words_written=None, open_only=False):
         """The result, the bursts, the open and final header and the words in memory."""
         aw_mark, w_mark, _ = marks
@@ -316,6 +335,7 @@ class Bench:
         bursts = [(address, length) for _, address, length in self.aw[aw_mark:]]
         expected_bursts = expect.bursts(plan, words_written, final=not open_only)
         assert bursts == expected_bursts, f"bursts {bursts}, expected {expected_bursts}"
+        self.check_order(plan, lane, aw_mark, len(expected_bursts), open_only)
 
         # the open header as sent, then the header in memory
         assert self.ram.read(plan.address + 8 * expect.HEADER_BEATS, len(SLOT_FILL)) == SLOT_FILL, \
