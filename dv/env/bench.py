@@ -12,6 +12,7 @@ from model import records as rec
 from model.trim import REF_PERIOD_PS
 
 from .apb import Apb
+from .axi_write import DumpSlave
 from .clocks import Oscillator, Pll
 from .flash import Flash
 from .fuse import FuseController
@@ -55,6 +56,9 @@ IDLE_INPUTS = (
     "i_fuse_done",
     "i_fuse_prog_ready",
 )
+
+# write response inputs, absent from a netlist older than the scan dumps
+WRITE_INPUTS = ("i_awready", "i_wready", "i_bvalid", "i_bid", "i_bresp")
 
 # debug port at rest: TCK stopped low, TMS high, TRST following the cold reset, access disabled
 JTAG_IDLE = {"i_tck": 0, "i_tms": 1, "i_tdi": 0, "i_dbg_en": 0}
@@ -153,6 +157,7 @@ class Bench:
 
         self.apb = Apb(self)
         self.flash = Flash(self)
+        self.axi_write = DumpSlave(self)
         self.fuses = FuseController(self)
         self.scan = ScanBank(self)
         self.memory = MemoryBank(self)
@@ -229,6 +234,9 @@ class Bench:
             getattr(dut, name).value = 0
         for name in IDLE_INPUTS:
             getattr(dut, name).value = 0
+        for name in WRITE_INPUTS:
+            if hasattr(dut, name):
+                getattr(dut, name).value = 0
         for name in self.jtag_pins:
             getattr(dut, name).value = self.jtag_levels.get(name, 0)
         dut.i_fuse_trim.value = fuse_trim
@@ -253,6 +261,7 @@ class Bench:
         self.apb.start()
         self.scan.start()
         self.flash.start()
+        self.axi_write.start()
         self.fuses.start()
         self.pll.start()
         self.lines.start()
@@ -279,6 +288,7 @@ class Bench:
             self.fuses.on_reset_release()
         else:
             self.flash.on_reset()
+            self.axi_write.on_reset()
         self.wake()
 
     async def core_reset(self, cycles=4):
@@ -360,6 +370,7 @@ class Bench:
         ports = self.ports
         falling = FallingEdge(dut.i_clk)
         rready = reader(dut.o_rready)
+        bready = reader(dut.o_bready) if self.axi_write.present else (lambda: 1)
         previous_reset = True
         busy = True
         while True:
@@ -395,8 +406,11 @@ class Bench:
                 self._check_in_reset(sample)
             if sample.in_reset:
                 self.last_reset_cycle = sample.cycle
-            elif 2 <= sample.cycle - self.last_reset_cycle <= RREADY_CYCLES and rready() != 1:
-                self.error("o_rready low after reset ended")
+            elif 2 <= sample.cycle - self.last_reset_cycle <= RREADY_CYCLES:
+                if rready() != 1:
+                    self.error("o_rready low after reset ended")
+                if bready() != 1:
+                    self.error("o_bready low after reset ended")
             previous_reset = sample.in_reset
 
             self.scan.sample(sample)
@@ -410,6 +424,8 @@ class Bench:
             "o_arvalid": int(dut.o_arvalid.value),
             "o_rready": int(dut.o_rready.value),
             "o_fuse_ready": int(dut.o_fuse_ready.value),
+            **{name: int(getattr(dut, name).value) for name in ("o_awvalid", "o_wvalid", "o_bready")
+               if self.axi_write.present},
             "o_mem_en": sample.mem_en,
             "o_mem_rd": sample.mem_rd,
             "o_mem_search": sample.mem_search,

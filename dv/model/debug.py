@@ -126,10 +126,13 @@ def unpack_response(bits):
 READ_ONLY_REGISTERS = (
     rec.REG_ID, rec.REG_BOOT_STATUS, rec.REG_SESSION_STATUS, rec.REG_RESET_POLICY, rec.REG_RQ_STATUS,
     rec.REG_RQ_DATA0, rec.REG_RQ_DATA1, rec.REG_RQ_DATA2, rec.REG_RQ_DATA3, rec.REG_FUSE_STATUS,
-    rec.REG_TRIM_STATUS, rec.REG_BUILD, rec.REG_CAPTURE_TABLE0, rec.REG_CAPTURE_TABLE1,
+    rec.REG_TRIM_STATUS, rec.REG_BUILD, rec.REG_CAPTURE_TABLE0, rec.REG_CAPTURE_TABLE1, rec.REG_DUMP_STATUS,
 )
-MAPPED_REGISTERS = tuple(range(rec.REG_ID, rec.REG_CAPTURE_TABLE1 + 4, 4))
-IDLE_REGISTERS = (rec.REG_SESSION_CTRL, rec.REG_BUDGET, rec.REG_QUIESCE_CFG, rec.REG_CLOCK_CFG)
+MAPPED_REGISTERS = tuple(range(rec.REG_ID, rec.REG_DUMP_STATUS + 4, 4))
+DUMP_CONFIG_REGISTERS = {rec.REG_DUMP_BASE: "base", rec.REG_DUMP_SIZE: "size", rec.REG_DUMP_LIMIT: "limit",
+                         rec.REG_DUMP_TIMEOUT: "timeout"}
+IDLE_REGISTERS = (rec.REG_SESSION_CTRL, rec.REG_BUDGET, rec.REG_QUIESCE_CFG, rec.REG_CLOCK_CFG,
+                  *DUMP_CONFIG_REGISTERS, rec.REG_DUMP_PTR)
 CONFIG_REGISTERS = (
     rec.REG_BUDGET, rec.REG_FAULT_CLASS0, rec.REG_FAULT_CLASS1, rec.REG_FAULT_IRQ_EN, rec.REG_RQ_THRESHOLD,
     rec.REG_QUIESCE_CFG, rec.REG_CLOCK_CFG, rec.REG_FUSE_CTRL,
@@ -174,7 +177,8 @@ class Registers:
 
     STATE = ("locked", "armed", "config", "stored_parity", "queue", "popped", "fault_status", "inject_status",
              "session_event", "boot_status", "session_state", "session_target", "fuse_load_done",
-             "fuse_bad_count", "trim_codes", "capture_table", "starting")
+             "fuse_bad_count", "trim_codes", "capture_table", "starting", "dump", "dump_ptr", "dump_busy",
+             "dump_hung", "dump_next_seq")
 
     def __init__(self, build=rec.DEFAULT_BUILD):
         self.build = build
@@ -188,6 +192,11 @@ class Registers:
         self.fuse_bad_count = 0
         self.trim_codes = 0
         self.capture_table = rec.CAPTURE_TABLE_RESET
+        # DUMP_PTR and DUMP_STATUS as the dump unit drives them
+        self.dump_ptr = 0
+        self.dump_busy = 0
+        self.dump_hung = 0
+        self.dump_next_seq = 0
         # an accepted start makes the block busy before the session state shows it
         self.starting = False
         self.reset()
@@ -197,7 +206,8 @@ class Registers:
         self.locked = True
         self.armed = False
         self.config = config_reset()
-        self.stored_parity = parity(self.config_word())
+        self.dump = dict(rec.DUMP_CONFIG_RESET)
+        self.stored_parity = self.parity()
         self.queue = deque()
         self.popped = 0
 
@@ -231,8 +241,16 @@ class Registers:
         return rec.CONFIG_LAYOUT.pack(
             **{name: value & ((1 << rec.CONFIG_LAYOUT.fields[name][1]) - 1) for name, value in config.items()})
 
+    def parity(self):
+        """Parity of every bit the parity bit covers: the configuration and the four dump
+        configuration registers, DUMP_PTR not among them."""
+        value = 0
+        for field in (*self.config.values(), *self.dump.values()):
+            value ^= parity(field)
+        return value
+
     def mismatch(self):
-        return parity(self.config_word()) != self.stored_parity
+        return self.parity() != self.stored_parity
 
     @property
     def sequence(self):
@@ -304,6 +322,12 @@ class Registers:
             return self.build.build_register()
         if address in (rec.REG_CAPTURE_TABLE0, rec.REG_CAPTURE_TABLE1):
             return rec.capture_table_registers(self.capture_table)[address]
+        if address in DUMP_CONFIG_REGISTERS:
+            return self.dump[DUMP_CONFIG_REGISTERS[address]]
+        if address == rec.REG_DUMP_PTR:
+            return self.dump_ptr
+        if address == rec.REG_DUMP_STATUS:
+            return rec.DUMP_STATUS_LAYOUT.pack(busy=self.dump_busy, hung=self.dump_hung, next_seq=self.dump_next_seq)
         raise AssertionError(f"no read rule for {address:#x}")
 
     def read(self, address):
@@ -330,6 +354,20 @@ class Registers:
                 return True
         if address == rec.REG_RQ_POP and (not self.queue or rec.RQ_POP_LAYOUT.get(data, "sequence") != self.sequence):
             return True
+        return self.dump_write_error(address, data)
+
+    def dump_write_error(self, address, data):
+        dump = self.dump
+        if address in (rec.REG_DUMP_BASE, rec.REG_DUMP_SIZE):
+            base = data if address == rec.REG_DUMP_BASE else dump["base"]
+            size = data if address == rec.REG_DUMP_SIZE else dump["size"]
+            return bool(data % rec.DUMP_ALIGN) or base + size > 1 << 32
+        if address == rec.REG_DUMP_LIMIT:
+            return data > rec.MAX_DUMP_LIMIT
+        if address == rec.REG_DUMP_TIMEOUT:
+            return bool(data >> 16)
+        if address == rec.REG_DUMP_PTR:
+            return data != 0 or bool(self.dump_busy)
         return False
 
     def key_step(self, address, data, strobe=FULL_STROBE):
@@ -373,8 +411,11 @@ class Registers:
             operations.append(("pop", None))
         elif address == rec.REG_PARITY_INJECT and data & 1:
             operations.append(("flip", None))
-        elif address in CONFIG_REGISTERS:
+        elif address in CONFIG_REGISTERS or address in DUMP_CONFIG_REGISTERS:
             operations.append(("config", (address, data)))
+        elif address == rec.REG_DUMP_PTR:
+            pulses["dump_ptr_reset"] = 1
+            operations.append(("dump_ptr", None))
         return error, fault, operations, pulses
 
     def apply(self, kind, argument=None):
@@ -393,6 +434,8 @@ class Registers:
             self.apply_config_write(*argument)
         elif kind == "start":
             self.starting = True
+        elif kind == "dump_ptr":
+            self.dump_ptr = 0
         else:
             raise ValueError(f"unknown register operation {kind}")
 
@@ -403,7 +446,7 @@ class Registers:
         elif address == rec.REG_FAULT_CLASS0:
             config["fault_class"] = (config["fault_class"] & ~0xFFFFFFFF) | data
         elif address == rec.REG_FAULT_CLASS1:
-            config["fault_class"] = (config["fault_class"] & 0xFFFFFFFF) | ((data & 3) << 32)
+            config["fault_class"] = (config["fault_class"] & 0xFFFFFFFF) | ((data & 0xF) << 32)
         elif address == rec.REG_FAULT_IRQ_EN:
             config["fault_irq_enable"] = data & ((1 << rec.NUM_FAULT_SOURCES) - 1)
             config["session_irq_enable"] = (data >> 29) & 1
@@ -418,7 +461,9 @@ class Registers:
             config["clksel_timeout"] = data >> 16
         elif address == rec.REG_FUSE_CTRL:
             config["fuse_program_enable"] = data & 1
-        self.stored_parity = parity(self.config_word())
+        elif address in DUMP_CONFIG_REGISTERS:
+            self.dump[DUMP_CONFIG_REGISTERS[address]] = data
+        self.stored_parity = self.parity()
 
     def apply_pulses(self, pulses):
         """The effect of a write's pulses on the mirrored fault and event status."""

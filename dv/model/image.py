@@ -84,6 +84,16 @@ def capture_table_record(table, index=0, count=1, reserved=0):
     return record(rec.RECORD_CAPTURE_TABLE, index, count, payload | (reserved & spare))
 
 
+def dump_buffer_payload(base=0, size=0, limit=0, timeout=rec.DUMP_TIMEOUT_RESET, reserved=0):
+    """reserved fills payload bits [191:112], which must be 0."""
+    payload = rec.DUMP_RECORD_LAYOUT.pack(base=base, size=size, limit=limit, timeout=timeout)
+    return payload | (reserved << 112) & ((1 << rec.PAYLOAD_W) - 1)
+
+
+def dump_buffer_record(base=0, size=0, limit=0, timeout=rec.DUMP_TIMEOUT_RESET, index=0, count=1, reserved=0, crc=None):
+    return record(rec.RECORD_DUMP_BUFFER, index, count, dump_buffer_payload(base, size, limit, timeout, reserved), crc)
+
+
 def seed_block_record(index, seeds, count=None, crc=None):
     """Seed block index with up to three seeds; count defaults to the number of seeds given."""
     payload = sum((value & ((1 << 64) - 1)) << (64 * i) for i, value in enumerate(seeds))
@@ -196,7 +206,9 @@ def desc_in_range(desc, build=DEFAULT_BUILD, capture_table=rec.CAPTURE_TABLE_RES
     """Range rules of a test descriptor; seed_count is the header's."""
     f = rec.unpack_desc(desc)
     kind = f["kind"]
-    if kind != rec.KIND_LBIST and desc & rec.SEED_FIELDS_MASK:
+    if kind != rec.KIND_LBIST and (desc & rec.SEED_FIELDS_MASK or f["dump"]):
+        return False
+    if f["dump"] and not f["retry"]:
         return False
     if f["target"] >= build.partitions and kind in (rec.KIND_LBIST, rec.KIND_MBIST):
         return False
@@ -246,10 +258,11 @@ def microcode_in_range(index, count, payload):
 
 
 def record_in_range(kind, index, count, payload, build=DEFAULT_BUILD, capture_table=rec.CAPTURE_TABLE_RESET,
-                    after_test=False, after_capture_table=False, seed_count=0):
-    """Range rules of one record. capture_table, after_test and after_capture_table carry what
-    the records before it left: the capture table in force, and whether a test record or a
-    capture table record came earlier. seed_count is the header's."""
+                    after_test=False, after_capture_table=False, seed_count=0, after_dump_buffer=False):
+    """Range rules of one record. capture_table, after_test, after_capture_table and
+    after_dump_buffer carry what the records before it left: the capture table in force, and
+    whether a test record, a capture table record or a dump buffer record came earlier.
+    seed_count is the header's."""
     if kind == rec.RECORD_TEST:
         return desc_in_range(payload, build, capture_table, seed_count)
     if kind == rec.RECORD_CAPTURE_TABLE:
@@ -272,7 +285,17 @@ def record_in_range(kind, index, count, payload, build=DEFAULT_BUILD, capture_ta
         return True
     if kind == rec.RECORD_TRIM_TABLE:
         return build.osc_en
+    if kind == rec.RECORD_DUMP_BUFFER:
+        return not after_dump_buffer and dump_buffer_in_range(payload)
     return False
+
+
+def dump_buffer_in_range(payload):
+    """Range rules of a dump buffer payload; index and count are not checked."""
+    f = rec.DUMP_RECORD_LAYOUT.unpack(payload)
+    if f["base"] % rec.DUMP_ALIGN or f["size"] % rec.DUMP_ALIGN or f["base"] + f["size"] > 1 << 32:
+        return False
+    return f["limit"] <= rec.MAX_DUMP_LIMIT and not payload >> 112
 
 
 def record_writes(kind, index, count, payload, entry):
@@ -288,8 +311,8 @@ def record_writes(kind, index, count, payload, entry):
         return [("xmask", index, payload & ((1 << rec.NUM_CHAINS) - 1))]
     if kind == rec.RECORD_RANGE_MASK:
         return [("range", index + i, (payload >> (64 * i)) & ((1 << 64) - 1)) for i in range(count)]
-    if kind == rec.RECORD_CAPTURE_TABLE:
-        # a register of the boot unit, not a table write; see BootResult.capture_table
+    if kind in (rec.RECORD_CAPTURE_TABLE, rec.RECORD_DUMP_BUFFER):
+        # registers loaded by the boot unit, not table writes; see BootResult.capture_table and dump
         return []
     return [("trim", 0, payload & ((1 << (rec.TEMP_W * rec.TRIM_TABLE_ENTRIES)) - 1))]
 
@@ -349,6 +372,8 @@ class BootResult:
     capture_table: tuple = rec.CAPTURE_TABLE_RESET
     seeds: list = field(default_factory=list)
     config: dict = None
+    dump: dict = field(default_factory=lambda: dict(rec.DUMP_CONFIG_RESET))
+    dump_record: dict = None
     writes: list = field(default_factory=list)
     record_writes: list = field(default_factory=list)
 
@@ -375,6 +400,12 @@ class BootResult:
             failed_record=self.failed_record,
             entries=len(self.schedule),
         )
+
+    def dump_registers(self):
+        """DUMP_BASE, DUMP_SIZE, DUMP_LIMIT, DUMP_TIMEOUT and DUMP_PTR after boot."""
+        dump = self.dump
+        return {rec.REG_DUMP_BASE: dump["base"], rec.REG_DUMP_SIZE: dump["size"], rec.REG_DUMP_LIMIT: dump["limit"],
+                rec.REG_DUMP_TIMEOUT: dump["timeout"], rec.REG_DUMP_PTR: 0}
 
     def capture_registers(self):
         """CAPTURE_TABLE0 and CAPTURE_TABLE1 after boot."""
@@ -453,6 +484,8 @@ def boot(image, build=DEFAULT_BUILD, axi_error_unit=None, watchdog_unit=None):
         if result.valid:
             result.schedule = schedule
             result.config = {name: head[name] for name in RESET_CONFIG}
+            if result.dump_record is not None:
+                result.dump = dict(result.dump_record)
         else:
             result.schedule = builtin_schedule(build)
             result.writes += [("sched", entry, desc) for entry, desc in enumerate(result.schedule)]
@@ -491,7 +524,7 @@ def boot(image, build=DEFAULT_BUILD, axi_error_unit=None, watchdog_unit=None):
         if kind not in rec.RECORD_TYPES:
             return fail(rec.BOOT_CAUSE_RECORD_TYPE, index)
         if not record_in_range(kind, first, count, payload, build, result.capture_table, bool(schedule),
-                               capture_loaded, head["seed_count"]):
+                               capture_loaded, head["seed_count"], result.dump_record is not None):
             return fail(rec.BOOT_CAUSE_RANGE, index)
         if kind == rec.RECORD_TEST and rec.COMMON_LAYOUT.get(payload, "offline"):
             offline += 1
@@ -516,6 +549,8 @@ def boot(image, build=DEFAULT_BUILD, axi_error_unit=None, watchdog_unit=None):
         elif kind == rec.RECORD_CAPTURE_TABLE:
             result.capture_table = rec.unpack_capture_table(payload)
             capture_loaded = True
+        elif kind == rec.RECORD_DUMP_BUFFER:
+            result.dump_record = rec.DUMP_RECORD_LAYOUT.unpack(payload)
         else:
             result.trim_table = [(payload >> (4 * c)) & 0xF for c in range(rec.TRIM_TABLE_ENTRIES)]
 

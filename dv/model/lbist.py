@@ -1,6 +1,6 @@
 import random
 from collections import namedtuple
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 import numpy as np
 
@@ -378,6 +378,7 @@ class LbistRun:
     vectors: list
     strobes: int
     launches: int = 0
+    raw: list = field(default=None, repr=False)
 
     def detail(self):
         return rec.pack_lbist_detail(self.misr, self.interval)
@@ -411,12 +412,14 @@ def lbist_steps(test):
             yield Step("capture", pattern, None, procedure)
 
 
-def run_lbist(partition, test, expected=None, keep_vectors=False):
+def run_lbist(partition, test, expected=None, keep_vectors=False, keep_raw=False):
     """Runs a test on a partition (changed in place).
 
     Without expected signatures every interval signature is returned. With them the run stops at
     the first mismatch, as the response channel does. strobes counts shift strobes and launches
-    the launch shifts."""
+    the launch shifts. keep_raw keeps in raw[j] the L scan-out words absorbed for response j, as
+    sampled and before any mask or the compactor, for every response absorbed before the run
+    stopped."""
     stream = prpg_states(test.seed, (test.total_patterns + 1) * test.length, test.reload_shifts())
     ends = set(test.interval_ends())
     full = (1 << partition.chains) - 1
@@ -427,6 +430,7 @@ def run_lbist(partition, test, expected=None, keep_vectors=False):
     launches = 0
     absorbed = 0
     keep = {}
+    raw = [] if keep_raw else None
     for step in lbist_steps(test):
         if step.kind == "capture":
             partition.capture_window(step.procedure.mask, step.procedure.los, test.at_speed)
@@ -440,6 +444,10 @@ def run_lbist(partition, test, expected=None, keep_vectors=False):
             strobes += 1
         if step.response is None:
             continue
+        if keep_raw:
+            if absorbed % test.length == 0:
+                raw.append([])
+            raw[-1].append(out)
         if step.response not in keep:
             keep = {step.response: ~test.response_mask(step.response) & full}
         vector = compact(out & keep[step.response])
@@ -451,8 +459,31 @@ def run_lbist(partition, test, expected=None, keep_vectors=False):
             interval = len(signatures)
             signatures.append(misr)
             if expected is not None and expected[interval] != misr:
-                return LbistRun(False, interval, misr, signatures, vectors, strobes, launches)
-    return LbistRun(True, len(signatures), misr, signatures, vectors, strobes, launches)
+                return LbistRun(False, interval, misr, signatures, vectors, strobes, launches, raw)
+    return LbistRun(True, len(signatures), misr, signatures, vectors, strobes, launches, raw)
+
+
+def raw_responses(partition, test, patterns=None, expected=None):
+    """Raw words of the responses of a run on a copy of the partition, as {pattern: [L words]}
+    in absorption order, so the word a launch shift moves out ends the previous response. With
+    expected signatures the run stops at the first mismatch, and only the responses absorbed by
+    then are returned. patterns (a range or any iterable) selects the responses kept."""
+    run = run_lbist(partition.copy(), test, expected, keep_raw=True)
+    chosen = range(len(run.raw)) if patterns is None else patterns
+    return {pattern: list(run.raw[pattern]) for pattern in chosen if 0 <= pattern < len(run.raw)}
+
+
+def retry_runs(partition, test, expected):
+    """Run 1 and the retry of a test against its stored signatures, each with its raw words.
+
+    The retry starts from the state that run 1 left in a copy of the partition. Only a
+    launch-on-shift first pattern with a transition fault can tell the two starts apart, and
+    the bench's partition may also have taken strobes after the stop that the model does not
+    give, so such a test must take its run-2 state from the bench."""
+    model = partition.copy()
+    first = run_lbist(model, test, expected, keep_raw=True)
+    second = run_lbist(model, test, expected, keep_raw=True)
+    return first, second
 
 
 def signatures_for(partition, test):

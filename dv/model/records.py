@@ -204,7 +204,8 @@ FAULT_QUIESCE_LOSS = 13
 FAULT_KEY_SEQUENCE = 14
 FAULT_PARITY = 15
 FAULT_CAPTURE_TIMEOUT = 16
-NUM_FAULT_SOURCES = 17
+FAULT_DUMP = 17
+NUM_FAULT_SOURCES = 18
 
 # boot causes
 BOOT_CAUSE_NONE = 0
@@ -229,6 +230,7 @@ RECORD_RANGE_MASK = 0x05
 RECORD_TRIM_TABLE = 0x06
 RECORD_SEED_BLOCK = 0x07
 RECORD_CAPTURE_TABLE = 0x08
+RECORD_DUMP_BUFFER = 0x09
 RECORD_TYPES = (
     RECORD_TEST,
     RECORD_SIGNATURES,
@@ -237,6 +239,7 @@ RECORD_TYPES = (
     RECORD_RANGE_MASK,
     RECORD_TRIM_TABLE,
     RECORD_CAPTURE_TABLE,
+    RECORD_DUMP_BUFFER,
 )
 # a seed block is legal only after the records, so it is not among RECORD_TYPES
 
@@ -280,6 +283,19 @@ REG_TRIM_STATUS = 0x068
 REG_BUILD = 0x06C
 REG_CAPTURE_TABLE0 = 0x070
 REG_CAPTURE_TABLE1 = 0x074
+REG_DUMP_BASE = 0x078
+REG_DUMP_SIZE = 0x07C
+REG_DUMP_LIMIT = 0x080
+REG_DUMP_TIMEOUT = 0x084
+REG_DUMP_PTR = 0x088
+REG_DUMP_STATUS = 0x08C
+DUMP_REGISTERS = (REG_DUMP_BASE, REG_DUMP_SIZE, REG_DUMP_LIMIT, REG_DUMP_TIMEOUT, REG_DUMP_PTR, REG_DUMP_STATUS)
+
+# scan dump configuration and its reset values
+DUMP_TIMEOUT_RESET = 0x400
+MAX_DUMP_LIMIT = 1 << 20
+DUMP_ALIGN = 128
+DUMP_CONFIG_RESET = {"base": 0, "size": 0, "limit": 0, "timeout": DUMP_TIMEOUT_RESET}
 
 # reset values; TRIM_STATUS resets to the fuse codes and BUILD depends on the build
 FAULT_CLASS0_RESET = sum(CLASS_RECOVERABLE << (2 * source) for source in range(15)) | (CLASS_UNRECOVERABLE << 30)
@@ -292,7 +308,7 @@ REGISTER_RESET = {
     REG_RESET_POLICY: 0,
     REG_FAULT_STATUS: 0,
     REG_FAULT_CLASS0: FAULT_CLASS0_RESET,
-    REG_FAULT_CLASS1: 0x1,
+    REG_FAULT_CLASS1: 0x5,
     REG_FAULT_IRQ_EN: 0,
     REG_EVENT_STATUS: 0,
     REG_RQ_STATUS: 0x100,
@@ -307,6 +323,12 @@ REGISTER_RESET = {
     REG_FUSE_STATUS: 0,
     REG_CAPTURE_TABLE0: 0x01010301,
     REG_CAPTURE_TABLE1: 0x01010101,
+    REG_DUMP_BASE: 0,
+    REG_DUMP_SIZE: 0,
+    REG_DUMP_LIMIT: 0,
+    REG_DUMP_TIMEOUT: DUMP_TIMEOUT_RESET,
+    REG_DUMP_PTR: 0,
+    REG_DUMP_STATUS: 0,
 }
 WRITE_ONLY_REGISTERS = (REG_KEY, REG_SESSION_CTRL, REG_FAULT_INJECT, REG_RQ_POP, REG_PARITY_INJECT)
 
@@ -383,6 +405,7 @@ DESC_COMMON = [
     ("offline", 6, 1),
     ("online", 7, 1),
     ("retry", 8, 1),
+    ("dump", 9, 1),
     ("weight", 16, 8),
     ("watchdog", 24, 16),
     ("seed_base", 40, 9),
@@ -659,6 +682,8 @@ RESULT_LAYOUT = Layout(
     ],
 )
 LBIST_DETAIL = Layout(96, [("misr", 0, 64), ("interval", 64, 24)])
+# the same detail with the dump status and sequence bits 4:0 of the run
+LBIST_DUMP_DETAIL = Layout(96, [("misr", 0, 64), ("interval", 64, 24), ("dump_status", 88, 3), ("dump_seq", 91, 5)])
 MBIST_DETAIL = Layout(
     96,
     [
@@ -740,8 +765,9 @@ class ResultRecord:
         )
 
 
-def pack_lbist_detail(misr, interval):
-    return LBIST_DETAIL.pack(misr=misr, interval=interval)
+def pack_lbist_detail(misr, interval, dump_status=0, dump_seq=0):
+    """dump_seq is the whole sequence number; the detail keeps bits 4:0."""
+    return LBIST_DUMP_DETAIL.pack(misr=misr, interval=interval, dump_status=dump_status, dump_seq=dump_seq & 0x1F)
 
 
 def pack_mbist_detail(macro=0, address=0, low_bit=0, fail_bits=0, repair=0, cam_overflow=0, search=None):
@@ -939,8 +965,10 @@ QUIESCE_CFG_LAYOUT = Layout(32, [("debounce", 0, 16), ("timeout", 16, 16)])
 CLOCK_CFG_LAYOUT = Layout(32, [("lock_timeout", 0, 16), ("clksel_timeout", 16, 16)])
 FUSE_STATUS_LAYOUT = Layout(32, [("done", 0, 1), ("corrupt", 8, 8)])
 TRIM_STATUS_LAYOUT = Layout(32, [("coarse", 0, 5), ("fine", 5, 7), ("temp", 12, 4)])
-FAULT_STATUS_LAYOUT = Layout(32, [("sources", 0, 17), ("injected_rec", 30, 1), ("injected_unrec", 31, 1)])
-FAULT_IRQ_EN_LAYOUT = Layout(32, [("sources", 0, 17), ("session_done", 29, 1), ("queue", 30, 1)])
+FAULT_STATUS_LAYOUT = Layout(32, [("sources", 0, NUM_FAULT_SOURCES), ("injected_rec", 30, 1), ("injected_unrec", 31, 1)])
+FAULT_IRQ_EN_LAYOUT = Layout(32, [("sources", 0, NUM_FAULT_SOURCES), ("session_done", 29, 1), ("queue", 30, 1)])
+DUMP_STATUS_LAYOUT = Layout(32, [("busy", 0, 1), ("hung", 1, 1), ("next_seq", 8, 8)])
+DUMP_RECORD_LAYOUT = Layout(PAYLOAD_W, [("base", 0, 32), ("size", 32, 32), ("limit", 64, 32), ("timeout", 96, 16)])
 
 # trim codes, as on the fuse port {temp, fine, coarse}
 TRIM_CODES_LAYOUT = Layout(16, [("coarse", 0, 5), ("fine", 5, 7), ("temp", 12, 4)])
