@@ -1,0 +1,103 @@
+import logging
+import random
+
+import cocotb
+
+from env import dump_check, offline
+from env.bench import Bench
+from env.corner_session import finish_offline
+from model import dump, lbist
+from model import records as rec
+
+CYCLE_NS = 2.5
+BOOT_LIMIT = 20_000
+log = logging.getLogger("cocotb.dump")
+
+
+def affected_chains(entry, scenario):
+    """Chains whose raw words differ from the fault-free partition in any response."""
+    faulty = lbist.raw_responses(entry.partition_model(), entry.test(scenario))
+    good = entry.good_responses(scenario)
+    differ = 0
+    for pattern, words in faulty.items():
+        for word, want in zip(words, good[pattern]):
+            differ |= word ^ want
+    return [chain for chain in range(rec.NUM_CHAINS) if differ >> chain & 1]
+
+
+def stuck_cell_problems(expected, chain, value):
+    """A stuck-at on the last flop of a chain forces every word that chain shifts out, so each
+    dumped word must show the stuck value in the chain's bit."""
+    problems = []
+    seen = [(word >> chain) & 1 for word in expected.words]
+    if set(seen) != {value}:
+        problems.append(f"chain {chain} bits of the model's dump words {seen}, stuck value {value}")
+    if not any(chains >> chain & 1 for _, chains in expected.failing_words()):
+        problems.append(f"chain {chain} never differs from the fault-free response in the dump")
+    return problems
+
+
+def memory_cell_problems(bench, expected, chain, value):
+    plan = expected.plan
+    words = dump.read_words(bench.axi_write.read, plan.word_address(0), len(expected.words))
+    wrong = [index for index, word in enumerate(words) if (word >> chain) & 1 != value]
+    if wrong:
+        return [f"words {wrong[:8]} in memory do not show chain {chain} stuck at {value}"]
+    return []
+
+
+@cocotb.test(timeout_time=150_000 * CYCLE_NS, timeout_unit="ns")
+async def stuck_at_complete(dut):
+    """A stuck-at on the scan-out flop of one chain, with range masks over the chains it reaches
+    in the first two intervals, so that run 1 fails in interval 2 and the retry dumps patterns
+    8 to 11. One chain it reaches is also X-masked, which the raw words must still show. The
+    record, the dump region (every header field and every word bit for bit), the bursts, the
+    registers, the buffer walk and the timing of the session end are compared with the model."""
+    bench = Bench(dut, seed=71)
+    bench.unmeasured_counter_clocks()
+    rng = random.Random("stuck at complete")
+    partition = 5
+    length = 16
+    chain = rng.randrange(rec.NUM_CHAINS)
+    value = rng.randrange(2)
+    config = {"base": 0x4000_0000, "size": 0x1_0000, "limit": rec.MAX_DUMP_LIMIT, "timeout": 0x400}
+    scenario = dump_check.DumpScenario(dump_buffer=config, reset_policy=rec.POLICY_ALWAYS << (2 * partition))
+    entry = dump_check.DumpEntry(partition, seed=0x5DEE_CE66_D1CE_4E5B, patterns=22, length=length, interval_log=2,
+                                 faults=((chain, length - 1, value),))
+    scenario.add(entry)
+
+    reached = affected_chains(entry, scenario)
+    assert chain in reached and len(reached) <= rec.RANGE_ENTRIES, f"stuck-at reaches chains {reached}"
+    for index, other in enumerate(reached):
+        scenario.ranges[index] = rec.pack_range(first=0, last=7, chain=other, partition=partition)
+    others = [other for other in reached if other != chain]
+    if others:
+        scenario.xmasks[partition] = 1 << others[0]
+
+    unit = dump.DumpUnit(scenario.dump_config())
+    expected = dump_check.predict(0, entry, scenario, unit)
+    first, _ = entry.runs(scenario)
+    log.info("stuck-at chain %d value %d reaches %s; run 1 fails in interval %d; dump %s, %d words, plan %s", chain,
+             value, reached, first.interval, dump.status_name(expected.status), len(expected.words), expected.plan)
+    assert first.interval == 2 and expected.status == dump.DUMP_COMPLETE, "the model does not fail in interval 2"
+    assert expected.plan.words_taken == 4 * length
+    problems = stuck_cell_problems(expected, chain, value)
+    if others:
+        if not any(chains >> others[0] & 1 for _, chains in expected.failing_words()):
+            problems.append(f"X-masked chain {others[0]} does not differ in the model's dump words")
+    assert not problems, problems
+    assert scenario.boot().valid, "the model rejects the image"
+
+    await offline.start(bench, scenario)
+    await offline.wait_boot(bench, BOOT_LIMIT)
+    _, problems = await finish_offline(bench, scenario, {0: expected.record}, limit=60_000)
+    problems += dump_check.memory_problems(bench, expected)
+    problems += memory_cell_problems(bench, expected, chain, value)
+    problems += dump_check.burst_problems(bench, expected)
+    problems += await dump_check.register_problems(bench, unit)
+    problems += dump_check.walk_problems(bench, unit, [expected])
+    problems += dump_check.session_end_problems(bench)
+    if len(bench.axi_write.bursts) != len(expected.plan.bursts()):
+        problems.append(f"{len(bench.axi_write.bursts)} bursts in the session, {len(expected.plan.bursts())} "
+                        f"expected")
+    offline.conclude(bench, problems)
