@@ -141,7 +141,6 @@ class WriteSlave(AxiSlaveWrite):
                     if address + BEAT_BYTES <= ADDRESS_SPACE:
                         owner._store(address, data, strobe)
             burst.resp = RESP_SLVERR if error else RESP_OKAY
-            owner._beats_done(burst)
             if owner._silent(burst, "b"):
                 await Event().wait()
             if owner.response_delay:
@@ -184,7 +183,7 @@ class DumpSlave:
         self.response_delay = 0
         self.aw_count = 0
         self.w_count = 0
-        self._beats_expected = 0
+        self.aw_lengths = []
 
     @property
     def present(self):
@@ -195,6 +194,7 @@ class DumpSlave:
             return
         dut = self.dut
         bus = AxiWriteBus.from_channels(DumpAwBus(dut), DumpWBus(dut), DumpBBus(dut))
+        self._awlen = reader(dut.o_awlen)
         self.write_if = WriteSlave(self, bus, dut.i_clk, dut.i_rst_n)
         self.bench.start_task(self._watch_responses())
 
@@ -247,6 +247,8 @@ class DumpSlave:
     def _handshake(self, channel):
         if channel == "aw":
             self.aw_count += 1
+            self.aw_lengths.append(self._awlen() + 1)
+            self.write_if.w_channel.wake_event.set()
         else:
             self.w_count += 1
 
@@ -255,9 +257,10 @@ class DumpSlave:
             return False
         if channel == "aw":
             return self.aw_count >= self.hang_burst
-        # the beats of the bursts before the hung one, as far as their addresses are known
-        beats = sum(burst.length for burst in self.bursts if burst.number < self.hang_burst)
-        return self.w_count >= beats
+        # W refuses the first beat of the hung burst once the lengths of all bursts before it are known
+        if len(self.aw_lengths) < self.hang_burst:
+            return False
+        return self.w_count >= sum(self.aw_lengths[: self.hang_burst])
 
     def _silent(self, burst, channel):
         return self.hang_channel == channel and self.hang_burst is not None and burst.number >= self.hang_burst
@@ -272,9 +275,6 @@ class DumpSlave:
         self.bursts.append(burst)
         self._check_address(burst)
         return burst
-
-    def _beats_done(self, burst):
-        pass
 
     def _store(self, address, data, strobe):
         raw = data.to_bytes(BEAT_BYTES, "little")
