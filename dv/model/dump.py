@@ -318,20 +318,18 @@ def read_header(read, address):
 
 def walk_buffer(read, base, end):
     """Headers of the regions from base to base + end (DUMP_PTR, or DUMP_SIZE to look past it),
-    as (offset, fields) pairs. The walk stops at a slot without the magic, a length that is not
-    a nonzero multiple of 128 or one that runs past the end."""
+    as (offset, fields) pairs. The walk stops at a slot without the magic, after a region whose
+    length is not a nonzero multiple of 128 and at the end."""
     regions = []
     offset = 0
     while offset < end:
         fields = read_header(read, base + offset)
         if fields["magic"] != MAGIC:
             break
-        length = fields["length"]
-        if length == 0 or length % HEADER_SLOT or offset + length > end:
-            regions.append((offset, fields))
-            break
         regions.append((offset, fields))
-        offset += length
+        if fields["length"] == 0 or fields["length"] % HEADER_SLOT:
+            break
+        offset += fields["length"]
     return regions
 
 

@@ -958,7 +958,7 @@ def break_record(rng, build, unit, capture_table=rec.CAPTURE_TABLE_RESET):
     if choice < 0.15:
         return flip_bit(unit, rng.randrange(256))
     if choice < 0.25:
-        return with_record_fields(unit, type=rng.choice([0x00, 0x07, 0x09, 0x41, 0xFF]))
+        return with_record_fields(unit, type=rng.choice([0x00, 0x07, 0x0A, 0x41, 0xFF]))
     values = record_fields(unit)
     if values["type"] == rec.RECORD_TEST:
         kind = rec.COMMON_LAYOUT.get(values["payload"], "kind")

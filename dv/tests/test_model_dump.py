@@ -193,6 +193,11 @@ def test_walker_over_a_hand_built_buffer():
     # a region that runs past the end is returned and stops the walk
     hand_region(buffer, 1920, 4, dump.DUMP_COMPLETE, 4096, 0, [])
     assert [offset for offset, _ in dump.walk_buffer(read, 0x9000, 4096)] == [0, 384, 640, 1792, 1920]
+    # a length that is no multiple of 128 ends the walk at its region
+    hand_region(buffer, 1792, 3, dump.DUMP_COMPLETE, 0, 0, [])
+    assert [offset for offset, _ in dump.walk_buffer(read, 0x9000, 4096)] == [0, 384, 640, 1792]
+    hand_region(buffer, 1792, 3, dump.DUMP_COMPLETE, 200, 0, [])
+    assert [offset for offset, _ in dump.walk_buffer(read, 0x9000, 4096)] == [0, 384, 640, 1792]
 
 
 def los_test(length=5, patterns=9, interval_log=2):
@@ -224,6 +229,8 @@ def manual_raw(partition, test):
 @pytest.mark.parametrize("maker", [lambda: lbist.LbistTest(seed=77, patterns=11, length=6, interval_log=2), los_test])
 def test_raw_words_against_a_manual_replay(maker):
     test = maker()
+    test.xmask = CHAINS ^ 1
+    test.range_masks = (rec.pack_range(first=0, last=3, chain=0, partition=0),)
     partition = lbist.Partition(test.length, seed=9)
     partition.inject(3, 1, 1)
     partition.inject_transition(10, 2, True)
@@ -257,6 +264,7 @@ def test_raw_words_give_the_signatures():
                 total = total << 1 ^ value
             signatures.append(int(galois.Poly.Int(total) % MISR_POLY) if total else 0)
     assert signatures == kept.signatures
+    assert any(word >> 5 & 1 for words in kept.raw for word in words)
 
 
 def test_retry_runs_replay_and_stop_at_the_mismatch():
