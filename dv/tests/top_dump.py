@@ -101,3 +101,39 @@ async def stuck_at_complete(dut):
         problems.append(f"{len(bench.axi_write.bursts)} bursts in the session, {len(expected.plan.bursts())} "
                         f"expected")
     offline.conclude(bench, problems)
+
+
+@cocotb.test(timeout_time=150_000 * CYCLE_NS, timeout_unit="ns")
+async def no_dump_taken(dut):
+    """Dump runs that write nothing: a failing test with the dump flag while DUMP_SIZE keeps its
+    reset value 0 (status none), a passing test with the flag, and a failing test with retry
+    and without the flag. No burst is addressed and the dump registers keep their reset
+    values."""
+    bench = Bench(dut, seed=72)
+    bench.unmeasured_counter_clocks()
+    scenario = dump_check.DumpScenario()
+    faulty = dump_check.DumpEntry(2, seed=0x1F83_D9AB_FB41_BD6B, patterns=9, length=4, interval_log=1,
+                                  faults=((33, 3, 1),))
+    passing = dump_check.DumpEntry(7, seed=0x5BE0_CD19_137E_2179, patterns=9, length=4, interval_log=1,
+                                   sig_base=faulty.intervals)
+    plain = dump_check.DumpEntry(11, seed=0x428A_2F98_7137_4491, patterns=9, length=4, interval_log=1, dump=False,
+                                 sig_base=2 * faulty.intervals, faults=((90, 1, 0),))
+    for entry in (faulty, passing, plain):
+        scenario.add(entry)
+    assert scenario.boot().valid and scenario.dump_config() == rec.DUMP_CONFIG_RESET
+
+    unit = dump.DumpUnit(scenario.dump_config())
+    expected = {index: dump_check.predict(index, entry, scenario, unit) for index, entry in enumerate(scenario.entries)}
+    statuses = [(item.record.status, item.status) for item in expected.values()]
+    assert statuses == [(rec.STATUS_FAIL, dump.DUMP_NONE), (rec.STATUS_PASS, dump.DUMP_NONE),
+                        (rec.STATUS_FAIL, dump.DUMP_NONE)], statuses
+
+    await offline.start(bench, scenario)
+    await offline.wait_boot(bench, BOOT_LIMIT)
+    _, problems = await finish_offline(bench, scenario, {index: item.record for index, item in expected.items()},
+                                       limit=60_000)
+    problems += await dump_check.register_problems(bench, unit)
+    if bench.axi_write.bursts:
+        problems.append(f"{len(bench.axi_write.bursts)} bursts without a dump, first at "
+                        f"{bench.axi_write.bursts[0].address:#x}")
+    offline.conclude(bench, problems)
