@@ -3,7 +3,7 @@ yosys -import
 # One unit of mbst_top per run, so the units can be mapped in parallel. The
 # run for "top" maps the top level with every unit left as a black box.
 set top mbst_top
-set units {regs boot sched fault part clk prpg resp march bira osc jtag}
+set units {regs boot sched fault part clk prpg resp dump march bira osc jtag}
 set unit $::env(SYN_UNIT)
 set out $::env(SYN_OUT)
 set libs $::env(SYN_LIBS)
