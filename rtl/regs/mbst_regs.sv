@@ -148,8 +148,12 @@ module mbst_regs
   logic                                        hit_dump_ptr;
   logic                                        hit_dump_status;
   logic                                        dump_refused;
-  logic           [          DUMP_BLOCK_W-1:0] dump_other_blocks;
-  logic           [            DUMP_BLOCK_W:0] dump_block_end;
+  logic           [            DUMP_BLOCK_W:0] dump_room_base;
+  logic           [            DUMP_BLOCK_W:0] dump_room_size;
+  logic                                        apb_past_base;
+  logic                                        apb_past_size;
+  logic                                        debug_past_base;
+  logic                                        debug_past_size;
   logic                                        dump_past_end;
   logic                                        hit_read_only;
   logic                                        hit_absent;
@@ -356,14 +360,25 @@ module mbst_regs
   end
 
   // dump register checks
-  // Base plus size is added in units of the 128-byte slot. A sum of exactly
-  // 2^32 is a legal buffer that ends at the top of the address space.
+  // Base plus size is compared in units of the 128-byte slot, against the room
+  // that the other register leaves below 2^32. The room comes from registers,
+  // and the compares take the APB and debug data before the requester select,
+  // so the access path holds no adder.
+  assign dump_room_base = {1'b1, DUMP_BLOCK_W'(0)} -
+      {1'b0, dump_view.size[AXI_ADDR_W-1:DUMP_ALIGN_W]};
+  assign dump_room_size = {1'b1, DUMP_BLOCK_W'(0)} -
+      {1'b0, dump_view.base[AXI_ADDR_W-1:DUMP_ALIGN_W]};
+  assign apb_past_base = {1'b0, i_pwdata[AXI_ADDR_W-1:DUMP_ALIGN_W]} > dump_room_base;
+  assign apb_past_size = {1'b0, i_pwdata[AXI_ADDR_W-1:DUMP_ALIGN_W]} > dump_room_size;
+  assign debug_past_base = {1'b0, i_dbg_request.data[AXI_ADDR_W-1:DUMP_ALIGN_W]} > dump_room_base;
+  assign debug_past_size = {1'b0, i_dbg_request.data[AXI_ADDR_W-1:DUMP_ALIGN_W]} > dump_room_size;
+
   always_comb begin
-    dump_other_blocks = hit_dump_base ? dump_view.size[AXI_ADDR_W-1:DUMP_ALIGN_W] :
-        dump_view.base[AXI_ADDR_W-1:DUMP_ALIGN_W];
-    dump_block_end = (DUMP_BLOCK_W + 1)'(access_data[AXI_ADDR_W-1:DUMP_ALIGN_W]) +
-        (DUMP_BLOCK_W + 1)'(dump_other_blocks);
-    dump_past_end = dump_block_end[DUMP_BLOCK_W] && (dump_block_end[DUMP_BLOCK_W-1:0] != '0);
+    if (hit_dump_base) begin
+      dump_past_end = take_debug ? debug_past_base : apb_past_base;
+    end else begin
+      dump_past_end = take_debug ? debug_past_size : apb_past_size;
+    end
 
     dump_refused = 1'b0;
     if ((hit_dump_base || hit_dump_size)
