@@ -408,11 +408,11 @@ module mbst_boot
   assign o_capture_table = capture_table_r;
 
   // header fields, and the dump buffer record when the image holds one
-  dump_record_t unit_dump;
+  dump_record_t dump_fields;
   logic         unused_dump_fields;
 
-  assign unit_dump = dump_record_t'(unit_record.payload);
-  assign unused_dump_fields = ^{unit_dump.reserved, unit_dump.limit[31:DUMP_LIMIT_W]};
+  assign dump_fields = dump_record_t'(unit_record.payload);
+  assign unused_dump_fields = ^{dump_fields.reserved, dump_fields.limit[31:DUMP_LIMIT_W]};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -428,10 +428,10 @@ module mbst_boot
         config_r.quiesce_timeout  <= header.quiesce_timeout;
       end
       if (record_pass && unit_dump_buffer) begin
-        config_r.dump.base    <= unit_dump.base;
-        config_r.dump.size    <= unit_dump.size;
-        config_r.dump.limit   <= unit_dump.limit[DUMP_LIMIT_W-1:0];
-        config_r.dump.timeout <= unit_dump.timeout;
+        config_r.dump.base    <= dump_fields.base;
+        config_r.dump.size    <= dump_fields.size;
+        config_r.dump.limit   <= dump_fields.limit[DUMP_LIMIT_W-1:0];
+        config_r.dump.timeout <= dump_fields.timeout;
         dump_loaded_r         <= 1'b1;
       end
     end
