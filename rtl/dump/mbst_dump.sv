@@ -412,8 +412,6 @@ module mbst_dump #(
             interval_r <= due_interval;
             total_r <= lbist_total_patterns(i_start.desc);
             offset_r <= offset;
-            avail_r <= i_config.size - offset;
-            region_addr_r <= i_config.base + offset;
             incomplete_r <= 1'b0;
             bus_error_r <= 1'b0;
             header_sent_r <= 1'b0;
@@ -428,17 +426,20 @@ module mbst_dump #(
           end
         end
 
-        // first pattern F and the word capacity of the region
+        // first pattern F and the room left in the buffer
         PHASE_SETUP: begin
           first_r <= interval_r << interval_log_r;
           skip_left_r <= interval_r << interval_log_r;
-          capacity_left_r <= CAPACITY_W'((avail_r - AXI_ADDR_W'(DUMP_SLOT_BYTES)) >> $clog2(
-              WORD_BYTES
-          ));
+          avail_r <= i_config.size - offset_r;
+          region_addr_r <= i_config.base + offset_r;
           phase_r <= PHASE_COUNT;
         end
 
+        // pattern count C and the word capacity of the region
         PHASE_COUNT: begin
+          capacity_left_r <= CAPACITY_W'((avail_r - AXI_ADDR_W'(DUMP_SLOT_BYTES)) >> $clog2(
+              WORD_BYTES
+          ));
           limit_cut_r <= PATTERN_W'(i_config.limit) < natural;
           patterns_left_r <= DUMP_LIMIT_W'(covered);
           multiplicand_r <= PRODUCT_W'(covered);

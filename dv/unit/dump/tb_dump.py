@@ -8,9 +8,9 @@ from cocotbext.axi.axi_channels import AxiAWBus, AxiBBus, AxiWBus
 from cocotbext.axi.axi_ram import AxiRamWrite
 
 from env import unit_bench
+from model import dump as expect
+from model import lbist
 from model import records as rec
-
-import dump_expect as expect
 
 INPUTS = ("i_config", "i_ptr_reset", "i_arm_valid", "i_arm_partition", "i_arm_interval", "i_start_valid",
           "i_start", "i_end_request", "i_held", "i_channel_stop", "i_raw_valid", "i_raw_word")
@@ -21,7 +21,6 @@ STROBE_PERIOD = 4
 LEAD = 2
 # cycles from the last response word to the verdict that stops the run
 VERDICT = 3
-DESC_DUMP_BIT = 9
 CYCLE_LIMIT = 200_000
 BASE = 0x0004_0000
 # the 96 bytes of a header slot after the header, never written
@@ -135,12 +134,21 @@ class Lane:
         self.longest_hold = max(self.longest_hold, self.hold_run)
         return word, held, stop
 
+    def plan(self, config, ptr, interval, seq):
+        test = lbist.LbistTest(seed=1, patterns=self.patterns, length=self.chain_length,
+                               interval_log=self.interval_log, partition_index=self.partition)
+        return expect.plan_dump(config, ptr, test, interval, seq, self.entry, self.partition)
+
+    def dump_words(self, plan):
+        """The words a dump of this run takes when nothing stops it."""
+        raw = dict(enumerate(self.responses))
+        return expect.dump_words(raw, plan.first, plan.count)[:plan.words_taken]
+
     def start_word(self, run=1, dump=1):
         desc = rec.KIND_LAYOUTS[rec.KIND_LBIST].pack(
-            self.rng.getrandbits(40), kind=rec.KIND_LBIST, target=self.partition, retry=1,
+            self.rng.getrandbits(40), kind=rec.KIND_LBIST, target=self.partition, retry=1, dump=dump,
             seed=self.rng.getrandbits(64) | 1, patterns=self.patterns, chain_length=self.chain_length,
             interval_log=self.interval_log, sig_base=0, seed_base=0, seed_count=0, seed_period_log=0)
-        desc = (desc & ~(1 << DESC_DUMP_BIT)) | (dump << DESC_DUMP_BIT)
         return rec.START_LAYOUT.pack(desc=desc, entry=self.entry, run=run, online=self.rng.getrandbits(1))
 
 
@@ -293,10 +301,9 @@ class Bench:
         if arm:
             self.arm(lane.partition, interval)
             await self.cycles(2)
-        plan = expect.plan(config, ptr, lane.patterns, lane.chain_length, lane.interval_log, interval, seq,
-                           lane.entry, lane.partition)
+        plan = lane.plan(config, ptr, interval, seq)
         if not plan.full:
-            self.ram.write(plan.address + 8 * expect.HEADER_BEATS, SLOT_FILL)
+            self.ram.write(plan.address + expect.BEAT_BYTES * expect.HEADER_BEATS, SLOT_FILL)
         self.start(lane)
         await self.cycles(2)
         if stop_check:
@@ -314,7 +321,7 @@ class Bench:
         data = starts[1:] if open_only else starts[1:-1]
         for index, (cycle, address, length) in enumerate(data):
             assert cycle > responses[0], f"data burst {index} presented before the open header's response"
-            words = (address - plan.address - expect.SLOT) // expect.WORD_BYTES + (length + 1) // 2
+            words = (address - plan.address - expect.HEADER_SLOT) // expect.WORD_BYTES + (length + 1) // 2
             arrived = lane.delivery_cycles[first_word + words - 1]
             assert arrived < cycle, f"data burst {index} presented before its last word arrived"
         if not open_only:
@@ -329,30 +336,25 @@ class Bench:
         if plan.full:
             assert len(self.aw) == aw_mark, "a full buffer took bursts"
             return
-        words = lane.delivered[plan.first * lane.chain_length:][:plan.taken]
+        words = lane.dump_words(plan)
         if words_written is None:
             words_written = len(words)
+        assert lane.delivered[plan.first * lane.chain_length:][:words_written] == words[:words_written], \
+            "bench: the words delivered are not the responses of the run"
         bursts = [(address, length) for _, address, length in self.aw[aw_mark:]]
-        expected_bursts = expect.bursts(plan, words_written, final=not open_only)
+        expected_bursts = [(address, beats - 1) for address, beats in plan.bursts(words_written, final=not open_only)]
         assert bursts == expected_bursts, f"bursts {bursts}, expected {expected_bursts}"
         self.check_order(plan, lane, aw_mark, len(expected_bursts), open_only)
 
-        # the open header as sent, then the header in memory
-        assert self.ram.read(plan.address + 8 * expect.HEADER_BEATS, len(SLOT_FILL)) == SLOT_FILL, \
+        # the open header as sent, then the region in memory
+        assert self.ram.read(plan.address + expect.BEAT_BYTES * expect.HEADER_BEATS, len(SLOT_FILL)) == SLOT_FILL, \
             "header slot written past the header"
-        beats = [data for _, data, _ in self.w[w_mark:w_mark + 4]]
-        assert beats == expect.header(plan, expect.OPEN, 0), "open header"
-        final = self.ram.read_qwords(plan.address, 4)
-        if open_only:
-            assert final == expect.header(plan, expect.OPEN, 0), "header rewritten"
-        else:
-            assert final == expect.header(plan, status, words_written), \
-                f"final header {[hex(b) for b in final]}, expected " \
-                f"{[hex(b) for b in expect.header(plan, status, words_written)]}"
-        data = self.ram.read_qwords(plan.address + expect.SLOT, 2 * words_written)
-        for index in range(words_written):
-            got = data[2 * index] | data[2 * index + 1] << 64
-            assert got == words[index], f"word {index} is {got:#x}, expected {words[index]:#x}"
+        beats = [data for _, data, _ in self.w[w_mark:w_mark + expect.HEADER_BEATS]]
+        assert beats == plan.header(), "open header"
+        image = plan.image(words, expect.HEADER_OPEN if open_only else status, words_written)
+        for address, beat in sorted(image.items()):
+            got = self.ram.read_qwords(address, 1)[0]
+            assert got == beat, f"beat at {address:#x} is {got:#x}, expected {beat:#x}"
         return words_written
 
 
@@ -379,8 +381,8 @@ async def complete_dumps(dut):
     for seq, (patterns, length, interval_log, interval) in enumerate(cases):
         lane = Lane(bench.rng, seq % NUM_PARTITIONS, patterns, length, interval_log, entry=seq + 10)
         plan, *marks = await bench.dump(lane, interval, ptr, seq, config)
-        bench.check_dump(plan, lane, expect.COMPLETE, marks)
-        assert plan.taken == plan.count * length
+        bench.check_dump(plan, lane, expect.DUMP_COMPLETE, marks)
+        assert plan.words_taken == plan.count * length
         ptr = plan.next_ptr
         assert bench.value("o_ptr") == ptr
         assert bench.value("o_next_seq") == seq + 1
@@ -398,8 +400,8 @@ async def long_dump_rate(dut):
     bench = await start_bench(dut, "rate", **config)
     lane = Lane(bench.rng, 7, 40, 64, 5, los=True, gap=(6, 8))
     plan, *marks = await bench.dump(lane, 0, 0, 0, config)
-    assert plan.taken == 2048
-    bench.check_dump(plan, lane, expect.COMPLETE, marks)
+    assert plan.words_taken == 2048
+    bench.check_dump(plan, lane, expect.DUMP_COMPLETE, marks)
     assert lane.held_cycles == 0
     assert bench.max_outstanding <= 4
 
@@ -413,21 +415,21 @@ async def truncation(dut):
     lane = Lane(bench.rng, 2, 20, 5, 3)
     plan, *marks = await bench.dump(lane, 1, 0, 0, config)
     assert plan.count == 3 and plan.truncated
-    bench.check_dump(plan, lane, expect.TRUNCATED, marks)
+    bench.check_dump(plan, lane, expect.DUMP_TRUNCATED, marks)
     ptr = plan.next_ptr
 
     config = config_of(size=1024, limit=1 << 20)
     bench.configure(**config)
     lane = Lane(bench.rng, 3, 30, 9, 4)
     plan, *marks = await bench.dump(lane, 0, ptr, 1, config)
-    assert plan.clipped and plan.next_ptr == 1024
-    bench.check_dump(plan, lane, expect.TRUNCATED, marks)
+    assert plan.capacity < plan.words_covered and plan.next_ptr == 1024
+    bench.check_dump(plan, lane, expect.DUMP_TRUNCATED, marks)
     assert bench.value("o_ptr") == 1024
 
     lane = Lane(bench.rng, 4, 8, 4, 2)
     plan, *marks = await bench.dump(lane, 1, 1024, 2, config)
     assert plan.full
-    bench.check_dump(plan, lane, expect.TRUNCATED, marks)
+    bench.check_dump(plan, lane, expect.DUMP_TRUNCATED, marks)
     assert bench.value("o_ptr") == 1024 and bench.value("o_next_seq") == 3
     assert not (bench.value("o_pending") >> 4) & 1
 
@@ -436,7 +438,7 @@ async def truncation(dut):
     assert bench.value("o_ptr") == 0
     lane = Lane(bench.rng, 4, 8, 4, 2)
     plan, *marks = await bench.dump(lane, 1, 0, 3, config)
-    bench.check_dump(plan, lane, expect.COMPLETE, marks)
+    bench.check_dump(plan, lane, expect.DUMP_COMPLETE, marks)
 
 
 @cocotb.test()
@@ -453,10 +455,10 @@ async def refusals(dut):
     await bench.cycles(2)
     bench.start(second)
     await bench.cycles(2)
-    assert bench.result(9) == (expect.BUSY, 0)
+    assert bench.result(9) == (expect.DUMP_BUSY, 0)
     assert bench.value("o_pending") >> 9 & 1 == 0
     await bench.until(lambda: first.done and not bench.value("o_pending"), message="end of the first dump")
-    bench.check_dump(plan, first, expect.COMPLETE, marks)
+    bench.check_dump(plan, first, expect.DUMP_COMPLETE, marks)
     assert bench.value("o_next_seq") == 1
 
     # no arm, no dump flag, first run: none, and no sequence number taken
@@ -467,7 +469,7 @@ async def refusals(dut):
             await bench.cycles(2)
         bench.start(lane, run=run, dump=dump)
         await bench.cycles(2)
-        assert bench.result(5) == (expect.NONE, 0)
+        assert bench.result(5) == (expect.DUMP_NONE, 0)
         assert bench.value("o_busy") == 0 and bench.value("o_pending") == 0
         await bench.until(lambda: lane.done, message="end of the run")
         await bench.cycles(4)
@@ -482,7 +484,7 @@ async def refusals(dut):
     lane = Lane(bench.rng, 5, 4, 2, 1)
     bench.start(lane, run=1)
     await bench.cycles(2)
-    assert bench.result(5) == (expect.NONE, 0) and bench.value("o_busy") == 0
+    assert bench.result(5) == (expect.DUMP_NONE, 0) and bench.value("o_busy") == 0
 
     # DUMP_SIZE 0
     config = config_of(size=0)
@@ -494,7 +496,7 @@ async def refusals(dut):
     await bench.cycles(2)
     bench.start(lane)
     await bench.cycles(2)
-    assert bench.result(6) == (expect.NONE, 0) and bench.value("o_busy") == 0
+    assert bench.result(6) == (expect.DUMP_NONE, 0) and bench.value("o_busy") == 0
     assert bench.value("o_next_seq") == 1
     await bench.until(lambda: lane.done, message="end of the run")
     assert len(bench.aw) == bursts_before
@@ -508,16 +510,16 @@ async def bus_errors(dut):
     config = config_of()
     bench = await start_bench(dut, "errors", **config)
     lane = Lane(bench.rng, 0, 40, 8, 5)
-    plan = expect.plan(config, 0, 40, 8, 5, 0, 0, 0, 0)
-    bench.ram.error_addresses = {plan.address + expect.SLOT + 128}
+    plan = lane.plan(config, 0, 0, 0)
+    bench.ram.error_addresses = {plan.address + expect.HEADER_SLOT + 128}
     plan, *marks = await bench.dump(lane, 0, 0, 0, config)
     words = len(bench.w[marks[1] + 4:-4]) // 2
-    assert words % 8 == 0 and 16 <= words < plan.taken
+    assert words % 8 == 0 and 16 <= words < plan.words_taken
     status, _ = bench.result(0)
-    assert status == expect.BUS_ERROR
+    assert status == expect.DUMP_BUS_ERROR
     final = bench.ram.read_qwords(plan.address, 4)
-    assert final == expect.header(plan, expect.BUS_ERROR, words)
-    data = bench.ram.read_qwords(plan.address + expect.SLOT, 2 * words)
+    assert final == plan.header(expect.DUMP_BUS_ERROR, words)
+    data = bench.ram.read_qwords(plan.address + expect.HEADER_SLOT, 2 * words)
     dumped = lane.delivered[plan.first * lane.chain_length:]
     for index in range(words):
         if 8 <= index < 16:
@@ -528,13 +530,13 @@ async def bus_errors(dut):
 
     ptr = plan.next_ptr
     lane = Lane(bench.rng, 3, 12, 4, 3)
-    plan = expect.plan(config, ptr, 12, 4, 3, 1, 1, 0, 3)
+    plan = lane.plan(config, ptr, 1, 1)
     bench.ram.error_addresses = {plan.address}
     plan, *marks = await bench.dump(lane, 1, ptr, 1, config)
     bursts = [(address, length) for _, address, length in bench.aw[marks[0]:]]
     assert bursts == [(plan.address, 3), (plan.address, 3)]
-    assert bench.result(3) == (expect.BUS_ERROR, 1)
-    assert bench.ram.read_qwords(plan.address, 4) == expect.header(plan, expect.BUS_ERROR, 0)
+    assert bench.result(3) == (expect.DUMP_BUS_ERROR, 1)
+    assert bench.ram.read_qwords(plan.address, 4) == plan.header(expect.DUMP_BUS_ERROR, 0)
     assert len(bench.fault_cycles) == 2
 
 
@@ -546,12 +548,12 @@ async def slave_wait_timeout(dut):
     config = config_of(timeout=40)
     bench = await start_bench(dut, "slave wait", **config)
     lane = Lane(bench.rng, 4, 40, 8, 5)
-    plan = expect.plan(config, 0, 40, 8, 5, 0, 0, 0, 4)
+    plan = lane.plan(config, 0, 0, 0)
     bench.ram.b_channel.pause = True
     plan, *marks = await bench.dump(lane, 0, 0, 0, config, stop_check=False)
     await bench.until(lambda: bench.value("o_hung"), message="hung state")
     await bench.cycles(1)
-    assert bench.result(4) == (expect.INCOMPLETE, 0)
+    assert bench.result(4) == (expect.DUMP_INCOMPLETE, 0)
     assert bench.value("o_pending") == 0 and bench.value("o_busy") == 1
     assert len(bench.fault_cycles) == 1
     assert bench.fault_cycles[0] - bench.aw[0][0] >= 40
@@ -563,7 +565,7 @@ async def slave_wait_timeout(dut):
     await bench.cycles(2)
     bench.start(other)
     await bench.cycles(2)
-    assert bench.result(8) == (expect.HUNG, 0)
+    assert bench.result(8) == (expect.DUMP_HUNG, 0)
 
     # the session end waits DUMP_TIMEOUT cycles and no more
     bench.end_request = 1
@@ -580,7 +582,7 @@ async def slave_wait_timeout(dut):
     bench.ram.b_channel.pause = False
     await bench.until(lambda: not bench.value("o_hung"), message="end of the hung state")
     assert bench.value("o_busy") == 0
-    assert bench.ram.read_qwords(plan.address, 4) == expect.header(plan, expect.OPEN, 0)
+    assert bench.ram.read_qwords(plan.address, 4) == plan.header(expect.HEADER_OPEN, 0)
     bursts = [(address, length) for _, address, length in bench.aw[marks[0]:]]
     assert bursts == [(plan.address, 3)]
     assert len(bench.fault_cycles) == 1
@@ -588,7 +590,7 @@ async def slave_wait_timeout(dut):
     # the unit takes the next dump
     lane = Lane(bench.rng, 8, 6, 2, 1)
     plan, *marks = await bench.dump(lane, 0, plan.next_ptr, 1, config)
-    bench.check_dump(plan, lane, expect.COMPLETE, marks)
+    bench.check_dump(plan, lane, expect.DUMP_COMPLETE, marks)
 
 
 @cocotb.test()
@@ -605,8 +607,8 @@ async def hold_timeout(dut):
     assert lane.longest_hold == 25, f"longest hold {lane.longest_hold}"
     assert len(bench.fault_cycles) == 1
     sent = len(bench.w[marks[1] + 4:-4]) // 2
-    assert 32 <= sent < plan.taken
-    bench.check_dump(plan, lane, expect.INCOMPLETE, marks, words_written=sent)
+    assert 32 <= sent < plan.words_taken
+    bench.check_dump(plan, lane, expect.DUMP_INCOMPLETE, marks, words_written=sent)
 
 
 def _every(period):
@@ -625,11 +627,11 @@ async def run_stop(dut):
     plan, *marks = await bench.dump(lane, 1, 0, 0, config)
     taken = len(lane.delivered) - 16 * 6
     assert taken == 30
-    bench.check_dump(plan, lane, expect.INCOMPLETE, marks, words_written=taken)
+    bench.check_dump(plan, lane, expect.DUMP_INCOMPLETE, marks, words_written=taken)
 
     lane = Lane(bench.rng, 13, 40, 6, 4, stop_word=10)
     plan, *marks = await bench.dump(lane, 2, plan.next_ptr, 1, config)
-    bench.check_dump(plan, lane, expect.INCOMPLETE, marks, words_written=0)
+    bench.check_dump(plan, lane, expect.DUMP_INCOMPLETE, marks, words_written=0)
     assert not bench.fault_cycles
 
 
@@ -644,7 +646,7 @@ async def session_end_wait(dut):
     assert bench.value("o_end_clear") == 1
     lane = Lane(bench.rng, 15, 20, 8, 4)
     plan, *marks = await bench.dump(lane, 1, 0, 0, config)
-    bench.check_dump(plan, lane, expect.COMPLETE, marks)
+    bench.check_dump(plan, lane, expect.DUMP_COMPLETE, marks)
     assert not bench.end_clear_errors, f"o_end_clear wrong in cycles {bench.end_clear_errors[:8]}"
     assert bench.value("o_end_clear") == 1
 
@@ -669,7 +671,7 @@ async def random_backpressure(dut):
         lane = Lane(bench.rng, bench.rng.randrange(NUM_PARTITIONS), patterns, length, interval_log,
                     entry=bench.rng.randrange(128), los=bench.rng.random() < 0.5)
         plan, *marks = await bench.dump(lane, interval, ptr, seq, config)
-        bench.check_dump(plan, lane, expect.TRUNCATED if plan.truncated else expect.COMPLETE, marks)
+        bench.check_dump(plan, lane, expect.DUMP_TRUNCATED if plan.truncated else expect.DUMP_COMPLETE, marks)
         ptr = plan.next_ptr
     assert bench.max_outstanding <= 4
     assert not bench.fault_cycles
@@ -686,13 +688,13 @@ async def zero_timeout(dut):
     plan, *marks = await bench.dump(lane, 1, 0, 0, config, stop_check=False)
     await bench.until(lambda: bench.value("o_hung") or not bench.value("o_busy"), message="end of the dump")
     await bench.cycles(1)
-    assert bench.result(6) == (expect.INCOMPLETE, 0)
+    assert bench.result(6) == (expect.DUMP_INCOMPLETE, 0)
     assert len(bench.fault_cycles) == 1
     await bench.until(lambda: not bench.value("o_busy"), message="end of the hung state")
     await bench.until(lambda: lane.done and bench.cycle > lane.stop_cycle, message="end of the run")
     bursts = [(address, length) for _, address, length in bench.aw[marks[0]:]]
     assert bursts == [(plan.address, 3)]
-    assert bench.ram.read_qwords(plan.address, 4) == expect.header(plan, expect.OPEN, 0)
+    assert bench.ram.read_qwords(plan.address, 4) == plan.header(expect.HEADER_OPEN, 0)
     assert bench.value("o_end_clear") == 1
     assert lane.held_cycles == 0
 
@@ -706,7 +708,7 @@ async def sequence_wrap(dut):
     lane = Lane(bench.rng, 0, 8, 2, 2)
     plan, *marks = await bench.dump(lane, 1, 0, 0, config)
     assert plan.capacity == 0 and plan.truncated
-    bench.check_dump(plan, lane, expect.TRUNCATED, marks, words_written=0)
+    bench.check_dump(plan, lane, expect.DUMP_TRUNCATED, marks, words_written=0)
     for seq in range(1, 260):
         partition = seq % NUM_PARTITIONS
         lane = Lane(bench.rng, partition, 1, 8, 0)
@@ -714,7 +716,7 @@ async def sequence_wrap(dut):
         await bench.cycles(1)
         bench.start(lane)
         await bench.cycles(2)
-        assert bench.result(partition) == (expect.TRUNCATED, seq % 32)
+        assert bench.result(partition) == (expect.DUMP_TRUNCATED, seq % 32)
         assert bench.value("o_next_seq") == (seq + 1) % 256
         assert bench.value("o_busy") == 0 and bench.value("o_pending") == 0
     assert bench.value("o_ptr") == 128
@@ -731,7 +733,7 @@ async def slow_slave_holds(dut):
     bench.ram.w_channel.set_pause_generator(_every(5))
     lane = Lane(bench.rng, 12, 300, 2, 8, los=True, gap=(6, 9))
     plan, *marks = await bench.dump(lane, 0, 0, 0, config)
-    bench.check_dump(plan, lane, expect.COMPLETE, marks)
+    bench.check_dump(plan, lane, expect.DUMP_COMPLETE, marks)
     assert lane.held_cycles > 100
     assert lane.longest_hold <= config["timeout"] + 1
     assert not bench.fault_cycles
