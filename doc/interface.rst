@@ -809,7 +809,8 @@ the session for that target ends as skipped.
 An LBIST whose run ends after its partition's capture channel has stuck is
 never retried, whatever its record asks and whichever run it was. A run
 that ends with cause capture timeout is always such a run, and its record
-is fail with cause capture timeout, the runs started and LBIST detail 0. A
+is fail with cause capture timeout, the runs started and LBIST detail 0
+apart from the dump bits. A
 run that found a mismatch while its last capture was in flight also ends
 this way when that capture then times out, and its record keeps status
 fail, cause mismatch and the run's detail.
@@ -856,8 +857,8 @@ of the run that allocated the repair, and the verifying run is not started.
 
 Every test watchdog starts when its run starts, is restarted for a retry,
 and expires ``watchdog`` times 1,024 cycles later unless the run has
-completed. A cycle in which the dump holds the run's sequencer (section
-Scan dumps) is not counted. The watchdog stops when the slot reports completion, so a run
+completed. A held cycle of the run's sequencer (section Scan dumps) is not
+counted. The watchdog stops when the slot reports completion, so a run
 that finished in time and waits for the scheduler is never timed out.
 
 Result record
@@ -2089,7 +2090,8 @@ interval's index and the MISR value in the record. After the final unload
 scan enable stays high until the test ends. A verdict that arrives in the
 cycle of an abort wins over the abort, and a mismatch found while a capture
 is in flight is kept over a later abort or capture timeout. An aborted run
-and a capture timeout leave the LBIST detail at zero.
+and a capture timeout leave the LBIST detail at zero, except the dump
+status and sequence bits of a run that took a dump (section Scan dumps).
 
 Scan dumps
 ----------
@@ -2143,17 +2145,21 @@ Buffer and regions
 ~~~~~~~~~~~~~~~~~~
 
 The buffer is ``DUMP_SIZE`` bytes from ``DUMP_BASE``. When a dump is
-taken, the unit reserves a region at ``DUMP_BASE + DUMP_PTR`` and moves
-``DUMP_PTR`` past the whole region in the same cycle, so the buffer can
-always be walked from header to header. The region is a 128-byte header slot
+taken, the unit reserves a region at ``DUMP_BASE + DUMP_PTR`` within 16
+cycles of the start and moves ``DUMP_PTR`` past the whole region in the same
+cycle, so the buffer can always be walked from header to header.
+``DUMP_STATUS`` shows busy from the cycle after the start until the dump
+ends. The region is a 128-byte header slot
 followed by 16 bytes per word, rounded up to a multiple of 128 bytes:
 
     length = min(128 + 128·ceil(C·L / 8), DUMP_SIZE - DUMP_PTR)
 
 A region clipped at the end of the buffer holds (length - 128) / 16 words.
-When ``DUMP_PTR`` equals ``DUMP_SIZE`` the buffer is full: the dump keeps
-its sequence number but writes nothing, leaves ``DUMP_PTR`` unchanged and
-ends at once with status truncated. Word w is at byte address
+When ``DUMP_PTR`` is at or past ``DUMP_SIZE`` (after ``DUMP_SIZE`` was
+lowered) the buffer is full: the dump keeps its sequence number but writes
+nothing, leaves ``DUMP_PTR`` unchanged and ends at once with status
+truncated. A pattern limit of 0 covers no pattern, so the region is the
+header slot alone and the dump ends truncated. Word w is at byte address
 A + 128 + 16w, where A is the region's start, with bits [63:0] in the beat
 at that address and bits [127:64] in the next.
 
@@ -2200,7 +2206,8 @@ write data channel, and the patterns written are the words written divided
 by L, rounded down. A header that is not open therefore describes data that
 is in memory, and an open header marks a region whose data may be missing or
 stale. Firmware reads ``DUMP_PTR`` to find the end of the last region and
-writes 0 to it to reuse the buffer.
+writes 0 to it to reuse the buffer. An access taken in the cycle after that
+write reads 0, as after any register write (section Requests meeting).
 
 Write bursts
 ~~~~~~~~~~~~
@@ -2237,14 +2244,16 @@ Dump timeout
 ~~~~~~~~~~~~
 
 ``DUMP_TIMEOUT`` bounds every wait of the dump, counted in consecutive
-cycles. A timeout of 0 expires in the first cycle of a wait.
+cycles. A wait expires in the cycle that follows ``DUMP_TIMEOUT``
+consecutive waiting cycles, so a timeout of 0 expires in the first cycle of
+a wait, and a hold lasts at most ``DUMP_TIMEOUT`` + 1 held cycles.
 
 - A hold of the sequencer expires after ``DUMP_TIMEOUT`` consecutive held
-  cycles. The unit releases the sequencer, takes no further word, raises the
+  cycles, counting held cycles only. The unit releases the sequencer, takes no further word, raises the
   scan dump fault and ends the dump as below with status incomplete.
 - A wait on the slave expires after ``DUMP_TIMEOUT`` consecutive cycles
-  with an address, a data beat or a response outstanding and no handshake
-  on the write address, write data or write response channel. The dump ends
+  in which a burst has been addressed and not yet answered and no handshake
+  takes place on the write address, write data or write response channel. The dump ends
   at once with status incomplete and raises the scan dump fault, and its
   header is not rewritten. Because AXI cannot withdraw a burst, the unit
   keeps its valid signals up, sends the data of every addressed burst and
@@ -2262,7 +2271,10 @@ later are not written. The unit then sends the words it holds in a last
 burst, waits for every response, writes the final header, and ends with
 that header's response. After an AXI error no further burst is addressed,
 the words not yet addressed are dropped, and the final header is still
-written with status bus error.
+written with status bus error. An error response to the final header
+itself gives the record status bus error, and the header is not written
+again. A wait on the slave that expires while the final header is in flight
+gives status incomplete, whatever the header in memory says.
 
 The scheduler takes the completion of a dumping run only once its dump has
 ended, so the record carries the final dump status. The verdict of the run
