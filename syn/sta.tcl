@@ -1,5 +1,5 @@
 set top mbst_top
-set units {regs boot sched fault part clk prpg resp march bira osc jtag}
+set units {regs boot sched fault part clk prpg resp dump march bira osc jtag}
 set out $::env(STA_OUT)
 
 foreach lib $::env(STA_LIBS) {
