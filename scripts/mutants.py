@@ -30,6 +30,7 @@ TESTS = {
     "bira": "dv/unit/bira/test_bira.py",
     "boot": "dv/unit/boot/test_boot.py",
     "clk": "dv/unit/clk/test_clk.py",
+    "dump": "dv/unit/dump/test_dump.py",
     "fault": "dv/unit/fault/test_fault.py",
     "march": "dv/unit/march/test_march.py",
     "osc": "dv/unit/osc/test_osc.py",
