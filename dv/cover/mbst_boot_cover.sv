@@ -16,7 +16,8 @@ module mbst_boot_cover
   input logic [SEED_COUNT_W-1:0] seed_count_r,
   input logic [SEED_BLOCK_W-1:0] seed_block_r,
   input logic [8*RECORD_BYTES-1:0] unit_r,
-  input logic record_pass
+  input logic record_pass,
+  input logic dump_loaded_r
 );
 
   // instruction rules
@@ -185,5 +186,52 @@ module mbst_boot_cover
     first_fail && fail_cause == BOOT_CAUSE_RANGE && ucode_record && broken == '0
         && (record.count != '0) && 32'(record.count) <= UCODE_SLOTS
         && 32'(record.index) + 32'(record.count) == UCODE_DEPTH + 1);
+
+  // a dump buffer record refused for each of its rules
+  localparam int DUMP_ALIGN_W = $clog2(DUMP_SLOT_BYTES);
+
+  dump_record_t dump;
+  test_desc_t desc;
+  logic dump_record_fail;
+  logic [AXI_ADDR_W:0] dump_end;
+
+  assign dump = dump_record_t'(record.payload);
+  assign desc = test_desc_t'(record.payload);
+  assign dump_record_fail = first_fail && fail_cause == BOOT_CAUSE_RANGE && record.kind == RECORD_DUMP_BUFFER;
+  assign dump_end = {1'b0, dump.base} + {1'b0, dump.size};
+
+  cp_boot_dump_unaligned :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    dump_record_fail && (dump.base[DUMP_ALIGN_W-1:0] != '0 || dump.size[DUMP_ALIGN_W-1:0] != '0));
+  cp_boot_dump_past_end :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    dump_record_fail && dump_end > {1'b1, AXI_ADDR_W'(0)});
+  cp_boot_dump_limit_high :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    dump_record_fail && dump.limit > 32'(DUMP_LIMIT_MAX));
+  cp_boot_dump_reserved :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    dump_record_fail && dump.reserved != '0);
+  cp_boot_dump_second :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    dump_record_fail && dump_loaded_r);
+
+  // a passing image with a dump buffer record
+  cp_boot_dump_loaded :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_boot_config_valid && dump_loaded_r);
+
+  // the dump flag of a test record refused, without retry and on a kind other than LBIST
+  logic dump_flag_fail;
+
+  assign dump_flag_fail = first_fail && fail_cause == BOOT_CAUSE_RANGE && record.kind == RECORD_TEST
+      && desc.common.dump;
+
+  cp_boot_dump_flag_no_retry :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    dump_flag_fail && desc.common.kind == KIND_LBIST && !desc.common.retry);
+  cp_boot_dump_flag_kind :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    dump_flag_fail && desc.common.kind != KIND_LBIST);
 
 endmodule

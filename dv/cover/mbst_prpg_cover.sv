@@ -15,8 +15,15 @@ module mbst_prpg_cover
   input logic single_r,
   input capture_proc_t proc_nxt,
   input logic [1:0] seed_count_r,
-  input logic seed_wait_r
+  input logic seed_wait_r,
+  input logic [2:0] state_r,
+  input capture_proc_t proc_r,
+  input logic held
 );
+
+  // sequencer states, as encoded in mbst_prpg_channel
+  localparam logic [2:0] SEQ_SHIFT = 3'd1;
+  localparam logic [2:0] SEQ_CAPTURE = 3'd2;
 
   logic seeded_r;
   logic reloaded_r;
@@ -66,5 +73,13 @@ module mbst_prpg_cover
   cp_seed_stall :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     seed_wait_r);
+
+  // a dump holding a shift strobe, and the request of a launch-on-shift pattern
+  cp_dump_hold_strobe :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    held && state_r == SEQ_SHIFT);
+  cp_dump_hold_launch_shift :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    held && state_r == SEQ_CAPTURE && proc_r.los);
 
 endmodule
