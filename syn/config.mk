@@ -60,6 +60,9 @@ export PLACE_DENSITY = 0.55
 # corner (-5.3 ps from i_push_record into the write data without a margin), so
 # the repair of this unit aims higher.
 HOLD_MARGIN_regs = 20
+# mbst_resp missed fast-corner hold by 5.7 ps after routing without a margin,
+# so its repair aims higher in the same way.
+HOLD_MARGIN_resp = 20
 ifneq ($(HOLD_MARGIN_$(UNIT)),)
 export HOLD_SLACK_MARGIN = $(HOLD_MARGIN_$(UNIT))
 endif
