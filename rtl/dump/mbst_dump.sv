@@ -663,14 +663,23 @@ module mbst_dump #(
   default disable iff (!i_rst_n);
 
   logic [DUMP_TIMEOUT_W+1:0] check_held_r;
+  logic [4:0] check_since_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      check_held_r <= '0;
-    end else if ((o_hold & i_held) != '0) begin
-      check_held_r <= check_held_r + 1'b1;
+      check_held_r  <= '0;
+      check_since_r <= '0;
     end else begin
-      check_held_r <= '0;
+      if ((o_hold & i_held) != '0) begin
+        check_held_r <= check_held_r + 1'b1;
+      end else begin
+        check_held_r <= '0;
+      end
+      if (take) begin
+        check_since_r <= '0;
+      end else if (check_since_r != '1) begin
+        check_since_r <= check_since_r + 1'b1;
+      end
     end
   end
 
@@ -689,7 +698,8 @@ module mbst_dump #(
   assert property (i_raw_valid[part_r] && taking_r |-> ready_r);
   assert property (i_ptr_reset |-> idle);
 
-  // region and bursts
+  // region reserved within 16 cycles of the start, and bursts
+  assert property (phase_r == PHASE_RESERVE |-> check_since_r <= 5'd14);
   assert property (phase_r == PHASE_RESERVE |-> 33'(offset_r) + 33'(length) <= 33'(i_config.size));
   assert property (phase_r == PHASE_RESERVE |-> length[SLOT_LOG-1:0] == '0);
   assert property (issue_data |-> header_sent_r && !header_final_r);

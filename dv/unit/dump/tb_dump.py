@@ -22,6 +22,8 @@ LEAD = 2
 # cycles from the last response word to the verdict that stops the run
 VERDICT = 3
 CYCLE_LIMIT = 200_000
+# cycles from a start to the reservation of the region
+RESERVE_CYCLES = 16
 BASE = 0x0004_0000
 # the 96 bytes of a header slot after the header, never written
 SLOT_FILL = bytes(range(0xA0, 0x100))
@@ -82,6 +84,7 @@ class Lane:
                 launch = los and pattern < patterns and index == chain_length - 1
                 self.shifts.append((word, launch, index == 0))
         self.position = 0
+        self.start_cycle = None
         self.due = None
         self.arrivals = {}
         self.delivered = []
@@ -96,6 +99,7 @@ class Lane:
         return self.stop_cycle is not None
 
     def begin(self, cycle):
+        self.start_cycle = cycle
         self.due = cycle + LEAD
 
     def tick(self, cycle, hold):
@@ -305,7 +309,9 @@ class Bench:
         if not plan.full:
             self.ram.write(plan.address + expect.BEAT_BYTES * expect.HEADER_BEATS, SLOT_FILL)
         self.start(lane)
-        await self.cycles(2)
+        await self.until(lambda: lane.start_cycle is not None and self.cycle >= lane.start_cycle + RESERVE_CYCLES,
+                         message="start")
+        assert self.value("o_ptr") == plan.next_ptr, "DUMP_PTR not moved past the region in time"
         if stop_check:
             limit = 2 * (lane.patterns + 1) * (STROBE_PERIOD * lane.chain_length + lane.gap[1]) + 5000
             await self.until(lambda: lane.done and not self.value("o_pending") >> lane.partition & 1
@@ -377,7 +383,8 @@ async def complete_dumps(dut):
     config = config_of()
     bench = await start_bench(dut, "complete", **config)
     ptr = 0
-    cases = [(5, 4, 2, 0), (12, 3, 2, 2), (40, 7, 4, 1), (9, 1, 3, 1), (3, 16, 0, 2), (64, 2, 5, 1)]
+    cases = [(5, 4, 2, 0), (12, 3, 2, 2), (40, 7, 4, 1), (9, 1, 3, 1), (3, 16, 0, 2), (64, 2, 5, 1), (2, 512, 0, 1),
+             (3, 511, 1, 1)]
     for seq, (patterns, length, interval_log, interval) in enumerate(cases):
         lane = Lane(bench.rng, seq % NUM_PARTITIONS, patterns, length, interval_log, entry=seq + 10)
         plan, *marks = await bench.dump(lane, interval, ptr, seq, config)
@@ -595,7 +602,7 @@ async def slave_wait_timeout(dut):
 
 @cocotb.test()
 async def hold_timeout(dut):
-    """A slave that takes a beat every tenth cycle fills the FIFO, so the sequencer is held. The
+    """A slave that takes a beat every sixteenth cycle fills the FIFO, so the sequencer is held. The
     hold expires after DUMP_TIMEOUT held cycles, the sequencer runs on, and the dump ends with
     the words it took and status incomplete."""
     config = config_of(timeout=24)
