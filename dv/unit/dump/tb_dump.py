@@ -297,6 +297,10 @@ class Bench:
     def end_timed_out(self):
         return self.end_wait >= self.timeout
 
+    def fill_slot(self, plan):
+        if not plan.full:
+            self.ram.write(plan.address + expect.BEAT_BYTES * expect.HEADER_BEATS, SLOT_FILL)
+
     # checks
     async def dump(self, lane, interval, ptr, seq, config, arm=True, stop_check=True):
         """Arms the partition, starts the dump run and waits for the run and its dump to end.
@@ -306,8 +310,7 @@ class Bench:
             self.arm(lane.partition, interval)
             await self.cycles(2)
         plan = lane.plan(config, ptr, interval, seq)
-        if not plan.full:
-            self.ram.write(plan.address + expect.BEAT_BYTES * expect.HEADER_BEATS, SLOT_FILL)
+        self.fill_slot(plan)
         self.start(lane)
         await self.until(lambda: lane.start_cycle is not None and self.cycle >= lane.start_cycle + RESERVE_CYCLES,
                          message="start")
@@ -415,8 +418,9 @@ async def long_dump_rate(dut):
 
 @cocotb.test()
 async def truncation(dut):
-    """The pattern limit cuts one dump, the end of the buffer clips the next, the buffer is then
-    full, and a pointer reset reuses it."""
+    """The pattern limit cuts one dump, the end of the buffer clips the next, and the buffer is
+    then full, also after DUMP_SIZE is lowered below the pointer. A pointer reset reuses the
+    buffer, and a reset in the cycle of a start is seen by that start's decision."""
     config = config_of(size=1024, limit=3)
     bench = await start_bench(dut, "truncation", **config)
     lane = Lane(bench.rng, 2, 20, 5, 3)
@@ -440,22 +444,49 @@ async def truncation(dut):
     assert bench.value("o_ptr") == 1024 and bench.value("o_next_seq") == 3
     assert not (bench.value("o_pending") >> 4) & 1
 
+    # DUMP_SIZE lowered below DUMP_PTR: still full
+    config = config_of(size=512)
+    bench.configure(**config)
+    lane = Lane(bench.rng, 5, 8, 4, 2)
+    plan, *marks = await bench.dump(lane, 0, 1024, 3, config)
+    assert plan.full
+    bench.check_dump(plan, lane, expect.DUMP_TRUNCATED, marks)
+    assert bench.value("o_ptr") == 1024
+
+    config = config_of(size=1024)
+    bench.configure(**config)
     bench.pulse("i_ptr_reset", 1)
     await bench.cycles(2)
     assert bench.value("o_ptr") == 0
     lane = Lane(bench.rng, 4, 8, 4, 2)
-    plan, *marks = await bench.dump(lane, 1, 0, 3, config)
+    plan, *marks = await bench.dump(lane, 1, 0, 4, config)
     bench.check_dump(plan, lane, expect.DUMP_COMPLETE, marks)
+
+    # a pointer reset in the cycle of the start is seen by the decision
+    lane = Lane(bench.rng, 6, 8, 4, 2)
+    bench.arm(6, 0)
+    await bench.cycles(2)
+    plan = lane.plan(config, 0, 0, 5)
+    bench.fill_slot(plan)
+    aw_mark, w_mark = len(bench.aw), len(bench.w)
+    bench.pulse("i_start_valid", 1 << 6, (("i_start", lane.start_word()), ("i_ptr_reset", 1)))
+    bench.lanes[6] = lane
+    lane.begin(bench.cycle + 1)
+    await bench.until(lambda: lane.done and not bench.value("o_pending") and bench.cycle > lane.stop_cycle,
+                      message="end of the dump")
+    bench.check_dump(plan, lane, expect.DUMP_COMPLETE, (aw_mark, w_mark, 0))
+    assert bench.value("o_ptr") == plan.next_ptr
 
 
 @cocotb.test()
 async def refusals(dut):
-    """A dump due while another runs is busy, a start without the arm, the dump flag or the
-    second run takes none, and DUMP_SIZE 0 takes none."""
+    """A dump due while another runs is busy, an arm in the cycle of the start counts, a start
+    without the arm, the dump flag or the second run takes none, and DUMP_SIZE 0 takes none."""
     config = config_of()
     bench = await start_bench(dut, "refusals", **config)
     first = Lane(bench.rng, 1, 40, 6, 5)
     plan, *marks = await bench.dump(first, 0, 0, 0, config, stop_check=False)
+    first_plan = plan
     assert bench.value("o_busy") == 1 and bench.value("o_pending") == 1 << 1
     second = Lane(bench.rng, 9, 10, 2, 2)
     bench.arm(9, 0)
@@ -482,6 +513,20 @@ async def refusals(dut):
         await bench.cycles(4)
     assert bench.value("o_next_seq") == 1
 
+    # an arm in the cycle of the start counts for it
+    lane = Lane(bench.rng, 7, 8, 2, 2)
+    plan = lane.plan(config, first_plan.next_ptr, 1, 1)
+    bench.fill_slot(plan)
+    aw_mark, w_mark = len(bench.aw), len(bench.w)
+    bench.pulse("i_start_valid", 1 << 7, (("i_start", lane.start_word()), ("i_arm_valid", 1), ("i_arm_partition", 7),
+                                          ("i_arm_interval", 1)))
+    bench.lanes[7] = lane
+    lane.begin(bench.cycle + 1)
+    await bench.until(lambda: lane.done and not bench.value("o_pending") and bench.cycle > lane.stop_cycle,
+                      message="end of the dump")
+    bench.check_dump(plan, lane, expect.DUMP_COMPLETE, (aw_mark, w_mark, 0))
+    assert bench.value("o_next_seq") == 2
+
     # an arm is cleared by the next start of its partition
     bench.arm(5, 1)
     await bench.cycles(2)
@@ -504,7 +549,7 @@ async def refusals(dut):
     bench.start(lane)
     await bench.cycles(2)
     assert bench.result(6) == (expect.DUMP_NONE, 0) and bench.value("o_busy") == 0
-    assert bench.value("o_next_seq") == 1
+    assert bench.value("o_next_seq") == 2
     await bench.until(lambda: lane.done, message="end of the run")
     assert len(bench.aw) == bursts_before
 
