@@ -61,6 +61,7 @@ module mbst_dump #(
 
   localparam int WORD_W = 2 * AXI_DATA_W;
   localparam int WORD_BYTES = WORD_W / 8;
+  localparam int WORD_LOG = $clog2(WORD_BYTES);
   localparam int FIFO_COUNT_W = $clog2(DUMP_FIFO_WORDS + 1);
   localparam int OUTSTANDING_W = $clog2(DUMP_MAX_OUTSTANDING + 1);
   localparam int BURST_WORDS = DUMP_BURST_BEATS / 2;
@@ -68,7 +69,7 @@ module mbst_dump #(
   localparam int SPAN_W = MAX_INTERVAL_LOG + 1;
   localparam int PRODUCT_W = DUMP_LIMIT_W + CHAIN_LEN_W;
   localparam int REGION_W = AXI_ADDR_W + 4;
-  localparam int CAPACITY_W = AXI_ADDR_W - $clog2(WORD_BYTES);
+  localparam int CAPACITY_W = AXI_ADDR_W - WORD_LOG;
   localparam int SLOT_LOG = $clog2(DUMP_SLOT_BYTES);
   localparam int SLOT_WORDS_LOG = $clog2(DUMP_SLOT_BYTES / WORD_BYTES);
   localparam int WRITTEN_W = 32;
@@ -419,7 +420,6 @@ module mbst_dump #(
             ready_r <= 1'b0;
             taking_r <= 1'b1;
             word_index_r <= '0;
-            unaddressed_r <= '0;
             words_written_r <= '0;
             patterns_written_r <= '0;
             sent_index_r <= '0;
@@ -437,9 +437,7 @@ module mbst_dump #(
 
         // pattern count C and the word capacity of the region
         PHASE_COUNT: begin
-          capacity_left_r <= CAPACITY_W'((avail_r - AXI_ADDR_W'(DUMP_SLOT_BYTES)) >> $clog2(
-              WORD_BYTES
-          ));
+          capacity_left_r <= CAPACITY_W'((avail_r - AXI_ADDR_W'(DUMP_SLOT_BYTES)) >> WORD_LOG);
           limit_cut_r <= PATTERN_W'(i_config.limit) < natural;
           patterns_left_r <= DUMP_LIMIT_W'(covered);
           multiplicand_r <= PRODUCT_W'(covered);

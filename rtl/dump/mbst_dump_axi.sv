@@ -230,7 +230,7 @@ module mbst_dump_axi #(
   assert property (o_awvalid |->
     32'(o_awaddr[11:0]) + (32'(o_awlen) + 1) * BEAT_BYTES <= PAGE_BYTES);
 
-  // data channel: beats per burst equal its length, WLAST on the last beat only
+  // beats per burst equal its length, with WLAST on the last beat only
   assert property (o_wvalid && !i_wready |=> o_wvalid && $stable(o_wdata) && $stable(o_wlast));
   assert property (o_wvalid |-> check_addressed || o_awvalid);
   assert property (o_wvalid |-> o_wlast == (check_w_beat_r == check_len));
