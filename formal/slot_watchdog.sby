@@ -14,7 +14,8 @@ timeout 300
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS --top mbst_formal_slot_watchdog mbst_pkg.sv mbst_slot_watchdog.sv mbst_formal_slot_watchdog.sv
+prove: read_slang -DFORMAL -DSYNTHESIS --top mbst_formal_slot_watchdog mbst_pkg.sv mbst_slot_watchdog.sv mbst_formal_slot_watchdog.sv
+cover: read_slang -DFORMAL -DSYNTHESIS -DCOVER_NO_PAUSE --top mbst_formal_slot_watchdog mbst_pkg.sv mbst_slot_watchdog.sv mbst_formal_slot_watchdog.sv
 prep -top mbst_formal_slot_watchdog
 
 [files]
