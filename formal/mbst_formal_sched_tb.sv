@@ -211,7 +211,7 @@ module mbst_formal_sched_tb
       for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
         if (u_harness.start_valid[SLOT_LBIST_BASE+partition]) begin
           dump_pending[partition] <= $urandom_range(2) == 0;
-          dump_result[partition] <= dump_result_t'($urandom());
+          dump_result[partition]  <= dump_result_t'($urandom());
           dump_tail[partition] = $urandom_range(30);
         end else if (dump_pending[partition] && done_valid[SLOT_LBIST_BASE+partition]) begin
           if (dump_tail[partition] == 0) begin
@@ -221,7 +221,7 @@ module mbst_formal_sched_tb
           end
         end
       end
-      dump_end_clear <= $urandom_range(3) != 0;
+      dump_end_clear  <= $urandom_range(3) != 0;
 
       // clock and partition events
       lock_lost       <= $urandom_range(1999) == 0;
@@ -270,8 +270,8 @@ module mbst_formal_sched_tb
     $display(
         "scheduler: %0d sessions, %0d starts, %0d retry starts, %0d two-run records, %0d skips, %0d stuck skips",
         session_count, start_count, retry_count, two_run_count, skip_count, stuck_skip_count);
-    $display("scheduler: %0d completions held by a dump, %0d end waits, %0d dump arms", dump_wait_count,
-             end_wait_count, arm_count);
+    $display("scheduler: %0d completions held by a dump, %0d end waits, %0d dump arms",
+             dump_wait_count, end_wait_count, arm_count);
     if (session_count == 0 || start_count == 0 || retry_count == 0 || two_run_count == 0 ||
         skip_count == 0 || stuck_skip_count == 0 || dump_wait_count == 0 || end_wait_count == 0 ||
         arm_count == 0) begin

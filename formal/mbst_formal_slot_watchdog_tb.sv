@@ -56,9 +56,12 @@ module mbst_formal_slot_watchdog_tb
       if ($urandom_range(299) == 0) begin
         pausing <= !pausing;
       end
-      pause <= (pausing && $urandom_range(3) != 0) ||
-          (u_harness.live_r && u_harness.elapsed_r + 27'd2 == u_harness.limit_r &&
-           $urandom_range(7) == 0);
+      pause <= (pausing && $urandom_range(
+          3
+      ) != 0) ||
+          (u_harness.live_r && u_harness.elapsed_r + 27'd2 == u_harness.limit_r && $urandom_range(
+          7
+      ) == 0);
       if ($urandom_range(1999) == 0) begin
         start <= 1'b1;
         bound <= WDOG_W'($urandom_range(3, 1));
@@ -84,8 +87,8 @@ module mbst_formal_slot_watchdog_tb
   // case counts
   always_ff @(posedge clk) begin
     if (!counting) begin
-      expiries  <= 0;
-      stopped   <= 0;
+      expiries <= 0;
+      stopped <= 0;
       late_done <= 0;
       paused_at_bound <= 0;
     end else if (rst_n) begin

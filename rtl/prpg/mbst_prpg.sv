@@ -40,7 +40,7 @@ module mbst_prpg #(
     input logic i_clock_ready,
 
     // dump flow control
-    input logic [NUM_PARTITIONS-1:0] i_hold,
+    input  logic [NUM_PARTITIONS-1:0] i_hold,
     output logic [NUM_PARTITIONS-1:0] o_held,
 
     // seed RAM load from boot

@@ -41,7 +41,7 @@ module mbst_prpg_channel #(
     input logic i_clock_ready,
 
     // dump flow control
-    input logic i_hold,
+    input  logic i_hold,
     output logic o_held,
 
     // seed read port

@@ -187,7 +187,7 @@ module mbst_sched_record
   assign final_record = comp_valid_r && !retry;
 
   // an LBIST record carries the dump outcome of its last run
-  assign comp_first = lbist_detail_t'(comp_done_r.detail);
+  assign comp_first   = lbist_detail_t'(comp_done_r.detail);
 
   always_comb begin
     comp_lbist = comp_first;
