@@ -156,9 +156,9 @@ class DumpSlave:
     """System memory on the AXI write channels of mbst_top, with a log of every burst.
 
     Default: every address, beat and response accepted or given at once. Modes, each set before
-    or during a test:
+    power-on or during a test:
       backpressure(aw, w, b)  random pauses with these probabilities per cycle
-      slow(n)                 one data beat every n cycles
+      slow(n)                 one data beat every n cycles, in place of the pauses on W
       error_bursts, error_addresses   SLVERR for bursts by number or start address
       hang(burst, channel)    from burst number burst on, stop the channel: "aw" never takes the
                               address, "w" takes the address but no beat, "b" never answers
@@ -181,6 +181,8 @@ class DumpSlave:
         self.hang_burst = None
         self.hang_channel = None
         self.response_delay = 0
+        self.pause_rates = (0.0, 0.0, 0.0)
+        self.slow_every = 1
         self.aw_count = 0
         self.w_count = 0
         self.aw_lengths = []
@@ -196,6 +198,7 @@ class DumpSlave:
         bus = AxiWriteBus.from_channels(DumpAwBus(dut), DumpWBus(dut), DumpBBus(dut))
         self._awlen = reader(dut.o_awlen)
         self.write_if = WriteSlave(self, bus, dut.i_clk, dut.i_rst_n)
+        self._apply_pauses()
         self.bench.start_task(self._watch_responses())
 
     # modes
@@ -205,27 +208,33 @@ class DumpSlave:
 
     def backpressure(self, aw=0.0, w=0.0, b=0.0):
         """Random pauses on each channel; 0 removes them."""
-        for channel, rate in ((self.write_if.aw_channel, aw), (self.write_if.w_channel, w),
-                              (self.write_if.b_channel, b)):
-            if rate:
-                channel.set_pause_generator(self._pauses(rate))
-            else:
-                channel.clear_pause_generator()
-                channel.pause = False
+        self.pause_rates = (aw, w, b)
+        self._apply_pauses()
 
     def slow(self, every):
         """Take one data beat every `every` cycles (1 removes the limit)."""
-        channel = self.write_if.w_channel
-        if every <= 1:
-            channel.clear_pause_generator()
-            channel.pause = False
-            return
+        self.slow_every = every
+        self._apply_pauses()
 
-        def pattern():
+    def _apply_pauses(self):
+        if self.write_if is None:
+            return
+        aw, w, b = self.pause_rates
+        every = self.slow_every
+
+        def slow():
             while True:
                 yield from [True] * (every - 1) + [False]
 
-        channel.set_pause_generator(pattern())
+        channels = ((self.write_if.aw_channel, self._pauses(aw) if aw else None),
+                    (self.write_if.w_channel, slow() if every > 1 else self._pauses(w) if w else None),
+                    (self.write_if.b_channel, self._pauses(b) if b else None))
+        for channel, pauses in channels:
+            if pauses is None:
+                channel.clear_pause_generator()
+                channel.pause = False
+            else:
+                channel.set_pause_generator(pauses)
 
     def hang(self, burst, channel="aw"):
         """Stop answering from burst number burst on, on one channel."""
@@ -233,15 +242,18 @@ class DumpSlave:
             raise ValueError(f"unknown channel {channel}")
         self.hang_burst = burst
         self.hang_channel = channel
-        for sink in (self.write_if.aw_channel, self.write_if.w_channel):
-            sink.wake_event.set()
+        self._wake_sinks()
 
     def release(self):
         """End a hang of the aw or w channel; a response withheld by a hang of b is never sent."""
         self.hang_burst = None
         self.hang_channel = None
-        for sink in (self.write_if.aw_channel, self.write_if.w_channel):
-            sink.wake_event.set()
+        self._wake_sinks()
+
+    def _wake_sinks(self):
+        if self.write_if is not None:
+            self.write_if.aw_channel.wake_event.set()
+            self.write_if.w_channel.wake_event.set()
 
     # hooks of the channels
     def _handshake(self, channel):

@@ -137,3 +137,44 @@ async def no_dump_taken(dut):
         problems.append(f"{len(bench.axi_write.bursts)} bursts without a dump, first at "
                         f"{bench.axi_write.bursts[0].address:#x}")
     offline.conclude(bench, problems)
+
+
+@cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
+async def buffer_end(dut):
+    """Three failing dump tests on one partition fill a 1 KB buffer under random backpressure on
+    all three write channels: a complete dump, one clipped at the end of the buffer
+    (truncated, 16 of its 32 words), and one that finds the buffer full (truncated, sequence
+    number 2, nothing written). The walk from DUMP_BASE finds the two regions, and DUMP_PTR
+    ends at DUMP_SIZE."""
+    bench = Bench(dut, seed=73)
+    bench.unmeasured_counter_clocks()
+    config = {"base": 0x0012_3400, "size": 0x400, "limit": 100, "timeout": 0x400}
+    scenario = dump_check.DumpScenario(dump_buffer=config)
+    seeds = (0x9B05_688C_2B3E_6C1F, 0x1F83_D9AB_5BE0_CD19, 0xCBBB_9D5D_C105_9ED8)
+    for number, seed in enumerate(seeds):
+        scenario.add(dump_check.DumpEntry(9, seed=seed, patterns=16, length=8, interval_log=2, sig_base=4 * number,
+                                          faults=((100, 6, 0),)))
+
+    unit = dump.DumpUnit(scenario.dump_config())
+    expected = [dump_check.predict(index, entry, scenario, unit) for index, entry in enumerate(scenario.entries)]
+    shapes = [(item.status, item.plan.seq, item.plan.region_length, len(item.words)) for item in expected]
+    log.info("dumps (status, sequence, region length, words): %s", shapes)
+    assert shapes == [(dump.DUMP_COMPLETE, 0, 640, 32), (dump.DUMP_TRUNCATED, 1, 384, 16),
+                      (dump.DUMP_TRUNCATED, 2, 0, 0)], shapes
+    assert unit.ptr == config["size"] and unit.next_seq == 3
+
+    bench.axi_write.backpressure(aw=0.3, w=0.3, b=0.3)
+    await offline.start(bench, scenario)
+    await offline.wait_boot(bench, BOOT_LIMIT)
+    _, problems = await finish_offline(bench, scenario, {item.index: item.record for item in expected},
+                                       limit=80_000)
+    for item in expected:
+        problems += dump_check.memory_problems(bench, item)
+        problems += dump_check.burst_problems(bench, item)
+    problems += await dump_check.register_problems(bench, unit)
+    problems += dump_check.walk_problems(bench, unit, expected)
+    problems += dump_check.session_end_problems(bench)
+    planned = sum(len(item.plan.bursts()) for item in expected)
+    if len(bench.axi_write.bursts) != planned:
+        problems.append(f"{len(bench.axi_write.bursts)} bursts in the session, {planned} expected")
+    offline.conclude(bench, problems)
