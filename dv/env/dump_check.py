@@ -56,7 +56,8 @@ class DumpScenario(SeedScenario):
 @dataclass
 class DumpExpectation:
     """What the model predicts for one dump entry: its record, the dump status and, for a
-    dump taken, its plan, the words it covers and the memory image after it."""
+    dump taken, its plan, the words it covers and the memory image after it. The record is
+    that of an off-line session (online 0)."""
 
     index: int
     entry: DumpEntry
@@ -147,10 +148,11 @@ def memory_problems(bench, expectation, open_header=False):
     return problems
 
 
-def burst_problems(bench, expectation, bursts=None, final=True):
+def burst_problems(bench, expectation, bursts=None, final=True, since=0):
     """The bursts of a dump against its plan: addresses, lengths and order, the header beats,
     the data beats, no data burst addressed before the open header was answered, and the final
-    header addressed only once every data burst was answered."""
+    header addressed only once every data burst was answered. Without bursts, those addressed
+    into the region from cycle since on are taken from the log."""
     plan = expectation.plan
     if plan is None:
         return []
@@ -158,7 +160,7 @@ def burst_problems(bench, expectation, bursts=None, final=True):
     slave = bench.axi_write
     if bursts is None:
         region = range(plan.address, plan.address + max(plan.region_length, 1))
-        bursts = [burst for burst in slave.bursts if burst.address in region]
+        bursts = [burst for burst in slave.since(since) if burst.address in region]
     want = plan.bursts(len(expectation.words), final)
     seen = [(burst.address, burst.length) for burst in bursts]
     problems = []
