@@ -220,6 +220,48 @@ async def register_problems(bench, unit):
             if seen[name] != value]
 
 
+def port_responses(bench, entry, scenario, run=-1):
+    """Raw responses of one run as the partition's ports carried them, {pattern: [L words]},
+    from the words that bench.scan.record_words keeps. A run is found where the scan-in stream
+    starts again from the record seed, so the partition's words must be recorded from before
+    its first run."""
+    words = bench.scan.words[entry.partition]
+    if not words:
+        return {}
+    length = entry.length
+    test = entry.test(scenario)
+    stream = lbist.scan_in_stream(test.seed, min(len(words), 4 * length + 8), reloads=test.reload_shifts())
+    check = min(len(stream), 2 * length + 8)
+    starts = [index for index in range(len(words) - check + 1)
+              if all(words[index + k][1] == stream[k] for k in range(check))]
+    if not starts:
+        return {}
+    begin = starts[run]
+    end = starts[starts.index(begin) + 1] if begin != starts[-1] else len(words)
+    responses = {}
+    for position in range(begin + length, end):
+        pattern, offset = divmod(position - begin - length, length)
+        responses.setdefault(pattern, []).append(words[position][2])
+    return {pattern: values for pattern, values in responses.items() if len(values) == length}
+
+
+def port_word_problems(bench, expectation, scenario):
+    """The words in memory against the scan-out words the partition's ports carried in the
+    dumping run, independent of the model's partition."""
+    plan = expectation.plan
+    if plan is None or plan.full:
+        return []
+    seen = port_responses(bench, expectation.entry, scenario)
+    want = dump.dump_words(seen, plan.first, plan.count)[: len(expectation.words)]
+    words = dump.read_words(bench.axi_write.read, plan.word_address(0), len(expectation.words))
+    if len(want) < len(words):
+        return [f"dump {plan.seq}: the port log holds {len(want)} of the {len(words)} words of the dumping run"]
+    wrong = [index for index, (word, port) in enumerate(zip(words, want)) if word != port]
+    if wrong:
+        return [f"dump {plan.seq}: words {wrong[:8]} in memory differ from the sampled scan-out words"]
+    return []
+
+
 def walk(bench, base, end):
     """Headers of the regions in the slave's memory, as dump.walk_buffer gives them."""
     return dump.walk_buffer(bench.axi_write.read, base, end)

@@ -52,7 +52,8 @@ async def stuck_at_complete(dut):
     in the first two intervals, so that run 1 fails in interval 2 and the retry dumps patterns
     8 to 11. One chain it reaches is also X-masked, which the raw words must still show. The
     record, the dump region (every header field and every word bit for bit), the bursts, the
-    registers, the buffer walk and the timing of the session end are compared with the model."""
+    registers, the buffer walk and the timing of the session end are compared with the model,
+    and the words in memory with the scan-out words the partition's ports carried."""
     bench = Bench(dut, seed=71)
     bench.unmeasured_counter_clocks()
     rng = random.Random("stuck at complete")
@@ -88,10 +89,12 @@ async def stuck_at_complete(dut):
     assert not problems, problems
     assert scenario.boot().valid, "the model rejects the image"
 
+    bench.scan.record_words(partition)
     await offline.start(bench, scenario)
     await offline.wait_boot(bench, BOOT_LIMIT)
     _, problems = await finish_offline(bench, scenario, {0: expected.record}, limit=60_000)
     problems += dump_check.memory_problems(bench, expected)
+    problems += dump_check.port_word_problems(bench, expected, scenario)
     problems += memory_cell_problems(bench, expected, chain, value)
     problems += dump_check.burst_problems(bench, expected)
     problems += await dump_check.register_problems(bench, unit)
