@@ -920,6 +920,27 @@ def seed_faults(kind, seed_count=0):
     ]
 
 
+def dump_flag_faults(kind):
+    """Descriptor changes that break a rule of the dump flag in a legal test of a kind."""
+    if kind == rec.KIND_LBIST:
+        return [{"dump": 1, "retry": 0}]
+    return [{"dump": 1}, {"dump": 1, "retry": 1}]
+
+
+def dump_buffer_faults():
+    """Dump buffer payload fields that break exactly one range rule, as dump_buffer_payload
+    arguments; a second record is out of range too."""
+    return [
+        {"base": 0x1040, "size": 0x1000},
+        {"base": 0x1000, "size": 0x1001},
+        {"base": 0x1000, "size": 0x1040},
+        {"base": (1 << 32) - 0x1000, "size": 0x1080},
+        {"base": 0, "size": 0x1000, "limit": rec.MAX_DUMP_LIMIT + 1},
+        {"base": 0, "size": 0x1000, "reserved": 1},
+        {"base": 0, "size": 0x1000, "reserved": 1 << 79},
+    ]
+
+
 def table_faults(build):
     """Header changes of table records that break exactly one range rule, as (type, change)."""
     return [

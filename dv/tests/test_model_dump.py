@@ -538,3 +538,20 @@ def test_register_rules_that_depend_on_state():
     registers = unlocked()
     registers.dump_ptr = 0x80
     assert not registers.mismatch()
+
+
+def test_fault_helpers_break_exactly_their_rule():
+    good = image.dump_buffer_record(0x1000, 0x1000, 8, 3)
+    assert boot_of([good]).valid
+    for fields in image.dump_buffer_faults():
+        unit = image.record(rec.RECORD_DUMP_BUFFER, 0, 1, image.dump_buffer_payload(**fields))
+        result = boot_of([image.xmask_record(0, 0), unit])
+        assert (result.cause, result.failed_record) == (rec.BOOT_CAUSE_RANGE, 1), fields
+    for kind, fields in ((rec.KIND_LBIST, dict(target=1, offline=1, retry=1, weight=1, watchdog=8, seed=5, patterns=8,
+                                                chain_length=4, interval_log=1, sig_base=0)),
+                         (rec.KIND_TRIM, dict(offline=1, weight=1, watchdog=8, target_count=100, window=256))):
+        unit = image.test_record(0, rec.pack_desc(kind, **fields))
+        assert boot_of([unit]).valid
+        for change in image.dump_flag_faults(kind):
+            result = boot_of([image.with_test_fields(unit, **change)])
+            assert (result.cause, result.failed_record) == (rec.BOOT_CAUSE_RANGE, 0), change
