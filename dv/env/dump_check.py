@@ -90,8 +90,10 @@ def record_of(index, entry, run, runs, status, dump_status, seq):
 def predict(index, entry, scenario, unit, slave_timeout=False, bus_error=False, incomplete=False, words_sent=None):
     """Record and dump of an entry whose dump run starts with the unit in its present state
     (dump.DumpUnit, changed in place). The flags name ends that the test provokes; words_sent
-    is then the words the test expects in memory. The run on the bench must follow the model,
-    so a transition fault on a launch-on-shift first pattern is not supported."""
+    is then the words the test expects in memory. An error response to the final header is a
+    bus error whose header stays open in memory (memory_problems(..., header=dump.HEADER_OPEN)).
+    The run on the bench must follow the model, so a transition fault on a launch-on-shift
+    first pattern is not supported."""
     first, second = entry.runs(scenario)
     if first.passed:
         return DumpExpectation(index, entry, record_of(index, entry, first, 1, rec.STATUS_PASS, dump.DUMP_NONE, 0),
@@ -120,25 +122,32 @@ def predict(index, entry, scenario, unit, slave_timeout=False, bus_error=False, 
 
 
 # checks against the bench
-def memory_problems(bench, expectation, open_header=False):
+def memory_problems(bench, expectation, open_header=False, header=None, words=None):
     """The region in the slave's memory against the model: every header field and every word
-    bit for bit. open_header expects the header never rewritten."""
+    bit for bit. open_header expects the header never rewritten and leaves the words
+    unchecked. header is the status the header in memory shows otherwise (the dump status
+    unless given, dump.HEADER_OPEN after an error response to the final header), and words
+    says whether the words are checked."""
     plan = expectation.plan
     if plan is None or plan.full:
         return []
     name = f"dump {plan.seq} at {plan.address:#x}"
     read = bench.axi_write.read
     problems = []
-    status = dump.HEADER_OPEN if open_header else expectation.status
+    if open_header:
+        header = dump.HEADER_OPEN
+    status = expectation.status if header is None else header
     want = dump.parse_header(plan.header(status, len(expectation.words)))
     seen = dump.read_header(read, plan.address)
     for field, value in want.items():
         if seen[field] != value:
             problems.append(f"{name}: header {field} {seen[field]:#x}, model {value:#x}")
-    if open_header:
+    if words is None:
+        words = not open_header
+    if not words:
         return problems
-    words = dump.read_words(read, plan.word_address(0), len(expectation.words))
-    for index, (word, model) in enumerate(zip(words, expectation.words)):
+    stored = dump.read_words(read, plan.word_address(0), len(expectation.words))
+    for index, (word, model) in enumerate(zip(stored, expectation.words)):
         if word != model:
             pattern, position = divmod(index, plan.length)
             problems.append(f"{name}: word {index} (pattern {plan.first + pattern}, word {position}) {word:#034x}, "

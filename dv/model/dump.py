@@ -80,9 +80,9 @@ def trigger_status(size, hung, busy):
 
 
 def final_status(slave_timeout=False, bus_error=False, incomplete=False, truncated=False):
-    """Status of a taken dump when several ends apply: a wait on the slave that expired, then a
-    bus error, then a run end or hold expiry before every word came, then a cut by the limit or
-    the buffer."""
+    """Status of a taken dump when several ends apply: a wait on the slave that expired (also
+    while the final header is in flight), then a bus error (also on the final header), then a
+    run end or hold expiry before every word came, then a cut by the limit or the buffer."""
     if slave_timeout:
         return DUMP_INCOMPLETE
     if bus_error:
@@ -138,7 +138,7 @@ class DumpPlan:
 
     @property
     def full(self):
-        """DUMP_PTR at the end of the buffer: no region, no writes."""
+        """DUMP_PTR at or past the end of the buffer: no region, no writes."""
         return self.ptr >= self.size
 
     @property
@@ -359,6 +359,11 @@ def failing_words(raw, good, first, count):
 
 
 # record fields
+def zero_detail(status, seq):
+    """LBIST detail of an aborted run or a capture timeout: 0 apart from the dump bits."""
+    return rec.pack_lbist_detail(0, 0, *record_dump_fields(status, seq))
+
+
 def record_dump_fields(status, seq):
     """Detail bits 90:88 and 95:91 of a run's record: the status and sequence bits 4:0, or 0 for
     the sequence of a run that took no dump."""
