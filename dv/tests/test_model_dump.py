@@ -555,3 +555,15 @@ def test_fault_helpers_break_exactly_their_rule():
         for change in image.dump_flag_faults(kind):
             result = boot_of([image.with_test_fields(unit, **change)])
             assert (result.cause, result.failed_record) == (rec.BOOT_CAUSE_RANGE, 0), change
+
+
+def test_lowered_size_and_zero_detail():
+    unit = dump.DumpUnit({"base": 0x1000, "size": 1024, "limit": 4, "timeout": 10})
+    unit.ptr = 768
+    unit.config["size"] = 512
+    status, plan = unit.start(small_test(), 0)
+    assert status is None and plan.full and plan.region_length == 0 and unit.ptr == 768
+    assert plan.status() == dump.DUMP_TRUNCATED and plan.image([1, 2]) == {} and unit.next_seq == 1
+    detail = dump.zero_detail(dump.DUMP_INCOMPLETE, 37)
+    assert detail == (dump.DUMP_INCOMPLETE | (37 & 0x1F) << 3) << 88
+    assert dump.zero_detail(dump.DUMP_BUSY, 37) == dump.DUMP_BUSY << 88
