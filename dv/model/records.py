@@ -926,20 +926,20 @@ ONLINE_CMD_LAYOUT = Layout(6, [("valid", 0, 1), ("target", 1, 5)])
 
 # config_t from the register block
 CONFIG_LAYOUT = Layout(
-    169,
+    172,
     [
         ("fuse_program_enable", 0, 1),
         ("queue_threshold", 1, 7),
         ("queue_irq_enable", 8, 1),
         ("session_irq_enable", 9, 1),
-        ("fault_irq_enable", 10, 17),
-        ("fault_class", 27, 34),
-        ("reset_policy", 61, 32),
-        ("clksel_timeout", 93, 16),
-        ("lock_timeout", 109, 16),
-        ("quiesce_timeout", 125, 16),
-        ("quiesce_debounce", 141, 16),
-        ("budget", 157, 12),
+        ("fault_irq_enable", 10, NUM_FAULT_SOURCES),
+        ("fault_class", 28, 2 * NUM_FAULT_SOURCES),
+        ("reset_policy", 64, 32),
+        ("clksel_timeout", 96, 16),
+        ("lock_timeout", 112, 16),
+        ("quiesce_timeout", 128, 16),
+        ("quiesce_debounce", 144, 16),
+        ("budget", 160, 12),
     ],
 )
 
