@@ -22,7 +22,10 @@ sim -clock i_clk -resetn i_rst_n -rstlen 1 -n 1 -w mbst_regs
 
 # The registered mismatch differs in the reset state, so it and the
 # mismatch stay inside the partition of the parity event, which also takes
-# in the logic of the configuration and the parity bit that it reads.
+# in the logic of the configuration, the dump registers and the parity bit
+# that it reads. Their register views are kept in the partition too,
+# because the partitioner otherwise leaves part of the configuration
+# outside as a free input.
 [match mbst_regs]
 gold-nomatch mismatch_r
 gate-nomatch mismatch_r
@@ -31,7 +34,11 @@ gate-nomatch mismatch
 
 [partition mbst_regs]
 sticky config_r
+sticky config_view
 sticky o_config
+sticky dump_r
+sticky dump_view
+sticky o_dump_config
 sticky parity_r
 
 [strategy sat]
