@@ -70,7 +70,13 @@ not what a unit test drove. The points of the march engines count at the
 top level only. The points bound into ``mbst_boot``, ``mbst_bira_fuse``,
 ``mbst_bira_engine``, ``mbst_prpg_channel``, ``mbst_regs`` and
 ``mbst_jtag`` are also bound in the unit tests of those units, which count
-toward them.
+toward them. The scan dump points of ``dv/cover/mbst_dump_cover.sv`` are
+bound into ``mbst_top``, because a dump status counts only once it reaches
+the record of the dumping run, and they read the dump unit's own signals
+through their bind connections. They count at the top level only. The dump
+hold points are those of ``mbst_prpg_channel``, and the points of the dump
+buffer record, the dump flag and the dump registers are those of
+``mbst_boot`` and ``mbst_regs``.
 
 .. list-table::
    :header-rows: 1
@@ -135,10 +141,98 @@ toward them.
      - a failing read and a failing search of a register file or TCAM
        taken by the repair logic, alone and beside a new repair or an
        unrepairable macro
+   * - Scan dump statuses
+     - each dump status in the record of a dumping run: none with
+       ``DUMP_SIZE`` 0, complete, truncated, busy, bus error, hung, and
+       incomplete by the end of the run, by an expired hold and by an
+       expired wait on the slave
+   * - Scan dump buffer and bursts
+     - a full buffer, a pattern limit of 0, a region clipped at the end of
+       the buffer, a ``DUMP_PTR`` reset, a session end that waits for
+       bursts in flight and ends on their responses or on the timeout, and
+       an error response to the open header, a data burst and the final
+       header
+   * - Scan dump holds
+     - a shift strobe and a launch-on-shift request held by a dump
+   * - Dump configuration
+     - a dump buffer record refused for each rule (alignment, end past
+       2^32, pattern limit, reserved bits, a second record), an image that
+       loads one, a dump flag refused without the retry flag and on a kind
+       other than LBIST, and a write refused for each rule of the dump
+       registers (alignment and end of ``DUMP_BASE`` and ``DUMP_SIZE``,
+       ``DUMP_LIMIT`` above 2^20, ``DUMP_TIMEOUT`` above 16 bits,
+       ``DUMP_PTR`` other than 0 and while busy)
    * - Resets in mid-traffic
      - a core reset during a session, an APB transfer, an AXI burst, the
        fuse load, a march and a scan shift, and a ref, osc or pll reset
        while an oscillator test runs
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.csv`` to a copy of
+the repository and runs the test named in the row, which must fail on the
+copy and pass on a clean copy. A build error or a wall-clock time-out is no
+kill, the testbench's cycle watchdog is one. Rows are drawn by
+``scripts/mutants.py draw`` from the candidate lines of each unit, and each
+later feature adds rows drawn on the lines it adds or changes. A row whose
+line is rewritten is marked gone, and a survivor is either given a test that
+kills it (``scripts/mutants.py items`` runs a row against single tests) or
+proved equivalent with eqy (``formal/eqy``).
+
+The rows of the scan dump were drawn on the lines changed since revision
+7ac9a63. Rows m32 and m45 are gone, because their lines in
+``mbst_boot_check`` gained the dump buffer record and the dump flag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 32 32 28
+
+   * - Row
+     - Line
+     - Fault
+     - Outcome
+   * - m75
+     - range check of a capture table record (``mbst_boot_check``)
+     - ``||`` to ``&&``
+     - killed by ``test_boot``
+   * - m76
+     - beat select of the write data (``mbst_dump_axi``)
+     - condition negated
+     - killed by ``test_dump``
+   * - m77
+     - pattern count of an interval (``mbst_dump``)
+     - ``<`` to ``<=``
+     - equivalent, both arms equal where the two differ
+   * - m78
+     - ``AWLOCK`` (``mbst_dump``)
+     - 0 to 1
+     - killed by ``top_dump`` (``stuck_at_complete``), which checks the
+       fixed write address fields
+   * - m79
+     - prescaler of the slot watchdog (``mbst_slot_watchdog``)
+     - condition negated
+     - killed by ``test_fault``
+   * - m80
+     - held flag of the sequencer (``mbst_prpg_channel``)
+     - 0 to 1
+     - killed by ``test_prpg``
+   * - m81
+     - write error of a refused dump register write (``mbst_regs``)
+     - ``||`` to ``&&``
+     - killed by ``test_regs``
+   * - m82
+     - ``DUMP_SIZE`` end check (``mbst_regs``)
+     - 0 to 1
+     - killed by ``test_regs``
+   * - m83
+     - dump bits of a passing LBIST detail (``mbst_resp_channel``)
+     - fill 0 to fill 1
+     - killed by ``test_resp``
+   * - m84
+     - reset value of the dump arm (``mbst_sched_record``)
+     - 0 to 1
+     - survived, see the known issues
 
 Random regression
 -----------------
