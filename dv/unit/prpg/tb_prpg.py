@@ -402,6 +402,24 @@ class Lane:
         end = self.done_cycles[0] if self.done_cycles else max(self.trace) + 1
         assert all(self.start_cycle < cycle < end for cycle in self.held), "held outside the run"
 
+    def due_held(self):
+        """Held cycles of a run that ends with its pass: for every strobe and launch-on-shift
+        request, the cycles from the one in which it fell due to the one before its decision.
+        A pass begins in the cycle after the start or after the acknowledge, and a strobe falls
+        due three cycles after the previous one is seen."""
+        held = set()
+        groups = self.passes()
+        for index, group in enumerate(groups):
+            begin = self.start_cycle + 1 if index == 0 else self.captures[index - 1][1] + 1
+            due = begin
+            for cycle, _, _ in group:
+                held.update(range(due, cycle - 1))
+                due = cycle + 3
+            if index < len(self.captures) and self.procedure(index).los:
+                due = group[-1][0] if group else begin
+                held.update(range(due, self.captures[index][0] - 1))
+        return held
+
     def check_done(self, status, cause, detail):
         assert self.done is not None, f"partition {self.partition}: no completion"
         cycle, done = self.done
@@ -1057,6 +1075,9 @@ async def held_strobes_and_requests(dut):
         lane.check_done(DONE_PASS, CAUSE_NONE, lane.result)
         lane.check_holds()
         assert lane.held, f"partition {lane.partition}: never held"
+        expected = lane.due_held()
+        assert lane.held == expected, \
+            f"partition {lane.partition}: held {sorted(lane.held ^ expected)} differ from the due cycles"
         for index, (request, los) in enumerate(lane.rises()):
             if los and request - 2 in lane.held:
                 los_held += 1
