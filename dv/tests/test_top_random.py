@@ -7,6 +7,7 @@ import pytest
 
 import runner
 from env import builds
+from model import dump
 from model import records as rec
 from top_random import CLASS_SHAPES, Plan
 
@@ -69,6 +70,23 @@ def test_random_class_draws():
     for macro_class in (rec.MACRO_REGFILE, rec.MACRO_TCAM):
         assert faulty_classes[macro_class], f"no failure found on a faulty macro of class {macro_class}"
     assert lacking, "no program with an element that a macro of its range lacks"
+
+
+def test_random_dump_draws():
+    """The fixed seeds draw dumps that the model takes complete and cut, a dumping test that
+    passes, seeds without a dump, and a dump in the reduced build."""
+    statuses = Counter()
+    for profile, seeds in (("base", SEEDS), ("clock", CLOCK_SEEDS), ("reduced", REDUCED_SEEDS)):
+        for seed in seeds:
+            plan = Plan(seed, None, profile)
+            for item in plan.dumps.values():
+                statuses[(profile, dump.status_name(item.status))] += 1
+            if not plan.dumps:
+                statuses[(profile, "not drawn")] += 1
+    print(dict(sorted(statuses.items())))
+    for status in ("complete", "truncated", "none", "not drawn"):
+        assert any(count for (_, name), count in statuses.items() if name == status), f"no seed with dump {status}"
+    assert statuses[("reduced", "complete")] + statuses[("reduced", "truncated")], "no dump taken in the reduced build"
 
 
 @pytest.mark.parametrize("seed", SEEDS)

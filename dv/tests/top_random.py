@@ -9,14 +9,15 @@ from pathlib import Path
 import cocotb
 from cocotb.triggers import RisingEdge, ValueChange
 
-from env import offline
+from env import dump_check, offline
 from env.bench import PLL_OBS_PERIOD_PS, Bench
 from env.clocks import Pll
+from env.dump_check import DumpEntry, DumpScenario
 from env.flash import Flash
 from env.scenario import MbistEntry, TraceEntry, TrimEntry, osc_detail_check, record_status
 from env.scoreboard import FIELDS, compare
-from env.seeds import MIN_SEED_SHIFTS, SeededLbistEntry, SeedScenario, draw_seed_fields, random_seeds
-from model import bira, image, march, regfile, sched, tcam
+from env.seeds import MIN_SEED_SHIFTS, SeededLbistEntry, draw_seed_fields, random_seeds
+from model import bira, dump, image, march, regfile, sched, tcam
 from model import records as rec
 
 CYCLE_NS = 2.5
@@ -44,6 +45,8 @@ CLASS_SHAPES = {
     "mixed": tuple((first, last) for first in range(9, 13) for last in range(13, 16)),
 }
 CLASS_SHARE = 0.35
+# seeds that put the dump flag on one off-line LBIST
+DUMP_SHARE = 0.6
 QUIESCE_MODES = ("normal", "chatter", "late", "timeout", "drop")
 LOCKED_WRITES = (rec.REG_BUDGET, rec.REG_RQ_THRESHOLD, rec.REG_FAULT_IRQ_EN, rec.REG_FAULT_CLASS1,
                  rec.REG_QUIESCE_CFG, rec.REG_CLOCK_CFG, rec.REG_FUSE_CTRL)
@@ -306,7 +309,7 @@ class Plan:
         seeds = []
         if profile != "reduced" and self.seed_rng.random() < 0.85:
             seeds = random_seeds(self.seed_rng, self.seed_rng.randint(2, 48))
-        self.scenario = SeedScenario(self.build, seeds=seeds, budget=self.budget, reset_policy=policy,
+        self.scenario = DumpScenario(self.build, seeds=seeds, budget=self.budget, reset_policy=policy,
                                      quiesce_debounce=self.debounce, quiesce_timeout=self.quiesce_units,
                                      lock_timeout=self.lock_units, clksel_timeout=self.clksel_timeout)
         self.scenario.fuse_codes = (rng.randrange(32), rng.randrange(128), rng.randrange(16))
@@ -341,6 +344,7 @@ class Plan:
             if self.build.online_en and self.build.osc_en:
                 self._online_clock()
         self._tables()
+        self._dump_draw(seed)
 
     # profiles shared by every entry on a partition or group
     def lbist_profile(self, partition, clean=False, at_speed=True):
@@ -716,6 +720,42 @@ class Plan:
         rng.shuffle(words)
         scenario.fuse_words = words if self.build.repair_en else []
 
+    def _dump_draw(self, seed):
+        """The dump flag on one off-line LBIST, mostly a failing one, with a dump buffer record and
+        pauses on the write channels. The draws come from a generator of their own, so the
+        schedules stay as they were. With clock events only a test off the PLL dumps, because an
+        event can abort an at-speed run, and one dump per seed is never refused as busy."""
+        self.dumps = {}
+        self.dump_unit = None
+        self.write_pauses = (0.0, 0.0, 0.0)
+        rng = random.Random(seed * 3_571 + 13)
+        if rng.random() >= DUMP_SHARE:
+            return
+        candidates = [index for index, item in enumerate(self.items)
+                      if item.role == "normal" and item.session is None and item.entry.kind == rec.KIND_LBIST
+                      and not (self.events and item.entry.at_speed)]
+        if not candidates:
+            return
+        failing = [index for index in candidates if self.items[index].entry.outcome(self.scenario)[0] != rec.DONE_PASS]
+        index = rng.choice(failing if failing and rng.random() < 0.85 else candidates)
+        values = {name: getattr(self.items[index].entry, name) for name in SeededLbistEntry.__dataclass_fields__}
+        entry = DumpEntry(**{**values, "retry": True}, dump=True)
+        self.items[index].entry = entry
+        self.scenario.entries[index] = entry
+        # small buffers clip the region, and small limits cut the interval
+        blocks = rng.randint(2, 6) if rng.random() < 0.3 else rng.randint(8, 64)
+        limit = rng.randint(1, 1 << entry.interval_log) if rng.random() < 0.3 else rec.MAX_DUMP_LIMIT
+        self.scenario.dump_buffer = {
+            "base": rec.DUMP_ALIGN * rng.randrange(1 << 22),
+            "size": rec.DUMP_ALIGN * blocks,
+            "limit": limit,
+            "timeout": rng.choice((rec.DUMP_TIMEOUT_RESET, 0xFFFF)),
+        }
+        # the trim targets are chosen later, so the configuration is the record's, not a boot of the image
+        self.dump_unit = dump.DumpUnit(dict(self.scenario.dump_buffer))
+        self.dumps[index] = dump_check.predict(index, entry, self.scenario, self.dump_unit)
+        self.write_pauses = tuple(rng.uniform(0, 0.3) for _ in range(3))
+
     def choose_trim_targets(self):
         """Move each trim target until the model's outcome does not hinge on a single count. A
         failing trim aims outside the oscillator's range, so its fine code ends clamped."""
@@ -785,7 +825,9 @@ class Prediction:
             return rec.ResultRecord(index, kind, target, rec.STATUS_TIMEOUT, runs, rec.CAUSE_WATCHDOG, online, 0)
 
         scenario = self.plan.scenario
-        if kind == rec.KIND_LBIST:
+        if kind == rec.KIND_LBIST and index in self.plan.dumps:
+            expected = self.plan.dumps[index].record
+        elif kind == rec.KIND_LBIST:
             expected = entry.expect(index, scenario)
         elif kind == rec.KIND_MBIST:
             expected = entry.expect(index, scenario, scenario.build)
@@ -1181,6 +1223,25 @@ def cover_points(plan, bench, records, modes):
     }
 
 
+async def dump_problems(bench, plan):
+    """The dump of the off-line session, region, bursts and registers, against the model; a
+    seed without a dump writes nothing."""
+    slave = bench.axi_write
+    expected = list(plan.dumps.values())
+    if not expected:
+        return [f"{len(slave.bursts)} write bursts without a dump"] if slave.bursts else []
+    problems = []
+    for item in expected:
+        problems += dump_check.memory_problems(bench, item)
+        problems += dump_check.burst_problems(bench, item)
+    wanted = sum(len(item.plan.bursts()) for item in expected if item.plan is not None)
+    if len(slave.bursts) != wanted:
+        problems.append(f"{len(slave.bursts)} write bursts, the model gives {wanted}")
+    problems += dump_check.walk_problems(bench, plan.dump_unit, expected)
+    problems += await dump_check.register_problems(bench, plan.dump_unit)
+    return problems
+
+
 async def state_problems(bench, codes):
     """Trim codes in use and partition ports once a session is idle."""
     dut = bench.dut
@@ -1323,6 +1384,8 @@ async def random_sessions(dut):
     session_clocks(bench, plan, offline_entries)
     bench.start_task(pll_obs_on_request(bench, plan))
     await offline.start(bench, plan.scenario)
+    if plan.dumps:
+        bench.axi_write.backpressure(*plan.write_pauses)
     await offline.wait_boot(bench, 60_000)
     popped = await traffic.run(pops=False)
     assert not popped, "records popped during the off-line session"
@@ -1342,6 +1405,7 @@ async def random_sessions(dut):
                                                      extra_sources=extra)
     problems += clock_problems
     problems += await state_problems(bench, prediction.codes)
+    problems += await dump_problems(bench, plan)
     problems = [f"off-line session: {problem}" for problem in problems]
     traffic.key_fault = False
     every = list(records)
@@ -1366,6 +1430,7 @@ async def random_sessions(dut):
             CAUSE_NAMES.get(r.cause, str(r.cause)) for r in every if r.cause in EVENT_SOURCES).items()))
         log.info("PLL requests:\n  %s", "\n  ".join(epoch.describe() for epoch in bench.pll.epochs))
     cover["register actions"] = dict(sorted(traffic.actions.items()))
+    cover["dump"] = [dump.status_name(item.status) for item in plan.dumps.values()]
     text = json.dumps(cover, indent=1, sort_keys=True)
     log.info("cover points:\n%s", text)
     Path(os.environ.get("MBST_COVER_FILE", "cover.json")).write_text(text + "\n")
