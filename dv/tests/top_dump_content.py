@@ -401,7 +401,7 @@ async def random_backpressure(dut):
     rng = random.Random("backpressure")
     channels = bench.axi_write.write_if
     channels.aw_channel.set_pause_generator(bursty(rng, 0.3, 20))
-    channels.w_channel.set_pause_generator(bursty(rng, 0.25, 30))
+    channels.w_channel.set_pause_generator(bursty(rng, 0.5, 60))
     channels.b_channel.set_pause_generator(bursty(rng, 0.3, 40))
     await offline.wait_boot(bench, BOOT_LIMIT)
     _, problems = await finish_offline(bench, scenario, {item.index: item.record for item in expected},
@@ -409,9 +409,10 @@ async def random_backpressure(dut):
     problems += dump_problems(bench, unit, expected, config)
     problems += await dump_check.register_problems(bench, unit)
     for item in expected:
-        starts = run_starts(bench, item.entry.partition)
-        gaps = strobe_gaps(bench, item.entry.partition, starts[-1]) if starts else []
-        log.info("entry %d: longest strobe gap of the dumping run %s cycles", item.index, max(gaps, default=None))
+        runs = [run for run in bench.monitors.runs if run.kind == rec.KIND_LBIST and run.target == item.entry.partition]
+        gaps = strobe_gaps(bench, item.entry.partition, runs[-1].start) if runs else []
+        log.info("entry %d: runs of %s cycles, longest strobe gap of the dumping run %s cycles", item.index,
+                 [run.end - run.start for run in runs], max(gaps, default=None))
     offline.conclude(bench, problems)
 
 
