@@ -532,9 +532,12 @@ async def overhead_with_dump(dut):
             figures[name] = values
             log.info("%s retry: overhead per pattern min %d, max %d, mean %.2f over %d patterns", name, min(values),
                      max(values), sum(values) / len(values), len(values))
-        if max(figures["dumping"]) > max(figures["without dump"]):
-            log.warning("the dumping retry's worst overhead %d exceeds the plain retry's %d",
-                        max(figures["dumping"]), max(figures["without dump"]))
+        # such a slave never makes the unit hold the sequencer, so no pattern may take longer than without the dump
+        slower = [pattern for pattern, (held, plain_value) in
+                  enumerate(zip(figures["dumping"], figures["without dump"]), start=1) if held > plain_value]
+        if slower:
+            problems.append(f"patterns {slower} of the dumping retry take more overhead than without the dump: "
+                            f"{figures['dumping']} against {figures['without dump']}")
     problems += await dump_check.register_problems(bench, unit)
     offline.conclude(bench, problems)
 
