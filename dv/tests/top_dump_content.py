@@ -486,9 +486,29 @@ async def held_launch_on_shift(dut):
     if len(captures) > requests_before and captures[requests_before] <= release:
         problems.append(f"the held launch-on-shift request rose at {captures[requests_before]}, before the release "
                         f"at {release}")
+    problems += early_burst_problems(bench, item, captures[total:])
     problems += dump_problems(bench, unit, expected)
     problems += await dump_check.register_problems(bench, unit)
     offline.conclude(bench, problems)
+
+
+def early_burst_problems(bench, item, requests):
+    """With chains of one flop, word w of the dump is moved out by the launch of pattern w + 1,
+    whose request is requests[w + 1], and the last word by the final unload. A data burst is
+    addressed only once all its words are in the FIFO, so after the request that moves out
+    its last word."""
+    problems = []
+    plan = item.plan
+    data = [burst for burst in bench.axi_write.bursts if burst.address >= plan.address + dump.HEADER_SLOT
+            and burst.address < plan.address + plan.region_length]
+    for number, burst in enumerate(data):
+        last = min(dump.WORDS_PER_BLOCK * (number + 1), len(item.words)) - 1
+        if last + 1 >= len(requests):
+            continue
+        if burst.aw_cycle <= requests[last + 1]:
+            problems.append(f"data burst {number} at {burst.address:#x} addressed at cycle {burst.aw_cycle}, before "
+                            f"the launch request of cycle {requests[last + 1]} moved out its last word {last}")
+    return problems
 
 
 @cocotb.test(timeout_time=300_000 * CYCLE_NS, timeout_unit="ns")
