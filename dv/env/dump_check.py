@@ -56,7 +56,8 @@ class DumpScenario(SeedScenario):
 @dataclass
 class DumpExpectation:
     """What the model predicts for one dump entry: its record, the dump status and, for a
-    dump taken, its plan, the words it covers and the memory image after it."""
+    dump taken, its plan, the words it covers and the memory image after it. The record is
+    that of an off-line session (online 0)."""
 
     index: int
     entry: DumpEntry
@@ -147,10 +148,11 @@ def memory_problems(bench, expectation, open_header=False):
     return problems
 
 
-def burst_problems(bench, expectation, bursts=None, final=True):
+def burst_problems(bench, expectation, bursts=None, final=True, since=0):
     """The bursts of a dump against its plan: addresses, lengths and order, the header beats,
     the data beats, no data burst addressed before the open header was answered, and the final
-    header addressed only once every data burst was answered."""
+    header addressed only once every data burst was answered. Without bursts, those addressed
+    into the region from cycle since on are taken from the log."""
     plan = expectation.plan
     if plan is None:
         return []
@@ -158,7 +160,7 @@ def burst_problems(bench, expectation, bursts=None, final=True):
     slave = bench.axi_write
     if bursts is None:
         region = range(plan.address, plan.address + max(plan.region_length, 1))
-        bursts = [burst for burst in slave.bursts if burst.address in region]
+        bursts = [burst for burst in slave.since(since) if burst.address in region]
     want = plan.bursts(len(expectation.words), final)
     seen = [(burst.address, burst.length) for burst in bursts]
     problems = []
@@ -216,6 +218,48 @@ async def register_problems(bench, unit):
     want.update(ptr=unit.ptr, **rec.DUMP_STATUS_LAYOUT.unpack(unit.status_register()))
     return [f"dump register {name} {seen[name]:#x}, model {value:#x}" for name, value in want.items()
             if seen[name] != value]
+
+
+def port_responses(bench, entry, scenario, run=-1):
+    """Raw responses of one run as the partition's ports carried them, {pattern: [L words]},
+    from the words that bench.scan.record_words keeps. A run is found where the scan-in stream
+    starts again from the record seed, so the partition's words must be recorded from before
+    its first run."""
+    words = bench.scan.words[entry.partition]
+    if not words:
+        return {}
+    length = entry.length
+    test = entry.test(scenario)
+    stream = lbist.scan_in_stream(test.seed, min(len(words), 4 * length + 8), reloads=test.reload_shifts())
+    check = min(len(stream), 2 * length + 8)
+    starts = [index for index in range(len(words) - check + 1)
+              if all(words[index + k][1] == stream[k] for k in range(check))]
+    if not starts:
+        return {}
+    begin = starts[run]
+    end = starts[starts.index(begin) + 1] if begin != starts[-1] else len(words)
+    responses = {}
+    for position in range(begin + length, end):
+        pattern, offset = divmod(position - begin - length, length)
+        responses.setdefault(pattern, []).append(words[position][2])
+    return {pattern: values for pattern, values in responses.items() if len(values) == length}
+
+
+def port_word_problems(bench, expectation, scenario):
+    """The words in memory against the scan-out words the partition's ports carried in the
+    dumping run, independent of the model's partition."""
+    plan = expectation.plan
+    if plan is None or plan.full:
+        return []
+    seen = port_responses(bench, expectation.entry, scenario)
+    want = dump.dump_words(seen, plan.first, plan.count)[: len(expectation.words)]
+    words = dump.read_words(bench.axi_write.read, plan.word_address(0), len(expectation.words))
+    if len(want) < len(words):
+        return [f"dump {plan.seq}: the port log holds {len(want)} of the {len(words)} words of the dumping run"]
+    wrong = [index for index, (word, port) in enumerate(zip(words, want)) if word != port]
+    if wrong:
+        return [f"dump {plan.seq}: words {wrong[:8]} in memory differ from the sampled scan-out words"]
+    return []
 
 
 def walk(bench, base, end):
