@@ -7,7 +7,7 @@ import cocotb
 from env import bootcheck, dump_check, offline
 from env.bench import Bench
 from env.corner_models import SignalLog
-from env.corner_session import finish_offline, start
+from env.corner_session import clear_faults, finish_offline, run_online, start
 from env.dump_check import DumpEntry, DumpScenario
 from env.scenario import MbistEntry, TraceEntry
 from env.seeds import random_seeds
@@ -676,8 +676,9 @@ async def dump_register_writes(dut):
     """The write rules of the dump registers over APB: alignment of DUMP_BASE and DUMP_SIZE,
     their sum up to 2^32, DUMP_LIMIT up to 2^20, DUMP_TIMEOUT in 16 bits, DUMP_PTR only 0, the
     lock, a partial strobe and a running session, each refused with PSLVERR and no change. An
-    on-line dump whose slave takes no address is left hung, and DUMP_PTR cannot be reset while
-    DUMP_STATUS shows busy; once the slave takes the burst it can."""
+    on-line dump whose slave takes the open header's address but none of its beats is left
+    hung, and DUMP_PTR cannot be reset while DUMP_STATUS shows busy; once the slave has answered
+    it can. DUMP_SIZE lowered below DUMP_PTR then leaves no room for the next dump."""
     partition = 10
     bench = Bench(dut, seed=90)
     bench.unmeasured_counter_clocks()
@@ -739,7 +740,7 @@ async def dump_register_writes(dut):
     unit = dump.DumpUnit(config)
     item = dump_check.predict(0, entry, scenario, unit, slave_timeout=True, words_sent=0)
     assert item.status == dump.DUMP_INCOMPLETE and unit.hung
-    bench.axi_write.hang(0, "aw")
+    bench.axi_write.hang(0, "w")
     bench.online_mask = 1 << partition
     await apb.write(rec.REG_SESSION_CTRL, rec.SESSION_CTRL_LAYOUT.pack(target=partition, start=1))
     await bench.until(lambda: bench.scan.shifts[partition] > 4, 20_000, "the on-line LBIST")
@@ -763,9 +764,22 @@ async def dump_register_writes(dut):
     await bench.cycles(8)
     unit.answered()
     problems += await dump_check.register_problems(bench, unit)
-    await write_case(bench, problems, "pointer after the last response", rec.REG_DUMP_PTR, 0, False)
     problems += dump_check.memory_problems(bench, item, open_header=True)
     problems += dump_check.burst_problems(bench, item, final=False)
     if len(bench.axi_write.bursts) != 1:
         problems.append(f"{len(bench.axi_write.bursts)} bursts, only the open header expected")
+
+    # DUMP_SIZE below DUMP_PTR: the next dump finds the buffer full
+    await write_case(bench, problems, "size below the pointer", rec.REG_DUMP_SIZE, 0x100, False)
+    unit.config["size"] = 0x100
+    full = dump_check.predict(0, entry, scenario, unit)
+    assert full.status == dump.DUMP_TRUNCATED and full.plan.full and unit.ptr == item.plan.next_ptr
+    await clear_faults(bench)
+    await run_online(bench, partition, SESSION_LIMIT)
+    records = await apb.drain()
+    problems += compare(records, {0: replace(full.record, online=1)})
+    problems += await dump_check.register_problems(bench, unit)
+    if len(bench.axi_write.bursts) != 1:
+        problems.append(f"{len(bench.axi_write.bursts) - 1} bursts into a full buffer")
+    await write_case(bench, problems, "pointer after the last response", rec.REG_DUMP_PTR, 0, False)
     offline.conclude(bench, problems)
