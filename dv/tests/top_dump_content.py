@@ -678,7 +678,8 @@ async def dump_register_writes(dut):
     lock, a partial strobe and a running session, each refused with PSLVERR and no change. An
     on-line dump whose slave takes the open header's address but none of its beats is left
     hung, and DUMP_PTR cannot be reset while DUMP_STATUS shows busy; once the slave has answered
-    it can. DUMP_SIZE lowered below DUMP_PTR then leaves no room for the next dump."""
+    it can. DUMP_SIZE lowered below DUMP_PTR then leaves no room for the next dump, and a
+    pattern limit of 0 gives a region of the header slot alone."""
     partition = 10
     bench = Bench(dut, seed=90)
     bench.unmeasured_counter_clocks()
@@ -782,4 +783,20 @@ async def dump_register_writes(dut):
     if len(bench.axi_write.bursts) != 1:
         problems.append(f"{len(bench.axi_write.bursts) - 1} bursts into a full buffer")
     await write_case(bench, problems, "pointer after the last response", rec.REG_DUMP_PTR, 0, False)
+    unit.write_ptr(0)
+
+    # a pattern limit of 0: the header slot alone
+    await write_case(bench, problems, "size restored", rec.REG_DUMP_SIZE, config["size"], False)
+    await write_case(bench, problems, "limit 0", rec.REG_DUMP_LIMIT, 0, False)
+    unit.config.update(size=config["size"], limit=0)
+    empty = dump_check.predict(0, entry, scenario, unit)
+    assert empty.status == dump.DUMP_TRUNCATED and empty.plan.region_length == dump.HEADER_SLOT and not empty.words
+    await clear_faults(bench)
+    since = bench.cycle
+    await run_online(bench, partition, SESSION_LIMIT)
+    records = await apb.drain()
+    problems += compare(records, {0: replace(empty.record, online=1)})
+    problems += dump_check.memory_problems(bench, empty)
+    problems += dump_check.burst_problems(bench, empty, bench.axi_write.since(since))
+    problems += await dump_check.register_problems(bench, unit)
     offline.conclude(bench, problems)
