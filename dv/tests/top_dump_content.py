@@ -167,13 +167,13 @@ def dump_problems(bench, unit, expected, config=None):
     return problems
 
 
-async def run_offline(bench, scenario, expected, extra_sources=0):
+async def run_offline(bench, scenario, expected):
     """Boot, the off-line session and its checks; returns the problems."""
     assert scenario.boot().valid, f"the model rejects the image, boot status {scenario.boot().boot_status():#x}"
     await offline.start(bench, scenario)
     await offline.wait_boot(bench, BOOT_LIMIT)
     records = {item.index: item.record for item in expected}
-    _, problems = await finish_offline(bench, scenario, records, limit=SESSION_LIMIT, extra_sources=extra_sources)
+    _, problems = await finish_offline(bench, scenario, records, limit=SESSION_LIMIT)
     return problems
 
 
