@@ -217,9 +217,12 @@ async def failing_cells(dut):
     assert not problems, problems
 
     fill_buffer(bench, config)
+    for entry in scenario.entries:
+        bench.scan.record_words(entry.partition)
     problems = await run_offline(bench, scenario, expected)
     problems += dump_problems(bench, unit, expected, config)
     for item, (chain, flop, _) in zip(expected, (cell, transition)):
+        problems += dump_check.port_word_problems(bench, item, scenario)
         problems += cell_problems(bench, item, chain, flop)
     problems += await dump_check.register_problems(bench, unit)
     offline.conclude(bench, problems)
@@ -258,8 +261,12 @@ async def capture_modes_reseeded(dut):
     assert all(proc.los for proc in los.procedures(scenario))
 
     fill_buffer(bench, config)
+    for entry in scenario.entries:
+        bench.scan.record_words(entry.partition)
     problems = await run_offline(bench, scenario, expected)
     problems += dump_problems(bench, unit, expected, config)
+    for item in expected:
+        problems += dump_check.port_word_problems(bench, item, scenario)
     problems += await dump_check.register_problems(bench, unit)
     seen = [proc for procs in bench.scan.capture_procs for proc in procs]
     if not any(los for _, los in seen) or all(los for _, los in seen):
@@ -444,6 +451,7 @@ async def held_launch_on_shift(dut):
     total = entry.total_patterns
 
     assert scenario.boot().valid
+    bench.scan.record_words(partition)
     await offline.start(bench, scenario)
     signals = SignalLog(bench, ("o_cap_req",)).start()
     slave = bench.axi_write
@@ -487,6 +495,7 @@ async def held_launch_on_shift(dut):
         problems.append(f"the held launch-on-shift request rose at {captures[requests_before]}, before the release "
                         f"at {release}")
     problems += early_burst_problems(bench, item, captures[total:])
+    problems += dump_check.port_word_problems(bench, item, scenario)
     problems += dump_problems(bench, unit, expected)
     problems += await dump_check.register_problems(bench, unit)
     offline.conclude(bench, problems)
