@@ -412,6 +412,76 @@ through on small macros, fault by fault.
        and the long forms ``top_classes.fallback_fault_free_chip`` and
        ``top_classes.fallback_faulty_regfile_and_tcam`` (``make test-slow``)
 
+Review of the scan dump plan
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SD-1
+     - A slave that took one beat every 8 cycles stretched a dumping retry
+       (N = 16,384, L = 256, k = 10) past its watchdog, so a signature
+       failure was recorded as a timeout without detail, the partition was
+       marked timed out and its MBIST skipped. A slave that never answered
+       did the same and left the dump unit busy until the next cold reset.
+     - high
+     - Held cycles are not counted by the test watchdog. The dump timeout
+       bounds every hold and every wait on the slave, and its expiry
+       releases the sequencer, ends the dump as incomplete and raises the
+       dump fault. The verdict is fixed at the mismatch, and a unit left
+       with unanswered bursts reports later dumps as hung.
+     - ``top_dump_faults.slow_slave_held_cycles``,
+       ``top_dump_faults.slave_never_answers`` (address, data and response
+       channels), ``tb_fault`` (watchdog pause), ``tb_dump`` (hold and wait
+       expiry), formal ``dump``
+   * - SD-2
+     - A retry dump at the buffer base that an error response ended left the
+       previous dump's header in place, describing new data mixed with old,
+       and a pointer moved past a dump without a header made the buffer
+       impossible to walk.
+     - high
+     - The region is reserved at the start and the pointer moves past it.
+       The header slot is written first with the open status, the region
+       length and a sequence number, and the final header overwrites it
+       last. The record carries the dump status and sequence bits.
+     - ``top_dump_faults.buffer_reused_after_error``,
+       ``top_dump_faults.bus_error``, ``top_dump_faults.sixteen_partitions_failing``
+       (walked header to header)
+   * - SD-3
+     - With the FIFO full, the capture request of a launch-on-shift pattern
+       still rose, and the launch word sampled on that edge had no room, so
+       every later word moved by one strobe while the header said complete.
+     - high
+     - A launch-on-shift request is held, like a strobe, until the FIFO has
+       room for its launch word. A request already up is never held.
+     - ``top_dump_content.held_launch_on_shift``, ``tb_prpg`` (held strobes
+       and launch-on-shift requests)
+   * - SD-4
+     - After an abort with bursts still unanswered, the session ended and the
+       global reset pulsed while the dump was in flight, so a fabric in the
+       global reset domain lost bursts and firmware could reuse a buffer
+       still being written.
+     - medium
+     - The end of every session waits until the dump unit has no burst
+       outstanding, for at most the dump timeout.
+     - ``top_dump_faults.session_end_after_last_response``,
+       ``top_dump_faults.slave_never_answers``, ``tb_sched`` (session end
+       wait)
+   * - SD-5
+     - A mismatch found while a capture is in flight is kept over a later
+       lock loss, but the plan said that a run ended by lock loss gives no
+       failing interval, so whether the retry dumped was undefined.
+     - low
+     - The trigger is the first run's recorded cause. A dump is taken
+       exactly when that cause is mismatch and the retry starts.
+     - ``top_dump_faults.lock_loss_after_first_mismatch``
+
 Code review
 -----------
 
