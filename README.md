@@ -24,6 +24,10 @@ ASAP7 and verified with cocotb on Verilator against a Python reference model.
   | mbst_prpg |--->| mbst_resp |   | mbst_march|<----->| mbst_bira |<-fuses|
   | 16 LBIST  |    | 16 MISR   |<--+ 8 engines |  fail | CAM, spare|       |
   +-----------+    +-----------+   +-----------+       +-----------+       |
+     ^  hold          | raw words
+     |           +-----------+
+     +-----------| mbst_dump |---> AXI4 write (scan dumps to system memory)
+                 +-----------+
      |  scan, capture     ^  scan-out   | collars            | repair chains
      v                    |             v                    v
   +-----------+    +-----------+   16 memory groups (256 macros)
@@ -75,6 +79,13 @@ ASAP7 and verified with cocotb on Verilator against a Python reference model.
   debugger that scans too fast or meets a reset, and a tagged pop of the
   result queue so firmware and a debugger can drain it together. TCK up to
   50 MHz, asynchronous to every other clock.
+- Failing-pattern scan dumps: a test that asks for them writes the raw
+  scan-out of its failing interval's patterns, taken on the retry before
+  any mask, to a buffer in system memory over AXI4 write bursts, behind an
+  open header that the final header overwrites. A 32-word FIFO, a hold of
+  the sequencer that the test watchdog does not count, a dump timeout on
+  every hold and wait, and seven dump statuses in the record bound every
+  dump, also with a slave that errs or never answers.
 - Build options: `ONLINE_EN`, `REPAIR_EN` and `OSC_EN` (all set by default;
   the reduced build clears all three).
 
