@@ -22,6 +22,8 @@ LEAD = 2
 # cycles from the last response word to the verdict that stops the run
 VERDICT = 3
 CYCLE_LIMIT = 200_000
+# cycles from a start to the reservation of the region
+RESERVE_CYCLES = 16
 BASE = 0x0004_0000
 # the 96 bytes of a header slot after the header, never written
 SLOT_FILL = bytes(range(0xA0, 0x100))
@@ -82,6 +84,7 @@ class Lane:
                 launch = los and pattern < patterns and index == chain_length - 1
                 self.shifts.append((word, launch, index == 0))
         self.position = 0
+        self.start_cycle = None
         self.due = None
         self.arrivals = {}
         self.delivered = []
@@ -96,6 +99,7 @@ class Lane:
         return self.stop_cycle is not None
 
     def begin(self, cycle):
+        self.start_cycle = cycle
         self.due = cycle + LEAD
 
     def tick(self, cycle, hold):
@@ -293,6 +297,10 @@ class Bench:
     def end_timed_out(self):
         return self.end_wait >= self.timeout
 
+    def fill_slot(self, plan):
+        if not plan.full:
+            self.ram.write(plan.address + expect.BEAT_BYTES * expect.HEADER_BEATS, SLOT_FILL)
+
     # checks
     async def dump(self, lane, interval, ptr, seq, config, arm=True, stop_check=True):
         """Arms the partition, starts the dump run and waits for the run and its dump to end.
@@ -302,10 +310,11 @@ class Bench:
             self.arm(lane.partition, interval)
             await self.cycles(2)
         plan = lane.plan(config, ptr, interval, seq)
-        if not plan.full:
-            self.ram.write(plan.address + expect.BEAT_BYTES * expect.HEADER_BEATS, SLOT_FILL)
+        self.fill_slot(plan)
         self.start(lane)
-        await self.cycles(2)
+        await self.until(lambda: lane.start_cycle is not None and self.cycle >= lane.start_cycle + RESERVE_CYCLES,
+                         message="start")
+        assert self.value("o_ptr") == plan.next_ptr, "DUMP_PTR not moved past the region in time"
         if stop_check:
             limit = 2 * (lane.patterns + 1) * (STROBE_PERIOD * lane.chain_length + lane.gap[1]) + 5000
             await self.until(lambda: lane.done and not self.value("o_pending") >> lane.partition & 1
@@ -377,7 +386,8 @@ async def complete_dumps(dut):
     config = config_of()
     bench = await start_bench(dut, "complete", **config)
     ptr = 0
-    cases = [(5, 4, 2, 0), (12, 3, 2, 2), (40, 7, 4, 1), (9, 1, 3, 1), (3, 16, 0, 2), (64, 2, 5, 1)]
+    cases = [(5, 4, 2, 0), (12, 3, 2, 2), (40, 7, 4, 1), (9, 1, 3, 1), (3, 16, 0, 2), (64, 2, 5, 1), (2, 512, 0, 1),
+             (3, 511, 1, 1)]
     for seq, (patterns, length, interval_log, interval) in enumerate(cases):
         lane = Lane(bench.rng, seq % NUM_PARTITIONS, patterns, length, interval_log, entry=seq + 10)
         plan, *marks = await bench.dump(lane, interval, ptr, seq, config)
@@ -408,8 +418,9 @@ async def long_dump_rate(dut):
 
 @cocotb.test()
 async def truncation(dut):
-    """The pattern limit cuts one dump, the end of the buffer clips the next, the buffer is then
-    full, and a pointer reset reuses it."""
+    """The pattern limit cuts one dump, the end of the buffer clips the next, and the buffer is
+    then full, also after DUMP_SIZE is lowered below the pointer. A pointer reset reuses the
+    buffer, and a reset in the cycle of a start is seen by that start's decision."""
     config = config_of(size=1024, limit=3)
     bench = await start_bench(dut, "truncation", **config)
     lane = Lane(bench.rng, 2, 20, 5, 3)
@@ -433,22 +444,49 @@ async def truncation(dut):
     assert bench.value("o_ptr") == 1024 and bench.value("o_next_seq") == 3
     assert not (bench.value("o_pending") >> 4) & 1
 
+    # DUMP_SIZE lowered below DUMP_PTR: still full
+    config = config_of(size=512)
+    bench.configure(**config)
+    lane = Lane(bench.rng, 5, 8, 4, 2)
+    plan, *marks = await bench.dump(lane, 0, 1024, 3, config)
+    assert plan.full
+    bench.check_dump(plan, lane, expect.DUMP_TRUNCATED, marks)
+    assert bench.value("o_ptr") == 1024
+
+    config = config_of(size=1024)
+    bench.configure(**config)
     bench.pulse("i_ptr_reset", 1)
     await bench.cycles(2)
     assert bench.value("o_ptr") == 0
     lane = Lane(bench.rng, 4, 8, 4, 2)
-    plan, *marks = await bench.dump(lane, 1, 0, 3, config)
+    plan, *marks = await bench.dump(lane, 1, 0, 4, config)
     bench.check_dump(plan, lane, expect.DUMP_COMPLETE, marks)
+
+    # a pointer reset in the cycle of the start is seen by the decision
+    lane = Lane(bench.rng, 6, 8, 4, 2)
+    bench.arm(6, 0)
+    await bench.cycles(2)
+    plan = lane.plan(config, 0, 0, 5)
+    bench.fill_slot(plan)
+    aw_mark, w_mark = len(bench.aw), len(bench.w)
+    bench.pulse("i_start_valid", 1 << 6, (("i_start", lane.start_word()), ("i_ptr_reset", 1)))
+    bench.lanes[6] = lane
+    lane.begin(bench.cycle + 1)
+    await bench.until(lambda: lane.done and not bench.value("o_pending") and bench.cycle > lane.stop_cycle,
+                      message="end of the dump")
+    bench.check_dump(plan, lane, expect.DUMP_COMPLETE, (aw_mark, w_mark, 0))
+    assert bench.value("o_ptr") == plan.next_ptr
 
 
 @cocotb.test()
 async def refusals(dut):
-    """A dump due while another runs is busy, a start without the arm, the dump flag or the
-    second run takes none, and DUMP_SIZE 0 takes none."""
+    """A dump due while another runs is busy, an arm in the cycle of the start counts, a start
+    without the arm, the dump flag or the second run takes none, and DUMP_SIZE 0 takes none."""
     config = config_of()
     bench = await start_bench(dut, "refusals", **config)
     first = Lane(bench.rng, 1, 40, 6, 5)
     plan, *marks = await bench.dump(first, 0, 0, 0, config, stop_check=False)
+    first_plan = plan
     assert bench.value("o_busy") == 1 and bench.value("o_pending") == 1 << 1
     second = Lane(bench.rng, 9, 10, 2, 2)
     bench.arm(9, 0)
@@ -475,6 +513,20 @@ async def refusals(dut):
         await bench.cycles(4)
     assert bench.value("o_next_seq") == 1
 
+    # an arm in the cycle of the start counts for it
+    lane = Lane(bench.rng, 7, 8, 2, 2)
+    plan = lane.plan(config, first_plan.next_ptr, 1, 1)
+    bench.fill_slot(plan)
+    aw_mark, w_mark = len(bench.aw), len(bench.w)
+    bench.pulse("i_start_valid", 1 << 7, (("i_start", lane.start_word()), ("i_arm_valid", 1), ("i_arm_partition", 7),
+                                          ("i_arm_interval", 1)))
+    bench.lanes[7] = lane
+    lane.begin(bench.cycle + 1)
+    await bench.until(lambda: lane.done and not bench.value("o_pending") and bench.cycle > lane.stop_cycle,
+                      message="end of the dump")
+    bench.check_dump(plan, lane, expect.DUMP_COMPLETE, (aw_mark, w_mark, 0))
+    assert bench.value("o_next_seq") == 2
+
     # an arm is cleared by the next start of its partition
     bench.arm(5, 1)
     await bench.cycles(2)
@@ -497,7 +549,7 @@ async def refusals(dut):
     bench.start(lane)
     await bench.cycles(2)
     assert bench.result(6) == (expect.DUMP_NONE, 0) and bench.value("o_busy") == 0
-    assert bench.value("o_next_seq") == 1
+    assert bench.value("o_next_seq") == 2
     await bench.until(lambda: lane.done, message="end of the run")
     assert len(bench.aw) == bursts_before
 
@@ -595,7 +647,7 @@ async def slave_wait_timeout(dut):
 
 @cocotb.test()
 async def hold_timeout(dut):
-    """A slave that takes a beat every tenth cycle fills the FIFO, so the sequencer is held. The
+    """A slave that takes a beat every sixteenth cycle fills the FIFO, so the sequencer is held. The
     hold expires after DUMP_TIMEOUT held cycles, the sequencer runs on, and the dump ends with
     the words it took and status incomplete."""
     config = config_of(timeout=24)
