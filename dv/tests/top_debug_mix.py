@@ -30,13 +30,13 @@ OWNERS = (
 FIELDS = {
     rec.REG_BUDGET: 0xFFF,
     rec.REG_FAULT_CLASS0: 0xFFFFFFFF,
-    rec.REG_FAULT_CLASS1: 0x3,
+    rec.REG_FAULT_CLASS1: 0xF,
     rec.REG_FAULT_IRQ_EN: (1 << rec.NUM_FAULT_SOURCES) - 1 | 1 << 29 | 1 << 30,
     rec.REG_RQ_THRESHOLD: 0x7F,
     rec.REG_QUIESCE_CFG: 0xFFFFFFFF,
     rec.REG_CLOCK_CFG: 0xFFFFFFFF,
 }
-BAD_ADDRESSES = (0x078, 0x0F0, 0x400, 0xFFC, 0x002, 0x019, 0x03E)
+BAD_ADDRESSES = (0x090, 0x0F0, 0x400, 0xFFC, 0x002, 0x019, 0x03E)
 log = logging.getLogger("cocotb.top")
 
 

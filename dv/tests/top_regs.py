@@ -84,13 +84,14 @@ async def registers_and_key_sequence(dut):
     await apb.lock()
 
     # unmapped and unaligned
-    for address in (0x078, 0x0F0, 0x400, 0xFFC, 0x002, 0x019):
+    for address in (0x090, 0x0F0, 0x400, 0xFFC, 0x002, 0x019, 0x08A):
         data = await apb.read(address, error=True)
         problems.expect(data == 0, f"read of {address:#x}: data {data:#x}")
         await apb.write(address, 0xFFFFFFFF, error=True)
 
     # writes while locked change nothing
-    for address in (rec.REG_BUDGET, rec.REG_FAULT_CLASS0, rec.REG_FAULT_IRQ_EN, rec.REG_RQ_THRESHOLD, rec.REG_FUSE_CTRL):
+    for address in (rec.REG_BUDGET, rec.REG_FAULT_CLASS0, rec.REG_FAULT_CLASS1, rec.REG_FAULT_IRQ_EN,
+                    rec.REG_RQ_THRESHOLD, rec.REG_FUSE_CTRL, rec.REG_DUMP_LIMIT, rec.REG_DUMP_TIMEOUT):
         before = await apb.read(address)
         await apb.write(address, before ^ 0x3, error=True)
         problems.expect(await apb.read(address) == before, f"register {address:#x} changed while locked")
@@ -149,6 +150,42 @@ async def registers_and_key_sequence(dut):
     await apb.write(rec.REG_RQ_POP, 1, error=True)
     for address in rec.WRITE_ONLY_REGISTERS:
         problems.expect(await apb.read(address) == 0, f"write-only register {address:#x} does not read 0")
+
+    # fault fields of all eighteen sources
+    for address, stored in ((rec.REG_FAULT_CLASS1, 0xF), (rec.REG_FAULT_IRQ_EN, (1 << rec.NUM_FAULT_SOURCES) - 1 | 3 << 29)):
+        before = await apb.read(address)
+        await apb.write(address, 0xFFFFFFFF)
+        seen = await apb.read(address)
+        problems.expect(seen == stored, f"register {address:#x} reads {seen:#x} after writing all ones, expected {stored:#x}")
+        await apb.write(address, before)
+
+    # dump registers: alignment, buffer end, limit, timeout and pointer rules
+    dump_writes = (
+        (rec.REG_DUMP_BASE, 0x1040, True),
+        (rec.REG_DUMP_SIZE, 0x1001, True),
+        (rec.REG_DUMP_BASE, 0xFFFF_0000, False),
+        (rec.REG_DUMP_SIZE, 0x0001_0080, True),
+        (rec.REG_DUMP_SIZE, 0x0001_0000, False),
+        (rec.REG_DUMP_BASE, 0xFFFF_0080, True),
+        (rec.REG_DUMP_LIMIT, rec.MAX_DUMP_LIMIT + 1, True),
+        (rec.REG_DUMP_LIMIT, rec.MAX_DUMP_LIMIT, False),
+        (rec.REG_DUMP_TIMEOUT, 0x1_0000, True),
+        (rec.REG_DUMP_TIMEOUT, 0xFFFF, False),
+        (rec.REG_DUMP_PTR, 0x80, True),
+        (rec.REG_DUMP_PTR, 0, False),
+    )
+    values = {rec.REG_DUMP_PTR: 0}
+    for address, value, error in dump_writes:
+        await apb.write(address, value, error=error)
+        if not error:
+            values[address] = value
+        seen = await apb.read(address)
+        want = values.get(address, rec.REGISTER_RESET[address])
+        problems.expect(seen == want, f"dump register {address:#x} reads {seen:#x} after writing {value:#x}, expected {want:#x}")
+    problems.expect(await apb.read(rec.REG_DUMP_STATUS) == 0, "DUMP_STATUS not 0 without a dump")
+    for address in (rec.REG_DUMP_BASE, rec.REG_DUMP_SIZE, rec.REG_DUMP_LIMIT, rec.REG_DUMP_TIMEOUT):
+        await apb.write(address, rec.REGISTER_RESET[address])
+
     await apb.write(rec.REG_RQ_THRESHOLD, 0)
     await apb.write(rec.REG_BUDGET, 0xFFF)
     problems.expect(await apb.fault_status() == 0, "unexpected fault sources after the register checks")
