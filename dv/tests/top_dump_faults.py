@@ -35,13 +35,21 @@ def dump_scenario(config=None, **header):
 
 def dump_entry(scenario, partition, name, interval=0, length=8, patterns=16, interval_log=2, **fields):
     """A retried LBIST with the dump flag and a stuck-at fault that the model finds first in the
-    given interval."""
+    given interval. Entries of one partition share its model in the bench, so a later entry of
+    a partition keeps the fault of the first and only its seed is drawn."""
     rng = random.Random(f"{name} {partition}")
     fields.setdefault("sig_base", sum(-(-entry.patterns >> entry.interval_log) for entry in scenario.entries))
-    entry = LbistEntry(partition, seed=rng.getrandbits(64) | 1, patterns=patterns, length=length,
-                       interval_log=interval_log, retry=True, dump=True, **fields)
+    entry = LbistEntry(partition, patterns=patterns, length=length, interval_log=interval_log, retry=True, dump=True,
+                       **fields)
+    shared = next((other for other in scenario.entries if other.partition == partition), None)
+    if shared is not None:
+        assert shared.length == length, "entries of one partition need one chain length"
     for _ in range(200):
-        entry.faults = ((rng.randrange(rec.NUM_CHAINS), rng.randrange(length), rng.randrange(2)),)
+        entry.seed = rng.getrandbits(64) | 1
+        if shared is not None:
+            entry.faults = shared.faults
+        else:
+            entry.faults = ((rng.randrange(rec.NUM_CHAINS), rng.randrange(length), rng.randrange(2)),)
         status, _, detail = entry.outcome(scenario)
         if status == rec.DONE_FAIL and rec.LBIST_DETAIL.get(detail, "interval") == interval:
             scenario.add(entry)
