@@ -1,36 +1,38 @@
 import logging
 import random
-from dataclasses import dataclass, field
+from dataclasses import replace
 
 import cocotb
 
 from env import offline
+from env.axi_write import RESP_SLVERR
 from env.bench import Bench
-from env.corner_session import empty_offline, fault_sources, run_online, start, with_online
-from env.scenario import LbistEntry, Scenario
+from env.corner_session import fault_sources, run_online, start, with_online
+from env.dump_check import (
+    DUMP_FAULT,
+    DumpEntry,
+    DumpScenario,
+    burst_problems,
+    memory_problems,
+    predict,
+    register_problems,
+    walk_problems,
+)
 from env.scoreboard import compare
-from model import dump, lbist
+from model import dump
 from model import records as rec
 
 CYCLE_NS = 2.5
 BASE = 0x0001_0000
 SIZE = 0x8000
 TIMEOUT = 0x400
-CONFIG = {"base": BASE, "size": SIZE, "limit": rec.MAX_DUMP_LIMIT, "timeout": TIMEOUT}
-DUMP_FAULT = 1 << rec.FAULT_DUMP
+BUFFER = {"base": BASE, "size": SIZE, "limit": rec.MAX_DUMP_LIMIT, "timeout": TIMEOUT}
 LOCK_LOSS_FAULT = 1 << rec.FAULT_LOCK_LOSS
-OKAY = 0
-SLVERR = 2
+FILL = 0xA5
 log = logging.getLogger("cocotb.dump_faults")
 
 
 # stimulus
-
-
-def dump_scenario(config=None, **header):
-    scenario = Scenario(rec.DEFAULT_BUILD, **header)
-    scenario.dump_buffer = dict(CONFIG if config is None else config)
-    return scenario
 
 
 def dump_entry(scenario, partition, name, interval=0, length=8, patterns=16, interval_log=2, **fields):
@@ -38,9 +40,8 @@ def dump_entry(scenario, partition, name, interval=0, length=8, patterns=16, int
     given interval. Entries of one partition share its model in the bench, so a later entry of
     a partition keeps the fault of the first and only its seed is drawn."""
     rng = random.Random(f"{name} {partition}")
-    fields.setdefault("sig_base", sum(-(-entry.patterns >> entry.interval_log) for entry in scenario.entries))
-    entry = LbistEntry(partition, patterns=patterns, length=length, interval_log=interval_log, retry=True, dump=True,
-                       **fields)
+    fields.setdefault("sig_base", sum(entry.intervals for entry in scenario.entries))
+    entry = DumpEntry(partition, patterns=patterns, length=length, interval_log=interval_log, **fields)
     shared = next((other for other in scenario.entries if other.partition == partition), None)
     if shared is not None:
         assert shared.length == length, "entries of one partition need one chain length"
@@ -50,212 +51,76 @@ def dump_entry(scenario, partition, name, interval=0, length=8, patterns=16, int
             entry.faults = shared.faults
         else:
             entry.faults = ((rng.randrange(rec.NUM_CHAINS), rng.randrange(length), rng.randrange(2)),)
-        status, _, detail = entry.outcome(scenario)
-        if status == rec.DONE_FAIL and rec.LBIST_DETAIL.get(detail, "interval") == interval:
+        first, second = entry.runs(scenario)
+        if not first.passed and not second.passed and first.interval == interval == second.interval:
             scenario.add(entry)
             return entry
     raise AssertionError(f"no stuck-at fault of partition {partition} fails first in interval {interval}")
 
 
-class Expected:
-    """Model view of one dumping entry: the interval both runs fail in, the raw words of that
-    interval and the record without its dump fields."""
-
-    def __init__(self, scenario, index):
-        self.index = index
-        self.entry = scenario.entries[index]
-        self.test = self.entry.test(scenario)
-        _, _, detail = self.entry.outcome(scenario)
-        self.interval = rec.LBIST_DETAIL.get(detail, "interval")
-        self.raw = lbist.raw_responses(self.entry.partition_model(), self.test,
-                                       expected=self.entry.signatures(scenario))
-        self.record = self.entry.expect(index, scenario)
-
-    @property
-    def partition(self):
-        return self.entry.partition
-
-    def start(self, unit):
-        """The dump decision at the start of run 2: (status, plan) of dump.DumpUnit.start."""
-        return unit.start(self.test, self.interval, self.index)
-
-    def words(self, plan):
-        return dump.dump_words(self.raw, plan.first, plan.count)
-
-    def run_strobes(self):
-        """Strobes of a launch-on-capture run that stops at its mismatch."""
-        end = min((self.interval + 1) << self.test.interval_log, self.test.total_patterns)
-        return (end + 1) * self.test.length
-
-    def with_dump(self, status, seq=0, record=None):
-        return dump.with_dump(self.record if record is None else record, status, seq)
+def run_strobes(entry, interval=0):
+    """Strobes of a launch-on-capture run that stops at its mismatch in an interval."""
+    end = min((interval + 1) << entry.interval_log, entry.total_patterns)
+    return (end + 1) * entry.length
 
 
-def aborted(model, cause, runs=2):
-    """Record of a dumping test whose run 2 was aborted: status from the cause, detail 0."""
-    status = rec.STATUS_FAIL if cause == rec.CAUSE_LOCK_LOSS else rec.STATUS_TIMEOUT
-    return rec.ResultRecord(model.index, rec.KIND_LBIST, model.partition, status, runs, cause, 0, 0)
+def aborted(expectation, cause):
+    """The record of a dumping test whose run 2 was aborted: its dump fields and nothing else
+    in the detail, because an aborted run leaves the LBIST detail at zero."""
+    fields = rec.LBIST_DUMP_DETAIL.unpack(expectation.record.detail)
+    detail = rec.LBIST_DUMP_DETAIL.pack(dump_status=fields["dump_status"], dump_seq=fields["dump_seq"])
+    return replace(expectation.record, status=rec.STATUS_FAIL, cause=cause, detail=detail)
 
 
-# write traffic
-
-
-@dataclass
-class Burst:
-    address: int
-    beats: int
-    aw: int
-    w: list = field(default_factory=list)
-    data: list = field(default_factory=list)
-    last: list = field(default_factory=list)
-    b: int = None
-    resp: int = None
-
-
-def traffic(bench, since=0):
-    """The slave's bursts addressed from a cycle on, in address-handshake order."""
-    return [Burst(entry.address, entry.beats, entry.aw_cycle, list(entry.w_cycles), list(entry.data),
-                  list(entry.last), entry.b_cycle, entry.resp)
-            for entry in bench.axi_write.bursts if entry.aw_cycle >= since]
-
-
-def memory_reader(bench):
-    return bench.axi_write.read
-
-
-def protocol_problems(bursts):
-    """At most four bursts outstanding, WLAST on the last beat only, every burst within 16
-    beats and aligned to its own length."""
-    problems = []
-    events = sorted([(burst.aw, 1) for burst in bursts] + [(burst.b, -1) for burst in bursts if burst.b is not None])
-    outstanding = 0
-    for cycle, step in events:
-        outstanding += step
-        if outstanding > dump.MAX_OUTSTANDING:
-            problems.append(f"{outstanding} bursts outstanding at cycle {cycle}")
-            break
-    for burst in bursts:
-        span = 1 << (8 * burst.beats - 1).bit_length()
-        if burst.beats > dump.BURST_BEATS or burst.address % span:
-            problems.append(f"burst of {burst.beats} beats at {burst.address:#x}")
-        if len(burst.w) == burst.beats and burst.last != [0] * (burst.beats - 1) + [1]:
-            problems.append(f"burst at {burst.address:#x}: WLAST {burst.last}")
-    return problems
-
-
-def data_beats(burst):
-    return burst.beats if burst.address % dump.HEADER_SLOT else 0
-
-
-def words_sent(bursts):
-    return sum(len(burst.w) for burst in bursts if burst.address % dump.HEADER_SLOT) // 2
-
-
-def region_bursts(bursts, plan):
-    end = plan.address + max(plan.region_length, dump.HEADER_SLOT)
-    return [burst for burst in bursts if plan.address <= burst.address < end]
-
-
-def region_problems(bursts, read, plan, words, status, sent=None, final=True, name="region"):
-    """The bursts of one region against the dump plan, and the region in memory: the open
-    header first, the data bursts of the words sent after its response, the final header after
-    every data response, and memory holding the final header and those words."""
-    problems = []
-    mine = region_bursts(bursts, plan)
-    sent = plan.words_taken if sent is None else sent
-    shape = [(burst.address, burst.beats) for burst in mine]
-    want = plan.bursts(sent, final)
-    if shape != want:
-        return [f"{name}: bursts {[(hex(a), n) for a, n in shape]}, model {[(hex(a), n) for a, n in want]}"]
-
-    beats = {}
-    for offset, word in enumerate(words[:sent]):
-        beats[2 * offset] = word & ((1 << 64) - 1)
-        beats[2 * offset + 1] = word >> 64
-    for number, burst in enumerate(mine):
-        if len(burst.w) != burst.beats:
-            problems.append(f"{name}: burst at {burst.address:#x} sent {len(burst.w)} of {burst.beats} beats")
-            continue
-        if burst.address == plan.address:
-            header = plan.header() if number == 0 else plan.header(status, sent)
-            if burst.data != header:
-                seen = dump.parse_header(burst.data)
-                problems.append(f"{name}: header burst {number} {seen}, model {dump.parse_header(header)}")
-            continue
-        first = (burst.address - plan.address - dump.HEADER_SLOT) // dump.BEAT_BYTES
-        for beat, value in enumerate(burst.data):
-            if value != beats.get(first + beat):
-                problems.append(f"{name}: data beat {first + beat} is {value:#018x}, model "
-                                f"{beats.get(first + beat, 0):#018x}")
-                break
-
-    # order of the three phases
-    opened = mine[0].b
-    data = [burst for burst in mine[1:] if burst.address != plan.address]
-    if data and (opened is None or data[0].aw <= opened):
-        problems.append(f"{name}: data burst addressed at {data[0].aw}, open header answered at {opened}")
-    if final:
-        responses = [burst.b for burst in data]
-        if None in responses or (responses and mine[-1].aw <= max(responses)):
-            problems.append(f"{name}: final header addressed at {mine[-1].aw}, data answered at {responses}")
-
-    # memory
-    header = dump.read_beats(read, plan.address, dump.HEADER_BEATS)
-    wanted = plan.header(status, sent) if final else plan.header()
-    if header != wanted:
-        problems.append(f"{name}: header in memory {dump.parse_header(header)}, model {dump.parse_header(wanted)}")
-    stored = dump.read_words(read, plan.word_address(0), sent)
-    if stored != list(words[:sent]):
-        wrong = next(index for index, (a, b) in enumerate(zip(stored, words)) if a != b)
-        problems.append(f"{name}: word {wrong} in memory {stored[wrong]:#034x}, model {words[wrong]:#034x}")
-    return problems
-
-
-def walk_problems(read, expected):
-    """The buffer walked from header to header up to DUMP_PTR against a list of (offset,
-    header beats, words) of the model."""
-    problems = []
-    end = expected[-1][0] + dump.parse_header(expected[-1][1])["length"] if expected else 0
-    regions = dump.walk_buffer(read, BASE, end)
-    seen = [(offset, fields) for offset, fields in regions]
-    want = [(offset, dump.parse_header(beats)) for offset, beats, _ in expected]
-    if [offset for offset, _ in seen] != [offset for offset, _ in want]:
-        return [f"walk finds regions at {[offset for offset, _ in seen]}, model {[offset for offset, _ in want]}"]
-    for (offset, fields), (_, model_fields), (_, _, words) in zip(seen, want, expected):
-        if fields != model_fields:
-            problems.append(f"region at {offset:#x}: header {fields}, model {model_fields}")
-        if dump.region_words(read, BASE, offset, fields) != list(words[: fields["words_written"]]):
-            problems.append(f"region at {offset:#x}: words differ from the model")
-    return problems
-
-
-async def register_problems(bench, unit):
-    problems = []
-    pointer = await bench.apb.read(rec.REG_DUMP_PTR)
-    status = await bench.apb.read(rec.REG_DUMP_STATUS)
-    if pointer != unit.ptr:
-        problems.append(f"DUMP_PTR {pointer:#x}, model {unit.ptr:#x}")
-    if status != unit.status_register():
-        problems.append(f"DUMP_STATUS {rec.DUMP_STATUS_LAYOUT.unpack(status)}, model "
-                        f"{rec.DUMP_STATUS_LAYOUT.unpack(unit.status_register())}")
-    return problems
-
-
-def dump_bench(dut, seed):
+async def dump_session(dut, seed, scenario):
+    """Power on with the scenario's image and a buffer filled with a marker byte."""
     bench = Bench(dut, seed=seed)
     bench.unmeasured_counter_clocks()
+    await start(bench, scenario)
+    bench.axi_write.write(BASE, bytes([FILL]) * SIZE)
     return bench
 
 
-async def offline_session(bench, scenario, limit=100_000):
-    await start(bench, scenario)
-    await offline.wait_boot(bench, 20_000)
-    return await offline.wait_idle(bench, limit)
+# checks beyond the model's
 
 
-def strobes_between(bench, partition, first, last):
-    cycles = bench.scan.shift_cycles[partition]
-    return cycles[first], cycles[last]
+def region(bench, expectation, since=0):
+    plan = expectation.plan
+    span = range(plan.address, plan.address + max(plan.region_length, 1))
+    return [burst for burst in bench.axi_write.bursts if burst.address in span and burst.aw_cycle >= since]
+
+
+def words_sent(bursts):
+    """Words sent in the data bursts of a region, as the write data channel carried them."""
+    return sum(len(burst.beats) for burst in bursts if burst.address % dump.HEADER_SLOT) // 2
+
+
+def untouched_problems(bench, expectation, written):
+    """The 96 bytes after the header and the region past the words written keep the marker."""
+    plan = expectation.plan
+    problems = []
+    spans = ((plan.address + 32, plan.address + dump.HEADER_SLOT),
+             (plan.word_address(written), plan.address + plan.region_length))
+    for begin, end in spans:
+        data = bench.axi_write.read(begin, end - begin) if end > begin else b""
+        if data != bytes([FILL]) * len(data):
+            offset = next(index for index, value in enumerate(data) if value != FILL)
+            problems.append(f"dump {plan.seq}: byte at {begin + offset:#x} written outside the header and words")
+    return problems
+
+
+def sent_problems(bench, expectation, bursts=None, final=True, open_header=False):
+    bursts = region(bench, expectation) if bursts is None else bursts
+    problems = burst_problems(bench, expectation, bursts, final)
+    problems += memory_problems(bench, expectation, open_header)
+    problems += untouched_problems(bench, expectation, 0 if open_header else len(expectation.words))
+    return problems
+
+
+def session_release(bench):
+    """Cycle of the release of every partition at the end of the last session."""
+    cycle, value = bench.part_rst_history[-1]
+    return cycle if value == 0 else None
 
 
 # AXI errors
@@ -267,39 +132,34 @@ async def bus_error(dut, burst):
     """SLVERR on the second data burst, or on the open header. The bursts already addressed
     are sent in full, no burst follows except the final header with status bus error, and the
     scan dump fault is raised. An error on the open header leaves the region without data."""
-    bench = dump_bench(dut, seed=101 + (burst == "data"))
-    scenario = dump_scenario()
-    dump_entry(scenario, 5, "bus error")
-    model = Expected(scenario, 0)
-    unit = dump.DumpUnit(CONFIG)
-    _, plan = model.start(unit)
-    words = model.words(plan)
-    target = plan.address + (2 * dump.HEADER_SLOT if burst == "data" else 0)
-    bench.axi_write.error_once(target)
+    scenario = DumpScenario(dump_buffer=BUFFER)
+    entry = dump_entry(scenario, 5, "bus error")
+    number = 2 if burst == "data" else 0
+    bench = await dump_session(dut, 101 + number, scenario)
+    bench.axi_write.error_bursts = {number}
+    await offline.wait_boot(bench, 20_000)
+    await offline.wait_idle(bench, 100_000)
 
-    await offline_session(bench, scenario)
-    unit.end()
-    bursts = traffic(bench)
-    read = memory_reader(bench)
+    bursts = bench.axi_write.bursts
     sent = words_sent(bursts)
-    problems = protocol_problems(bursts)
-    errors = [item for item in bursts if item.resp == SLVERR]
-    if [item.address for item in errors] != [target]:
-        problems.append(f"SLVERR answered to {[hex(item.address) for item in errors]}, only {target:#x} expected")
+    unit = dump.DumpUnit(scenario.dump_config())
+    expected = predict(0, entry, scenario, unit, bus_error=True, words_sent=sent)
+    problems = sent_problems(bench, expected, bursts)
+    errors = [item for item in bursts if item.resp == RESP_SLVERR]
+    if [item.number for item in errors] != [number]:
+        problems.append(f"SLVERR on bursts {[item.number for item in errors]}, only burst {number} asked for it")
     else:
-        late = [item for item in bursts if item.aw > errors[0].b and item.address != plan.address]
+        late = [item.number for item in bursts[:-1] if item.aw_cycle > errors[0].b_cycle]
         if late:
-            problems.append(f"bursts {[hex(item.address) for item in late]} addressed after the error at {errors[0].b}")
-    if burst == "open_header" and sent:
-        problems.append(f"{sent} words sent after an error on the open header")
-    if burst == "data" and sent < 16:
-        problems.append(f"{sent} words sent, the two bursts before the error hold 16")
-    problems += region_problems(bursts, read, plan, words, dump.DUMP_BUS_ERROR, sent)
-    expected = {0: model.with_dump(dump.DUMP_BUS_ERROR, plan.seq)}
-    _, found = await offline.finish_session(bench, scenario, expected, extra_sources=DUMP_FAULT)
+            problems.append(f"bursts {late} addressed after the error response at cycle {errors[0].b_cycle}")
+    # the first data burst and the failing one, eight words each
+    least = dump.BURST_BEATS if burst == "data" else 0
+    if sent < least or (burst == "open_header" and sent):
+        problems.append(f"{sent} words sent, error on burst {number}")
+    _, found = await offline.finish_session(bench, scenario, {0: expected.record}, extra_sources=DUMP_FAULT)
     problems += found
     problems += await register_problems(bench, unit)
-    log.info("error on %s: %d words sent of %d", burst, sent, len(words))
+    log.info("error on burst %d: %d of %d words sent", number, sent, expected.plan.words_taken)
     offline.conclude(bench, problems)
 
 
@@ -307,64 +167,72 @@ async def bus_error(dut, burst):
 
 
 @cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
-@cocotb.parametrize(mode=["no_response", "no_address"])
-async def slave_never_answers(dut, mode):
-    """The slave takes the open header and never answers it, or never takes its address. The
-    dump times out with status incomplete and the scan dump fault, the header is not rewritten,
-    and the unit stays busy and hung. The next test of the partition fails its first run, and its
-    retry gets status hung, takes no region and is not held. The session end waits DUMP_TIMEOUT
-    cycles for the unanswered burst, and a DUMP_PTR write is refused while the unit is busy."""
+@cocotb.parametrize(channel=["aw", "w", "b"])
+async def slave_never_answers(dut, channel):
+    """From the open header on the slave never takes the address, never takes a beat, or never
+    answers. The dump times out with status incomplete and the scan dump fault, the header is
+    not rewritten, the valid signals stay up and the unit stays busy and hung. The next test of
+    the partition fails its first run, and its retry gets status hung, takes no region and is
+    not held. The session end waits DUMP_TIMEOUT cycles for the unanswered burst, and a DUMP_PTR
+    write is refused while the unit is busy."""
     timeout = 200
-    config = dict(CONFIG, timeout=timeout)
-    bench = dump_bench(dut, seed=103 + (mode == "no_address"))
-    scenario = dump_scenario(config)
     partition = 9
-    dump_entry(scenario, partition, "hung first")
-    dump_entry(scenario, partition, "hung second")
-    first, second = Expected(scenario, 0), Expected(scenario, 1)
-    unit = dump.DumpUnit(config)
-    _, plan = first.start(unit)
-    unit.end(hung=True)
-    status, _ = second.start(unit)
-    assert status == dump.DUMP_HUNG
-    bench.axi_write.mode = mode
+    scenario = DumpScenario(dump_buffer=dict(BUFFER, timeout=timeout))
+    first = dump_entry(scenario, partition, "hung first")
+    second = dump_entry(scenario, partition, "hung second")
+    bench = await dump_session(dut, 103 + ["aw", "w", "b"].index(channel), scenario)
+    bench.axi_write.hang(0, channel)
+    await offline.wait_boot(bench, 20_000)
+    await offline.wait_idle(bench, 100_000)
 
-    await offline_session(bench, scenario)
-    bursts = traffic(bench)
-    read = memory_reader(bench)
-    problems = protocol_problems(bursts)
-    if mode == "no_response":
-        problems += region_problems(bursts, read, plan, first.words(plan), dump.HEADER_OPEN, 0, final=False)
-        if any(item.b is not None for item in bursts):
-            problems.append("a response arrived from a slave that never answers")
-    else:
+    unit = dump.DumpUnit(scenario.dump_config())
+    expected = [predict(0, first, scenario, unit, slave_timeout=True, words_sent=0),
+                predict(1, second, scenario, unit)]
+    bursts = bench.axi_write.bursts
+    problems = []
+    plan = expected[0].plan
+    if channel == "aw":
         if bursts:
             problems.append(f"{len(bursts)} bursts taken by a slave that never takes an address")
-        address = bench.dut.o_awaddr.value.to_unsigned()
-        if not int(bench.dut.o_awvalid.value) or address != plan.address:
-            problems.append(f"AWVALID {bench.dut.o_awvalid.value} at {address:#x}, the open header must stay addressed")
+        if not int(dut.o_awvalid.value) or dut.o_awaddr.value.to_unsigned() != plan.address:
+            problems.append("AWVALID of the open header dropped")
+    else:
+        shape = [(item.address, item.length, len(item.beats)) for item in bursts]
+        beats = 0 if channel == "w" else dump.HEADER_BEATS
+        if shape != [(plan.address, dump.HEADER_BEATS, beats)]:
+            problems.append(f"bursts {shape}, only the open header expected")
+        if channel == "w" and not int(dut.o_wvalid.value):
+            problems.append("WVALID of the open header dropped")
+        if channel == "b":
+            problems += memory_problems(bench, expected[0], open_header=True)
+            if bursts and bursts[0].data != plan.header():
+                problems.append("open header beats differ from the model")
+    problems += untouched_problems(bench, expected[0], 0)
+    if channel != "b" and bench.axi_write.read(plan.address, 32) != bytes([FILL]) * 32:
+        problems.append("header slot written although no beat was taken")
 
     # the second test is not held
     cycles = bench.scan.shift_cycles[partition]
-    strobes = second.run_strobes()
-    runs = [cycles[-2 * strobes : -strobes], cycles[-strobes:]]
-    lengths = [run[-1] - run[0] for run in runs]
-    if abs(lengths[1] - lengths[0]) > 8:
-        problems.append(f"second test runs last {lengths} cycles, its retry was held")
+    strobes = run_strobes(second)
+    if len(cycles) != 4 * strobes:
+        problems.append(f"{len(cycles)} strobes on partition {partition}, four runs to the mismatch give {4 * strobes}")
+    else:
+        lengths = [cycles[end - 1] - cycles[end - strobes] for end in (3 * strobes, 4 * strobes)]
+        if lengths[1] - lengths[0] > 8:
+            problems.append(f"second test runs last {lengths} cycles, its retry was held")
 
     # the session end waits the dump timeout
-    release = next(cycle for cycle, value in reversed(bench.part_rst_history) if value != 0)
-    release = next((cycle for cycle, value in bench.part_rst_history if cycle > release and value == 0), None)
+    release = session_release(bench)
     wait = None if release is None else release - cycles[-1]
     if wait is None or not timeout <= wait <= timeout + 64:
         problems.append(f"partitions released {wait} cycles after the last strobe, DUMP_TIMEOUT is {timeout}")
 
     await bench.apb.write(rec.REG_DUMP_PTR, 0, error=True)
-    expected = {0: first.with_dump(dump.DUMP_INCOMPLETE, plan.seq), 1: second.with_dump(dump.DUMP_HUNG)}
-    _, found = await offline.finish_session(bench, scenario, expected, extra_sources=DUMP_FAULT)
+    records = {index: item.record for index, item in enumerate(expected)}
+    _, found = await offline.finish_session(bench, scenario, records, extra_sources=DUMP_FAULT)
     problems += found
     problems += await register_problems(bench, unit)
-    log.info("%s: session end %s cycles after the last strobe", mode, wait)
+    log.info("hang on %s: session end %s cycles after the last strobe", channel, wait)
     offline.conclude(bench, problems)
 
 
@@ -377,22 +245,19 @@ async def slow_slave_held_cycles(dut):
     it lasts past its watchdog count, which held cycles do not reach. The record is the
     signature failure with its detail and a complete dump, not a timeout."""
     watchdog = 1
-    bench = dump_bench(dut, seed=105)
+    scenario = DumpScenario(dump_buffer=BUFFER)
+    entry = dump_entry(scenario, 7, "slow slave", length=8, patterns=32, interval_log=4, watchdog=watchdog)
+    bench = await dump_session(dut, 105, scenario)
     bench.scan.cap_delay = [(1, 2)] * rec.NUM_PARTITIONS
-    scenario = dump_scenario()
-    dump_entry(scenario, 7, "slow slave", length=8, patterns=32, interval_log=4, watchdog=watchdog)
-    model = Expected(scenario, 0)
-    unit = dump.DumpUnit(CONFIG)
-    _, plan = model.start(unit)
-    unit.end()
-    bench.axi_write.beat_gap = 8
+    bench.axi_write.slow(8)
+    await offline.wait_boot(bench, 20_000)
+    await offline.wait_idle(bench, 100_000)
 
-    await offline_session(bench, scenario)
-    bursts = traffic(bench)
-    problems = protocol_problems(bursts)
-    problems += region_problems(bursts, memory_reader(bench), plan, model.words(plan), dump.DUMP_COMPLETE)
-    strobes = model.run_strobes()
-    cycles = bench.scan.shift_cycles[model.partition]
+    unit = dump.DumpUnit(scenario.dump_config())
+    expected = predict(0, entry, scenario, unit)
+    problems = sent_problems(bench, expected)
+    strobes = run_strobes(entry)
+    cycles = bench.scan.shift_cycles[entry.partition]
     if len(cycles) != 2 * strobes:
         problems.append(f"{len(cycles)} strobes, two runs to the mismatch give {2 * strobes}")
     else:
@@ -400,9 +265,7 @@ async def slow_slave_held_cycles(dut):
         first, second = cycles[strobes - 1] - cycles[0], cycles[-1] - cycles[strobes]
         log.info("run 1 %d cycles, dumping run 2 %d cycles, watchdog %d", first, second, bound)
         assert first + 100 < bound < second - 100, f"runs of {first} and {second} cycles do not bracket {bound}"
-
-    expected = {0: model.with_dump(dump.DUMP_COMPLETE, plan.seq)}
-    _, found = await offline.finish_session(bench, scenario, expected)
+    _, found = await offline.finish_session(bench, scenario, {0: expected.record})
     problems += found
     problems += await register_problems(bench, unit)
     offline.conclude(bench, problems)
@@ -412,10 +275,10 @@ async def slow_slave_held_cycles(dut):
 
 
 async def lock_loss_at(bench, partition, strobes, delay):
-    """Drop the PLL lock `delay` cycles after the given strobe count of a partition."""
+    """Drop the PLL lock `delay` cycles after a partition's strobe number `strobes`."""
     await bench.until(lambda: bench.scan.shifts[partition] >= strobes, 60_000, f"strobe {strobes}")
     strobe = bench.scan.shift_cycles[partition][strobes - 1]
-    await bench.cycles(max(0, strobe + delay - bench.cycle))
+    await bench.cycles(max(1, strobe + delay - bench.cycle))
     bench.pll._set_lock(0)
     log.info("lock dropped at cycle %d, strobe %d at %d", bench.cycle, strobes, strobe)
     return bench.cycle
@@ -426,26 +289,20 @@ async def lock_loss_after_first_mismatch(dut):
     """SD-5: the PLL lock falls in the cycle after the mismatch of run 1 of an at-speed test.
     Run 1 keeps its mismatch, so the retry starts once the lock is qualified again and dumps the
     failing interval."""
-    bench = dump_bench(dut, seed=107)
-    scenario = dump_scenario()
-    dump_entry(scenario, 4, "lock after mismatch", at_speed=True, capture_first=1)
-    model = Expected(scenario, 0)
-    unit = dump.DumpUnit(CONFIG)
-    _, plan = model.start(unit)
-    unit.end()
-
-    await start(bench, scenario)
-    # the compare sees the last word two cycles after its strobe, the lock one cycle after that
-    # through the synchronizer
-    dropped = cocotb.start_soon(lock_loss_at(bench, model.partition, model.run_strobes(), 1))
+    scenario = DumpScenario(dump_buffer=BUFFER)
+    entry = dump_entry(scenario, 4, "lock after mismatch", at_speed=True, capture_first=1)
+    bench = await dump_session(dut, 107, scenario)
+    # the compare has the last word two cycles after its strobe, and the lock input takes two
+    # more cycles through the synchronizer
+    dropped = cocotb.start_soon(lock_loss_at(bench, entry.partition, run_strobes(entry), 1))
     await offline.wait_boot(bench, 20_000)
     await offline.wait_idle(bench, 100_000)
     await dropped
-    bursts = traffic(bench)
-    problems = protocol_problems(bursts)
-    problems += region_problems(bursts, memory_reader(bench), plan, model.words(plan), dump.DUMP_COMPLETE)
-    expected = {0: model.with_dump(dump.DUMP_COMPLETE, plan.seq)}
-    _, found = await offline.finish_session(bench, scenario, expected, extra_sources=LOCK_LOSS_FAULT)
+
+    unit = dump.DumpUnit(scenario.dump_config())
+    expected = predict(0, entry, scenario, unit)
+    problems = sent_problems(bench, expected)
+    _, found = await offline.finish_session(bench, scenario, {0: expected.record}, extra_sources=LOCK_LOSS_FAULT)
     problems += found
     problems += await register_problems(bench, unit)
     offline.conclude(bench, problems)
@@ -458,41 +315,36 @@ async def lock_loss_in_dumping_run(dut, when):
     the verdict and a complete dump, or in mid run 2, which aborts the run before the dump has
     its words: the dump sends what it took, writes its final header with status incomplete, and
     the record carries the lock loss."""
-    bench = dump_bench(dut, seed=109 + (when == "during_dump"))
-    scenario = dump_scenario()
-    dump_entry(scenario, 11, f"lock {when}", at_speed=True, capture_first=1)
-    model = Expected(scenario, 0)
-    unit = dump.DumpUnit(CONFIG)
-    _, plan = model.start(unit)
-    unit.end()
-    words = model.words(plan)
-    strobes = model.run_strobes()
-    bench.axi_write.beat_gap = 6
+    scenario = DumpScenario(dump_buffer=BUFFER)
+    entry = dump_entry(scenario, 11, f"lock {when}", at_speed=True, capture_first=1)
+    strobes = run_strobes(entry)
+    bench = await dump_session(dut, 109 + (when == "during_dump"), scenario)
+    bench.axi_write.slow(6)
     if when == "during_dump":
-        dropped = cocotb.start_soon(lock_loss_at(bench, model.partition, 2 * strobes, 24))
+        dropped = cocotb.start_soon(lock_loss_at(bench, entry.partition, 2 * strobes, 24))
     else:
-        dropped = cocotb.start_soon(lock_loss_at(bench, model.partition, strobes + 2 * model.test.length + 3, 1))
-
-    await start(bench, scenario)
+        dropped = cocotb.start_soon(lock_loss_at(bench, entry.partition, strobes + 2 * entry.length + 3, 1))
     await offline.wait_boot(bench, 20_000)
     await offline.wait_idle(bench, 100_000)
     drop = await dropped
-    bursts = traffic(bench)
-    read = memory_reader(bench)
-    problems = protocol_problems(bursts)
+
+    unit = dump.DumpUnit(scenario.dump_config())
+    problems = []
     if when == "during_dump":
-        mine = region_bursts(bursts, plan)
-        if not mine or mine[-1].aw <= drop:
-            problems.append(f"final header addressed at {mine[-1].aw if mine else None}, before the lock fell at {drop}")
-        problems += region_problems(bursts, read, plan, words, dump.DUMP_COMPLETE)
-        expected = {0: model.with_dump(dump.DUMP_COMPLETE, plan.seq)}
+        expected = predict(0, entry, scenario, unit)
+        record = expected.record
+        bursts = region(bench, expected)
+        if not bursts or bursts[-1].aw_cycle <= drop:
+            problems.append(f"final header addressed at {bursts[-1].aw_cycle if bursts else None}, before the lock "
+                            f"fell at {drop}")
     else:
-        sent = words_sent(bursts)
-        if not 0 < sent < len(words):
-            problems.append(f"{sent} of {len(words)} words sent by a run aborted in mid dump")
-        problems += region_problems(bursts, read, plan, words, dump.DUMP_INCOMPLETE, sent)
-        expected = {0: model.with_dump(dump.DUMP_INCOMPLETE, plan.seq, aborted(model, rec.CAUSE_LOCK_LOSS))}
-    _, found = await offline.finish_session(bench, scenario, expected, extra_sources=LOCK_LOSS_FAULT)
+        sent = words_sent(bench.axi_write.bursts)
+        expected = predict(0, entry, scenario, unit, incomplete=True, words_sent=sent)
+        record = aborted(expected, rec.CAUSE_LOCK_LOSS)
+        if not 0 < sent < expected.plan.words_taken:
+            problems.append(f"{sent} of {expected.plan.words_taken} words sent by a run aborted in mid dump")
+    problems += sent_problems(bench, expected)
+    _, found = await offline.finish_session(bench, scenario, {0: record}, extra_sources=LOCK_LOSS_FAULT)
     problems += found
     problems += await register_problems(bench, unit)
     offline.conclude(bench, problems)
@@ -505,31 +357,28 @@ async def lock_loss_in_dumping_run(dut, when):
 async def second_failing_test_busy(dut):
     """A second test's retry starts while the first test's dump runs: its dump status is busy,
     it takes no region and no sequence number."""
-    bench = dump_bench(dut, seed=111)
-    scenario = dump_scenario()
-    dump_entry(scenario, 1, "busy first", interval_log=2)
-    dump_entry(scenario, 2, "busy second", interval_log=3)
-    first, second = Expected(scenario, 0), Expected(scenario, 1)
-    unit = dump.DumpUnit(CONFIG)
-    _, plan = first.start(unit)
-    status, _ = second.start(unit)
-    assert status == dump.DUMP_BUSY
-    unit.end()
-    bench.axi_write.beat_gap = 8
+    scenario = DumpScenario(dump_buffer=BUFFER)
+    first = dump_entry(scenario, 1, "busy first", interval_log=2)
+    second = dump_entry(scenario, 2, "busy second", interval_log=3)
+    bench = await dump_session(dut, 111, scenario)
+    bench.axi_write.slow(8)
+    await offline.wait_boot(bench, 20_000)
+    await offline.wait_idle(bench, 100_000)
 
-    await offline_session(bench, scenario)
-    bursts = traffic(bench)
-    problems = protocol_problems(bursts)
-    problems += region_problems(bursts, memory_reader(bench), plan, first.words(plan), dump.DUMP_COMPLETE)
-    if len(region_bursts(bursts, plan)) != len(bursts):
-        problems.append(f"{len(bursts)} bursts, the one region has {len(region_bursts(bursts, plan))}")
-    mine = region_bursts(bursts, plan)
-    retry = bench.scan.shift_cycles[second.partition][second.run_strobes()]
-    if mine and not mine[0].aw < retry < (mine[-1].b or 0):
-        log.warning("second retry's first strobe at %d, dump from %d to %s", retry, mine[0].aw, mine[-1].b)
-        problems.append(f"the second retry started at {retry}, outside the dump ({mine[0].aw} to {mine[-1].b})")
-    expected = {0: first.with_dump(dump.DUMP_COMPLETE, plan.seq), 1: second.with_dump(dump.DUMP_BUSY)}
-    _, found = await offline.finish_session(bench, scenario, expected)
+    unit = dump.DumpUnit(scenario.dump_config())
+    expected = predict(0, first, scenario, unit)
+    unit.busy = True
+    other = predict(1, second, scenario, unit)
+    unit.busy = False
+    problems = sent_problems(bench, expected)
+    bursts = region(bench, expected)
+    if len(bursts) != len(bench.axi_write.bursts):
+        problems.append(f"{len(bench.axi_write.bursts)} bursts, the one region has {len(bursts)}")
+    retry = bench.scan.shift_cycles[second.partition][run_strobes(second)]
+    if bursts and not bursts[0].aw_cycle < retry < (bursts[-1].b_cycle or 0):
+        problems.append(f"the second retry started at {retry}, outside the dump ({bursts[0].aw_cycle} to "
+                        f"{bursts[-1].b_cycle})")
+    _, found = await offline.finish_session(bench, scenario, {0: expected.record, 1: other.record})
     problems += found
     problems += await register_problems(bench, unit)
     offline.conclude(bench, problems)
@@ -541,57 +390,52 @@ async def sixteen_partitions_failing(dut):
     patterns so that the retries start apart. One dump runs at a time, each other retry is busy
     or dumps later, and the buffer walked from header to header holds the dumps in sequence
     order, each with the words of its own partition."""
-    bench = dump_bench(dut, seed=113)
-    scenario = dump_scenario()
+    scenario = DumpScenario(dump_buffer=BUFFER)
     for partition in range(rec.NUM_PARTITIONS):
         log2 = 2 + partition % 3
-        dump_entry(scenario, partition, "sixteen", length=2, patterns=1 << (log2 + 1), interval_log=log2)
-    models = [Expected(scenario, index) for index in range(len(scenario.entries))]
-
-    await offline_session(bench, scenario, limit=200_000)
-    bursts = traffic(bench)
-    read = memory_reader(bench)
-    problems = protocol_problems(bursts)
+        dump_entry(scenario, partition, "sixteen", length=2, patterns=2 << log2, interval_log=log2)
+    bench = await dump_session(dut, 113, scenario)
+    await offline.wait_boot(bench, 20_000)
+    await offline.wait_idle(bench, 200_000)
+    await bench.cycles(rec.GLOBAL_RESET_CYCLES + 16)
     records = await bench.apb.drain()
 
-    # dumps in sequence order, as the records name them
-    unit = dump.DumpUnit(CONFIG)
+    # the dumps in the order of their sequence bits
     dumped = {}
-    expected = {}
     for record in records:
-        fields = rec.LBIST_DETAIL.unpack(record.detail)
-        if fields["dump_status"] == dump.DUMP_COMPLETE:
+        fields = rec.LBIST_DUMP_DETAIL.unpack(record.detail)
+        if fields["dump_status"] != dump.DUMP_BUSY:
             dumped[fields["dump_seq"]] = record.entry
     order = [dumped[seq] for seq in sorted(dumped)]
-    if sorted(dumped) != list(range(len(dumped))) or not dumped:
+    problems = []
+    if not dumped or sorted(dumped) != list(range(len(dumped))):
         problems.append(f"dump sequence bits {sorted(dumped)}")
-    regions = []
+    unit = dump.DumpUnit(scenario.dump_config())
+    expectations = {}
     for index in order:
-        _, plan = models[index].start(unit)
-        unit.end()
-        words = models[index].words(plan)
-        problems += region_problems(bursts, read, plan, words, dump.DUMP_COMPLETE, name=f"entry {index}")
-        regions.append((plan, words))
-    for index, model in enumerate(models):
-        seq = order.index(index) if index in order else 0
-        expected[index] = model.with_dump(dump.DUMP_COMPLETE if index in order else dump.DUMP_BUSY, seq)
-    problems += compare(records, expected)
-    problems += walk_problems(read, [(plan.ptr, plan.header(dump.DUMP_COMPLETE, len(words)), words)
-                                     for plan, words in regions])
+        expectations[index] = predict(index, scenario.entries[index], scenario, unit)
+        problems += sent_problems(bench, expectations[index])
+    unit.busy = True
+    for index, entry in enumerate(scenario.entries):
+        if index not in expectations:
+            expectations[index] = predict(index, entry, scenario, unit)
+    unit.busy = False
+    problems += compare(records, {index: item.record for index, item in expectations.items()})
+    problems += walk_problems(bench, unit, [expectations[index] for index in order])
 
     # one at a time, and each busy retry started while a dump ran
-    spans = [(region_bursts(bursts, plan)[0].aw, region_bursts(bursts, plan)[-1].b) for plan, _ in regions
-             if region_bursts(bursts, plan)]
+    spans = [(region(bench, expectations[index])[0].aw_cycle, region(bench, expectations[index])[-1].b_cycle)
+             for index in order if region(bench, expectations[index])]
     for (_, end), (begin, _) in zip(spans, spans[1:]):
         if end is None or begin <= end:
             problems.append(f"dumps overlap: one ends at {end}, the next starts at {begin}")
-    for index, model in enumerate(models):
+    for index, entry in enumerate(scenario.entries):
         if index in order:
             continue
-        retry = bench.scan.shift_cycles[model.partition][model.run_strobes()]
+        retry = bench.scan.shift_cycles[entry.partition][run_strobes(entry)]
         if not any(begin - 16 <= retry <= (end or retry) + 16 for begin, end in spans):
             problems.append(f"entry {index}: busy, but its retry started at {retry} with no dump running")
-    log.info("dumps in order of entries %s, busy %s", order, sorted(set(range(len(models))) - set(order)))
+    log.info("dumps in order of entries %s, busy %s", order, sorted(set(range(len(scenario.entries))) - set(order)))
 
     sources = offline.record_sources(records)
     seen = await fault_sources(bench)
@@ -609,33 +453,26 @@ async def core_reset_during_dump(dut):
     """A core reset while data bursts are in flight resets the block and the slave together.
     DUMP_PTR and the sequence number return to 0, and the rerun session dumps again into the
     same region with sequence number 0."""
-    bench = dump_bench(dut, seed=115)
-    scenario = dump_scenario()
-    dump_entry(scenario, 3, "core reset")
-    model = Expected(scenario, 0)
-    unit = dump.DumpUnit(CONFIG)
-    _, plan = model.start(unit)
-    unit.end()
-    bench.axi_write.beat_gap = 6
-
-    await start(bench, scenario)
-    await bench.until(lambda: len([item for item in bench.axi_write.bursts if item.address != plan.address]) >= 2,
+    scenario = DumpScenario(dump_buffer=BUFFER)
+    entry = dump_entry(scenario, 3, "core reset")
+    bench = await dump_session(dut, 115, scenario)
+    bench.axi_write.slow(6)
+    await bench.until(lambda: sum(1 for item in bench.axi_write.bursts if item.address % dump.HEADER_SLOT) >= 2,
                       60_000, "two data bursts")
     await bench.core_reset(6)
-    unit.cold_reset()
     since = bench.cycle
-    problems = await register_problems(bench, unit)
+    unit = dump.DumpUnit(scenario.dump_config())
+    problems = await register_problems(bench, dump.DumpUnit())
+    if not any(item.abandoned for item in bench.axi_write.bursts):
+        problems.append("no burst was in flight at the core reset")
     await bench.apb.unlock()
     await bench.apb.write(rec.REG_FAULT_IRQ_EN, offline.SESSION_DONE_IRQ)
     await offline.wait_boot(bench, 20_000)
     await offline.wait_idle(bench, 100_000)
-    _, plan = model.start(unit)
-    unit.end()
-    bursts = traffic(bench, since)
-    problems += protocol_problems(bursts)
-    problems += region_problems(bursts, memory_reader(bench), plan, model.words(plan), dump.DUMP_COMPLETE)
-    expected = {0: model.with_dump(dump.DUMP_COMPLETE, plan.seq)}
-    _, found = await offline.finish_session(bench, scenario, expected)
+
+    expected = predict(0, entry, scenario, unit)
+    problems += sent_problems(bench, expected, region(bench, expected, since))
+    _, found = await offline.finish_session(bench, scenario, {0: expected.record})
     problems += found
     problems += await register_problems(bench, unit)
     offline.conclude(bench, problems)
@@ -649,34 +486,28 @@ async def buffer_reused_after_error(dut):
     """SD-2: the off-line dump ends with a bus error, firmware resets DUMP_PTR to 0, and two
     on-line dumps overwrite the start of the old region. The buffer walked from header to
     header up to DUMP_PTR shows only the two new regions, in sequence."""
-    bench = dump_bench(dut, seed=117)
-    scenario = dump_scenario(quiesce_debounce=8, quiesce_timeout=4)
-    dump_entry(scenario, 2, "reuse off-line", interval_log=3)
-    dump_entry(scenario, 6, "reuse on-line 1", interval_log=1, offline=False, online=True)
-    dump_entry(scenario, 6, "reuse on-line 2", interval_log=1, offline=False, online=True)
-    models = [Expected(scenario, index) for index in range(3)]
-    unit = dump.DumpUnit(CONFIG)
-    _, old = models[0].start(unit)
-    unit.end()
-    bench.axi_write.error_once(old.address + 2 * dump.HEADER_SLOT)
-
-    await start(bench, scenario)
+    partition = 6
+    scenario = DumpScenario(dump_buffer=BUFFER, quiesce_debounce=8, quiesce_timeout=4)
+    first = dump_entry(scenario, 2, "reuse off-line", interval_log=3)
+    online = [dump_entry(scenario, partition, f"reuse on-line {number}", interval_log=1, offline=False, online=True)
+              for number in range(2)]
+    bench = await dump_session(dut, 117, scenario)
+    bench.axi_write.error_bursts = {2}
     await offline.wait_boot(bench, 20_000)
     await offline.wait_idle(bench, 100_000)
-    read = memory_reader(bench)
-    bursts = traffic(bench)
-    sent = words_sent(bursts)
-    problems = protocol_problems(bursts)
-    problems += region_problems(bursts, read, old, models[0].words(old), dump.DUMP_BUS_ERROR, sent, name="off-line")
-    _, found = await offline.finish_session(bench, scenario, {0: models[0].with_dump(dump.DUMP_BUS_ERROR, old.seq)},
-                                            extra_sources=DUMP_FAULT)
+
+    unit = dump.DumpUnit(scenario.dump_config())
+    old = predict(0, first, scenario, unit, bus_error=True, words_sent=words_sent(bench.axi_write.bursts))
+    problems = sent_problems(bench, old)
+    _, found = await offline.finish_session(bench, scenario, {0: old.record}, extra_sources=DUMP_FAULT)
     problems += found
     problems += await register_problems(bench, unit)
 
     # register rules between the sessions
-    for address, value in ((rec.REG_DUMP_PTR, 0x80), (rec.REG_DUMP_BASE, BASE | 0x40), (rec.REG_DUMP_SIZE, 0x10),
-                           (rec.REG_DUMP_SIZE, (1 << 32) - BASE + 0x80), (rec.REG_DUMP_LIMIT, rec.MAX_DUMP_LIMIT + 1),
-                           (rec.REG_DUMP_TIMEOUT, 1 << 16)):
+    refused = ((rec.REG_DUMP_PTR, 0x80), (rec.REG_DUMP_BASE, BASE | 0x40), (rec.REG_DUMP_SIZE, 0x10),
+               (rec.REG_DUMP_SIZE, (1 << 32) - BASE + 0x80), (rec.REG_DUMP_LIMIT, rec.MAX_DUMP_LIMIT + 1),
+               (rec.REG_DUMP_TIMEOUT, 1 << 16))
+    for address, value in refused:
         await bench.apb.write(address, value, error=True)
     problems += await register_problems(bench, unit)
     await bench.apb.write(rec.REG_DUMP_PTR, 0)
@@ -684,21 +515,14 @@ async def buffer_reused_after_error(dut):
     problems += await register_problems(bench, unit)
 
     since = bench.cycle
-    await run_online(bench, 6, 100_000)
-    plans = []
-    for model in models[1:]:
-        _, plan = model.start(unit)
-        unit.end()
-        plans.append(plan)
-    bursts = traffic(bench, since)
-    problems += protocol_problems(bursts)
-    for number, (model, plan) in enumerate(zip(models[1:], plans)):
-        problems += region_problems(bursts, read, plan, model.words(plan), dump.DUMP_COMPLETE, name=f"on-line {number}")
-    problems += walk_problems(read, [(plan.ptr, plan.header(dump.DUMP_COMPLETE, plan.words_taken), model.words(plan))
-                                     for model, plan in zip(models[1:], plans)])
+    await run_online(bench, partition, 100_000)
+    expected = [predict(index, entry, scenario, unit) for index, entry in enumerate(online, start=1)]
+    for item in expected:
+        problems += burst_problems(bench, item, region(bench, item, since))
+        problems += memory_problems(bench, item)
+    problems += walk_problems(bench, unit, expected)
     records = await bench.apb.drain()
-    problems += compare(records, with_online({index: models[index].with_dump(dump.DUMP_COMPLETE, plan.seq)
-                                              for index, plan in zip((1, 2), plans)}))
+    problems += compare(records, with_online({item.index: item.record for item in expected}))
     sources = await fault_sources(bench)
     if sources != 1 << rec.FAULT_LBIST_FAIL:
         problems.append(f"FAULT_STATUS sources {sources:#x} after the on-line session, expected the LBIST fail only")
@@ -715,33 +539,25 @@ async def session_end_after_last_response(dut):
     for their responses. Session-done and the global reset request come only after the last
     write response in the slave's log."""
     partition = 13
-    bench = dump_bench(dut, seed=119)
-    scenario = dump_scenario(reset_policy=rec.POLICY_ALWAYS << (2 * partition))
-    dump_entry(scenario, partition, "session end", at_speed=True, capture_first=1)
-    model = Expected(scenario, 0)
-    unit = dump.DumpUnit(CONFIG)
-    _, plan = model.start(unit)
-    unit.end()
-    words = model.words(plan)
+    scenario = DumpScenario(dump_buffer=BUFFER, reset_policy=rec.POLICY_ALWAYS << (2 * partition))
+    entry = dump_entry(scenario, partition, "session end", at_speed=True, capture_first=1)
+    bench = await dump_session(dut, 119, scenario)
     bench.axi_write.response_delay = 120
-
-    await start(bench, scenario)
     await offline.wait_boot(bench, 20_000)
 
     def waiting():
-        return any(item.address != plan.address and item.b is None and len(item.w) == item.beats
+        return any(item.address % dump.HEADER_SLOT and item.b_cycle is None and len(item.beats) == item.length
                    for item in bench.axi_write.bursts)
 
     await bench.until(waiting, 60_000, "a data burst waiting for its response")
     drop = bench.cycle
     bench.pll._set_lock(0)
     await offline.wait_idle(bench, 100_000)
-    bursts = traffic(bench)
-    read = memory_reader(bench)
-    sent = words_sent(bursts)
-    problems = protocol_problems(bursts)
-    problems += region_problems(bursts, read, plan, words, dump.DUMP_INCOMPLETE, sent)
-    last = max((item.b for item in bursts if item.b is not None), default=None)
+
+    unit = dump.DumpUnit(scenario.dump_config())
+    expected = predict(0, entry, scenario, unit, incomplete=True, words_sent=words_sent(bench.axi_write.bursts))
+    problems = sent_problems(bench, expected)
+    last = bench.axi_write.last_response()
     if last is None or last <= drop:
         problems.append(f"last response at {last}, the lock fell at {drop}")
     done = [cycle for cycle, value in bench.lines.changes["o_irq"] if value]
@@ -750,8 +566,8 @@ async def session_end_after_last_response(dut):
         if cycle is None or last is None or not last < cycle <= last + 100:
             problems.append(f"{name} at {cycle}, last write response at {last}")
     log.info("lock fell at %d, last response %s, session-done %s, global reset %s", drop, last, done[:1], resets[:1])
-    expected = {0: model.with_dump(dump.DUMP_INCOMPLETE, plan.seq, aborted(model, rec.CAUSE_LOCK_LOSS))}
-    _, found = await offline.finish_session(bench, scenario, expected, extra_sources=LOCK_LOSS_FAULT)
+    _, found = await offline.finish_session(bench, scenario, {0: aborted(expected, rec.CAUSE_LOCK_LOSS)},
+                                            extra_sources=LOCK_LOSS_FAULT)
     problems += found
     problems += await register_problems(bench, unit)
     offline.conclude(bench, problems)
