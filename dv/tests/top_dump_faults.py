@@ -90,9 +90,15 @@ def region(bench, expectation, since=0):
     return [burst for burst in bench.axi_write.bursts if burst.address in span and burst.aw_cycle >= since]
 
 
-def words_sent(bursts):
-    """Words sent in the data bursts of a region, as the write data channel carried them."""
-    return sum(len(burst.beats) for burst in bursts if burst.address % dump.HEADER_SLOT) // 2
+def data_bursts(bursts, start=BASE):
+    """The bursts of a region other than its two header bursts."""
+    return [burst for burst in bursts if burst.address != start]
+
+
+def words_sent(bursts, start=BASE):
+    """Words sent in the data bursts of the region at start, as the write data channel carried
+    them."""
+    return sum(len(burst.beats) for burst in data_bursts(bursts, start)) // 2
 
 
 def untouched_problems(bench, expectation, written):
@@ -457,7 +463,7 @@ async def core_reset_during_dump(dut):
     entry = dump_entry(scenario, 3, "core reset")
     bench = await dump_session(dut, 115, scenario)
     bench.axi_write.slow(6)
-    await bench.until(lambda: sum(1 for item in bench.axi_write.bursts if item.address % dump.HEADER_SLOT) >= 2,
+    await bench.until(lambda: len(data_bursts(bench.axi_write.bursts)) >= 2,
                       60_000, "two data bursts")
     await bench.core_reset(6)
     since = bench.cycle
@@ -546,8 +552,8 @@ async def session_end_after_last_response(dut):
     await offline.wait_boot(bench, 20_000)
 
     def waiting():
-        return any(item.address % dump.HEADER_SLOT and item.b_cycle is None and len(item.beats) == item.length
-                   for item in bench.axi_write.bursts)
+        return any(item.b_cycle is None and len(item.beats) == item.length
+                   for item in data_bursts(bench.axi_write.bursts))
 
     await bench.until(waiting, 60_000, "a data burst waiting for its response")
     drop = bench.cycle
@@ -562,7 +568,8 @@ async def session_end_after_last_response(dut):
         problems.append(f"last response at {last}, the lock fell at {drop}")
     done = [cycle for cycle, value in bench.lines.changes["o_irq"] if value]
     resets = bench.lines.pulses("o_global_rst_req")
-    for name, cycle in (("session-done", done[0] if done else None), ("global reset", resets[0][0] if resets else None)):
+    ends = {"session-done": done[0] if done else None, "global reset": resets[0][0] if resets else None}
+    for name, cycle in ends.items():
         if cycle is None or last is None or not last < cycle <= last + 100:
             problems.append(f"{name} at {cycle}, last write response at {last}")
     log.info("lock fell at %d, last response %s, session-done %s, global reset %s", drop, last, done[:1], resets[:1])

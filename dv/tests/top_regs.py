@@ -152,11 +152,12 @@ async def registers_and_key_sequence(dut):
         problems.expect(await apb.read(address) == 0, f"write-only register {address:#x} does not read 0")
 
     # fault fields of all eighteen sources
-    for address, stored in ((rec.REG_FAULT_CLASS1, 0xF), (rec.REG_FAULT_IRQ_EN, (1 << rec.NUM_FAULT_SOURCES) - 1 | 3 << 29)):
+    sources = (1 << rec.NUM_FAULT_SOURCES) - 1
+    for address, stored in ((rec.REG_FAULT_CLASS1, 0xF), (rec.REG_FAULT_IRQ_EN, sources | 3 << 29)):
         before = await apb.read(address)
         await apb.write(address, 0xFFFFFFFF)
         seen = await apb.read(address)
-        problems.expect(seen == stored, f"register {address:#x} reads {seen:#x} after writing all ones, expected {stored:#x}")
+        problems.expect(seen == stored, f"register {address:#x} reads {seen:#x} after writing ones, expected {stored:#x}")
         await apb.write(address, before)
 
     # dump registers: alignment, buffer end, limit, timeout and pointer rules
@@ -181,7 +182,7 @@ async def registers_and_key_sequence(dut):
             values[address] = value
         seen = await apb.read(address)
         want = values.get(address, rec.REGISTER_RESET[address])
-        problems.expect(seen == want, f"dump register {address:#x} reads {seen:#x} after writing {value:#x}, expected {want:#x}")
+        problems.expect(seen == want, f"dump register {address:#x} reads {seen:#x} after {value:#x}, expected {want:#x}")
     problems.expect(await apb.read(rec.REG_DUMP_STATUS) == 0, "DUMP_STATUS not 0 without a dump")
     for address in (rec.REG_DUMP_BASE, rec.REG_DUMP_SIZE, rec.REG_DUMP_LIMIT, rec.REG_DUMP_TIMEOUT):
         await apb.write(address, rec.REGISTER_RESET[address])
