@@ -132,15 +132,22 @@ def session_release(bench):
 # AXI errors
 
 
+def final_header_number(entry, scenario):
+    """Number of the final header burst of an entry's dump when it is the first dump."""
+    return len(predict(0, entry, scenario, dump.DumpUnit(scenario.dump_config())).plan.bursts()) - 1
+
+
 @cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
-@cocotb.parametrize(burst=["data", "open_header"])
+@cocotb.parametrize(burst=["data", "open_header", "final_header"])
 async def bus_error(dut, burst):
-    """SLVERR on the second data burst, or on the open header. The bursts already addressed
-    are sent in full, no burst follows except the final header with status bus error, and the
-    scan dump fault is raised. An error on the open header leaves the region without data."""
+    """SLVERR on the second data burst, on the open header or on the final header. The bursts
+    already addressed are sent in full, no burst follows except the final header with status
+    bus error, and the scan dump fault is raised. An error on the open header leaves the
+    region without data. An error on the final header, written with status complete, gives
+    the record status bus error and no second final header."""
     scenario = DumpScenario(dump_buffer=BUFFER)
     entry = dump_entry(scenario, 5, "bus error")
-    number = 2 if burst == "data" else 0
+    number = {"data": 2, "open_header": 0, "final_header": final_header_number(entry, scenario)}[burst]
     bench = await dump_session(dut, 101 + number, scenario)
     bench.axi_write.error_bursts = {number}
     await offline.wait_boot(bench, 20_000)
@@ -149,20 +156,32 @@ async def bus_error(dut, burst):
     bursts = bench.axi_write.bursts
     sent = words_sent(bursts)
     unit = dump.DumpUnit(scenario.dump_config())
-    expected = predict(0, entry, scenario, unit, bus_error=True, words_sent=sent)
-    problems = sent_problems(bench, expected, bursts)
+    if burst == "final_header":
+        expected = predict(0, entry, scenario, unit)
+        record = dump.with_dump(expected.record, dump.DUMP_BUS_ERROR, expected.plan.seq)
+        problems = burst_problems(bench, expected, bursts)
+        stored = dump.read_words(bench.axi_write.read, expected.plan.word_address(0), len(expected.words))
+        if stored != expected.words:
+            problems.append("words in memory differ from the model")
+        if sent != expected.plan.words_taken:
+            problems.append(f"{sent} of {expected.plan.words_taken} words sent before the final header")
+    else:
+        expected = predict(0, entry, scenario, unit, bus_error=True, words_sent=sent)
+        record = expected.record
+        problems = sent_problems(bench, expected, bursts)
+        # the first data burst and the failing one, eight words each
+        least = dump.BURST_BEATS if burst == "data" else 0
+        if sent < least or (burst == "open_header" and sent):
+            problems.append(f"{sent} words sent, error on burst {number}")
     errors = [item for item in bursts if item.resp == RESP_SLVERR]
     if [item.number for item in errors] != [number]:
         problems.append(f"SLVERR on bursts {[item.number for item in errors]}, only burst {number} asked for it")
     else:
         late = [item.number for item in bursts[:-1] if item.aw_cycle > errors[0].b_cycle]
-        if late:
-            problems.append(f"bursts {late} addressed after the error response at cycle {errors[0].b_cycle}")
-    # the first data burst and the failing one, eight words each
-    least = dump.BURST_BEATS if burst == "data" else 0
-    if sent < least or (burst == "open_header" and sent):
-        problems.append(f"{sent} words sent, error on burst {number}")
-    _, found = await offline.finish_session(bench, scenario, {0: expected.record}, extra_sources=DUMP_FAULT)
+        if late or (burst == "final_header" and bursts[-1].number != number):
+            problems.append(f"bursts {late or [bursts[-1].number]} addressed after the error response at cycle "
+                            f"{errors[0].b_cycle}")
+    _, found = await offline.finish_session(bench, scenario, {0: record}, extra_sources=DUMP_FAULT)
     problems += found
     problems += await register_problems(bench, unit)
     log.info("error on burst %d: %d of %d words sent", number, sent, expected.plan.words_taken)
@@ -171,50 +190,62 @@ async def bus_error(dut, burst):
 
 # slave that never answers
 
+HANGS = {"aw": "aw", "w": "w", "b": "b", "final_b": "b"}
+
 
 @cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
-@cocotb.parametrize(channel=["aw", "w", "b"])
-async def slave_never_answers(dut, channel):
-    """From the open header on the slave never takes the address, never takes a beat, or never
-    answers. The dump times out with status incomplete and the scan dump fault, the header is
-    not rewritten, the valid signals stay up and the unit stays busy and hung. The next test of
-    the partition fails its first run, and its retry gets status hung, takes no region and is
-    not held. The session end waits DUMP_TIMEOUT cycles for the unanswered burst, and a DUMP_PTR
-    write is refused while the unit is busy."""
+@cocotb.parametrize(hang=list(HANGS))
+async def slave_never_answers(dut, hang):
+    """From the open header on the slave never takes the address, never takes a beat or never
+    answers, or it withholds only the response to the final header. The dump times out with
+    status incomplete and the scan dump fault, the header is not rewritten, the valid signals
+    stay up and the unit stays busy and hung. The next test of the partition fails its first
+    run, and its retry gets status hung, takes no region and is not held. The session end
+    waits DUMP_TIMEOUT cycles for the unanswered burst, and a DUMP_PTR write is refused while
+    the unit is busy."""
     timeout = 200
     partition = 9
     scenario = DumpScenario(dump_buffer=dict(BUFFER, timeout=timeout))
     first = dump_entry(scenario, partition, "hung first")
     second = dump_entry(scenario, partition, "hung second")
-    bench = await dump_session(dut, 103 + ["aw", "w", "b"].index(channel), scenario)
-    bench.axi_write.hang(0, channel)
+    number = final_header_number(first, scenario) if hang == "final_b" else 0
+    bench = await dump_session(dut, 103 + list(HANGS).index(hang), scenario)
+    bench.axi_write.hang(number, HANGS[hang])
     await offline.wait_boot(bench, 20_000)
     await offline.wait_idle(bench, 100_000)
 
     unit = dump.DumpUnit(scenario.dump_config())
-    expected = [predict(0, first, scenario, unit, slave_timeout=True, words_sent=0),
+    sent = None if hang == "final_b" else 0
+    expected = [predict(0, first, scenario, unit, slave_timeout=True, words_sent=sent),
                 predict(1, second, scenario, unit)]
     bursts = bench.axi_write.bursts
     problems = []
     plan = expected[0].plan
-    if channel == "aw":
+    if hang == "aw":
         if bursts:
             problems.append(f"{len(bursts)} bursts taken by a slave that never takes an address")
         if not int(dut.o_awvalid.value) or dut.o_awaddr.value.to_unsigned() != plan.address:
             problems.append("AWVALID of the open header dropped")
+    elif hang == "final_b":
+        # the final header went out with status complete before the wait expired
+        written = replace(expected[0], status=dump.DUMP_COMPLETE)
+        problems += burst_problems(bench, written, bursts[:-1], final=False)
+        problems += memory_problems(bench, written)
+        if bursts[-1].data != plan.header(dump.DUMP_COMPLETE, len(written.words)) or bursts[-1].b_cycle is not None:
+            problems.append(f"last burst {bursts[-1].number} is not the unanswered final header")
     else:
         shape = [(item.address, item.length, len(item.beats)) for item in bursts]
-        beats = 0 if channel == "w" else dump.HEADER_BEATS
+        beats = 0 if hang == "w" else dump.HEADER_BEATS
         if shape != [(plan.address, dump.HEADER_BEATS, beats)]:
             problems.append(f"bursts {shape}, only the open header expected")
-        if channel == "w" and not int(dut.o_wvalid.value):
+        if hang == "w" and not int(dut.o_wvalid.value):
             problems.append("WVALID of the open header dropped")
-        if channel == "b":
+        if hang == "b":
             problems += memory_problems(bench, expected[0], open_header=True)
             if bursts and bursts[0].data != plan.header():
                 problems.append("open header beats differ from the model")
-    problems += untouched_problems(bench, expected[0], 0)
-    if channel != "b" and bench.axi_write.read(plan.address, 32) != bytes([FILL]) * 32:
+    problems += untouched_problems(bench, expected[0], len(expected[0].words))
+    if hang in ("aw", "w") and bench.axi_write.read(plan.address, 32) != bytes([FILL]) * 32:
         problems.append("header slot written although no beat was taken")
 
     # the second test is not held
@@ -238,7 +269,7 @@ async def slave_never_answers(dut, channel):
     _, found = await offline.finish_session(bench, scenario, records, extra_sources=DUMP_FAULT)
     problems += found
     problems += await register_problems(bench, unit)
-    log.info("hang on %s: session end %s cycles after the last strobe", channel, wait)
+    log.info("hang %s from burst %d: session end %s cycles after the last strobe", hang, number, wait)
     offline.conclude(bench, problems)
 
 
