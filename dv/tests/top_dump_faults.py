@@ -14,6 +14,7 @@ from env.dump_check import (
     DumpScenario,
     burst_problems,
     memory_problems,
+    port_word_problems,
     predict,
     register_problems,
     walk_problems,
@@ -286,6 +287,7 @@ async def slow_slave_held_cycles(dut):
     entry = dump_entry(scenario, 7, "slow slave", length=8, patterns=32, interval_log=4, watchdog=watchdog)
     bench = await dump_session(dut, 105, scenario)
     bench.scan.cap_delay = [(1, 2)] * rec.NUM_PARTITIONS
+    bench.scan.record_words(entry.partition)
     bench.axi_write.slow(8)
     await offline.wait_boot(bench, 20_000)
     await offline.wait_idle(bench, 100_000)
@@ -293,6 +295,7 @@ async def slow_slave_held_cycles(dut):
     unit = dump.DumpUnit(scenario.dump_config())
     expected = predict(0, entry, scenario, unit)
     problems = sent_problems(bench, expected)
+    problems += port_word_problems(bench, expected, scenario)
     strobes = run_strobes(entry)
     cycles = bench.scan.shift_cycles[entry.partition]
     if len(cycles) != 2 * strobes:
@@ -329,6 +332,7 @@ async def lock_loss_after_first_mismatch(dut):
     scenario = DumpScenario(dump_buffer=BUFFER)
     entry = dump_entry(scenario, 4, "lock after mismatch", at_speed=True, capture_first=1)
     bench = await dump_session(dut, 107, scenario)
+    bench.scan.record_words(entry.partition)
     # the compare has the last word two cycles after its strobe, and the lock input takes two
     # more cycles through the synchronizer
     dropped = cocotb.start_soon(lock_loss_at(bench, entry.partition, run_strobes(entry), 1))
@@ -339,6 +343,7 @@ async def lock_loss_after_first_mismatch(dut):
     unit = dump.DumpUnit(scenario.dump_config())
     expected = predict(0, entry, scenario, unit)
     problems = sent_problems(bench, expected)
+    problems += port_word_problems(bench, expected, scenario)
     _, found = await offline.finish_session(bench, scenario, {0: expected.record}, extra_sources=LOCK_LOSS_FAULT)
     problems += found
     problems += await register_problems(bench, unit)
