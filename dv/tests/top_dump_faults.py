@@ -124,6 +124,25 @@ def sent_problems(bench, expectation, bursts=None, final=True, open_header=False
     return problems
 
 
+def answered_words_problems(bench, expectation, bursts):
+    """Checks of a region whose data bursts may have been answered with SLVERR: the bursts and
+    the header as usual, and in memory the words of the bursts answered OKAY, because the
+    slave stores no beat of a burst it answers with an error."""
+    problems = burst_problems(bench, expectation, bursts)
+    problems += memory_problems(bench, expectation, words=False)
+    problems += untouched_problems(bench, expectation, len(expectation.words))
+    plan = expectation.plan
+    for burst in data_bursts(bursts, plan.address):
+        if burst.resp != 0:
+            continue
+        first = (burst.address - plan.word_address(0)) // dump.WORD_BYTES
+        count = len(burst.beats) // 2
+        stored = dump.read_words(bench.axi_write.read, burst.address, count)
+        if stored != expectation.words[first : first + count]:
+            problems.append(f"dump {plan.seq}: words {first} to {first + count - 1} in memory differ from the model")
+    return problems
+
+
 def session_release(bench):
     """Cycle of the release of every partition at the end of the last session."""
     cycle, value = bench.part_rst_history[-1]
@@ -161,15 +180,14 @@ async def bus_error(dut, burst):
         expected = predict(0, entry, scenario, unit)
         record = dump.with_dump(expected.record, dump.DUMP_BUS_ERROR, expected.plan.seq)
         problems = burst_problems(bench, expected, bursts)
-        stored = dump.read_words(bench.axi_write.read, expected.plan.word_address(0), len(expected.words))
-        if stored != expected.words:
-            problems.append("words in memory differ from the model")
+        # the slave stores nothing of a burst it answers with an error
+        problems += memory_problems(bench, expected, header=dump.HEADER_OPEN, words=True)
         if sent != expected.plan.words_taken:
             problems.append(f"{sent} of {expected.plan.words_taken} words sent before the final header")
     else:
         expected = predict(0, entry, scenario, unit, bus_error=True, words_sent=sent)
         record = expected.record
-        problems = sent_problems(bench, expected, bursts)
+        problems = answered_words_problems(bench, expected, bursts)
         # the first data burst and the failing one, eight words each
         least = dump.BURST_BEATS if burst == "data" else 0
         if sent < least or (burst == "open_header" and sent):
@@ -540,7 +558,7 @@ async def buffer_reused_after_error(dut):
 
     unit = dump.DumpUnit(scenario.dump_config())
     old = predict(0, first, scenario, unit, bus_error=True, words_sent=words_sent(bench.axi_write.bursts))
-    problems = sent_problems(bench, old)
+    problems = answered_words_problems(bench, old, bench.axi_write.bursts)
     _, found = await offline.finish_session(bench, scenario, {0: old.record}, extra_sources=DUMP_FAULT)
     problems += found
     problems += await register_problems(bench, unit)
