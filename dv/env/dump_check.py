@@ -229,20 +229,42 @@ async def register_problems(bench, unit):
             if seen[name] != value]
 
 
+def run_starts(bench, entry, scenario):
+    """Index in bench.scan.words of the first shift of every run of an entry, found where the
+    scan-in stream starts again from the record seed."""
+    words = bench.scan.words[entry.partition] or []
+    length = entry.length
+    test = entry.test(scenario)
+    stream = lbist.scan_in_stream(test.seed, min(len(words), 4 * length + 8), reloads=test.reload_shifts())
+    check = min(len(stream), 2 * length + 8)
+    return [index for index in range(len(words) - check + 1)
+            if all(words[index + k][1] == stream[k] for k in range(check))]
+
+
+def held_overheads(bench, entry, scenario, run=-1):
+    """Per-pattern overheads (ScanBank.pattern_overheads) of one run of a launch-on-capture
+    entry whose words were recorded, each as (overhead, strobes, procedure)."""
+    starts = run_starts(bench, entry, scenario)
+    if not starts:
+        return []
+    shifts = bench.scan.shift_cycles[entry.partition]
+    since = shifts[starts[run]]
+    following = starts[starts.index(starts[run]) + 1 :]
+    count = None
+    if following:
+        until = shifts[following[0]]
+        count = sum(1 for cycle in bench.scan.captures[entry.partition] if since <= cycle < until)
+    return bench.scan.pattern_overheads(entry.partition, since, count)
+
+
 def port_responses(bench, entry, scenario, run=-1):
     """Raw responses of one run as the partition's ports carried them, {pattern: [L words]},
     from the words that bench.scan.record_words keeps. A run is found where the scan-in stream
     starts again from the record seed, so the partition's words must be recorded from before
     its first run."""
     words = bench.scan.words[entry.partition]
-    if not words:
-        return {}
     length = entry.length
-    test = entry.test(scenario)
-    stream = lbist.scan_in_stream(test.seed, min(len(words), 4 * length + 8), reloads=test.reload_shifts())
-    check = min(len(stream), 2 * length + 8)
-    starts = [index for index in range(len(words) - check + 1)
-              if all(words[index + k][1] == stream[k] for k in range(check))]
+    starts = run_starts(bench, entry, scenario)
     if not starts:
         return {}
     begin = starts[run]

@@ -6,6 +6,7 @@ import cocotb
 from env import dump_check, offline
 from env.bench import Bench
 from env.corner_session import finish_offline
+from env.scan import OVERHEAD_TARGET
 from model import dump, lbist
 from model import records as rec
 
@@ -53,7 +54,8 @@ async def stuck_at_complete(dut):
     8 to 11. One chain it reaches is also X-masked, which the raw words must still show. The
     record, the dump region (every header field and every word bit for bit), the bursts, the
     registers, the buffer walk and the timing of the session end are compared with the model,
-    and the words in memory with the scan-out words the partition's ports carried."""
+    and the words in memory with the scan-out words the partition's ports carried. With a
+    slave that never waits, the dumping run keeps the per-pattern overhead limit."""
     bench = Bench(dut, seed=71)
     bench.unmeasured_counter_clocks()
     rng = random.Random("stuck at complete")
@@ -95,6 +97,12 @@ async def stuck_at_complete(dut):
     _, problems = await finish_offline(bench, scenario, {0: expected.record}, limit=60_000)
     problems += dump_check.memory_problems(bench, expected)
     problems += dump_check.port_word_problems(bench, expected, scenario)
+    overheads = dump_check.held_overheads(bench, entry, scenario)
+    log.info("dumping run: overhead per pattern %s", [value for value, _, _ in overheads])
+    # the run may capture pattern 12 before its verdict stops it, so 11 or 12 overheads are measured
+    if len(overheads) < 11 or any(value > OVERHEAD_TARGET for value, _, _ in overheads):
+        problems.append(f"dumping run with a slave that never waits: overheads {overheads}, at most "
+                        f"{OVERHEAD_TARGET} expected over at least 11 patterns")
     problems += memory_cell_problems(bench, expected, chain, value)
     problems += dump_check.burst_problems(bench, expected)
     problems += await dump_check.register_problems(bench, unit)
