@@ -70,7 +70,7 @@ def test_reset_reads_match_the_register_table():
         assert registers.read(address) == (False, value), hex(address)
     for address in rec.WRITE_ONLY_REGISTERS:
         assert registers.read(address) == (False, 0)
-    assert registers.read(0x078) == (True, 0)
+    assert registers.read(0x090) == (True, 0)
     assert registers.read(0x002) == (True, 0)
 
 
