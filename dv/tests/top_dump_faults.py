@@ -143,6 +143,16 @@ def answered_words_problems(bench, expectation, bursts):
     return problems
 
 
+def held_gaps(cycles, length):
+    """Gaps between the strobes of one pattern longer than the four cycles of an unheld
+    sequencer, from the strobe cycles of one launch-on-capture run."""
+    gaps = []
+    for first in range(0, len(cycles), length):
+        pattern = cycles[first : first + length]
+        gaps += [later - earlier for earlier, later in zip(pattern, pattern[1:]) if later - earlier != 4]
+    return gaps
+
+
 def session_release(bench):
     """Cycle of the release of every partition at the end of the last session."""
     cycle, value = bench.part_rst_history[-1]
@@ -267,15 +277,15 @@ async def slave_never_answers(dut, hang):
     if hang in ("aw", "w") and bench.axi_write.read(plan.address, 32) != bytes([FILL]) * 32:
         problems.append("header slot written although no beat was taken")
 
-    # the second test is not held
+    # the second test's retry is not held
     cycles = bench.scan.shift_cycles[partition]
     strobes = run_strobes(second)
     if len(cycles) != 4 * strobes:
         problems.append(f"{len(cycles)} strobes on partition {partition}, four runs to the mismatch give {4 * strobes}")
     else:
-        lengths = [cycles[end - 1] - cycles[end - strobes] for end in (3 * strobes, 4 * strobes)]
-        if lengths[1] - lengths[0] > 8:
-            problems.append(f"second test runs last {lengths} cycles, its retry was held")
+        held = held_gaps(cycles[3 * strobes :], second.length)
+        if held:
+            problems.append(f"strobes of the second test's retry {held} cycles apart within a pattern, it was held")
 
     # the session end waits the dump timeout
     release = session_release(bench)
@@ -446,13 +456,13 @@ async def second_failing_test_busy(dut):
 
 @cocotb.test(timeout_time=300_000 * CYCLE_NS, timeout_unit="ns")
 async def sixteen_partitions_failing(dut):
-    """Every partition fails with the dump flag, with failing intervals of 4, 8 and 16
+    """Every partition fails with the dump flag, with failing intervals of 4, 8, 16 and 32
     patterns so that the retries start apart. One dump runs at a time, each other retry is busy
     or dumps later, and the buffer walked from header to header holds the dumps in sequence
     order, each with the words of its own partition."""
     scenario = DumpScenario(dump_buffer=BUFFER)
     for partition in range(rec.NUM_PARTITIONS):
-        log2 = 2 + partition % 3
+        log2 = 2 + partition % 4
         dump_entry(scenario, partition, "sixteen", length=2, patterns=2 << log2, interval_log=log2)
     bench = await dump_session(dut, 113, scenario)
     await offline.wait_boot(bench, 20_000)
