@@ -309,7 +309,8 @@ async def slave_never_answers(dut, hang):
 async def slow_slave_held_cycles(dut):
     """SD-1: a slave that takes one beat every eight cycles holds the dumping run so long that
     it lasts past its watchdog count, which held cycles do not reach. The record is the
-    signature failure with its detail and a complete dump, not a timeout."""
+    signature failure with its detail and a complete dump, not a timeout. DUMP_PTR and
+    DUMP_STATUS are read throughout the session."""
     watchdog = 1
     scenario = DumpScenario(dump_buffer=BUFFER)
     entry = dump_entry(scenario, 7, "slow slave", length=8, patterns=32, interval_log=4, watchdog=watchdog)
@@ -318,12 +319,13 @@ async def slow_slave_held_cycles(dut):
     bench.scan.record_words(entry.partition)
     bench.axi_write.slow(8)
     await offline.wait_boot(bench, 20_000)
-    await offline.wait_idle(bench, 100_000)
+    samples = await poll_until_idle(bench, 100_000)
 
     unit = dump.DumpUnit(scenario.dump_config())
     expected = predict(0, entry, scenario, unit)
     problems = sent_problems(bench, expected)
     problems += port_word_problems(bench, expected, scenario)
+    problems += busy_problems(bench, expected, samples, bench.scan.shift_cycles[entry.partition][run_strobes(entry)])
     strobes = run_strobes(entry)
     cycles = bench.scan.shift_cycles[entry.partition]
     if len(cycles) != 2 * strobes:
@@ -337,6 +339,49 @@ async def slow_slave_held_cycles(dut):
     problems += found
     problems += await register_problems(bench, unit)
     offline.conclude(bench, problems)
+
+
+async def poll_until_idle(bench, limit, interval=40):
+    """DUMP_PTR and DUMP_STATUS read every few cycles until the session is idle, as
+    (cycle of the read, DUMP_PTR, DUMP_STATUS)."""
+    samples = []
+    for _ in range(0, limit, interval):
+        pointer = await bench.apb.read(rec.REG_DUMP_PTR)
+        status = await bench.apb.read(rec.REG_DUMP_STATUS)
+        samples.append((bench.cycle, pointer, status))
+        if await bench.apb.session_state() == rec.SESSION_IDLE:
+            return samples
+        await bench.cycles(interval)
+    raise AssertionError(f"session not idle within {limit} cycles")
+
+
+def busy_problems(bench, expectation, samples, retry):
+    """DUMP_PTR and DUMP_STATUS of a single dump during the session: 0 before the retry, the
+    region reserved and busy with the next sequence number from the open header to the final
+    response, idle after it. Reads within four cycles of an edge are not judged."""
+    plan = expectation.plan
+    bursts = region(bench, expectation)
+    if not bursts or bursts[-1].b_cycle is None:
+        return ["no answered final header to time the dump by"]
+    opened, ended = bursts[0].aw_cycle, bursts[-1].b_cycle
+    problems = []
+    inside = 0
+    for cycle, pointer, status in samples:
+        if cycle < retry - 16:
+            want = (plan.ptr, rec.DUMP_STATUS_LAYOUT.pack(next_seq=plan.seq))
+        elif opened + 4 < cycle < ended - 4:
+            want = (plan.next_ptr, rec.DUMP_STATUS_LAYOUT.pack(busy=1, next_seq=plan.seq + 1))
+            inside += 1
+        elif cycle > ended + 4:
+            want = (plan.next_ptr, rec.DUMP_STATUS_LAYOUT.pack(next_seq=plan.seq + 1))
+        else:
+            continue
+        if (pointer, status) != want:
+            problems.append(f"cycle {cycle}: DUMP_PTR {pointer:#x}, DUMP_STATUS {status:#x}, expected {want[0]:#x}, "
+                            f"{want[1]:#x}")
+    if not inside:
+        problems.append(f"no register read during the dump from cycle {opened} to {ended}")
+    return problems[:8]
 
 
 # lock loss
