@@ -397,26 +397,49 @@ async def lock_loss_at(bench, partition, strobes, delay):
     return bench.cycle
 
 
+async def lock_loss_at_run_end(bench, partition, strobes):
+    """Drop the PLL lock in the cycle after capture-done falls for the capture that was in
+    flight at a run's last strobe, which is about when the run ends and its retry is decided."""
+    await bench.until(lambda: bench.scan.shifts[partition] >= strobes, 60_000, f"strobe {strobes}")
+    strobe = bench.scan.shift_cycles[partition][strobes - 1]
+    falls = bench.scan.done_falls[partition]
+    await bench.until(lambda: falls and falls[-1] > strobe, 10_000, "capture-done fall after the last strobe")
+    await bench.cycles(1)
+    bench.pll._set_lock(0)
+    log.info("lock dropped at cycle %d, capture-done fell at %d, strobe %d at %d", bench.cycle, falls[-1], strobes,
+             strobe)
+    return bench.cycle
+
+
 @cocotb.test(timeout_time=300_000 * CYCLE_NS, timeout_unit="ns")
-async def lock_loss_after_first_mismatch(dut):
-    """SD-5: the PLL lock falls in the cycle after the mismatch of run 1 of an at-speed test.
-    Run 1 keeps its mismatch, so the retry starts once the lock is qualified again and dumps the
+@cocotb.parametrize(when=["after_mismatch", "at_run_end"])
+async def lock_loss_after_first_mismatch(dut, when):
+    """SD-5: the PLL lock falls right after the mismatch of run 1 of an at-speed test, while
+    the capture of the next pattern is in flight, or as run 1 ends after that capture. Run 1
+    keeps its mismatch, so the retry starts once the lock is qualified again and dumps the
     failing interval."""
     scenario = DumpScenario(dump_buffer=BUFFER)
     entry = dump_entry(scenario, 4, "lock after mismatch", at_speed=True, capture_first=1)
-    bench = await dump_session(dut, 107, scenario)
+    strobes = run_strobes(entry)
+    bench = await dump_session(dut, 107 + (when == "at_run_end"), scenario)
     bench.scan.record_words(entry.partition)
-    # the compare has the last word two cycles after its strobe, and the lock input takes two
-    # more cycles through the synchronizer
-    dropped = cocotb.start_soon(lock_loss_at(bench, entry.partition, run_strobes(entry), 1))
+    if when == "after_mismatch":
+        # the compare has the last word two cycles after its strobe, and the lock input takes
+        # two more cycles through the synchronizer
+        dropped = cocotb.start_soon(lock_loss_at(bench, entry.partition, strobes, 1))
+    else:
+        dropped = cocotb.start_soon(lock_loss_at_run_end(bench, entry.partition, strobes))
     await offline.wait_boot(bench, 20_000)
     await offline.wait_idle(bench, 100_000)
-    await dropped
+    drop = await dropped
 
     unit = dump.DumpUnit(scenario.dump_config())
     expected = predict(0, entry, scenario, unit)
     problems = sent_problems(bench, expected)
     problems += port_word_problems(bench, expected, scenario)
+    cycles = bench.scan.shift_cycles[entry.partition]
+    if len(cycles) > strobes and cycles[strobes] <= drop:
+        problems.append(f"the retry's first strobe at {cycles[strobes]} came before the lock fell at {drop}")
     _, found = await offline.finish_session(bench, scenario, {0: expected.record}, extra_sources=LOCK_LOSS_FAULT)
     problems += found
     problems += await register_problems(bench, unit)
