@@ -231,7 +231,8 @@ async def slave_never_answers(dut, hang):
     stay up and the unit stays busy and hung. The next test of the partition fails its first
     run, and its retry gets status hung, takes no region and is not held. The session end
     waits DUMP_TIMEOUT cycles for the unanswered burst, and a DUMP_PTR write is refused while
-    the unit is busy."""
+    the unit is busy. A slave that takes the address or the beats at last ends the hung state,
+    and DUMP_PTR can be reset again."""
     timeout = 200
     partition = 9
     scenario = DumpScenario(dump_buffer=dict(BUFFER, timeout=timeout))
@@ -298,6 +299,18 @@ async def slave_never_answers(dut, hang):
     _, found = await offline.finish_session(bench, scenario, records, extra_sources=DUMP_FAULT)
     problems += found
     problems += await register_problems(bench, unit)
+
+    # a slave that takes the open header at last ends the hung state
+    if hang in ("aw", "w"):
+        slave = bench.axi_write
+        slave.release()
+        await bench.until(lambda: slave.bursts and slave.bursts[0].b_cycle is not None, 1_000, "the late response")
+        unit.answered()
+        problems += await register_problems(bench, unit)
+        problems += memory_problems(bench, expected[0], open_header=True)
+        await bench.apb.write(rec.REG_DUMP_PTR, 0)
+        assert unit.write_ptr(0)
+        problems += await register_problems(bench, unit)
     log.info("hang %s from burst %d: session end %s cycles after the last strobe", hang, number, wait)
     offline.conclude(bench, problems)
 
