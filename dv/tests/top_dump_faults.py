@@ -5,7 +5,7 @@ from dataclasses import replace
 import cocotb
 
 from env import offline
-from env.axi_write import RESP_SLVERR
+from env.axi_write import RESP_OKAY, RESP_SLVERR
 from env.bench import Bench
 from env.corner_session import fault_sources, run_online, start, with_online
 from env.dump_check import (
@@ -106,7 +106,8 @@ def untouched_problems(bench, expectation, written):
     """The 96 bytes after the header and the region past the words written keep the marker."""
     plan = expectation.plan
     problems = []
-    spans = ((plan.address + 32, plan.address + dump.HEADER_SLOT),
+    header = dump.HEADER_BEATS * dump.BEAT_BYTES
+    spans = ((plan.address + header, plan.address + dump.HEADER_SLOT),
              (plan.word_address(written), plan.address + plan.region_length))
     for begin, end in spans:
         data = bench.axi_write.read(begin, end - begin) if end > begin else b""
@@ -133,7 +134,7 @@ def answered_words_problems(bench, expectation, bursts):
     problems += untouched_problems(bench, expectation, len(expectation.words))
     plan = expectation.plan
     for burst in data_bursts(bursts, plan.address):
-        if burst.resp != 0:
+        if burst.resp != RESP_OKAY:
             continue
         first = (burst.address - plan.word_address(0)) // dump.WORD_BYTES
         count = len(burst.beats) // 2
