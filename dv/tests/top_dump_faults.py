@@ -398,6 +398,45 @@ def busy_problems(bench, expectation, samples, retry):
     return problems[:8]
 
 
+@cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
+async def hold_expiry(dut):
+    """A slave that takes one beat every 40 cycles answers often enough for the wait on the
+    slave, but a hold of the sequencer for the two beats of a word lasts longer than
+    DUMP_TIMEOUT (64) held cycles. The
+    hold expires after at most 65 held cycles, the dump takes no further word, ends with status
+    incomplete and the scan dump fault, and the run goes on unheld to its mismatch."""
+    timeout = 64
+    scenario = DumpScenario(dump_buffer=dict(BUFFER, timeout=timeout))
+    entry = dump_entry(scenario, 10, "hold expiry", interval_log=3)
+    bench = await dump_session(dut, 121, scenario)
+    bench.axi_write.slow(40)
+    await offline.wait_boot(bench, 20_000)
+    await offline.wait_idle(bench, 100_000)
+
+    unit = dump.DumpUnit(scenario.dump_config())
+    sent = words_sent(bench.axi_write.bursts)
+    expected = predict(0, entry, scenario, unit, incomplete=True, words_sent=sent)
+    problems = sent_problems(bench, expected)
+    if not 0 < sent < expected.plan.words_taken:
+        problems.append(f"{sent} of {expected.plan.words_taken} words sent by a dump whose hold expired")
+    strobes = run_strobes(entry)
+    cycles = bench.scan.shift_cycles[entry.partition]
+    if len(cycles) != 2 * strobes:
+        problems.append(f"{len(cycles)} strobes, two runs to the mismatch give {2 * strobes}")
+    else:
+        gaps = held_gaps(cycles[strobes:], entry.length)
+        # a held strobe comes four cycles plus its held cycles after the one before
+        if not gaps or max(gaps) > 4 + timeout + 1:
+            problems.append(f"held strobe gaps {gaps} in run 2, a hold lasts at most {timeout + 1} held cycles")
+        elif gaps[-1] != max(gaps):
+            problems.append(f"run 2 held again after the expiry: gaps {gaps}")
+        log.info("held strobe gaps of run 2: %s, %d of %d words sent", gaps, sent, expected.plan.words_taken)
+    _, found = await offline.finish_session(bench, scenario, {0: expected.record}, extra_sources=DUMP_FAULT)
+    problems += found
+    problems += await register_problems(bench, unit)
+    offline.conclude(bench, problems)
+
+
 # lock loss
 
 
