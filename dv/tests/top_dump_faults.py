@@ -428,7 +428,7 @@ async def hold_expiry(dut):
         # a held strobe comes four cycles plus its held cycles after the one before
         if not gaps or max(gaps) > 4 + timeout + 1:
             problems.append(f"held strobe gaps {gaps} in run 2, a hold lasts at most {timeout + 1} held cycles")
-        elif gaps[-1] != max(gaps):
+        elif gaps.index(max(gaps)) != len(gaps) - 1:
             problems.append(f"run 2 held again after the expiry: gaps {gaps}")
         log.info("held strobe gaps of run 2: %s, %d of %d words sent", gaps, sent, expected.plan.words_taken)
     _, found = await offline.finish_session(bench, scenario, {0: expected.record}, extra_sources=DUMP_FAULT)
