@@ -371,7 +371,7 @@ class Bench:
             compare_edges(name, bit_edges(model[name]), bit_edges(rtl[name]))
         for bit in (FAULT_QUIESCE_TIMEOUT, FAULT_QUIESCE_LOSS):
             compare_edges(f"fault {bit}", bit_edges(model["fault_events"], bit), bit_edges(rtl["fault_events"], bit))
-        other = 0x1FFFF & ~((1 << FAULT_QUIESCE_TIMEOUT) | (1 << FAULT_QUIESCE_LOSS))
+        other = ((1 << rec.NUM_FAULT_SOURCES) - 1) & ~((1 << FAULT_QUIESCE_TIMEOUT) | (1 << FAULT_QUIESCE_LOSS))
         assert all(value & other == 0 for _, value in rtl["fault_events"])
         for p in range(NUM_PARTITIONS):
             for name in PART_SIGNALS:
