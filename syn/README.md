@@ -340,7 +340,9 @@ the port edge with a 90 ps minimum input delay of the earlier ones.
 | `mbst_sched`, 30% core | reference pin | 117 min | 41,172 | 435.3 | 48.8 | 1,122.8 | 8.1 |
 | `mbst_march`, 2 groups, 2 engines, 72-bit data, 25% core | reference pin | 66 min | 41,647 | 602.8 | 31.3 | 1,255.1 | 21.6 |
 | `mbst_bira`, 1 group, 1 engine, 72-bit data, 25% core | reference pin | 59 min | 31,513 | 747.6 | 66.0 | 1,382.1 | 35.1 |
-| `mbst_regs`, 20 ps hold repair margin | port edge | 78 min | 7,182 | 824.0 | 41.1 | 1,345.3 | 19.5 |
+| `mbst_prpg`, 8 partitions, 30% core | reference pin | 37 min | 29,246 | 649.8 | 7.8 | 1,249.2 | 4.7 |
+| `mbst_resp`, 2 partitions, 20 ps hold repair margin | reference pin | 34 min | 23,436 | 786.6 | 23.8 | 1,303.6 | 8.9 |
+| `mbst_regs`, 20 ps hold repair margin | reference pin | 11 min | 6,146 | 714.9 | 43.9 | 1,281.4 | 11.5 |
 | `mbst_boot` | port edge | 153 min | 19,145 | 1,119.9 | 47.6 | 1,545.5 | 41.8 |
 | `mbst_clk` | port edge | 10 min | 3,611 | 634.5 | 11.6 | 830.0 | 45.0 |
 | `mbst_fault` | port edge | 22 min | 5,172 | 1,247.0 | 12.8 | 1,511.6 | 46.6 |
@@ -349,10 +351,10 @@ the port edge with a 90 ps minimum input delay of the earlier ones.
 | `mbst_jtag` | port edge | 45 min | 1,076 | 1,502.1 | 20.4 | 1,634.0 | 26.8 |
 
 The layouts of `mbst_fault` and `mbst_part` ran on the RTL before
-reseeding. Their RTL has since changed only in the names of widths and of
-unused descriptor fields. Every other layout in the table ran on the
-present RTL. Of the units laid out on the port edge, only `mbst_regs` has
-been laid out again on the reference pin, without its margin (below).
+reseeding, and `mbst_boot` on the RTL before the register file and TCAM
+instruction checks. The layouts on the reference pin ran on the RTL before
+the scan dumps, which changed `mbst_prpg`, `mbst_resp`, `mbst_sched`,
+`mbst_regs`, `mbst_boot` and `mbst_fault` (below).
 
 `mbst_sched` is laid out at full size. The flow's own synthesis gives
 36,221 cells with 5,468 flops and the two macros of the first-run detail
@@ -373,6 +375,9 @@ the resizer inserts after clock tree synthesis and after global routing.
 | `mbst_sched` | 36,221 | 30% | 0 | 75 | 16.4 GB |
 | `mbst_march` | 43,564 | 26% | 2 | 0 | 16.2 GB |
 | `mbst_bira` | 33,053 | 25% | 0 | 0 | 12.7 GB |
+| `mbst_prpg` | 26,922 | 32% | 2 | 0 | 12.7 GB |
+| `mbst_resp`, 20 ps margin | 23,132 | 41% | 114 | 75 | 9.8 GB |
+| `mbst_regs`, 20 ps margin | 4,821 | 43% | 118 | 79 | 3.4 GB |
 
 The first layout of `mbst_regs` on the earlier constraints, without a hold
 margin, missed hold at the fast corner by 1.8 ps on the write address of the
@@ -380,15 +385,29 @@ result queue's register file macro, which has a 50 ps hold time. Hold
 repair with a 20 ps margin inserted 965 buffers after clock tree synthesis
 and left every path positive after routing.
 
-On the reference pin `mbst_regs` was laid out without the margin (4,821
-cells, 43% core use, 9 minutes). Hold repair inserted 2 buffers after clock
-tree synthesis and 27 after global routing, and every net was routed with
-no DRC violation, but the routed layout missed hold at the fast corner by
-5.3 ps, from `i_push_record` into the write data of the same macro (setup
+On the reference pin `mbst_regs` was first laid out without the margin
+(4,821 cells, 43% core use, 9 minutes). Hold repair inserted 2 buffers after
+clock tree synthesis and 27 after global routing, and every net was routed
+with no DRC violation, but the routed layout missed hold at the fast corner
+by 5.3 ps, from `i_push_record` into the write data of the same macro (setup
 711.3 / 1,280.6 ps and hold 14.8 / -5.3 ps at the slow / fast corner). The
 macro's write clock arrives at 90.1 ps at the fast corner, 10.5 ps after the
 reference pin, and its 50 ps hold time leaves the path no room, so the unit
-keeps its 20 ps margin.
+keeps its 20 ps margin. The second layout, with the margin, meets every
+check (table above).
+
+`mbst_resp` at 2 partitions was first laid out on the reference pin without
+a margin (40% core). Hold repair inserted 1 buffer after clock tree
+synthesis and none after global routing, every net was routed with no DRC
+violation, and the routed layout had 783.3 / 1,301.7 ps of setup and
+14.6 / -5.7 ps of hold slack at the slow / fast corner, so it missed
+fast-corner hold by 5.7 ps. It was laid out again with the same 20 ps hold
+repair margin as `mbst_regs`, which meets every check.
+
+`mbst_prpg` at 8 partitions on a 30% core completed at the first attempt on
+the reference pin. Hold repair inserted 2 buffers after clock tree
+synthesis, against the resizer's limit of about 6,000 buffers reached on the
+port edge, and none after global routing.
 
 `mbst_march` at 2 groups, 2 engines and 72-bit data has 43,564 cells with
 the register files and TCAMs (32,369 before them) and a design area of
@@ -423,6 +442,9 @@ an earlier form of the check.
 | `mbst_sched` | `core` | 287.3 to 353.1 | 328.7 | 166.3 to 210.7 | 190.8 |
 | `mbst_march` | `core` | 236.1 to 277.2 | 246.2 to 263.5 | 144.1 to 174.0 | 150.7 to 161.4 |
 | `mbst_bira` | `core` | 213.7 to 246.7 | 224.4 to 238.4 | 128.3 to 152.0 | 136.6 to 145.6 |
+| `mbst_prpg` | `core` | 238.3 to 290.8 | 264.9 to 280.5 | 135.9 to 170.0 | 151.9 to 161.4 |
+| `mbst_resp` | `core` | 197.1 to 255.3 | 213.2 to 228.7 | 114.8 to 158.2 | 126.0 to 135.6 |
+| `mbst_regs` | `core` | 135.7 to 160.2 | 143.1 to 155.2 | 74.4 to 91.0 | 79.8 to 86.5 |
 
 ### Input hold in the larger units
 
@@ -442,8 +464,10 @@ path. `mbst_march` needs 2 after clock tree synthesis and none after global
 routing, and `mbst_bira` none at all. In the first layout of `mbst_resp` at
 2 partitions on these constraints, hold repair inserted 1 buffer after clock
 tree synthesis, against 4,667 on the port edge, and none after global
-routing. That layout had not finished routing when these figures were
-taken.
+routing. Its second layout, with the 20 ps margin that the fast corner
+needed, inserted 114 and 75, on internal paths. `mbst_prpg` needed 2 after
+clock tree synthesis, against the 6,041 and 6,211 of its two attempts on the
+port edge, which both stopped at the resizer's limit.
 
 The attempts on the earlier constraints are kept here for their figures.
 `mbst_prpg` did not complete in two attempts, both at 8 partitions (27,177
