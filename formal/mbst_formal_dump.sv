@@ -1,0 +1,516 @@
+module mbst_formal_dump
+  import mbst_pkg::*;
+#(
+    parameter int NUM_PARTITIONS = 2,
+    parameter int NUM_CHAINS = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // registers
+    input dump_config_t i_config,
+    input logic i_ptr_reset,
+
+    // scheduler
+    input logic i_arm_valid,
+    input logic [PART_W-1:0] i_arm_partition,
+    input logic [PATTERN_W-1:0] i_arm_interval,
+    input logic [NUM_PARTITIONS-1:0] i_start_valid,
+    input slot_start_t i_start,
+    input logic i_end_request,
+
+    // sequencers and response channels
+    input logic [NUM_PARTITIONS-1:0] i_shift,
+    input logic [NUM_PARTITIONS-1:0] i_held,
+    input logic [NUM_PARTITIONS-1:0] i_channel_stop,
+    input logic [NUM_PARTITIONS-1:0] i_raw_valid,
+    input logic [NUM_CHAINS-1:0] i_raw_word,
+
+    // AXI slave
+    input logic i_awready,
+    input logic i_wready,
+    input logic i_bvalid,
+    input logic [AXI_ID_W-1:0] i_bid,
+    input logic [1:0] i_bresp
+);
+
+  localparam int COUNT_W = $clog2(DUMP_FIFO_WORDS + 1);
+  localparam int BURST_W = 4;
+  localparam int LOG_DEPTH = 8;
+  localparam int AGE_W = DUMP_TIMEOUT_W + 1;
+  localparam logic [AGE_W-1:0] AGE_MAX = '1;
+  localparam int PAGE_BYTES = 4096;
+  localparam int BEAT_BYTES = AXI_DATA_W / 8;
+  localparam logic [3:0] PHASE_FINAL = 4'd7;
+
+  logic [AXI_ADDR_W-1:0] ptr;
+  logic busy;
+  logic hung;
+  logic [DUMP_SEQ_W-1:0] next_seq;
+  logic [NUM_PARTITIONS-1:0] pending;
+  dump_result_t [NUM_PARTITIONS-1:0] result;
+  logic end_clear;
+  logic [NUM_PARTITIONS-1:0] hold;
+  logic [PART_W-1:0] raw_select;
+  logic awvalid;
+  logic [AXI_ID_W-1:0] awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic awlock;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic wvalid;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_DATA_W/8-1:0] wstrb;
+  logic wlast;
+  logic bready;
+  fault_vec_t fault_events;
+
+  mbst_dump #(
+      .NUM_PARTITIONS(NUM_PARTITIONS),
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_dut (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_config(i_config),
+      .i_ptr_reset(i_ptr_reset),
+      .o_ptr(ptr),
+      .o_busy(busy),
+      .o_hung(hung),
+      .o_next_seq(next_seq),
+      .i_arm_valid(i_arm_valid),
+      .i_arm_partition(i_arm_partition),
+      .i_arm_interval(i_arm_interval),
+      .i_start_valid(i_start_valid),
+      .i_start(i_start),
+      .o_pending(pending),
+      .o_result(result),
+      .i_end_request(i_end_request),
+      .o_end_clear(end_clear),
+      .o_hold(hold),
+      .i_held(i_held),
+      .i_channel_stop(i_channel_stop),
+      .o_raw_select(raw_select),
+      .i_raw_valid(i_raw_valid),
+      .i_raw_word(i_raw_word),
+      .o_awvalid(awvalid),
+      .i_awready(i_awready),
+      .o_awid(awid),
+      .o_awaddr(awaddr),
+      .o_awlen(awlen),
+      .o_awsize(awsize),
+      .o_awburst(awburst),
+      .o_awlock(awlock),
+      .o_awcache(awcache),
+      .o_awprot(awprot),
+      .o_wvalid(wvalid),
+      .i_wready(i_wready),
+      .o_wdata(wdata),
+      .o_wstrb(wstrb),
+      .o_wlast(wlast),
+      .i_bvalid(i_bvalid),
+      .o_bready(bready),
+      .i_bid(i_bid),
+      .i_bresp(i_bresp),
+      .o_fault_events(fault_events)
+  );
+
+  // sequencer model
+  // run_r: started and not yet stopped
+  // flight_r: words moved out by the sequencer and not yet absorbed, at most a
+  // strobe and the launch shift right behind it
+  logic [NUM_PARTITIONS-1:0] run_r;
+  logic [NUM_PARTITIONS-1:0][1:0] age_r;
+  logic [NUM_PARTITIONS-1:0][1:0] flight_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= '0;
+      age_r <= '0;
+      flight_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        if (i_start_valid[p]) begin
+          run_r[p] <= 1'b1;
+          age_r[p] <= '0;
+          flight_r[p] <= '0;
+        end else begin
+          if (i_channel_stop[p]) begin
+            run_r[p] <= 1'b0;
+          end
+          if (age_r[p] != 2'd3) begin
+            age_r[p] <= age_r[p] + 1'b1;
+          end
+          flight_r[p] <= flight_r[p] + 2'(i_shift[p]) - 2'(i_raw_valid[p]);
+        end
+      end
+    end
+  end
+
+  // channel records
+  // Bursts are numbered in the order of their addresses, modulo 16, and the
+  // length of each is kept from its address handshake.
+  logic checking_r;
+  logic reset_r = 1'b0;
+  logic [BURST_W-1:0] aw_done_r;
+  logic [BURST_W-1:0] w_done_r;
+  logic [BURST_W-1:0] b_done_r;
+  logic [7:0] beat_r;
+  logic [LOG_DEPTH-1:0][7:0] length_r;
+  logic aw_wait_r;
+  logic [AXI_ADDR_W-1:0] awaddr_r;
+  logic [7:0] awlen_r;
+  logic [2:0] awsize_r;
+  logic [1:0] awburst_r;
+  logic w_wait_r;
+  logic [AXI_DATA_W-1:0] wdata_r;
+  logic [AXI_DATA_W/8-1:0] wstrb_r;
+  logic wlast_r;
+  logic aw_handshake;
+  logic w_handshake;
+  logic b_handshake;
+  logic [BURST_W-1:0] w_gap;
+  logic [BURST_W-1:0] aw_open;
+  logic [BURST_W-1:0] w_open;
+  logic [7:0] w_length;
+
+  assign aw_handshake = awvalid && i_awready;
+  assign w_handshake = wvalid && i_wready;
+  assign b_handshake = i_bvalid && bready;
+  assign w_gap = aw_done_r - w_done_r;
+  assign aw_open = aw_done_r - b_done_r;
+  assign w_open = w_done_r - b_done_r;
+  assign w_length = (w_gap != '0) ? length_r[w_done_r[2:0]] : awlen;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checking_r <= 1'b0;
+      aw_done_r <= '0;
+      w_done_r <= '0;
+      b_done_r <= '0;
+      beat_r <= '0;
+      aw_wait_r <= 1'b0;
+      w_wait_r <= 1'b0;
+    end else begin
+      checking_r <= 1'b1;
+      if (aw_handshake) begin
+        aw_done_r <= aw_done_r + 1'b1;
+      end
+      if (w_handshake) begin
+        beat_r <= wlast ? '0 : beat_r + 1'b1;
+        if (wlast) begin
+          w_done_r <= w_done_r + 1'b1;
+        end
+      end
+      if (b_handshake) begin
+        b_done_r <= b_done_r + 1'b1;
+      end
+      aw_wait_r <= awvalid && !i_awready;
+      w_wait_r  <= wvalid && !i_wready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    reset_r <= !i_rst_n;
+    if (aw_handshake) begin
+      length_r[aw_done_r[2:0]] <= awlen;
+    end
+    awaddr_r <= awaddr;
+    awlen_r <= awlen;
+    awsize_r <= awsize;
+    awburst_r <= awburst;
+    wdata_r <= wdata;
+    wstrb_r <= wstrb;
+    wlast_r <= wlast;
+  end
+
+  // bytes of a burst rounded up to a power of two
+  function automatic logic [AXI_ADDR_W-1:0] burst_span(input logic [7:0] len);
+    logic [AXI_ADDR_W-1:0] span;
+    span = AXI_ADDR_W'(BEAT_BYTES);
+    for (int step = 0; step < 8; step++) begin
+      if (span < (AXI_ADDR_W'(len) + 1) * BEAT_BYTES) begin
+        span = span << 1;
+      end
+    end
+    return span;
+  endfunction
+
+  // FIFO reference
+  logic [COUNT_W-1:0] fifo_count_r;
+  logic push;
+  logic pop;
+  logic flush;
+
+  assign push  = u_dut.capture;
+  assign pop   = u_dut.fifo_pop;
+  assign flush = u_dut.take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      fifo_count_r <= '0;
+    end else begin
+      fifo_count_r <= fifo_count_r + COUNT_W'(push) - COUNT_W'(pop);
+    end
+  end
+
+  // held cycles and the end wait
+  // held_run_r and request_run_r count the consecutive cycles before the
+  // present one, saturating.
+  logic held;
+  logic [AGE_W-1:0] held_run_r;
+  logic [AGE_W-1:0] request_run_r;
+  logic [NUM_PARTITIONS-1:0] dumping;
+
+  assign held = (hold & i_held) != '0;
+  assign dumping = (NUM_PARTITIONS'(1) << u_dut.part_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_run_r <= '0;
+      request_run_r <= '0;
+    end else begin
+      if (!held) begin
+        held_run_r <= '0;
+      end else if (held_run_r != AGE_MAX) begin
+        held_run_r <= held_run_r + 1'b1;
+      end
+      if (!i_end_request) begin
+        request_run_r <= '0;
+      end else if (request_run_r != AGE_MAX) begin
+        request_run_r <= request_run_r + 1'b1;
+      end
+    end
+  end
+
+  // immediate properties for the proof
+  always_comb begin
+    if (checking_r && i_rst_n) begin
+      // address channel
+      aw_held : assert (!(aw_wait_r && !awvalid));
+      aw_payload_held :
+      assert (!(aw_wait_r && (awaddr != awaddr_r || awlen != awlen_r || awsize != awsize_r ||
+                              awburst != awburst_r)));
+      aw_fields : assert (!(awvalid && (awlen > 8'd15 || awsize != 3'd3 || awburst != 2'b01)));
+      aw_fixed : assert (awid == '0 && !awlock && awcache == '0 && awprot == '0);
+      aw_aligned : assert (!(awvalid && (awaddr & (burst_span(awlen) - 1'b1)) != '0));
+      aw_in_page :
+      assert (!(awvalid && 32'(awaddr[11:0]) + (32'(awlen) + 1) * BEAT_BYTES > PAGE_BYTES));
+
+      // data channel
+      w_held : assert (!(w_wait_r && !wvalid));
+      w_payload_held : assert (!(w_wait_r && (wdata != wdata_r || wstrb != wstrb_r || wlast != wlast_r)));
+      w_strobes : assert (!(wvalid && wstrb != '1));
+      w_addressed : assert (!(wvalid && (w_gap == '1 || (w_gap == '0 && !awvalid))));
+      w_lead : assert (32'(w_gap) <= DUMP_MAX_OUTSTANDING || (w_gap == '1 && awvalid));
+      w_beat_in_burst : assert (!(wvalid && w_gap != '1 && beat_r > w_length));
+      w_last_beat : assert (!(wvalid && w_gap != '1 && wlast != (beat_r == w_length)));
+
+      // bursts outstanding
+      outstanding_max : assert (32'(aw_open) + 32'(awvalid) <= DUMP_MAX_OUTSTANDING);
+
+      // FIFO
+      fifo_count : assert (u_dut.fifo_count == fifo_count_r);
+      fifo_no_overflow : assert (!(push && fifo_count_r >= COUNT_W'(DUMP_FIFO_WORDS)));
+      fifo_no_underflow : assert (!(pop && fifo_count_r == '0));
+      fifo_level : assert (fifo_count_r <= COUNT_W'(DUMP_FIFO_WORDS));
+
+      // hold
+      hold_dumping : assert (hold == '0 || (hold == dumping && u_dut.taking));
+      hold_pending : assert ((hold & ~(pending & run_r)) == '0);
+      held_bound : assert (!(held && held_run_r > AGE_W'(i_config.timeout)));
+
+      // end of a session
+      end_clear_bound :
+      assert (!(i_end_request && request_run_r >= AGE_W'(i_config.timeout) && !end_clear));
+    end
+    if (reset_r) begin
+      reset_quiet : assert (!awvalid && !wvalid);
+    end
+  end
+
+`ifdef FORMAL
+  logic initial_r = 1'b1;
+  dump_config_t config_r;
+
+  always_ff @(posedge i_clk) begin
+    initial_r <= 1'b0;
+    config_r  <= i_config;
+  end
+
+  // environment
+  always_comb begin
+    if (initial_r) begin
+      assume (!i_rst_n);
+    end
+
+    // register rules: aligned buffer inside the address space, limit at most
+    // 2^20, and no change while a dump runs or the session ends
+    assume (i_config.base[6:0] == '0 && i_config.size[6:0] == '0);
+    assume (33'(i_config.base) + 33'(i_config.size) <= 33'(1) << AXI_ADDR_W);
+    assume (i_config.limit <= DUMP_LIMIT_W'(DUMP_LIMIT_MAX));
+    if (!initial_r && ((busy && !hung) || i_end_request)) begin
+      assume (i_config == config_r);
+    end
+    assume (!(i_ptr_reset && busy));
+
+    // scheduler: one start at a time, a legal LBIST descriptor, no start of a
+    // partition that runs or whose dump is pending, and the session end only
+    // once every dump has ended
+    assume ((i_start_valid & (i_start_valid - 1'b1)) == '0);
+    if (i_start_valid != '0) begin
+      assume (i_start.desc.fields.lbist.chain_length != '0);
+      assume (32'(i_start.desc.fields.lbist.interval_log) <= MAX_INTERVAL_LOG);
+    end
+    assume ((i_start_valid & (run_r | pending)) == '0);
+    assume (!(i_end_request && (pending != '0 || i_start_valid != '0)));
+
+    // sequencers: a word moves out only while not held, and is absorbed at
+    // least three cycles after the start
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      assume (!(i_channel_stop[p] && !run_r[p]));
+      assume (!(i_shift[p] && (!run_r[p] || hold[p] || i_held[p] || flight_r[p] == 2'd2)));
+      assume (!(i_held[p] && !(run_r[p] && hold[p])));
+      assume (!(i_raw_valid[p] && (!run_r[p] || flight_r[p] == '0 || age_r[p] != 2'd3)));
+    end
+
+    // slave: a response only for a burst whose address and last beat are done
+    assume (!(i_bvalid && (aw_open == '0 || w_open == '0)));
+  end
+
+  // induction helpers, the unit's registers against the channel records
+  localparam logic [3:0] PHASE_IDLE = 4'd0;
+  localparam logic [3:0] PHASE_SETUP = 4'd1;
+  localparam logic [3:0] PHASE_DATA = 4'd6;
+  localparam logic [3:0] PHASE_HUNG = 4'd8;
+
+  logic [BURST_W-1:0] issued;
+  logic loaded_last;
+  logic [BURST_W-1:0] head_burst;
+  logic [1:0] head_slot;
+  logic running;
+
+  assign issued = aw_done_r + BURST_W'(awvalid);
+  assign loaded_last = wvalid && wlast;
+  assign head_burst = w_done_r + BURST_W'(loaded_last);
+  assign head_slot = u_dut.u_axi.queue_read_r;
+  assign running = u_dut.phase_r >= PHASE_SETUP && u_dut.phase_r <= PHASE_FINAL;
+
+  function automatic logic [7:0] length_of(input logic [BURST_W-1:0] burst);
+    return (burst == aw_done_r) ? awlen : length_r[burst[2:0]];
+  endfunction
+
+  always_comb begin
+    if (checking_r && i_rst_n) begin
+      // addresses on 128-byte slots
+      region_aligned : assert (u_dut.region_addr_r[6:0] == '0 && u_dut.data_addr_r[6:0] == '0);
+      pointer_aligned : assert (u_dut.ptr_r[6:0] == '0 && u_dut.offset_r[6:0] == '0);
+      length_aligned :
+      assert (u_dut.avail_r[6:0] == '0 && u_dut.length_r[6:0] == '0 && u_dut.bytes_r[6:0] == '0);
+      address_aligned : assert (u_dut.u_axi.awaddr_r[6:0] == '0);
+
+      // burst queue and beats
+      outstanding_count : assert (BURST_W'(u_dut.u_axi.outstanding_r) == issued - b_done_r);
+      queue_count : assert (BURST_W'(u_dut.u_axi.queue_count_r) == issued - head_burst);
+      queue_pointers :
+      assert (u_dut.u_axi.queue_write_r == u_dut.u_axi.queue_read_r + 2'(u_dut.u_axi.queue_count_r));
+      for (int slot = 0; slot < DUMP_MAX_OUTSTANDING; slot++) begin
+        if (32'(slot) < 32'(u_dut.u_axi.queue_count_r)) begin
+          assert (8'(u_dut.u_axi.queue_r[2'(head_slot+2'(slot))].len) ==
+                  length_of(head_burst + BURST_W'(slot)));
+        end
+      end
+      w_open_max : assert (32'(w_open) <= 32'(aw_open) + 1);
+      if (wvalid && !wlast) begin
+        beat_loaded : assert (u_dut.u_axi.beat_r == 4'(beat_r + 1'b1) && head_burst == w_done_r);
+      end else if (wvalid) begin
+        last_loaded : assert (u_dut.u_axi.beat_r == '0);
+      end else begin
+        beat_waiting : assert (u_dut.u_axi.beat_r == 4'(beat_r));
+      end
+      beat_bound : assert (beat_r <= 8'd15 && (beat_r == '0 || w_gap != '1));
+      beat_started :
+      assert (!((beat_r != '0 && !wvalid) || (wvalid && !wlast)) || u_dut.u_axi.queue_count_r != '0);
+      beat_in_length : assert (beat_r == '0 || beat_r <= w_length);
+
+      // FIFO state
+      fifo_parts :
+      assert (u_dut.u_fifo.count_r == u_dut.u_fifo.ram_count_r + COUNT_W'(u_dut.u_fifo.head_valid_r) +
+              COUNT_W'(u_dut.u_fifo.pending_r) && !(u_dut.u_fifo.head_valid_r && u_dut.u_fifo.pending_r));
+      fifo_ram_count :
+      assert (u_dut.u_fifo.ram_count_r <= COUNT_W'(DUMP_FIFO_WORDS) &&
+              u_dut.u_fifo.write_ptr_r - u_dut.u_fifo.read_ptr_r == u_dut.u_fifo.ram_count_r[4:0]);
+      flight_legal : assert (flight_r[0] != 2'd3 && flight_r[1] != 2'd3);
+      fifo_room :
+      assert (!u_dut.taking || 32'(fifo_count_r) + 32'(flight_r[u_dut.part_r[0]]) <= DUMP_FIFO_WORDS);
+
+      // dump control
+      phase_legal : assert (u_dut.phase_r <= PHASE_HUNG);
+      part_legal : assert (32'(u_dut.part_r) < NUM_PARTITIONS);
+      pending_running : assert (pending == (running ? dumping : '0));
+      taking_running :
+      assert (!u_dut.taking_r || (u_dut.phase_r >= PHASE_SETUP && u_dut.phase_r <= PHASE_DATA));
+      taking_run : assert (!u_dut.taking || run_r[u_dut.part_r[0]]);
+      held_count_matches :
+      assert (!u_dut.taking_r || (held_run_r == AGE_W'(u_dut.held_count_r) &&
+                                  u_dut.held_count_r <= i_config.timeout));
+      end_count_matches :
+      assert (!i_end_request || request_run_r == '0 || u_dut.outstanding == '0 ||
+              (u_dut.end_count_r == ((request_run_r < AGE_W'(i_config.timeout)) ?
+                                     DUMP_TIMEOUT_W'(request_run_r) : i_config.timeout)));
+    end
+  end
+
+  // reachability
+  always_comb begin
+    if (checking_r && i_rst_n) begin
+      cover (u_dut.phase_r == PHASE_FINAL && b_handshake &&
+             u_dut.final_status_r == DUMP_COMPLETE && u_dut.words_written_r > 32'd2);
+      cover (held);
+      cover (u_dut.hold_expiry);
+      cover (hung);
+      cover (hung && aw_open != '0 && wvalid);
+      cover (32'(aw_open) + 32'(awvalid) == DUMP_MAX_OUTSTANDING);
+      cover (wvalid && w_gap == '0 && awvalid);
+      cover (i_end_request && end_clear && u_dut.outstanding != '0);
+      cover (u_dut.phase_r == PHASE_FINAL && u_dut.final_status_r == DUMP_BUS_ERROR);
+    end
+  end
+`else
+  // the same properties as concurrent assertions, for simulation
+  default clocking sample_clock @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n || !checking_r);
+
+  aw_held_a :
+  assert property (awvalid && !i_awready |=> awvalid && $stable(awaddr) && $stable(awlen) &&
+                   $stable(awsize) && $stable(awburst));
+  aw_fields_a :
+  assert property (awvalid |-> awlen <= 8'd15 && awsize == 3'd3 && awburst == 2'b01);
+  aw_fixed_a : assert property (awid == '0 && !awlock && awcache == '0 && awprot == '0);
+  aw_aligned_a : assert property (awvalid |-> (awaddr & (burst_span(awlen) - 1'b1)) == '0);
+  aw_in_page_a :
+  assert property (awvalid |-> 32'(awaddr[11:0]) + (32'(awlen) + 1) * BEAT_BYTES <= PAGE_BYTES);
+  w_held_a :
+  assert property (wvalid && !i_wready |=> wvalid && $stable(wdata) && $stable(wstrb) &&
+                   $stable(wlast));
+  w_strobes_a : assert property (wvalid |-> wstrb == '1);
+  w_addressed_a : assert property (wvalid |-> w_gap != '1 && (w_gap != '0 || awvalid));
+  w_lead_a : assert property (32'(w_gap) <= DUMP_MAX_OUTSTANDING || (w_gap == '1 && awvalid));
+  w_last_beat_a :
+  assert property (wvalid && w_gap != '1 |-> beat_r <= w_length && wlast == (beat_r == w_length));
+  outstanding_max_a : assert property (32'(aw_open) + 32'(awvalid) <= DUMP_MAX_OUTSTANDING);
+  fifo_count_a : assert property (u_dut.fifo_count == fifo_count_r);
+  fifo_no_overflow_a : assert property (push |-> fifo_count_r < COUNT_W'(DUMP_FIFO_WORDS));
+  fifo_no_underflow_a : assert property (pop |-> fifo_count_r != '0);
+  hold_dumping_a : assert property (hold != '0 |-> hold == dumping && u_dut.taking);
+  hold_pending_a : assert property ((hold & ~(pending & run_r)) == '0);
+  held_bound_a : assert property (held |-> held_run_r <= AGE_W'(i_config.timeout));
+  end_clear_bound_a :
+  assert property (i_end_request && request_run_r >= AGE_W'(i_config.timeout) |-> end_clear);
+  reset_quiet_a : assert property (@(posedge i_clk) reset_r |-> !awvalid && !wvalid);
+`endif
+
+endmodule
