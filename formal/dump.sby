@@ -9,8 +9,8 @@ bmc: depth 30
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 48
-timeout 300
+cover: depth 40
+timeout 900
 
 [engines]
 prove: smtbmc boolector
@@ -19,7 +19,9 @@ bmc: smtbmc yices
 
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS --top mbst_formal_dump mbst_pkg.sv mbst_ram_1r1w.sv mbst_dump_fifo.sv mbst_dump_axi.sv mbst_dump.sv mbst_formal_dump.sv
+~cover: read_slang -DFORMAL -DSYNTHESIS --top mbst_formal_dump mbst_pkg.sv mbst_ram_1r1w.sv mbst_dump_fifo.sv mbst_dump_axi.sv mbst_dump.sv mbst_formal_dump.sv
+cover: read_slang -DFORMAL -DSYNTHESIS --top mbst_formal_dump -G NARROW_ENV=1 mbst_pkg.sv mbst_ram_1r1w.sv mbst_dump_fifo.sv mbst_dump_axi.sv mbst_dump.sv mbst_formal_dump.sv
+cover: chformal -assert -remove
 prep -top mbst_formal_dump
 
 [files]

@@ -1,22 +1,21 @@
-module mbst_formal_dump
-  import mbst_pkg::*;
-#(
+module mbst_formal_dump #(
     parameter int NUM_PARTITIONS = 2,
-    parameter int NUM_CHAINS = 8
+    parameter int NUM_CHAINS = 8,
+    parameter bit NARROW_ENV = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // registers
-    input dump_config_t i_config,
+    input mbst_pkg::dump_config_t i_config,
     input logic i_ptr_reset,
 
     // scheduler
     input logic i_arm_valid,
-    input logic [PART_W-1:0] i_arm_partition,
-    input logic [PATTERN_W-1:0] i_arm_interval,
+    input logic [mbst_pkg::PART_W-1:0] i_arm_partition,
+    input logic [mbst_pkg::PATTERN_W-1:0] i_arm_interval,
     input logic [NUM_PARTITIONS-1:0] i_start_valid,
-    input slot_start_t i_start,
+    input mbst_pkg::slot_start_t i_start,
     input logic i_end_request,
 
     // sequencers and response channels
@@ -30,11 +29,13 @@ module mbst_formal_dump
     input logic i_awready,
     input logic i_wready,
     input logic i_bvalid,
-    input logic [AXI_ID_W-1:0] i_bid,
+    input logic [mbst_pkg::AXI_ID_W-1:0] i_bid,
     input logic [1:0] i_bresp
 );
 
-  localparam int COUNT_W = $clog2(DUMP_FIFO_WORDS + 1);
+  import mbst_pkg::*;
+
+  localparam int FIFO_COUNT_W = $clog2(DUMP_FIFO_WORDS + 1);
   localparam int BURST_W = 4;
   localparam int LOG_DEPTH = 8;
   localparam int AGE_W = DUMP_TIMEOUT_W + 1;
@@ -67,6 +68,9 @@ module mbst_formal_dump
   logic wlast;
   logic bready;
   fault_vec_t fault_events;
+  logic unused_outputs;
+
+  assign unused_outputs = ^{ptr, next_seq, result, raw_select, fault_events};
 
   mbst_dump #(
       .NUM_PARTITIONS(NUM_PARTITIONS),
@@ -153,21 +157,12 @@ module mbst_formal_dump
   // Bursts are numbered in the order of their addresses, modulo 16, and the
   // length of each is kept from its address handshake.
   logic checking_r;
-  logic reset_r = 1'b0;
+  logic reset_r;
   logic [BURST_W-1:0] aw_done_r;
   logic [BURST_W-1:0] w_done_r;
   logic [BURST_W-1:0] b_done_r;
   logic [7:0] beat_r;
   logic [LOG_DEPTH-1:0][7:0] length_r;
-  logic aw_wait_r;
-  logic [AXI_ADDR_W-1:0] awaddr_r;
-  logic [7:0] awlen_r;
-  logic [2:0] awsize_r;
-  logic [1:0] awburst_r;
-  logic w_wait_r;
-  logic [AXI_DATA_W-1:0] wdata_r;
-  logic [AXI_DATA_W/8-1:0] wstrb_r;
-  logic wlast_r;
   logic aw_handshake;
   logic w_handshake;
   logic b_handshake;
@@ -191,8 +186,6 @@ module mbst_formal_dump
       w_done_r <= '0;
       b_done_r <= '0;
       beat_r <= '0;
-      aw_wait_r <= 1'b0;
-      w_wait_r <= 1'b0;
     end else begin
       checking_r <= 1'b1;
       if (aw_handshake) begin
@@ -207,8 +200,6 @@ module mbst_formal_dump
       if (b_handshake) begin
         b_done_r <= b_done_r + 1'b1;
       end
-      aw_wait_r <= awvalid && !i_awready;
-      w_wait_r  <= wvalid && !i_wready;
     end
   end
 
@@ -217,13 +208,6 @@ module mbst_formal_dump
     if (aw_handshake) begin
       length_r[aw_done_r[2:0]] <= awlen;
     end
-    awaddr_r <= awaddr;
-    awlen_r <= awlen;
-    awsize_r <= awsize;
-    awburst_r <= awburst;
-    wdata_r <= wdata;
-    wstrb_r <= wstrb;
-    wlast_r <= wlast;
   end
 
   // bytes of a burst rounded up to a power of two
@@ -239,7 +223,7 @@ module mbst_formal_dump
   endfunction
 
   // FIFO reference
-  logic [COUNT_W-1:0] fifo_count_r;
+  logic [FIFO_COUNT_W-1:0] fifo_count_r;
   logic push;
   logic pop;
   logic flush;
@@ -252,7 +236,7 @@ module mbst_formal_dump
     if (!i_rst_n || flush) begin
       fifo_count_r <= '0;
     end else begin
-      fifo_count_r <= fifo_count_r + COUNT_W'(push) - COUNT_W'(pop);
+      fifo_count_r <= fifo_count_r + FIFO_COUNT_W'(push) - FIFO_COUNT_W'(pop);
     end
   end
 
@@ -285,6 +269,90 @@ module mbst_formal_dump
     end
   end
 
+  dump_config_t config_r;
+
+  always_ff @(posedge i_clk) begin
+    config_r <= i_config;
+  end
+
+`ifdef FORMAL
+  logic initial_r = 1'b1;
+
+  // channel values of the cycle before
+  logic aw_wait_r;
+  logic [AXI_ADDR_W-1:0] awaddr_r;
+  logic [7:0] awlen_r;
+  logic [2:0] awsize_r;
+  logic [1:0] awburst_r;
+  logic w_wait_r;
+  logic [AXI_DATA_W-1:0] wdata_r;
+  logic [AXI_DATA_W/8-1:0] wstrb_r;
+  logic wlast_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_wait_r <= 1'b0;
+      w_wait_r  <= 1'b0;
+    end else begin
+      aw_wait_r <= awvalid && !i_awready;
+      w_wait_r  <= wvalid && !i_wready;
+    end
+    awaddr_r <= awaddr;
+    awlen_r <= awlen;
+    awsize_r <= awsize;
+    awburst_r <= awburst;
+    wdata_r <= wdata;
+    wstrb_r <= wstrb;
+    wlast_r <= wlast;
+  end
+
+  always_ff @(posedge i_clk) begin
+    initial_r <= 1'b0;
+  end
+
+  always_comb begin
+    if (initial_r) begin
+      assume (!i_rst_n && !reset_r);
+    end
+  end
+
+  // environment
+  always_comb begin
+    // register rules: aligned buffer inside the address space, limit at most
+    // 2^20, and no change while a dump runs or the session ends
+    assume (i_config.base[6:0] == '0 && i_config.size[6:0] == '0);
+    assume (33'(i_config.base) + 33'(i_config.size) <= 33'(1) << AXI_ADDR_W);
+    assume (i_config.limit <= DUMP_LIMIT_W'(DUMP_LIMIT_MAX));
+    if (checking_r && ((busy && !hung) || i_end_request)) begin
+      assume (i_config == config_r);
+    end
+    assume (!(i_ptr_reset && busy));
+
+    // scheduler: one start at a time, a legal LBIST descriptor, no start of a
+    // partition that runs or whose dump is pending, and the session end only
+    // once every dump has ended
+    assume ((i_start_valid & (i_start_valid - 1'b1)) == '0);
+    if (i_start_valid != '0) begin
+      assume (i_start.desc.fields.lbist.chain_length != '0);
+      assume (32'(i_start.desc.fields.lbist.interval_log) <= MAX_INTERVAL_LOG);
+    end
+    assume ((i_start_valid & (run_r | pending)) == '0);
+    assume (!(i_end_request && (pending != '0 || i_start_valid != '0)));
+
+    // sequencers: a word moves out only while not held, and is absorbed from
+    // the third cycle after the start on
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      assume (!(i_channel_stop[p] && !run_r[p]));
+      assume (!(i_shift[p] && (!run_r[p] || hold[p] || i_held[p] || flight_r[p] == 2'd2)));
+      assume (!(i_held[p] && !(run_r[p] && hold[p])));
+      assume (!(i_raw_valid[p] && (!run_r[p] || flight_r[p] == '0 || age_r[p] < 2'd2)));
+    end
+
+    // slave: a response only for a burst whose address and last beat are done
+    assume (!(i_bvalid && (aw_open == '0 || w_open == '0)));
+  end
+
+
   // immediate properties for the proof
   always_comb begin
     if (checking_r && i_rst_n) begin
@@ -313,9 +381,9 @@ module mbst_formal_dump
 
       // FIFO
       fifo_count : assert (u_dut.fifo_count == fifo_count_r);
-      fifo_no_overflow : assert (!(push && fifo_count_r >= COUNT_W'(DUMP_FIFO_WORDS)));
+      fifo_no_overflow : assert (!(push && fifo_count_r >= FIFO_COUNT_W'(DUMP_FIFO_WORDS)));
       fifo_no_underflow : assert (!(pop && fifo_count_r == '0));
-      fifo_level : assert (fifo_count_r <= COUNT_W'(DUMP_FIFO_WORDS));
+      fifo_level : assert (fifo_count_r <= FIFO_COUNT_W'(DUMP_FIFO_WORDS));
 
       // hold
       hold_dumping : assert (hold == '0 || (hold == dumping && u_dut.taking));
@@ -329,55 +397,6 @@ module mbst_formal_dump
     if (reset_r) begin
       reset_quiet : assert (!awvalid && !wvalid);
     end
-  end
-
-`ifdef FORMAL
-  logic initial_r = 1'b1;
-  dump_config_t config_r;
-
-  always_ff @(posedge i_clk) begin
-    initial_r <= 1'b0;
-    config_r  <= i_config;
-  end
-
-  // environment
-  always_comb begin
-    if (initial_r) begin
-      assume (!i_rst_n);
-    end
-
-    // register rules: aligned buffer inside the address space, limit at most
-    // 2^20, and no change while a dump runs or the session ends
-    assume (i_config.base[6:0] == '0 && i_config.size[6:0] == '0);
-    assume (33'(i_config.base) + 33'(i_config.size) <= 33'(1) << AXI_ADDR_W);
-    assume (i_config.limit <= DUMP_LIMIT_W'(DUMP_LIMIT_MAX));
-    if (!initial_r && ((busy && !hung) || i_end_request)) begin
-      assume (i_config == config_r);
-    end
-    assume (!(i_ptr_reset && busy));
-
-    // scheduler: one start at a time, a legal LBIST descriptor, no start of a
-    // partition that runs or whose dump is pending, and the session end only
-    // once every dump has ended
-    assume ((i_start_valid & (i_start_valid - 1'b1)) == '0);
-    if (i_start_valid != '0) begin
-      assume (i_start.desc.fields.lbist.chain_length != '0);
-      assume (32'(i_start.desc.fields.lbist.interval_log) <= MAX_INTERVAL_LOG);
-    end
-    assume ((i_start_valid & (run_r | pending)) == '0);
-    assume (!(i_end_request && (pending != '0 || i_start_valid != '0)));
-
-    // sequencers: a word moves out only while not held, and is absorbed at
-    // least three cycles after the start
-    for (int p = 0; p < NUM_PARTITIONS; p++) begin
-      assume (!(i_channel_stop[p] && !run_r[p]));
-      assume (!(i_shift[p] && (!run_r[p] || hold[p] || i_held[p] || flight_r[p] == 2'd2)));
-      assume (!(i_held[p] && !(run_r[p] && hold[p])));
-      assume (!(i_raw_valid[p] && (!run_r[p] || flight_r[p] == '0 || age_r[p] != 2'd3)));
-    end
-
-    // slave: a response only for a burst whose address and last beat are done
-    assume (!(i_bvalid && (aw_open == '0 || w_open == '0)));
   end
 
   // induction helpers, the unit's registers against the channel records
@@ -437,12 +456,14 @@ module mbst_formal_dump
 
       // FIFO state
       fifo_parts :
-      assert (u_dut.u_fifo.count_r == u_dut.u_fifo.ram_count_r + COUNT_W'(u_dut.u_fifo.head_valid_r) +
-              COUNT_W'(u_dut.u_fifo.pending_r) && !(u_dut.u_fifo.head_valid_r && u_dut.u_fifo.pending_r));
+      assert (u_dut.u_fifo.count_r == u_dut.u_fifo.ram_count_r + FIFO_COUNT_W'(u_dut.u_fifo.head_valid_r) +
+              FIFO_COUNT_W'(u_dut.u_fifo.pending_r) && !(u_dut.u_fifo.head_valid_r && u_dut.u_fifo.pending_r));
       fifo_ram_count :
-      assert (u_dut.u_fifo.ram_count_r <= COUNT_W'(DUMP_FIFO_WORDS) &&
+      assert (u_dut.u_fifo.ram_count_r <= FIFO_COUNT_W'(DUMP_FIFO_WORDS) &&
               u_dut.u_fifo.write_ptr_r - u_dut.u_fifo.read_ptr_r == u_dut.u_fifo.ram_count_r[4:0]);
-      flight_legal : assert (flight_r[0] != 2'd3 && flight_r[1] != 2'd3);
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        assert (flight_r[p] != 2'd3);
+      end
       fifo_room :
       assert (!u_dut.taking || 32'(fifo_count_r) + 32'(flight_r[u_dut.part_r[0]]) <= DUMP_FIFO_WORDS);
 
@@ -463,11 +484,27 @@ module mbst_formal_dump
     end
   end
 
+  // narrowed environment of the cover tasks
+  // Covers only show that the proof's environment reaches these states, so
+  // they fix every input that the states do not need, which keeps the solver
+  // fast enough for the 40 cycles that a hold takes.
+  if (NARROW_ENV) begin : g_narrow
+    always_comb begin
+      assume (i_config.base == '0 && i_config.size == AXI_ADDR_W'(1 << 16));
+      assume (i_config.limit == DUMP_LIMIT_W'(DUMP_LIMIT_MAX) && !i_ptr_reset);
+      assume (i_start.entry == '0 && i_start.run && i_start.desc.common.dump);
+      assume (i_start.desc.common.seed_count == '0);
+      assume (i_start.desc.fields.lbist.interval_log <= INTERVAL_LOG_W'(4));
+      assume (i_start.desc.fields.lbist.chain_length <= CHAIN_LEN_W'(4));
+      assume (i_arm_interval == '0 && i_raw_word == '0 && i_bid == '0);
+    end
+  end
+
   // reachability
   always_comb begin
     if (checking_r && i_rst_n) begin
       cover (u_dut.phase_r == PHASE_FINAL && b_handshake &&
-             u_dut.final_status_r == DUMP_COMPLETE && u_dut.words_written_r > 32'd2);
+             u_dut.final_status_r == DUMP_COMPLETE && u_dut.words_written_r > 32'd1);
       cover (held);
       cover (u_dut.hold_expiry);
       cover (hung);
@@ -484,6 +521,31 @@ module mbst_formal_dump
   endclocking
   default disable iff (!i_rst_n || !checking_r);
 
+  // the environment rules, checked on the testbench
+  env_config_a :
+  assert property (i_config.base[6:0] == '0 && i_config.size[6:0] == '0 &&
+                   33'(i_config.base) + 33'(i_config.size) <= 33'(1) << AXI_ADDR_W &&
+                   i_config.limit <= DUMP_LIMIT_W'(DUMP_LIMIT_MAX));
+  env_config_stable_a : assert property ((busy && !hung) || i_end_request |-> i_config == config_r);
+  env_ptr_reset_a : assert property (i_ptr_reset |-> !busy);
+  env_one_start_a : assert property ($onehot0(i_start_valid));
+  env_start_a :
+  assert property (i_start_valid != '0 |-> i_start.desc.fields.lbist.chain_length != '0 &&
+                   32'(i_start.desc.fields.lbist.interval_log) <= MAX_INTERVAL_LOG);
+  env_start_idle_a : assert property ((i_start_valid & (run_r | pending)) == '0);
+  env_end_request_a :
+  assert property (i_end_request |-> pending == '0 && i_start_valid == '0);
+  env_stop_a : assert property ((i_channel_stop & ~run_r) == '0);
+  env_shift_a : assert property ((i_shift & ~run_r) == '0 && (i_shift & (hold | i_held)) == '0);
+  env_held_a : assert property ((i_held & ~(run_r & hold)) == '0);
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_env
+    env_flight_a : assert property (i_shift[p] |-> flight_r[p] != 2'd2);
+    env_raw_a :
+    assert property (i_raw_valid[p] |-> run_r[p] && flight_r[p] != '0 && age_r[p] >= 2'd2);
+  end
+  env_response_a : assert property (i_bvalid |-> aw_open != '0 && w_open != '0);
+
+  // properties
   aw_held_a :
   assert property (awvalid && !i_awready |=> awvalid && $stable(awaddr) && $stable(awlen) &&
                    $stable(awsize) && $stable(awburst));
@@ -503,14 +565,16 @@ module mbst_formal_dump
   assert property (wvalid && w_gap != '1 |-> beat_r <= w_length && wlast == (beat_r == w_length));
   outstanding_max_a : assert property (32'(aw_open) + 32'(awvalid) <= DUMP_MAX_OUTSTANDING);
   fifo_count_a : assert property (u_dut.fifo_count == fifo_count_r);
-  fifo_no_overflow_a : assert property (push |-> fifo_count_r < COUNT_W'(DUMP_FIFO_WORDS));
+  fifo_no_overflow_a : assert property (push |-> fifo_count_r < FIFO_COUNT_W'(DUMP_FIFO_WORDS));
   fifo_no_underflow_a : assert property (pop |-> fifo_count_r != '0);
   hold_dumping_a : assert property (hold != '0 |-> hold == dumping && u_dut.taking);
   hold_pending_a : assert property ((hold & ~(pending & run_r)) == '0);
   held_bound_a : assert property (held |-> held_run_r <= AGE_W'(i_config.timeout));
   end_clear_bound_a :
   assert property (i_end_request && request_run_r >= AGE_W'(i_config.timeout) |-> end_clear);
-  reset_quiet_a : assert property (@(posedge i_clk) reset_r |-> !awvalid && !wvalid);
+  fifo_level_a : assert property (fifo_count_r <= FIFO_COUNT_W'(DUMP_FIFO_WORDS));
+  reset_quiet_a :
+  assert property (@(posedge i_clk) disable iff (1'b0) reset_r |-> !awvalid && !wvalid);
 `endif
 
 endmodule

@@ -95,6 +95,10 @@ bridge_rtl=(
   "$root/rtl/common/mbst_sync.sv" "$root/rtl/common/mbst_reset_sync.sv"
   "$root/rtl/jtag/mbst_jtag_bridge_tck.sv" "$root/rtl/jtag/mbst_jtag_bridge_core.sv"
 )
+dump_rtl=(
+  "$root/rtl/common/mbst_ram_1r1w.sv" "$root/rtl/dump/mbst_dump_fifo.sv" "$root/rtl/dump/mbst_dump_axi.sv"
+  "$root/rtl/dump/mbst_dump.sv"
+)
 tap_rtl=(
   "$root/rtl/common/mbst_sync.sv" "$root/rtl/common/mbst_reset_sync.sv"
   "$root/rtl/jtag/mbst_jtag_tap.sv" "$root/rtl/jtag/mbst_jtag_dr.sv" "$root/rtl/jtag/mbst_jtag_bridge_tck.sv"
@@ -118,6 +122,7 @@ simulations=(
   "jtag_bridge trst|mbst_formal_jtag_bridge_tb||${bridge_rtl[*]}"
   "jtag_tap|mbst_formal_jtag_tap_tb||${tap_rtl[*]}"
   "jtag_tap idcode|mbst_formal_jtag_tap_tb|-GIDCODE=32'h2BAD5A43|${tap_rtl[*]}"
+  "dump|mbst_formal_dump_tb|-Wno-WIDTHTRUNC|${dump_rtl[*]}"
 )
 # The simulations are built and run side by side with the proofs, and their
 # lines are printed in list order once all have finished.
