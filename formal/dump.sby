@@ -1,22 +1,16 @@
 [tasks]
-bmc
 prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 30
 prove: mode prove
 prove: depth 3
 cover: mode cover
 cover: depth 40
-timeout 900
+timeout 300
 
 [engines]
-prove: smtbmc boolector
-cover: smtbmc boolector
-bmc: smtbmc yices
-
+smtbmc boolector
 
 [script]
 ~cover: read_slang -DFORMAL -DSYNTHESIS --top mbst_formal_dump mbst_pkg.sv mbst_ram_1r1w.sv mbst_dump_fifo.sv mbst_dump_axi.sv mbst_dump.sv mbst_formal_dump.sv

@@ -352,7 +352,6 @@ module mbst_formal_dump #(
     assume (!(i_bvalid && (aw_open == '0 || w_open == '0)));
   end
 
-
   // immediate properties for the proof
   always_comb begin
     if (checking_r && i_rst_n) begin
@@ -369,12 +368,13 @@ module mbst_formal_dump #(
 
       // data channel
       w_held : assert (!(w_wait_r && !wvalid));
-      w_payload_held : assert (!(w_wait_r && (wdata != wdata_r || wstrb != wstrb_r || wlast != wlast_r)));
+      w_payload_held :
+      assert (!(w_wait_r && (wdata != wdata_r || wstrb != wstrb_r || wlast != wlast_r)));
       w_strobes : assert (!(wvalid && wstrb != '1));
       w_addressed : assert (!(wvalid && (w_gap == '1 || (w_gap == '0 && !awvalid))));
       w_lead : assert (32'(w_gap) <= DUMP_MAX_OUTSTANDING || (w_gap == '1 && awvalid));
-      w_beat_in_burst : assert (!(wvalid && w_gap != '1 && beat_r > w_length));
-      w_last_beat : assert (!(wvalid && w_gap != '1 && wlast != (beat_r == w_length)));
+      w_beat_in_burst : assert (!(wvalid && beat_r > w_length));
+      w_last_beat : assert (!(wvalid && wlast != (beat_r == w_length)));
 
       // bursts outstanding
       outstanding_max : assert (32'(aw_open) + 32'(awvalid) <= DUMP_MAX_OUTSTANDING);
@@ -400,7 +400,6 @@ module mbst_formal_dump #(
   end
 
   // induction helpers, the unit's registers against the channel records
-  localparam logic [3:0] PHASE_IDLE = 4'd0;
   localparam logic [3:0] PHASE_SETUP = 4'd1;
   localparam logic [3:0] PHASE_DATA = 4'd6;
   localparam logic [3:0] PHASE_HUNG = 4'd8;
@@ -562,7 +561,7 @@ module mbst_formal_dump #(
   w_addressed_a : assert property (wvalid |-> w_gap != '1 && (w_gap != '0 || awvalid));
   w_lead_a : assert property (32'(w_gap) <= DUMP_MAX_OUTSTANDING || (w_gap == '1 && awvalid));
   w_last_beat_a :
-  assert property (wvalid && w_gap != '1 |-> beat_r <= w_length && wlast == (beat_r == w_length));
+  assert property (wvalid |-> beat_r <= w_length && wlast == (beat_r == w_length));
   outstanding_max_a : assert property (32'(aw_open) + 32'(awvalid) <= DUMP_MAX_OUTSTANDING);
   fifo_count_a : assert property (u_dut.fifo_count == fifo_count_r);
   fifo_no_overflow_a : assert property (push |-> fifo_count_r < FIFO_COUNT_W'(DUMP_FIFO_WORDS));
