@@ -1,12 +1,13 @@
 Formal verification
 ===================
 
-Eleven blocks are proved with SymbiYosys where simulation reaches their corner
+Twelve blocks are proved with SymbiYosys where simulation reaches their corner
 cases poorly: the result queue, its pop path through the register block, the
 slot watchdog, the capture channel, the scheduler, the partition channel, the
 partition unit around the channels, the debug bridge between TCK and the
 core clock, the TAP controller with the JTAG data registers, the march
-engine with its issue stage, and the march compare unit. Each proof runs on a small harness in
+engine with its issue stage, the march compare unit, and the scan dump unit
+with its FIFO and AXI write engine. Each proof runs on a small harness in
 ``formal/`` (``mbst_formal_<unit>.sv``) that instantiates one unit, keeps a
 reference model of it written from the interface specification, and states
 every property twice. The immediate assertion is what Yosys proves. The same
@@ -937,6 +938,200 @@ The proofs cover neither the crossbar nor the fail queue, and they check no
 addresses, data or element order. The march unit testbench checks those
 cycle by cycle against the reference model.
 
+Scan dump
+---------
+
+The dump harness (``mbst_formal_dump``) instantiates ``mbst_dump`` with its
+FIFO and its AXI write engine, with 2 partitions and 8 chains. Two
+partitions are enough for the rule that the hold goes to the dumping one
+only, and the chain count only sets the width of the raw word, whose value
+no property reads. The FIFO depth of 32 words, the burst of 16 beats and
+the limit of four bursts outstanding are package constants and are proved
+as built. The harness numbers the bursts in the order of their addresses,
+keeps the length of each from its address handshake, counts the beats,
+the last beats and the responses, and keeps a reference FIFO level from the
+unit's push, pop and flush. Every input is free within the environment
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Side
+     - Rule
+   * - reset
+     - Reset first. It may be asserted again at any time.
+   * - registers
+     - ``DUMP_BASE`` and ``DUMP_SIZE`` are multiples of 128 with a sum of at
+       most 2^32, and ``DUMP_LIMIT`` is at most 2^20, as the register checks
+       keep them. The configuration does not change while a dump runs (busy
+       and not hung) or while the session end is requested, as the idle
+       rule of the registers guarantees, and no pointer reset comes while
+       the unit is busy.
+   * - scheduler
+     - At most one start a cycle, with a chain length other than 0 and an
+       interval exponent of at most 20. No start of a partition whose run
+       has not stopped or whose dump is pending. The end request comes only
+       while no dump is pending, and no start comes with it. Arms and the
+       rest of the start payload are free.
+   * - sequencers
+     - A run is active from its start to its stop, and a stop comes only
+       during a run. A word leaves the chains (a strobe or a launch shift)
+       only in a cycle in which the partition is not held, and at most two
+       are in flight, a strobe and the launch shift right behind it. A raw
+       word is valid only for a word in flight, during the run, and from the
+       third cycle after the start on, when the unit's counters are set.
+       Held is reported only while the hold is up. The delay from shift to
+       raw word is free, and so is the rate, so a strobe word and a launch
+       word may arrive in consecutive cycles.
+   * - slave
+     - The ready signals, ``i_bid`` and ``i_bresp`` are free. A response
+       comes only for a burst whose address handshake and last beat are both
+       done and which has not been answered.
+
+The proof needs no limit on the rate of the raw words. One word every
+second cycle, the rate a sequencer can reach, is therefore not assumed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Meaning
+   * - ``aw_held``, ``aw_payload_held``
+     - AWVALID stays high with the same address, length, size and burst
+       type until AWREADY
+   * - ``aw_fields``, ``aw_fixed``
+     - AWLEN at most 15, AWSIZE 3 and INCR, and AWID, AWLOCK, AWCACHE and
+       AWPROT 0
+   * - ``aw_aligned``, ``aw_in_page``
+     - a burst starts at a multiple of its length in bytes rounded up to a
+       power of two, and no burst crosses a 4 KB boundary
+   * - ``w_held``, ``w_payload_held``, ``w_strobes``
+     - WVALID stays high with the same data, strobes and WLAST until WREADY,
+       and WSTRB is all ones
+   * - ``w_addressed``, ``w_lead``
+     - a data beat belongs to a burst whose address has been presented.
+       The data of the burst on AWVALID may go out before its address
+       handshake, and no other, so the data channel runs at most one burst
+       ahead of the address handshakes.
+   * - ``w_beat_in_burst``, ``w_last_beat``
+     - every burst has exactly AWLEN + 1 beats, with WLAST on the last beat
+       and on no other
+   * - ``outstanding_max``
+     - at most four bursts between the rise of AWVALID and the response
+   * - ``reset_quiet``
+     - AWVALID and WVALID are low in every cycle that follows a reset
+       cycle. The reset is synchronous, so in the first cycle of a reset
+       they still show the state before it.
+   * - ``fifo_count``, ``fifo_level``
+     - the FIFO level equals the pushes minus the pops since the last
+       flush, and is at most 32
+   * - ``fifo_no_overflow``, ``fifo_no_underflow``
+     - no push into a full FIFO, with or without a pop, and no pop of an
+       empty one
+   * - ``hold_dumping``, ``hold_pending``
+     - a hold only while the dump takes words, only to the dumping
+       partition, and only while its run is active and its dump pending
+   * - ``held_bound``
+     - at most ``DUMP_TIMEOUT`` + 1 consecutive held cycles
+   * - ``end_clear_bound``
+     - ``o_end_clear`` is high from the (``DUMP_TIMEOUT`` + 1)th cycle of
+       an end request on, for as long as the request stays high
+
+Every property is proved for every depth, by k-induction at depth 3 with
+``smtbmc`` and Boolector. The induction helpers
+state that the region, data and burst addresses and the dump pointer are
+multiples of 128, that the outstanding count and the burst queue of
+``mbst_dump_axi`` hold the bursts of the harness records whose data is not
+yet loaded, with their lengths and the beat count, that the FIFO level
+splits into its RAM, head and read stages, that the FIFO level plus the
+words in flight is at most 32 while the dump takes words, that the pending
+flag follows the dump phase, and that the held and end wait counters of the
+unit equal the harness counts. The properties and the helpers name
+registers inside the unit, and the phase codes are repeated in the harness
+because the slang front end cannot reach an enumeration through a
+hierarchical name.
+
+The cover task runs in a narrowed environment, a subset of the proof's, so
+every trace it finds is also one of the proof's environment. The buffer is
+64 KB at address 0 with no pattern limit and no pointer reset, every start
+is a second run with the dump flag, the first interval, no seeds, an
+interval exponent of at most 4 and a chain length of at most 4, and the
+raw words are 0. The assertions are removed before the search
+(``chformal``), which makes it about twice as fast. It reaches a slave wait expiry, data
+ahead of its address and an end wait cut with a burst outstanding at cycle
+9, a hung unit still sending data at cycle 10, a final header with status
+bus error at cycle 15, a complete dump with open header, data and final
+header at cycle 27, four bursts outstanding at cycle 31, a held cycle at
+cycle 35 and a hold expiry at cycle 37. A hold needs 31 words in the FIFO,
+so it cannot come earlier. The same search in the full environment and
+with the assertions kept took about 10 minutes to reach the hold expiry on
+the loaded machine.
+
+The testbench (``mbst_formal_dump_tb``) runs 1,000,000 cycles. Its
+sequencers give a strobe every four cycles and a launch shift after the
+last strobe of a launch-on-shift pattern, stop some runs early, and are
+held while the hold is up. Its slave alternates between fast, slow, steady
+(a beat every fourth cycle) and stalled phases, answers each burst up to 12
+cycles after its last beat, with SLVERR for 1 burst in 60. The registers
+change between dumps, with pointer resets, end requests and rare resets.
+The environment rules are checked as assertions on it. It fails if it
+sees no complete dump, held cycle, hold expiry, slave wait expiry, bus
+error, end wait cut with a burst outstanding, cycle with four bursts
+outstanding, or data beat ahead of its address handshake. The run counts
+379 complete dumps, 18,552 held cycles, 5 hold expiries and 445 slave wait
+expiries. The unit indexes its partition vectors with the 4-bit partition
+number of the package, so the 2-partition build is compiled with
+``-Wno-WIDTHTRUNC``.
+
+Each property was also seen to fail on a changed copy of the RTL, in the
+prove task and in the testbench (there on a harness property or on one of
+the unit's own assertions).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Change
+     - Proof
+     - Testbench
+   * - hold at 32 words instead of 31
+     - ``fifo_room``
+     - FIFO assertion
+   * - a burst issued while AWVALID waits
+     - ``aw_payload_held``
+     - write engine assertion
+   * - WLAST one beat late
+     - ``w_last_beat``
+     - write engine assertion
+   * - a fifth burst outstanding
+     - ``outstanding_max``
+     - unit assertion
+   * - data bursts 64 bytes apart
+     - ``region_aligned``
+     - ``aw_aligned_a``
+   * - the hold kept in the cycle that ends taking
+     - ``hold_dumping``
+     - ``hold_dumping_a``
+   * - a beat loaded without WREADY
+     - ``beat_loaded``
+     - write engine assertion
+   * - the hold expiry one cycle late
+     - ``held_count_matches``
+     - ``held_bound_a``
+   * - the end wait cut one cycle late
+     - ``end_clear_bound``
+     - ``end_clear_bound_a``
+
+Where the proof names a helper, the change breaks the induction there
+before the property's own counterexample, which is longer than the depth of
+the base case. The proof found no defect in the unit.
+
+The proof checks no data values. The words, the header fields, the region
+addresses and the order of the open header, the data bursts and the final
+header are checked by the unit testbench against its reference model.
+
 Not covered
 -----------
 
@@ -958,4 +1153,5 @@ cover task stops short of a complete DBG_ACCESS scan, which only the
 testbench reaches. The march engine is proved at 2 groups, 3 address bits
 and 8 data bits and the compare unit at 3 address bits and 16 data bits,
 without the crossbar and the fail queue, and neither march harness is run
-in Verilator.
+in Verilator. The scan dump unit is proved with 2 partitions, and its
+cover task reaches the hold only in the narrowed environment.

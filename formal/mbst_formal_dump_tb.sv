@@ -82,6 +82,9 @@ module mbst_formal_dump_tb #(
   int slave_mode;
   int mode_left;
   int answer_at[$];
+  int addressed;
+  int completed;
+  int scheduled;
   int request_left;
 
   // case counts
@@ -349,10 +352,6 @@ module mbst_formal_dump_tb #(
 
   // slave bookkeeping: a response is due up to 12 cycles after a burst has
   // both its address and its last beat
-  int addressed;
-  int completed;
-  int scheduled;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       addressed <= 0;
