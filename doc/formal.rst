@@ -989,9 +989,6 @@ below.
        comes only for a burst whose address handshake and last beat are both
        done and which has not been answered.
 
-The proof needs no limit on the rate of the raw words. One word every
-second cycle, the rate a sequencer can reach, is therefore not assumed.
-
 .. list-table::
    :header-rows: 1
    :widths: 30 70

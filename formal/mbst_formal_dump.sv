@@ -297,13 +297,13 @@ module mbst_formal_dump #(
       aw_wait_r <= awvalid && !i_awready;
       w_wait_r  <= wvalid && !i_wready;
     end
-    awaddr_r <= awaddr;
-    awlen_r <= awlen;
-    awsize_r <= awsize;
+    awaddr_r  <= awaddr;
+    awlen_r   <= awlen;
+    awsize_r  <= awsize;
     awburst_r <= awburst;
-    wdata_r <= wdata;
-    wstrb_r <= wstrb;
-    wlast_r <= wlast;
+    wdata_r   <= wdata;
+    wstrb_r   <= wstrb;
+    wlast_r   <= wlast;
   end
 
   always_ff @(posedge i_clk) begin
@@ -404,6 +404,10 @@ module mbst_formal_dump #(
   localparam logic [3:0] PHASE_DATA = 4'd6;
   localparam logic [3:0] PHASE_HUNG = 4'd8;
 
+  localparam int FIFO_PTR_W = $clog2(DUMP_FIFO_WORDS);
+
+  logic [1:0] dumping_flight;
+  logic dumping_run;
   logic [BURST_W-1:0] issued;
   logic loaded_last;
   logic [BURST_W-1:0] head_burst;
@@ -415,6 +419,17 @@ module mbst_formal_dump #(
   assign head_burst = w_done_r + BURST_W'(loaded_last);
   assign head_slot = u_dut.u_axi.queue_read_r;
   assign running = u_dut.phase_r >= PHASE_SETUP && u_dut.phase_r <= PHASE_FINAL;
+
+  always_comb begin
+    dumping_flight = '0;
+    dumping_run = 1'b0;
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      if (32'(u_dut.part_r) == p) begin
+        dumping_flight = flight_r[p];
+        dumping_run = run_r[p];
+      end
+    end
+  end
 
   function automatic logic [7:0] length_of(input logic [BURST_W-1:0] burst);
     return (burst == aw_done_r) ? awlen : length_r[burst[2:0]];
@@ -459,12 +474,12 @@ module mbst_formal_dump #(
               FIFO_COUNT_W'(u_dut.u_fifo.pending_r) && !(u_dut.u_fifo.head_valid_r && u_dut.u_fifo.pending_r));
       fifo_ram_count :
       assert (u_dut.u_fifo.ram_count_r <= FIFO_COUNT_W'(DUMP_FIFO_WORDS) &&
-              u_dut.u_fifo.write_ptr_r - u_dut.u_fifo.read_ptr_r == u_dut.u_fifo.ram_count_r[4:0]);
+              u_dut.u_fifo.write_ptr_r - u_dut.u_fifo.read_ptr_r == FIFO_PTR_W'(u_dut.u_fifo.ram_count_r));
       for (int p = 0; p < NUM_PARTITIONS; p++) begin
         assert (flight_r[p] != 2'd3);
       end
       fifo_room :
-      assert (!u_dut.taking || 32'(fifo_count_r) + 32'(flight_r[u_dut.part_r[0]]) <= DUMP_FIFO_WORDS);
+      assert (!u_dut.taking || 32'(fifo_count_r) + 32'(dumping_flight) <= DUMP_FIFO_WORDS);
 
       // dump control
       phase_legal : assert (u_dut.phase_r <= PHASE_HUNG);
@@ -472,7 +487,7 @@ module mbst_formal_dump #(
       pending_running : assert (pending == (running ? dumping : '0));
       taking_running :
       assert (!u_dut.taking_r || (u_dut.phase_r >= PHASE_SETUP && u_dut.phase_r <= PHASE_DATA));
-      taking_run : assert (!u_dut.taking || run_r[u_dut.part_r[0]]);
+      taking_run : assert (!u_dut.taking || dumping_run);
       held_count_matches :
       assert (!u_dut.taking_r || (held_run_r == AGE_W'(u_dut.held_count_r) &&
                                   u_dut.held_count_r <= i_config.timeout));
@@ -525,53 +540,87 @@ module mbst_formal_dump #(
   assert property (i_config.base[6:0] == '0 && i_config.size[6:0] == '0 &&
                    33'(i_config.base) + 33'(i_config.size) <= 33'(1) << AXI_ADDR_W &&
                    i_config.limit <= DUMP_LIMIT_W'(DUMP_LIMIT_MAX));
-  env_config_stable_a : assert property ((busy && !hung) || i_end_request |-> i_config == config_r);
-  env_ptr_reset_a : assert property (i_ptr_reset |-> !busy);
-  env_one_start_a : assert property ($onehot0(i_start_valid));
+  env_config_stable_a :
+  assert property ((busy && !hung) || i_end_request |-> i_config == config_r);
+  env_ptr_reset_a :
+  assert property (i_ptr_reset |-> !busy);
+  env_one_start_a :
+  assert property ($onehot0(i_start_valid));
   env_start_a :
   assert property (i_start_valid != '0 |-> i_start.desc.fields.lbist.chain_length != '0 &&
                    32'(i_start.desc.fields.lbist.interval_log) <= MAX_INTERVAL_LOG);
-  env_start_idle_a : assert property ((i_start_valid & (run_r | pending)) == '0);
+  env_start_idle_a :
+  assert property ((i_start_valid & (run_r | pending)) == '0);
   env_end_request_a :
   assert property (i_end_request |-> pending == '0 && i_start_valid == '0);
-  env_stop_a : assert property ((i_channel_stop & ~run_r) == '0);
-  env_shift_a : assert property ((i_shift & ~run_r) == '0 && (i_shift & (hold | i_held)) == '0);
-  env_held_a : assert property ((i_held & ~(run_r & hold)) == '0);
+  env_stop_a :
+  assert property ((i_channel_stop & ~run_r) == '0);
+  env_shift_a :
+  assert property ((i_shift & ~run_r) == '0 && (i_shift & (hold | i_held)) == '0);
+  env_held_a :
+  assert property ((i_held & ~(run_r & hold)) == '0);
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_env
-    env_flight_a : assert property (i_shift[p] |-> flight_r[p] != 2'd2);
+    env_flight_a :
+    assert property (i_shift[p] |-> flight_r[p] != 2'd2);
     env_raw_a :
     assert property (i_raw_valid[p] |-> run_r[p] && flight_r[p] != '0 && age_r[p] >= 2'd2);
   end
-  env_response_a : assert property (i_bvalid |-> aw_open != '0 && w_open != '0);
+  env_response_a :
+  assert property (i_bvalid |-> aw_open != '0 && w_open != '0);
 
   // properties
   aw_held_a :
-  assert property (awvalid && !i_awready |=> awvalid && $stable(awaddr) && $stable(awlen) &&
-                   $stable(awsize) && $stable(awburst));
+  assert property (awvalid && !i_awready |=> awvalid && $stable(
+      awaddr
+  ) && $stable(
+      awlen
+  ) && $stable(
+      awsize
+  ) && $stable(
+      awburst
+  ));
   aw_fields_a :
   assert property (awvalid |-> awlen <= 8'd15 && awsize == 3'd3 && awburst == 2'b01);
-  aw_fixed_a : assert property (awid == '0 && !awlock && awcache == '0 && awprot == '0);
-  aw_aligned_a : assert property (awvalid |-> (awaddr & (burst_span(awlen) - 1'b1)) == '0);
+  aw_fixed_a :
+  assert property (awid == '0 && !awlock && awcache == '0 && awprot == '0);
+  aw_aligned_a :
+  assert property (awvalid |-> (awaddr & (burst_span(awlen) - 1'b1)) == '0);
   aw_in_page_a :
   assert property (awvalid |-> 32'(awaddr[11:0]) + (32'(awlen) + 1) * BEAT_BYTES <= PAGE_BYTES);
   w_held_a :
-  assert property (wvalid && !i_wready |=> wvalid && $stable(wdata) && $stable(wstrb) &&
-                   $stable(wlast));
-  w_strobes_a : assert property (wvalid |-> wstrb == '1);
-  w_addressed_a : assert property (wvalid |-> w_gap != '1 && (w_gap != '0 || awvalid));
-  w_lead_a : assert property (32'(w_gap) <= DUMP_MAX_OUTSTANDING || (w_gap == '1 && awvalid));
+  assert property (wvalid && !i_wready |=> wvalid && $stable(
+      wdata
+  ) && $stable(
+      wstrb
+  ) && $stable(
+      wlast
+  ));
+  w_strobes_a :
+  assert property (wvalid |-> wstrb == '1);
+  w_addressed_a :
+  assert property (wvalid |-> w_gap != '1 && (w_gap != '0 || awvalid));
+  w_lead_a :
+  assert property (32'(w_gap) <= DUMP_MAX_OUTSTANDING || (w_gap == '1 && awvalid));
   w_last_beat_a :
   assert property (wvalid |-> beat_r <= w_length && wlast == (beat_r == w_length));
-  outstanding_max_a : assert property (32'(aw_open) + 32'(awvalid) <= DUMP_MAX_OUTSTANDING);
-  fifo_count_a : assert property (u_dut.fifo_count == fifo_count_r);
-  fifo_no_overflow_a : assert property (push |-> fifo_count_r < FIFO_COUNT_W'(DUMP_FIFO_WORDS));
-  fifo_no_underflow_a : assert property (pop |-> fifo_count_r != '0);
-  hold_dumping_a : assert property (hold != '0 |-> hold == dumping && u_dut.taking);
-  hold_pending_a : assert property ((hold & ~(pending & run_r)) == '0);
-  held_bound_a : assert property (held |-> held_run_r <= AGE_W'(i_config.timeout));
+  outstanding_max_a :
+  assert property (32'(aw_open) + 32'(awvalid) <= DUMP_MAX_OUTSTANDING);
+  fifo_count_a :
+  assert property (u_dut.fifo_count == fifo_count_r);
+  fifo_no_overflow_a :
+  assert property (push |-> fifo_count_r < FIFO_COUNT_W'(DUMP_FIFO_WORDS));
+  fifo_no_underflow_a :
+  assert property (pop |-> fifo_count_r != '0);
+  hold_dumping_a :
+  assert property (hold != '0 |-> hold == dumping && u_dut.taking);
+  hold_pending_a :
+  assert property ((hold & ~(pending & run_r)) == '0);
+  held_bound_a :
+  assert property (held |-> held_run_r <= AGE_W'(i_config.timeout));
   end_clear_bound_a :
   assert property (i_end_request && request_run_r >= AGE_W'(i_config.timeout) |-> end_clear);
-  fifo_level_a : assert property (fifo_count_r <= FIFO_COUNT_W'(DUMP_FIFO_WORDS));
+  fifo_level_a :
+  assert property (fifo_count_r <= FIFO_COUNT_W'(DUMP_FIFO_WORDS));
   reset_quiet_a :
   assert property (@(posedge i_clk) disable iff (1'b0) reset_r |-> !awvalid && !wvalid);
 `endif

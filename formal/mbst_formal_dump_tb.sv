@@ -108,7 +108,9 @@ module mbst_formal_dump_tb #(
     end
     dump_config.limit = $urandom_range(3) == 0 ? DUMP_LIMIT_W'($urandom_range(4)) :
         DUMP_LIMIT_W'(DUMP_LIMIT_MAX);
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: dump_config.timeout = '0;
       1: dump_config.timeout = DUMP_TIMEOUT_W'($urandom_range(3, 1));
       2: dump_config.timeout = DUMP_TIMEOUT_W'($urandom_range(20, 4));
@@ -189,7 +191,7 @@ module mbst_formal_dump_tb #(
       if (mode_left == 0) begin
         slave_mode = $urandom_range(7);
         slave_mode = slave_mode < 3 ? 0 : slave_mode < 5 ? 1 : slave_mode < 7 ? 2 : 3;
-        mode_left = slave_mode == 3 ? $urandom_range(400, 20) : $urandom_range(3000, 200);
+        mode_left  = slave_mode == 3 ? $urandom_range(400, 20) : $urandom_range(3000, 200);
       end
       mode_left--;
       while (scheduled < addressed && scheduled < completed) begin
@@ -227,7 +229,7 @@ module mbst_formal_dump_tb #(
         end_request = request_left != 0;
       end else if (u_harness.pending == '0 && $urandom_range(u_harness.hung ? 9 : 1999) == 0) begin
         request_left = $urandom_range(32'(dump_config.timeout) + 8, 1);
-        end_request = 1'b1;
+        end_request  = 1'b1;
       end else begin
         end_request = 1'b0;
       end
@@ -238,7 +240,7 @@ module mbst_formal_dump_tb #(
           new_config();
           quiet_until = cycle + 2;
         end else if (!u_harness.busy && $urandom_range(199) == 0) begin
-          ptr_reset = 1'b1;
+          ptr_reset   = 1'b1;
           quiet_until = cycle + 2;
         end
       end
@@ -247,7 +249,9 @@ module mbst_formal_dump_tb #(
       starting = 1'b0;
       part = $bits(part)'($urandom_range(NUM_PARTITIONS - 1));
       if (!end_request && cycle >= quiet_until && !ptr_reset && !sequencer[part].running &&
-          !u_harness.run_r[part] && !u_harness.pending[part] && $urandom_range(39) == 0) begin
+          !u_harness.run_r[part] && !u_harness.pending[part] && $urandom_range(
+              39
+          ) == 0) begin
         starting = 1'b1;
       end
       if ($urandom_range(29) == 0) begin
@@ -319,18 +323,18 @@ module mbst_formal_dump_tb #(
             sequencer[p].launch_due = 1'b0;
             sequencer[p].patterns_left--;
             sequencer[p].strobes_left = sequencer[p].chain_length;
-            sequencer[p].wait_cycles = $urandom_range(6, 2);
+            sequencer[p].wait_cycles  = $urandom_range(6, 2);
           end else begin
             sequencer[p].strobes_left--;
             sequencer[p].wait_cycles = 3;
             if (sequencer[p].strobes_left == 0) begin
               if (sequencer[p].los) begin
-                sequencer[p].launch_due = 1'b1;
+                sequencer[p].launch_due  = 1'b1;
                 sequencer[p].wait_cycles = 0;
               end else begin
                 sequencer[p].patterns_left--;
                 sequencer[p].strobes_left = sequencer[p].chain_length;
-                sequencer[p].wait_cycles = $urandom_range(6, 3);
+                sequencer[p].wait_cycles  = $urandom_range(6, 3);
               end
             end
           end
@@ -338,8 +342,8 @@ module mbst_formal_dump_tb #(
       end
     end
 
-    $display("dump: %0d complete dumps, %0d held cycles, %0d hold expiries, %0d hung", complete_dumps,
-             held_cycles, hold_expiries, hung_entries);
+    $display("dump: %0d complete dumps, %0d held cycles, %0d hold expiries, %0d hung",
+             complete_dumps, held_cycles, hold_expiries, hung_entries);
     $display("dump: %0d bus errors, %0d end waits cut, %0d cycles with 4 bursts, %0d beats ahead",
              bus_errors, end_timeouts, full_outstanding, data_ahead);
     $display("dump: %0d raw words", raw_words);
