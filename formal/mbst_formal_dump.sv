@@ -448,7 +448,8 @@ module mbst_formal_dump #(
       outstanding_count : assert (BURST_W'(u_dut.u_axi.outstanding_r) == issued - b_done_r);
       queue_count : assert (BURST_W'(u_dut.u_axi.queue_count_r) == issued - head_burst);
       queue_pointers :
-      assert (u_dut.u_axi.queue_write_r == u_dut.u_axi.queue_read_r + 2'(u_dut.u_axi.queue_count_r));
+      assert (u_dut.u_axi.queue_write_r ==
+              u_dut.u_axi.queue_read_r + 2'(u_dut.u_axi.queue_count_r));
       for (int slot = 0; slot < DUMP_MAX_OUTSTANDING; slot++) begin
         if (32'(slot) < 32'(u_dut.u_axi.queue_count_r)) begin
           assert (8'(u_dut.u_axi.queue_r[2'(head_slot+2'(slot))].len) ==
@@ -465,16 +466,19 @@ module mbst_formal_dump #(
       end
       beat_bound : assert (beat_r <= 8'd15 && (beat_r == '0 || w_gap != '1));
       beat_started :
-      assert (!((beat_r != '0 && !wvalid) || (wvalid && !wlast)) || u_dut.u_axi.queue_count_r != '0);
+      assert (!((beat_r != '0 && !wvalid) || (wvalid && !wlast)) ||
+              u_dut.u_axi.queue_count_r != '0);
       beat_in_length : assert (beat_r == '0 || beat_r <= w_length);
 
       // FIFO state
       fifo_parts :
-      assert (u_dut.u_fifo.count_r == u_dut.u_fifo.ram_count_r + FIFO_COUNT_W'(u_dut.u_fifo.head_valid_r) +
-              FIFO_COUNT_W'(u_dut.u_fifo.pending_r) && !(u_dut.u_fifo.head_valid_r && u_dut.u_fifo.pending_r));
+      assert (u_dut.u_fifo.count_r == u_dut.u_fifo.ram_count_r +
+              FIFO_COUNT_W'(u_dut.u_fifo.head_valid_r) + FIFO_COUNT_W'(u_dut.u_fifo.pending_r) &&
+              !(u_dut.u_fifo.head_valid_r && u_dut.u_fifo.pending_r));
       fifo_ram_count :
       assert (u_dut.u_fifo.ram_count_r <= FIFO_COUNT_W'(DUMP_FIFO_WORDS) &&
-              u_dut.u_fifo.write_ptr_r - u_dut.u_fifo.read_ptr_r == FIFO_PTR_W'(u_dut.u_fifo.ram_count_r));
+              u_dut.u_fifo.write_ptr_r - u_dut.u_fifo.read_ptr_r ==
+              FIFO_PTR_W'(u_dut.u_fifo.ram_count_r));
       for (int p = 0; p < NUM_PARTITIONS; p++) begin
         assert (flight_r[p] != 2'd3);
       end
