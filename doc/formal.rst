@@ -704,6 +704,9 @@ Every proof task not listed below took 22 s or less, and every testbench
    * - ``jtag_bridge`` ``protocol``
      - answer and access properties, 64 steps
      - 71 s
+   * - ``dump`` ``cover``
+     - scan dump reachability, narrowed environment, 37 cycles
+     - 153 s
 
 The two bridge rows come from an earlier run of ``formal/run.sh`` with
 ``NUM_CORES=3``. The last run on the present RTL, with ``NUM_CORES=4`` on a
@@ -721,6 +724,13 @@ load of about 17. The ``tdo`` task took 65 s, ``cover`` 35 s, ``value``
 build, and the whole 70 s.
 
 The march tasks were added after that run and are timed under March engine.
+
+The dump row and the dump times under Scan dump come from a later complete
+run of ``make formal`` with ``NUM_CORES=2``, pinned to four cores of a
+machine under a load of 6 to 17, which took 521 s in all. In that run the
+``slot_watchdog`` ``cover`` task ran past its 300 s limit at cycle 1,020,
+as it also does when run alone on the same sources, and every other task
+and testbench passed.
 
 Defect found by the proofs
 --------------------------
@@ -1037,7 +1047,7 @@ below.
        an end request on, for as long as the request stays high
 
 Every property is proved for every depth, by k-induction at depth 3 with
-``smtbmc`` and Boolector. The induction helpers
+``smtbmc`` and Boolector, in 3 s. The induction helpers
 state that the region, data and burst addresses and the dump pointer are
 multiples of 128, that the outstanding count and the burst queue of
 ``mbst_dump_axi`` hold the bursts of the harness records whose data is not
@@ -1078,7 +1088,7 @@ sees no complete dump, held cycle, hold expiry, slave wait expiry, bus
 error, end wait cut with a burst outstanding, cycle with four bursts
 outstanding, or data beat ahead of its address handshake. The run counts
 379 complete dumps, 18,552 held cycles, 5 hold expiries and 445 slave wait
-expiries. The unit indexes its partition vectors with the 4-bit partition
+expiries, and takes 3 s with its build from the compiler cache. The unit indexes its partition vectors with the 4-bit partition
 number of the package, so the 2-partition build is compiled with
 ``-Wno-WIDTHTRUNC``.
 
