@@ -1066,9 +1066,9 @@ every trace it finds is also one of the proof's environment. The buffer is
 is a second run with the dump flag, the first interval, no seeds, an
 interval exponent of at most 4 and a chain length of at most 4, and the
 raw words are 0. The assertions are removed before the search
-(``chformal``), which makes it about twice as fast. It reaches a slave wait expiry, data
-ahead of its address and an end wait cut with a burst outstanding at cycle
-9, a hung unit still sending data at cycle 10, a final header with status
+(``chformal``), which makes it about twice as fast. It reaches a slave
+wait expiry, data ahead of its address and an end wait cut with a burst
+outstanding at cycle 9, a hung unit still sending data at cycle 10, a final header with status
 bus error at cycle 15, a complete dump with open header, data and final
 header at cycle 27, four bursts outstanding at cycle 31, a held cycle at
 cycle 35 and a hold expiry at cycle 37. A hold needs 31 words in the FIFO,
@@ -1088,13 +1088,13 @@ sees no complete dump, held cycle, hold expiry, slave wait expiry, bus
 error, end wait cut with a burst outstanding, cycle with four bursts
 outstanding, or data beat ahead of its address handshake. The run counts
 379 complete dumps, 18,552 held cycles, 5 hold expiries and 445 slave wait
-expiries, and takes 3 s with its build from the compiler cache. The unit indexes its partition vectors with the 4-bit partition
-number of the package, so the 2-partition build is compiled with
-``-Wno-WIDTHTRUNC``.
+expiries, and takes 3 s with its build from the compiler cache. The unit
+indexes its partition vectors with the 4-bit partition number of the
+package, so the 2-partition build is compiled with ``-Wno-WIDTHTRUNC``.
 
-Each property was also seen to fail on a changed copy of the RTL, in the
-prove task and in the testbench (there on a harness property or on one of
-the unit's own assertions).
+Each change below, made to a copy of the RTL, was seen to fail both the
+prove task and the testbench, the latter on a harness property or on one
+of the unit's own assertions.
 
 .. list-table::
    :header-rows: 1
@@ -1160,5 +1160,5 @@ cover task stops short of a complete DBG_ACCESS scan, which only the
 testbench reaches. The march engine is proved at 2 groups, 3 address bits
 and 8 data bits and the compare unit at 3 address bits and 16 data bits,
 without the crossbar and the fail queue, and neither march harness is run
-in Verilator. The scan dump unit is proved with 2 partitions, and its
-cover task reaches the hold only in the narrowed environment.
+in Verilator. The scan dump unit is proved with 2 partitions, and the order
+and placement of the bursts of a dump are left to its unit testbench.
