@@ -706,7 +706,8 @@ def online_for(target):
 @cocotb.test()
 async def quiet_after_reset(dut):
     """From the first clock edge out of a cold reset until boot is done, the
-    scheduler raises no fault event and starts, aborts or records nothing."""
+    scheduler raises no fault event, arms no dump and starts, aborts or records
+    nothing."""
     bench = Bench(dut, [], budget=4, seed=31)
     bench.drive_idle()
     dut.i_rst_n.value = 0
@@ -718,7 +719,8 @@ async def quiet_after_reset(dut):
 
     # the outputs read here are the ones taken at the first edge out of reset
     outputs = ("o_fault_events", "o_start_valid", "o_abort", "o_push_valid", "o_session_end",
-               "o_session_done", "o_window_request", "o_partition_busy")
+               "o_session_done", "o_window_request", "o_partition_busy", "o_dump_arm_valid",
+               "o_dump_end_request")
     for cycle in range(40):
         active = {name: int(getattr(dut, name).value) for name in outputs}
         active = {name: value for name, value in active.items() if value}
