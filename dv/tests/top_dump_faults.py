@@ -5,7 +5,7 @@ from dataclasses import replace
 import cocotb
 
 from env import offline
-from env.axi_write import RESP_SLVERR
+from env.axi_write import RESP_OKAY, RESP_SLVERR
 from env.bench import Bench
 from env.corner_session import fault_sources, run_online, start, with_online
 from env.dump_check import (
@@ -106,7 +106,8 @@ def untouched_problems(bench, expectation, written):
     """The 96 bytes after the header and the region past the words written keep the marker."""
     plan = expectation.plan
     problems = []
-    spans = ((plan.address + 32, plan.address + dump.HEADER_SLOT),
+    header = dump.HEADER_BEATS * dump.BEAT_BYTES
+    spans = ((plan.address + header, plan.address + dump.HEADER_SLOT),
              (plan.word_address(written), plan.address + plan.region_length))
     for begin, end in spans:
         data = bench.axi_write.read(begin, end - begin) if end > begin else b""
@@ -133,7 +134,7 @@ def answered_words_problems(bench, expectation, bursts):
     problems += untouched_problems(bench, expectation, len(expectation.words))
     plan = expectation.plan
     for burst in data_bursts(bursts, plan.address):
-        if burst.resp != 0:
+        if burst.resp != RESP_OKAY:
             continue
         first = (burst.address - plan.word_address(0)) // dump.WORD_BYTES
         count = len(burst.beats) // 2
@@ -141,6 +142,16 @@ def answered_words_problems(bench, expectation, bursts):
         if stored != expectation.words[first : first + count]:
             problems.append(f"dump {plan.seq}: words {first} to {first + count - 1} in memory differ from the model")
     return problems
+
+
+def held_gaps(cycles, length):
+    """Gaps between the strobes of one pattern longer than the four cycles of an unheld
+    sequencer, from the strobe cycles of one launch-on-capture run."""
+    gaps = []
+    for first in range(0, len(cycles), length):
+        pattern = cycles[first : first + length]
+        gaps += [later - earlier for earlier, later in zip(pattern, pattern[1:]) if later - earlier != 4]
+    return gaps
 
 
 def session_release(bench):
@@ -221,7 +232,8 @@ async def slave_never_answers(dut, hang):
     stay up and the unit stays busy and hung. The next test of the partition fails its first
     run, and its retry gets status hung, takes no region and is not held. The session end
     waits DUMP_TIMEOUT cycles for the unanswered burst, and a DUMP_PTR write is refused while
-    the unit is busy."""
+    the unit is busy. A slave that takes the address or the beats at last ends the hung state,
+    and DUMP_PTR can be reset again."""
     timeout = 200
     partition = 9
     scenario = DumpScenario(dump_buffer=dict(BUFFER, timeout=timeout))
@@ -267,15 +279,15 @@ async def slave_never_answers(dut, hang):
     if hang in ("aw", "w") and bench.axi_write.read(plan.address, 32) != bytes([FILL]) * 32:
         problems.append("header slot written although no beat was taken")
 
-    # the second test is not held
+    # the second test's retry is not held
     cycles = bench.scan.shift_cycles[partition]
     strobes = run_strobes(second)
     if len(cycles) != 4 * strobes:
         problems.append(f"{len(cycles)} strobes on partition {partition}, four runs to the mismatch give {4 * strobes}")
     else:
-        lengths = [cycles[end - 1] - cycles[end - strobes] for end in (3 * strobes, 4 * strobes)]
-        if lengths[1] - lengths[0] > 8:
-            problems.append(f"second test runs last {lengths} cycles, its retry was held")
+        held = held_gaps(cycles[3 * strobes :], second.length)
+        if held:
+            problems.append(f"strobes of the second test's retry {held} cycles apart within a pattern, it was held")
 
     # the session end waits the dump timeout
     release = session_release(bench)
@@ -288,6 +300,18 @@ async def slave_never_answers(dut, hang):
     _, found = await offline.finish_session(bench, scenario, records, extra_sources=DUMP_FAULT)
     problems += found
     problems += await register_problems(bench, unit)
+
+    # a slave that takes the open header at last ends the hung state
+    if hang in ("aw", "w"):
+        slave = bench.axi_write
+        slave.release()
+        await bench.until(lambda: slave.bursts and slave.bursts[0].b_cycle is not None, 1_000, "the late response")
+        unit.answered()
+        problems += await register_problems(bench, unit)
+        problems += memory_problems(bench, expected[0], open_header=True)
+        await bench.apb.write(rec.REG_DUMP_PTR, 0)
+        assert unit.write_ptr(0)
+        problems += await register_problems(bench, unit)
     log.info("hang %s from burst %d: session end %s cycles after the last strobe", hang, number, wait)
     offline.conclude(bench, problems)
 
@@ -299,7 +323,8 @@ async def slave_never_answers(dut, hang):
 async def slow_slave_held_cycles(dut):
     """SD-1: a slave that takes one beat every eight cycles holds the dumping run so long that
     it lasts past its watchdog count, which held cycles do not reach. The record is the
-    signature failure with its detail and a complete dump, not a timeout."""
+    signature failure with its detail and a complete dump, not a timeout. DUMP_PTR and
+    DUMP_STATUS are read throughout the session."""
     watchdog = 1
     scenario = DumpScenario(dump_buffer=BUFFER)
     entry = dump_entry(scenario, 7, "slow slave", length=8, patterns=32, interval_log=4, watchdog=watchdog)
@@ -308,12 +333,13 @@ async def slow_slave_held_cycles(dut):
     bench.scan.record_words(entry.partition)
     bench.axi_write.slow(8)
     await offline.wait_boot(bench, 20_000)
-    await offline.wait_idle(bench, 100_000)
+    samples = await poll_until_idle(bench, 100_000)
 
     unit = dump.DumpUnit(scenario.dump_config())
     expected = predict(0, entry, scenario, unit)
     problems = sent_problems(bench, expected)
     problems += port_word_problems(bench, expected, scenario)
+    problems += busy_problems(bench, expected, samples, bench.scan.shift_cycles[entry.partition][run_strobes(entry)])
     strobes = run_strobes(entry)
     cycles = bench.scan.shift_cycles[entry.partition]
     if len(cycles) != 2 * strobes:
@@ -324,6 +350,88 @@ async def slow_slave_held_cycles(dut):
         log.info("run 1 %d cycles, dumping run 2 %d cycles, watchdog %d", first, second, bound)
         assert first + 100 < bound < second - 100, f"runs of {first} and {second} cycles do not bracket {bound}"
     _, found = await offline.finish_session(bench, scenario, {0: expected.record})
+    problems += found
+    problems += await register_problems(bench, unit)
+    offline.conclude(bench, problems)
+
+
+async def poll_until_idle(bench, limit, interval=40):
+    """DUMP_PTR and DUMP_STATUS read every few cycles until the session is idle, as
+    (cycle of the read, DUMP_PTR, DUMP_STATUS)."""
+    samples = []
+    for _ in range(0, limit, interval):
+        pointer = await bench.apb.read(rec.REG_DUMP_PTR)
+        status = await bench.apb.read(rec.REG_DUMP_STATUS)
+        samples.append((bench.cycle, pointer, status))
+        if await bench.apb.session_state() == rec.SESSION_IDLE:
+            return samples
+        await bench.cycles(interval)
+    raise AssertionError(f"session not idle within {limit} cycles")
+
+
+def busy_problems(bench, expectation, samples, retry):
+    """DUMP_PTR and DUMP_STATUS of a single dump during the session: 0 before the retry, the
+    region reserved and busy with the next sequence number from the open header to the final
+    response, idle after it. Reads within four cycles of an edge are not judged."""
+    plan = expectation.plan
+    bursts = region(bench, expectation)
+    if not bursts or bursts[-1].b_cycle is None:
+        return ["no answered final header to time the dump by"]
+    opened, ended = bursts[0].aw_cycle, bursts[-1].b_cycle
+    problems = []
+    inside = 0
+    for cycle, pointer, status in samples:
+        if cycle < retry - 16:
+            want = (plan.ptr, rec.DUMP_STATUS_LAYOUT.pack(next_seq=plan.seq))
+        elif opened + 4 < cycle < ended - 4:
+            want = (plan.next_ptr, rec.DUMP_STATUS_LAYOUT.pack(busy=1, next_seq=plan.seq + 1))
+            inside += 1
+        elif cycle > ended + 4:
+            want = (plan.next_ptr, rec.DUMP_STATUS_LAYOUT.pack(next_seq=plan.seq + 1))
+        else:
+            continue
+        if (pointer, status) != want:
+            problems.append(f"cycle {cycle}: DUMP_PTR {pointer:#x}, DUMP_STATUS {status:#x}, expected {want[0]:#x}, "
+                            f"{want[1]:#x}")
+    if not inside:
+        problems.append(f"no register read during the dump from cycle {opened} to {ended}")
+    return problems[:8]
+
+
+@cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
+async def hold_expiry(dut):
+    """A slave that takes one beat every 40 cycles answers often enough for the wait on the
+    slave, but a hold of the sequencer for the two beats of a word lasts longer than
+    DUMP_TIMEOUT (64) held cycles. The
+    hold expires after at most 65 held cycles, the dump takes no further word, ends with status
+    incomplete and the scan dump fault, and the run goes on unheld to its mismatch."""
+    timeout = 64
+    scenario = DumpScenario(dump_buffer=dict(BUFFER, timeout=timeout))
+    entry = dump_entry(scenario, 10, "hold expiry", interval_log=3)
+    bench = await dump_session(dut, 121, scenario)
+    bench.axi_write.slow(40)
+    await offline.wait_boot(bench, 20_000)
+    await offline.wait_idle(bench, 100_000)
+
+    unit = dump.DumpUnit(scenario.dump_config())
+    sent = words_sent(bench.axi_write.bursts)
+    expected = predict(0, entry, scenario, unit, incomplete=True, words_sent=sent)
+    problems = sent_problems(bench, expected)
+    if not 0 < sent < expected.plan.words_taken:
+        problems.append(f"{sent} of {expected.plan.words_taken} words sent by a dump whose hold expired")
+    strobes = run_strobes(entry)
+    cycles = bench.scan.shift_cycles[entry.partition]
+    if len(cycles) != 2 * strobes:
+        problems.append(f"{len(cycles)} strobes, two runs to the mismatch give {2 * strobes}")
+    else:
+        gaps = held_gaps(cycles[strobes:], entry.length)
+        # a held strobe comes four cycles plus its held cycles after the one before
+        if not gaps or max(gaps) > 4 + timeout + 1:
+            problems.append(f"held strobe gaps {gaps} in run 2, a hold lasts at most {timeout + 1} held cycles")
+        elif gaps.index(max(gaps)) != len(gaps) - 1:
+            problems.append(f"run 2 held again after the expiry: gaps {gaps}")
+        log.info("held strobe gaps of run 2: %s, %d of %d words sent", gaps, sent, expected.plan.words_taken)
+    _, found = await offline.finish_session(bench, scenario, {0: expected.record}, extra_sources=DUMP_FAULT)
     problems += found
     problems += await register_problems(bench, unit)
     offline.conclude(bench, problems)
@@ -342,26 +450,49 @@ async def lock_loss_at(bench, partition, strobes, delay):
     return bench.cycle
 
 
+async def lock_loss_at_run_end(bench, partition, strobes):
+    """Drop the PLL lock in the cycle after capture-done falls for the capture that was in
+    flight at a run's last strobe, which is about when the run ends and its retry is decided."""
+    await bench.until(lambda: bench.scan.shifts[partition] >= strobes, 60_000, f"strobe {strobes}")
+    strobe = bench.scan.shift_cycles[partition][strobes - 1]
+    falls = bench.scan.done_falls[partition]
+    await bench.until(lambda: falls and falls[-1] > strobe, 10_000, "capture-done fall after the last strobe")
+    await bench.cycles(1)
+    bench.pll._set_lock(0)
+    log.info("lock dropped at cycle %d, capture-done fell at %d, strobe %d at %d", bench.cycle, falls[-1], strobes,
+             strobe)
+    return bench.cycle
+
+
 @cocotb.test(timeout_time=300_000 * CYCLE_NS, timeout_unit="ns")
-async def lock_loss_after_first_mismatch(dut):
-    """SD-5: the PLL lock falls in the cycle after the mismatch of run 1 of an at-speed test.
-    Run 1 keeps its mismatch, so the retry starts once the lock is qualified again and dumps the
+@cocotb.parametrize(when=["after_mismatch", "at_run_end"])
+async def lock_loss_after_first_mismatch(dut, when):
+    """SD-5: the PLL lock falls right after the mismatch of run 1 of an at-speed test, while
+    the capture of the next pattern is in flight, or as run 1 ends after that capture. Run 1
+    keeps its mismatch, so the retry starts once the lock is qualified again and dumps the
     failing interval."""
     scenario = DumpScenario(dump_buffer=BUFFER)
     entry = dump_entry(scenario, 4, "lock after mismatch", at_speed=True, capture_first=1)
-    bench = await dump_session(dut, 107, scenario)
+    strobes = run_strobes(entry)
+    bench = await dump_session(dut, 107 + (when == "at_run_end"), scenario)
     bench.scan.record_words(entry.partition)
-    # the compare has the last word two cycles after its strobe, and the lock input takes two
-    # more cycles through the synchronizer
-    dropped = cocotb.start_soon(lock_loss_at(bench, entry.partition, run_strobes(entry), 1))
+    if when == "after_mismatch":
+        # the compare has the last word two cycles after its strobe, and the lock input takes
+        # two more cycles through the synchronizer
+        dropped = cocotb.start_soon(lock_loss_at(bench, entry.partition, strobes, 1))
+    else:
+        dropped = cocotb.start_soon(lock_loss_at_run_end(bench, entry.partition, strobes))
     await offline.wait_boot(bench, 20_000)
     await offline.wait_idle(bench, 100_000)
-    await dropped
+    drop = await dropped
 
     unit = dump.DumpUnit(scenario.dump_config())
     expected = predict(0, entry, scenario, unit)
     problems = sent_problems(bench, expected)
     problems += port_word_problems(bench, expected, scenario)
+    cycles = bench.scan.shift_cycles[entry.partition]
+    if len(cycles) > strobes and cycles[strobes] <= drop:
+        problems.append(f"the retry's first strobe at {cycles[strobes]} came before the lock fell at {drop}")
     _, found = await offline.finish_session(bench, scenario, {0: expected.record}, extra_sources=LOCK_LOSS_FAULT)
     problems += found
     problems += await register_problems(bench, unit)
@@ -446,13 +577,13 @@ async def second_failing_test_busy(dut):
 
 @cocotb.test(timeout_time=300_000 * CYCLE_NS, timeout_unit="ns")
 async def sixteen_partitions_failing(dut):
-    """Every partition fails with the dump flag, with failing intervals of 4, 8 and 16
+    """Every partition fails with the dump flag, with failing intervals of 4, 8, 16 and 32
     patterns so that the retries start apart. One dump runs at a time, each other retry is busy
     or dumps later, and the buffer walked from header to header holds the dumps in sequence
     order, each with the words of its own partition."""
     scenario = DumpScenario(dump_buffer=BUFFER)
     for partition in range(rec.NUM_PARTITIONS):
-        log2 = 2 + partition % 3
+        log2 = 2 + partition % 4
         dump_entry(scenario, partition, "sixteen", length=2, patterns=2 << log2, interval_log=log2)
     bench = await dump_session(dut, 113, scenario)
     await offline.wait_boot(bench, 20_000)
