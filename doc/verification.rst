@@ -232,7 +232,8 @@ The rows of the scan dump were drawn on the lines changed since revision
    * - m84
      - reset value of the dump arm (``mbst_sched_record``)
      - 0 to 1
-     - survived, see the known issues
+     - killed by ``test_sched_smoke`` (``quiet_after_reset``), which checks
+       the scheduler's outputs from the first cycle out of reset
 
 Random regression
 -----------------
