@@ -241,6 +241,10 @@ class Registers:
         return rec.CONFIG_LAYOUT.pack(
             **{name: value & ((1 << rec.CONFIG_LAYOUT.fields[name][1]) - 1) for name, value in config.items()})
 
+    def dump_word(self):
+        """dump_config_t as the block drives it."""
+        return rec.DUMP_CONFIG_LAYOUT.pack(**self.dump)
+
     def parity(self):
         """Parity of every bit the parity bit covers: the configuration and the four dump
         configuration registers, DUMP_PTR not among them."""
@@ -481,6 +485,17 @@ class Registers:
             self.apply(kind, argument)
         self.apply_pulses({**pulses, "key_fault": fault})
         return error, fault
+
+    def boot_load(self, config, dump=rec.DUMP_CONFIG_RESET):
+        """The configuration pulse of a valid image: header values (BOOT_CONFIG_LAYOUT names) and
+        the dump configuration, which carries the reset values when the image has no dump buffer
+        record. Returns the pulses toward the dump unit."""
+        for name in rec.BOOT_CONFIG_LAYOUT.fields:
+            self.config[name] = config[name]
+        self.dump = dict(dump)
+        self.dump_ptr = 0
+        self.stored_parity = self.parity()
+        return {"dump_ptr_reset": 1}
 
     def push(self, record):
         if len(self.queue) >= rec.RQ_DEPTH:

@@ -407,6 +407,10 @@ class BootResult:
         return {rec.REG_DUMP_BASE: dump["base"], rec.REG_DUMP_SIZE: dump["size"], rec.REG_DUMP_LIMIT: dump["limit"],
                 rec.REG_DUMP_TIMEOUT: dump["timeout"], rec.REG_DUMP_PTR: 0}
 
+    def boot_config(self):
+        """boot_config_t that goes out with the configuration pulse of a valid image."""
+        return rec.pack_boot_config(self.config, self.dump)
+
     def capture_registers(self):
         """CAPTURE_TABLE0 and CAPTURE_TABLE1 after boot."""
         return rec.capture_table_registers(self.capture_table)

@@ -921,6 +921,29 @@ BOOT_CONFIG_LAYOUT = Layout(
     ],
 )
 
+# dump_config_t, and boot_config_t with it above the header values
+DUMP_CONFIG_LAYOUT = Layout(101, [("timeout", 0, 16), ("limit", 16, 21), ("size", 37, 32), ("base", 69, 32)])
+BOOT_CONFIG_PORT_LAYOUT = Layout(
+    BOOT_CONFIG_LAYOUT.width + DUMP_CONFIG_LAYOUT.width,
+    [(name, lsb, size) for name, (lsb, size) in BOOT_CONFIG_LAYOUT.fields.items()]
+    + [("dump_" + name, BOOT_CONFIG_LAYOUT.width + lsb, size)
+       for name, (lsb, size) in DUMP_CONFIG_LAYOUT.fields.items()],
+)
+
+
+def pack_boot_config(config, dump=DUMP_CONFIG_RESET):
+    """boot_config_t from header values (BOOT_CONFIG_LAYOUT names) and a dump configuration;
+    a header value not given is 0."""
+    return BOOT_CONFIG_PORT_LAYOUT.pack(**config, **{"dump_" + name: value for name, value in dump.items()})
+
+
+def unpack_boot_config(word):
+    """(header values, dump configuration) of a boot_config_t."""
+    fields = BOOT_CONFIG_PORT_LAYOUT.unpack(word)
+    return ({name: fields[name] for name in BOOT_CONFIG_LAYOUT.fields},
+            {name: fields["dump_" + name] for name in DUMP_CONFIG_LAYOUT.fields})
+
+
 # online_cmd_t from the register block
 ONLINE_CMD_LAYOUT = Layout(6, [("valid", 0, 1), ("target", 1, 5)])
 

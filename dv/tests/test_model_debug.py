@@ -195,3 +195,41 @@ def test_accepted_start_makes_the_block_busy():
     registers.set_session(rec.SESSION_IDLE)
     assert registers.write(rec.REG_BUDGET, 2) == (False, False)
     assert registers.config["budget"] == 2 and registers.config["queue_threshold"] == 4
+
+
+def test_dump_config_word():
+    registers = unlocked()
+    registers.set_session(rec.SESSION_IDLE)
+    assert registers.dump_word() == 0x400
+    for address, value in ((rec.REG_DUMP_BASE, 0x80000000), (rec.REG_DUMP_SIZE, 0x1000), (rec.REG_DUMP_LIMIT, 9),
+                           (rec.REG_DUMP_TIMEOUT, 0x77)):
+        assert registers.write(address, value) == (False, False)
+    assert registers.dump_word() == 0x80000000 << 69 | 0x1000 << 37 | 9 << 16 | 0x77
+    assert registers.write(rec.REG_DUMP_LIMIT, (1 << 20) + 1) == (True, False)
+    assert rec.DUMP_CONFIG_LAYOUT.get(registers.dump_word(), "limit") == 9
+
+
+def test_boot_load():
+    registers = dbg.Registers()
+    registers.set_session(rec.SESSION_BOOT)
+    registers.dump_ptr = 0x300
+    registers.config["queue_threshold"] = 3
+    header = {"budget": 0xAB, "reset_policy": 0x9A5A5A5A, "lock_timeout": 1, "clksel_timeout": 2,
+              "quiesce_debounce": 3, "quiesce_timeout": 4}
+    dump = {"base": 0x12345680, "size": 0x100000, "limit": 1 << 20, "timeout": 0xBEEF}
+    assert registers.boot_load(header, dump) == {"dump_ptr_reset": 1}
+    assert not registers.mismatch()
+
+    # the header values and the dump configuration read back, the rest is kept
+    reads = {rec.REG_BUDGET: 0xAB, rec.REG_RESET_POLICY: 0x9A5A5A5A, rec.REG_CLOCK_CFG: 0x00020001,
+             rec.REG_QUIESCE_CFG: 0x00040003, rec.REG_DUMP_BASE: 0x12345680, rec.REG_DUMP_SIZE: 0x100000,
+             rec.REG_DUMP_LIMIT: 1 << 20, rec.REG_DUMP_TIMEOUT: 0xBEEF, rec.REG_DUMP_PTR: 0,
+             rec.REG_RQ_THRESHOLD: 3}
+    for address, value in reads.items():
+        assert registers.read(address) == (False, value), hex(address)
+    assert registers.locked
+
+    # an image without a dump buffer record loads the reset values
+    registers.boot_load(header)
+    assert registers.dump == rec.DUMP_CONFIG_RESET and registers.dump_word() == 0x400
+    assert not registers.mismatch()

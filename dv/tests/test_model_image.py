@@ -109,6 +109,18 @@ def test_good_image_loads_every_table():
     assert result.config["budget"] == 40 and result.config["reset_policy"] == 0x12345678
 
 
+def test_boot_config_of_a_valid_image():
+    result = image.boot(full_image())
+    assert rec.unpack_boot_config(result.boot_config()) == (
+        {"budget": 40, "reset_policy": 0x12345678, "lock_timeout": 7, "clksel_timeout": 8, "quiesce_debounce": 9,
+         "quiesce_timeout": 10}, rec.DUMP_CONFIG_RESET)
+    records = [image.dump_buffer_record(0x4000, 0x8000, 1 << 20, 0x20), image.test_record(0, lbist_desc())]
+    result = image.boot(image.build_image({"budget": 5}, records))
+    config, dump = rec.unpack_boot_config(result.boot_config())
+    assert config == result.config and config["budget"] == 5 and config["clksel_timeout"] == 0x0100
+    assert dump == {"base": 0x4000, "size": 0x8000, "limit": 1 << 20, "timeout": 0x20}
+
+
 def expect(data, cause, index, build=rec.DEFAULT_BUILD, **strikes):
     result = image.boot(data, build, **strikes)
     assert (result.cause, result.failed_record) == (cause, index)

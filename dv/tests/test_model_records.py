@@ -193,12 +193,35 @@ def test_register_constants():
 
 @pytest.mark.parametrize(
     "layout",
-    [rec.FAIL_LAYOUT, rec.REPAIR_RESPONSE_LAYOUT, rec.BOOT_STATUS_PORT_LAYOUT, rec.BOOT_CONFIG_LAYOUT, rec.CONFIG_LAYOUT],
+    [rec.FAIL_LAYOUT, rec.REPAIR_RESPONSE_LAYOUT, rec.BOOT_STATUS_PORT_LAYOUT, rec.BOOT_CONFIG_LAYOUT, rec.CONFIG_LAYOUT,
+     rec.DUMP_CONFIG_LAYOUT, rec.BOOT_CONFIG_PORT_LAYOUT],
 )
 def test_port_layouts_fill_their_words(layout):
     # these ports carry no reserved bits, so the fields tile the word
     assert sum(size for _, size in layout.fields.values()) == layout.width
     test_round_trip(layout)
+
+
+def test_dump_config_port():
+    # dump_config_t is {base, size, limit, timeout} with the timeout at the bottom
+    word = rec.DUMP_CONFIG_LAYOUT.pack(base=0xFFFFFF80, size=0x80, limit=1 << 20, timeout=0xBEEF)
+    assert word == 0xFFFFFF80 << 69 | 0x80 << 37 | 1 << 36 | 0xBEEF
+    assert rec.DUMP_CONFIG_LAYOUT.width == 32 + 32 + 21 + 16
+    assert rec.DUMP_CONFIG_LAYOUT.pack(**rec.DUMP_CONFIG_RESET) == 0x400
+
+
+def test_boot_config_port():
+    # boot_config_t holds dump_config_t above the 108 bits of header values
+    assert rec.BOOT_CONFIG_PORT_LAYOUT.width == 209
+    header = {"budget": 0xABC, "reset_policy": 0x9A5A5A5A, "lock_timeout": 1, "clksel_timeout": 2,
+              "quiesce_debounce": 3, "quiesce_timeout": 0xFFFF}
+    dump = {"base": 0x12345680, "size": 0x100000, "limit": 77, "timeout": 5}
+    word = rec.pack_boot_config(header, dump)
+    assert word & ((1 << 108) - 1) == rec.BOOT_CONFIG_LAYOUT.pack(**header)
+    assert word >> 108 == rec.DUMP_CONFIG_LAYOUT.pack(**dump)
+    assert rec.unpack_boot_config(word) == (header, dump)
+    assert rec.unpack_boot_config(rec.pack_boot_config({"budget": 1})) == (
+        {**{name: 0 for name in header}, "budget": 1}, rec.DUMP_CONFIG_RESET)
 
 
 def test_trim_table_word():
