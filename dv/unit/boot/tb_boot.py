@@ -59,94 +59,15 @@ def descriptor_record(kind, **fields):
     return image.record(rec.RECORD_TEST, 0, 0, rec.pack_desc(kind, **fields))
 
 
-# dump buffer record and dump flag
-# The image model has no dump buffer record (type 0x09) and does not check the dump flag
-# (descriptor bit 9). Until it does, the bench applies their range rules itself and gives the
-# model an image without them. A passing dump buffer record is left out, because it writes no
-# table, and a failing one, or a test record with a dump flag it may not carry, is replaced by
-# a record that the model fails with the same cause, so the writes and the status come from the
-# model as before.
-RECORD_DUMP_BUFFER = 0x09
-DESC_RETRY = 1 << 8
-DESC_DUMP = 1 << 9
-DUMP_LIMIT_MAX = 1 << 20
-DUMP_RESET = {"base": 0, "size": 0, "limit": 0, "timeout": 0x400}
-DUMP_CONFIG_LAYOUT = rec.Layout(101, [("timeout", 0, 16), ("limit", 16, 21), ("size", 37, 32), ("base", 69, 32)])
-BOOT_HEADER_W = rec.BOOT_CONFIG_LAYOUT.width
-WORD_MASK = (1 << 32) - 1
-OUT_OF_RANGE = image.record(RECORD_SIGNATURES, 0, 0, 0)
-RECORD_CAUSES = (BOOT_CAUSE_RECORD_CRC, BOOT_CAUSE_RECORD_TYPE, BOOT_CAUSE_RANGE, BOOT_CAUSE_OFFLINE_COUNT)
-
-
-def dump_payload(base, size, limit, timeout, reserved=0):
-    return base | size << 32 | limit << 64 | timeout << 96 | reserved << 112
-
-
-def dump_record(base, size, limit, timeout, reserved=0, index=0, count=0):
-    return image.record(RECORD_DUMP_BUFFER, index, count, dump_payload(base, size, limit, timeout, reserved))
-
-
-def dump_values(payload):
-    return {"base": payload & WORD_MASK, "size": (payload >> 32) & WORD_MASK,
-            "limit": (payload >> 64) & WORD_MASK, "timeout": (payload >> 96) & 0xFFFF}
-
-
-def dump_in_range(payload):
-    values = dump_values(payload)
-    return (values["base"] % 128 == 0 and values["size"] % 128 == 0
-            and values["base"] + values["size"] <= 1 << 32
-            and values["limit"] <= DUMP_LIMIT_MAX and payload >> 112 == 0)
-
-
-def dump_flag_in_range(payload):
-    kind = rec.COMMON_LAYOUT.get(payload, "kind")
-    return not payload & DESC_DUMP or (kind == KIND_LBIST and bool(payload & DESC_RETRY))
-
-
-def model_units(units):
-    """(units for the model, dump values loaded or None, image position of each model record)."""
-    head = image.unit_word(units[0])
-    count = rec.HEADER_LAYOUT.get(head, "record_count")
-    if image.crc32(units[0][:28]) != rec.HEADER_LAYOUT.get(head, "crc"):
-        return units, None, list(range(len(units)))
-    kept = []
-    positions = []
-    dump = None
-    for position, unit in enumerate(units[1:1 + count]):
-        fields = image.record_fields(unit)
-        checked = image.crc32(unit[:28]) == fields["crc"]
-        if checked and fields["type"] == RECORD_DUMP_BUFFER:
-            if dump is None and dump_in_range(fields["payload"]):
-                dump = dump_values(fields["payload"])
-                continue
-            unit = OUT_OF_RANGE
-        elif checked and fields["type"] == RECORD_TEST and not dump_flag_in_range(fields["payload"]):
-            unit = OUT_OF_RANGE
-        kept.append(unit)
-        positions.append(position)
-    if len(kept) == count:
-        return [units[0]] + kept + list(units[1 + count:]), dump, positions
-    head = rec.HEADER_LAYOUT.set(head, "record_count", len(kept))
-    return [image.seal(head)] + kept + list(units[1 + count:]), dump, positions
-
-
 def expected_boot(units, build, axi_error_unit=None, watchdog_unit=None):
     """The model boot of the given 32-byte units, header first, with an AXI error or a watchdog
-    expiry at a unit of the same numbering. The result also gives the dump configuration that
-    goes out with the configuration pulse."""
-    converted, dump, positions = model_units(units)
-    if len(converted) != len(units):
-        assert axi_error_unit is None and watchdog_unit is None, "unit numbering changed by a left-out record"
-    result = image.boot(
-        b"".join(converted),
+    expiry at a unit of the same numbering."""
+    return image.boot(
+        b"".join(units),
         build,
         axi_error_unit=None if axi_error_unit is None else axi_error_unit - 1,
         watchdog_unit=None if watchdog_unit is None else watchdog_unit - 1,
     )
-    if result.cause in RECORD_CAUSES:
-        result.failed_record = positions[result.failed_record]
-    result.dump = dump if result.valid and dump is not None else dict(DUMP_RESET)
-    return result
 
 
 class FlashRam(AxiRamRead):
@@ -325,10 +246,11 @@ def fmt(write):
     return f"({write[0]}, {write[1]}, {write[2]:#x})"
 
 
-def check_sequence(obs, expected_status, success, config=None, dump=None):
+def check_sequence(obs, expected):
     """Status, configuration and fault timing around done."""
     assert not obs.errors, "\n".join(obs.errors[:10])
     done = obs.done_cycle
+    expected_status = expected.port_status()
     assert obs.status == expected_status, f"status {obs.status}, expected {expected_status}"
 
     first_done = next(i for i, value in enumerate(obs.statuses) if value & 1)
@@ -336,13 +258,14 @@ def check_sequence(obs, expected_status, success, config=None, dump=None):
     assert len(set(obs.statuses[first_done:])) == 1, "status changed after done"
     assert all(cycle < done for cycle in obs.write_cycles), "table write at or after done"
 
-    if success:
+    if expected.valid:
         assert len(obs.config_pulses) == 1, f"{len(obs.config_pulses)} configuration pulses"
         cycle, value = obs.config_pulses[0]
         assert cycle == done - 1, "configuration pulse not right before done"
-        assert rec.BOOT_CONFIG_LAYOUT.unpack(value) == config, "configuration values"
-        seen = DUMP_CONFIG_LAYOUT.unpack(value >> BOOT_HEADER_W)
-        assert seen == (dump or DUMP_RESET), f"dump configuration {seen}, expected {dump or DUMP_RESET}"
+        config, dump = rec.unpack_boot_config(value)
+        assert config == expected.config, f"configuration {config}, expected {expected.config}"
+        assert dump == expected.dump, f"dump configuration {dump}, expected {expected.dump}"
+        assert value == expected.boot_config(), "boot_config_t bits"
         assert not obs.fault_pulses, f"fault events on success: {obs.fault_pulses}"
     else:
         assert not obs.config_pulses, "configuration pulsed on a fallback"
@@ -364,7 +287,7 @@ def check_capture_table(obs, expected):
 
 def check_outcome(obs, expected):
     assert obs.writes == expected.writes, first_difference(obs.writes, expected.writes)
-    check_sequence(obs, expected.port_status(), expected.valid, expected.config, expected.dump)
+    check_sequence(obs, expected)
     check_capture_table(obs, expected)
 
 
@@ -915,7 +838,7 @@ async def test_watchdog_stall(dut):
         await ClockCycles(dut.i_clk, 300)
         assert obs.writes == writes, "late beats were written"
         assert obs.beats > beats, "late beats never arrived"
-        check_sequence(obs, expected.port_status(), False)
+        check_sequence(obs, expected)
         dut.i_watchdog_expired.value = 0
         if channel == "r" and stop_beats:
             pauser.cancel()
@@ -1335,21 +1258,22 @@ async def test_dump_buffer_record(dut):
     """The dump buffer record loads the dump configuration of a good image, at any position,
     with its index and count unchecked, and fails on each of its range rules."""
     env = Env(dut)
+    dump_record = image.dump_buffer_record
 
     # accepted, at the limits of every field
-    values = {"base": 0x80000000, "size": 0x80000000, "limit": DUMP_LIMIT_MAX, "timeout": 0xBEEF}
+    values = {"base": 0x80000000, "size": 0x80000000, "limit": rec.MAX_DUMP_LIMIT, "timeout": 0xBEEF}
     for position, index, count in ((0, 0, 0), (4, 0xFF, 0xFF), (8, 0x5A, 0xA5)):
         obs, expected = await dump_case(env, [dump_record(**values, index=index, count=count)], position)
         assert expected.dump == values
     for base, size in ((0, 0xFFFFFF80), (0xFFFFFF80, 0x80), (0x12345680, 0), (0, 0)):
-        values = {"base": base, "size": size, "limit": env.rng.randrange(DUMP_LIMIT_MAX),
+        values = {"base": base, "size": size, "limit": env.rng.randrange(rec.MAX_DUMP_LIMIT),
                   "timeout": env.rng.randrange(1 << 16)}
         _, expected = await dump_case(env, [dump_record(**values)], env.rng.randrange(9))
         assert expected.dump == values
 
     # without the record the configuration keeps its reset values
     _, expected = await dump_case(env, [], 0)
-    assert expected.dump == DUMP_RESET
+    assert expected.dump == rec.DUMP_CONFIG_RESET
 
     # low bits of base and size
     for bit in range(7):
@@ -1362,7 +1286,7 @@ async def test_dump_buffer_record(dut):
     await dump_case(env, [dump_record(0x80, 0xFFFFFF80, 0, 0)], 3)
 
     # pattern limit above 2^20
-    for limit in (DUMP_LIMIT_MAX + 1, 0x001FFFFF, 0x80000000, WORD_MASK):
+    for limit in (rec.MAX_DUMP_LIMIT + 1, 0x001FFFFF, 0x80000000, 0xFFFFFFFF):
         await dump_case(env, [dump_record(0, 0x1000, limit, 0)], 4, failing=4)
 
     # reserved payload bits [191:112]
@@ -1376,25 +1300,24 @@ async def test_dump_buffer_record(dut):
     await dump_case(env, [dump_record(0x40, 0x80, 1, 1), good], 0, failing=0)
 
     # a good record does not load when a later record fails, nor with a bad CRC of its own
-    await dump_case(env, [good, OUT_OF_RANGE], 1, failing=2)
+    await dump_case(env, [good, image.record(RECORD_SIGNATURES, 0, 0, 0)], 1, failing=2)
     await dump_case(env, [image.flip_bit(good, 70)], 3, failing=3, cause=BOOT_CAUSE_RECORD_CRC)
 
 
 def dump_flag_test(kind, retry, dump, **fields):
     """A test record of the given kind with the retry and dump flags as given."""
+    flags = dict(retry=retry, dump=dump)
     if kind == KIND_LBIST:
         payload = rec.pack_desc(KIND_LBIST, target=5, offline=1, weight=1, watchdog=1, seed=3, patterns=40,
-                                chain_length=8, interval_log=2, sig_base=0, **fields)
+                                chain_length=8, interval_log=2, sig_base=0, **flags, **fields)
     elif kind == KIND_MBIST:
         payload = rec.pack_desc(KIND_MBIST, target=5, offline=1, weight=1, watchdog=1, builtin=1,
-                                address_bits=4, data_width=8, read_latency=1, **fields)
+                                address_bits=4, data_width=8, read_latency=1, **flags, **fields)
     elif kind == KIND_TRIM:
-        payload = rec.pack_desc(KIND_TRIM, offline=1, weight=1, watchdog=1, target_count=5, window=1024)
+        payload = rec.pack_desc(KIND_TRIM, offline=1, weight=1, watchdog=1, target_count=5, window=1024, **flags)
     else:
         payload = rec.pack_desc(KIND_TRACE, offline=1, weight=1, watchdog=1, window=1024, samples=3,
-                                osc_high=1, pll_high=1)
-    payload &= ~(DESC_RETRY | DESC_DUMP)
-    payload |= (DESC_RETRY if retry else 0) | (DESC_DUMP if dump else 0)
+                                osc_high=1, pll_high=1, **flags)
     return image.record(RECORD_TEST, 0, 0, payload)
 
 
@@ -1406,8 +1329,9 @@ async def test_dump_flag(dut):
 
     # LBIST with retry, stored with the flag
     obs, _ = await dump_case(env, [dump_flag_test(KIND_LBIST, retry=1, dump=1)], 3)
-    flagged = [desc for kind, _, desc in obs.writes if kind == "sched" and desc & DESC_DUMP]
-    assert len(flagged) == 1 and flagged[0] & DESC_RETRY
+    flagged = [rec.unpack_desc(desc) for kind, _, desc in obs.writes
+               if kind == "sched" and rec.COMMON_LAYOUT.get(desc, "dump")]
+    assert len(flagged) == 1 and flagged[0]["retry"]
 
     # LBIST without retry
     await dump_case(env, [dump_flag_test(KIND_LBIST, retry=0, dump=1)], 0, failing=0)
@@ -1421,13 +1345,13 @@ async def test_dump_flag(dut):
             await dump_case(env, [dump_flag_test(kind, retry=retry, dump=0)], 5)
 
     # the dump flag with a dump buffer record, and random tests with the flag set at random
-    await dump_case(env, [dump_record(0x1000, 0x8000, 1 << 10, 0x400),
+    await dump_case(env, [image.dump_buffer_record(0x1000, 0x8000, 1 << 10, 0x400),
                           dump_flag_test(KIND_LBIST, retry=1, dump=1)], 1)
     for _ in range(4):
         records = image.random_records(env.rng, env.build, 24, capture_table=False)
         for position, unit in enumerate(records):
             fields = image.record_fields(unit)
             if fields["type"] == RECORD_TEST and env.rng.random() < 0.3:
-                records[position] = image.record(RECORD_TEST, fields["index"], fields["count"],
-                                                 fields["payload"] | DESC_DUMP)
+                records[position] = image.with_record_fields(
+                    unit, payload=rec.COMMON_LAYOUT.set(fields["payload"], "dump", 1))
         await boot_and_check(env, [header_for(records, env.rng)] + records)
