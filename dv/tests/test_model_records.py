@@ -193,8 +193,8 @@ def test_register_constants():
 
 @pytest.mark.parametrize(
     "layout",
-    [rec.FAIL_LAYOUT, rec.REPAIR_RESPONSE_LAYOUT, rec.BOOT_STATUS_PORT_LAYOUT, rec.BOOT_CONFIG_LAYOUT, rec.CONFIG_LAYOUT,
-     rec.DUMP_CONFIG_LAYOUT, rec.BOOT_CONFIG_PORT_LAYOUT],
+    [rec.FAIL_LAYOUT, rec.REPAIR_RESPONSE_LAYOUT, rec.BOOT_STATUS_PORT_LAYOUT, rec.BOOT_CONFIG_LAYOUT,
+     rec.CONFIG_LAYOUT, rec.DUMP_CONFIG_LAYOUT, rec.BOOT_CONFIG_PORT_LAYOUT],
 )
 def test_port_layouts_fill_their_words(layout):
     # these ports carry no reserved bits, so the fields tile the word

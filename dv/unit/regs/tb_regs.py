@@ -8,6 +8,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from env import unit_bench
 from model import debug as dbg
+from model import image
 from model import records as rec
 
 # register map
@@ -37,31 +38,20 @@ FUSE_STATUS = rec.REG_FUSE_STATUS
 TRIM_STATUS = rec.REG_TRIM_STATUS
 BUILD = rec.REG_BUILD
 CAPTURE_TABLE = [rec.REG_CAPTURE_TABLE0, rec.REG_CAPTURE_TABLE1]
-DUMP_BASE = 0x078
-DUMP_SIZE = 0x07C
-DUMP_LIMIT = 0x080
-DUMP_TIMEOUT = 0x084
-DUMP_PTR = 0x088
-DUMP_STATUS = 0x08C
-DUMP_REGS = (DUMP_BASE, DUMP_SIZE, DUMP_LIMIT, DUMP_TIMEOUT, DUMP_PTR, DUMP_STATUS)
-DUMP_FIELDS = {DUMP_BASE: "base", DUMP_SIZE: "size", DUMP_LIMIT: "limit", DUMP_TIMEOUT: "timeout"}
+DUMP_BASE = rec.REG_DUMP_BASE
+DUMP_SIZE = rec.REG_DUMP_SIZE
+DUMP_LIMIT = rec.REG_DUMP_LIMIT
+DUMP_TIMEOUT = rec.REG_DUMP_TIMEOUT
+DUMP_PTR = rec.REG_DUMP_PTR
+DUMP_STATUS = rec.REG_DUMP_STATUS
+DUMP_REGS = rec.DUMP_REGISTERS
 
 KEY_FIRST = rec.KEY_FIRST
 KEY_SECOND = rec.KEY_SECOND
 ID_VALUE = rec.ID_VALUE
 
-READ_ONLY = {ID, BOOT_STATUS, SESSION_STATUS, RESET_POLICY, RQ_STATUS, *RQ_DATA, FUSE_STATUS,
-             TRIM_STATUS, BUILD, *CAPTURE_TABLE, DUMP_STATUS}
-WRITE_ONLY = {KEY, SESSION_CTRL, FAULT_INJECT, RQ_POP, PARITY_INJECT}
-MAPPED = {ID, KEY, LOCK, BOOT_STATUS, SESSION_STATUS, SESSION_CTRL, BUDGET, RESET_POLICY,
-          FAULT_STATUS, FAULT_CLASS0, FAULT_CLASS1, FAULT_IRQ_EN, FAULT_INJECT, EVENT_STATUS,
-          RQ_STATUS, RQ_THRESHOLD, *RQ_DATA, RQ_POP, PARITY_INJECT, QUIESCE_CFG, CLOCK_CFG,
-          FUSE_CTRL, FUSE_STATUS, TRIM_STATUS, BUILD, *CAPTURE_TABLE, *DUMP_REGS}
-WRITABLE = MAPPED - READ_ONLY
-IDLE_ONLY = {SESSION_CTRL, BUDGET, QUIESCE_CFG, CLOCK_CFG, DUMP_BASE, DUMP_SIZE, DUMP_LIMIT,
-             DUMP_TIMEOUT, DUMP_PTR}
-CONFIG_REGS = {BUDGET, FAULT_CLASS0, FAULT_CLASS1, FAULT_IRQ_EN, RQ_THRESHOLD, QUIESCE_CFG,
-               CLOCK_CFG, FUSE_CTRL}
+MAPPED = set(dbg.MAPPED_REGISTERS)
+WRITABLE = MAPPED - set(dbg.READ_ONLY_REGISTERS)
 
 SESSION_RESET = rec.SESSION_RESET
 SESSION_BOOT = rec.SESSION_BOOT
@@ -70,74 +60,12 @@ SESSION_IDLE = rec.SESSION_IDLE
 SESSION_ONLINE = rec.SESSION_ONLINE
 SESSION_CLOSING = rec.SESSION_CLOSING
 
-NUM_FAULT_SRC = 18
-FAULT_SOURCE_MASK = (1 << NUM_FAULT_SRC) - 1
 FAULT_KEY_SEQUENCE = rec.FAULT_KEY_SEQUENCE
 FAULT_PARITY = rec.FAULT_PARITY
 RQ_DEPTH = rec.RQ_DEPTH
 NUM_PARTITIONS = rec.NUM_PARTITIONS
 NUM_GROUPS = rec.NUM_GROUPS
 NUM_ENGINES = rec.NUM_ENGINES
-
-# scan dump registers and fault source 17
-# The register model in model.debug knows 17 fault sources and no dump registers, so this
-# bench extends it below with the register table's rules for both.
-DUMP_RESET = {"base": 0, "size": 0, "limit": 0, "timeout": 0x400}
-DUMP_LIMIT_MAX = 1 << 20
-DUMP_CONFIG_LAYOUT = rec.Layout(101, [("timeout", 0, 16), ("limit", 16, 21), ("size", 37, 32), ("base", 69, 32)])
-
-
-def config_layout(sources):
-    """config_t, from the least significant field up."""
-    fields = []
-    lsb = 0
-    for name, size in (("fuse_program_enable", 1), ("queue_threshold", 7), ("queue_irq_enable", 1),
-                       ("session_irq_enable", 1), ("fault_irq_enable", sources), ("fault_class", 2 * sources),
-                       ("reset_policy", 32), ("clksel_timeout", 16), ("lock_timeout", 16),
-                       ("quiesce_timeout", 16), ("quiesce_debounce", 16), ("budget", 12)):
-        fields.append((name, lsb, size))
-        lsb += size
-    return rec.Layout(lsb, fields)
-
-
-CONFIG_LAYOUT = config_layout(NUM_FAULT_SRC)
-BOOT_HEADER_W = rec.BOOT_CONFIG_LAYOUT.width
-BOOT_CONFIG_LAYOUT = rec.Layout(
-    BOOT_HEADER_W + DUMP_CONFIG_LAYOUT.width,
-    [(name, lsb, size) for name, (lsb, size) in rec.BOOT_CONFIG_LAYOUT.fields.items()]
-    + [("dump_" + name, BOOT_HEADER_W + lsb, size) for name, (lsb, size) in DUMP_CONFIG_LAYOUT.fields.items()])
-
-
-def fault_class_reset():
-    classes = 0
-    for source in range(NUM_FAULT_SRC):
-        code = rec.CLASS_UNRECOVERABLE if source == FAULT_PARITY else rec.CLASS_RECOVERABLE
-        classes |= code << (2 * source)
-    return classes
-
-
-def dump_refused(address, data, dump, busy):
-    """The value rules of a dump register write."""
-    if address in (DUMP_BASE, DUMP_SIZE):
-        other = dump["size"] if address == DUMP_BASE else dump["base"]
-        return bool(data & 0x7F) or data + other > 1 << 32
-    if address == DUMP_LIMIT:
-        return data > DUMP_LIMIT_MAX
-    if address == DUMP_TIMEOUT:
-        return data >> 16 != 0
-    if address == DUMP_PTR:
-        return data != 0 or bool(busy)
-    return False
-
-
-# packed ports of the unit
-CONFIG_W = CONFIG_LAYOUT.width
-BOOT_CONFIG_T = BOOT_CONFIG_LAYOUT
-
-
-def pack(layout, values):
-    return layout.pack(**{name: value & ((1 << layout.fields[name][1]) - 1) for name, value in values.items()})
-
 
 APB = "apb"
 DEBUG = "debug"
@@ -147,14 +75,7 @@ class RegsModel(dbg.Registers):
     """The register block cycle by cycle: the access rules of the reference model, applied at
     the cycle each access takes effect, and the arbitration of the shared access path."""
 
-    STATE = dbg.Registers.STATE + ("dump", "dump_ptr", "dump_busy", "dump_hung", "dump_next_seq")
-
     def __init__(self, online_en, repair_en, osc_en):
-        # inputs from the dump unit
-        self.dump_ptr = 0
-        self.dump_busy = 0
-        self.dump_hung = 0
-        self.dump_next_seq = 0
         super().__init__(rec.Build(online_en=online_en, repair_en=repair_en, osc_en=osc_en))
 
     @property
@@ -171,11 +92,8 @@ class RegsModel(dbg.Registers):
 
     def reset(self):
         super().reset()
-        self.config["fault_class"] = fault_class_reset()
-        self.dump = dict(DUMP_RESET)
         # the dump unit clears its pointer with the core reset
         self.dump_ptr = 0
-        self.stored_parity = self.parity_value()
         self.pulses = {}
         self.updates = {}
         self.cycle = 0
@@ -187,84 +105,6 @@ class RegsModel(dbg.Registers):
         self.last_served = DEBUG
         self.taken = {APB: 0, DEBUG: 0}
         self.meetings = {APB: 0, DEBUG: 0}
-
-    def snapshot(self):
-        copy = RegsModel.__new__(RegsModel)
-        copy.dump_ptr = copy.dump_busy = copy.dump_hung = copy.dump_next_seq = 0
-        dbg.Registers.__init__(copy, self.build)
-        for name in self.STATE:
-            value = getattr(self, name)
-            if isinstance(value, (dict, deque)):
-                value = type(value)(value)
-            setattr(copy, name, value)
-        return copy
-
-    # 18 fault sources and the dump registers
-    def config_word(self):
-        config = self.config
-        return CONFIG_LAYOUT.pack(
-            **{name: value & ((1 << CONFIG_LAYOUT.fields[name][1]) - 1) for name, value in config.items()})
-
-    def dump_word(self):
-        return DUMP_CONFIG_LAYOUT.pack(**self.dump)
-
-    def parity_value(self):
-        return dbg.parity(self.config_word()) ^ dbg.parity(self.dump_word())
-
-    def mismatch(self):
-        return self.parity_value() != self.stored_parity
-
-    def mapped(self, address):
-        return super().mapped(address) or address in DUMP_REGS
-
-    def read_value(self, address):
-        if address in DUMP_FIELDS:
-            return self.dump[DUMP_FIELDS[address]]
-        if address == DUMP_PTR:
-            return self.dump_ptr
-        if address == DUMP_STATUS:
-            return self.dump_busy | self.dump_hung << 1 | self.dump_next_seq << 8
-        return super().read_value(address)
-
-    def write_error(self, address, data, strobe=dbg.FULL_STROBE):
-        if address not in DUMP_REGS:
-            return super().write_error(address, data, strobe)
-        if address == DUMP_STATUS or strobe != dbg.FULL_STROBE or self.locked:
-            return True
-        if self.session_state != SESSION_IDLE or self.starting:
-            return True
-        return dump_refused(address, data, self.dump, self.dump_busy)
-
-    def write_operations(self, address, data, strobe=dbg.FULL_STROBE):
-        error, fault, operations, pulses = super().write_operations(address, data, strobe)
-        if not error:
-            if address in DUMP_FIELDS or address == DUMP_PTR:
-                operations.append(("dump", (address, data)))
-            if address == DUMP_PTR:
-                pulses["dump_ptr_reset"] = 1
-            if address == FAULT_STATUS:
-                pulses["fault_clear"] = data & FAULT_SOURCE_MASK
-        return error, fault, operations, pulses
-
-    def apply(self, kind, argument=None):
-        if kind != "dump":
-            super().apply(kind, argument)
-            return
-        address, data = argument
-        if address == DUMP_PTR:
-            self.dump_ptr = 0
-            return
-        self.dump[DUMP_FIELDS[address]] = data & ((1 << DUMP_CONFIG_LAYOUT.fields[DUMP_FIELDS[address]][1]) - 1)
-        self.stored_parity = self.parity_value()
-
-    def apply_config_write(self, address, data):
-        super().apply_config_write(address, data)
-        config = self.config
-        if address == FAULT_CLASS1:
-            config["fault_class"] = (config["fault_class"] & 0xFFFFFFFF) | ((data & 0xF) << 32)
-        elif address == FAULT_IRQ_EN:
-            config["fault_irq_enable"] = data & FAULT_SOURCE_MASK
-        self.stored_parity = self.parity_value()
 
     def logical(self):
         """Register state seen by an access taken now, after every access taken before it.
@@ -321,21 +161,19 @@ class RegsModel(dbg.Registers):
                 self.last_record_push_pop += int(not self.queue)
             self.queue.append(record)
         if boot_config is not None:
-            for name in ("budget", "quiesce_debounce", "quiesce_timeout", "lock_timeout",
-                         "clksel_timeout", "reset_policy"):
-                self.config[name] = BOOT_CONFIG_LAYOUT.get(boot_config, name)
-            for name in DUMP_RESET:
-                self.dump[name] = BOOT_CONFIG_LAYOUT.get(boot_config, "dump_" + name)
-            self.dump_ptr = 0
-            self.stored_parity = self.parity_value()
+            self.boot_load(*rec.unpack_boot_config(boot_config))
         self.pulses.pop(self.cycle, None)
         self.mismatch_history = self.mismatch_history[1:] + [self.mismatch()]
         self.alert_previous = threshold_before != 0 and level_before >= threshold_before
         self.cycle += 1
 
-    def expected_ptr_reset(self, boot_load):
-        """o_dump_ptr_reset in the cycle that ends now."""
-        return int(bool(self.pulses.get(self.cycle, {}).get("dump_ptr_reset")) or boot_load)
+    def expected_ptr_reset(self, boot_config):
+        """o_dump_ptr_reset in the cycle that ends now; boot_config is the boot load of this
+        cycle, None without one. The load itself takes effect at the end of the cycle."""
+        pulses = dict(self.pulses.get(self.cycle, {}))
+        if boot_config is not None:
+            pulses.update(self.snapshot().boot_load(*rec.unpack_boot_config(boot_config)))
+        return int(bool(pulses.get("dump_ptr_reset")))
 
     def expected_outputs(self):
         pulses = self.pulses.get(self.cycle, {})
@@ -452,7 +290,8 @@ class Bench:
                 continue
             unit_bench.check_outputs(dut, model.cycle, model.expected_outputs())
             ptr_reset = int(dut.o_dump_ptr_reset.value)
-            expected = model.expected_ptr_reset(int(dut.i_boot_config_valid.value))
+            boot = int(dut.i_boot_config.value) if int(dut.i_boot_config_valid.value) else None
+            expected = model.expected_ptr_reset(boot)
             assert ptr_reset == expected, f"cycle {model.cycle}: o_dump_ptr_reset {ptr_reset}, expected {expected}"
             self.ptr_resets += ptr_reset
             # the dump unit's pointer, cleared at the last edge after a reset pulse
@@ -655,9 +494,10 @@ class Bench:
         self.model.capture_table = tuple(table)
         self.dut.i_capture_table.value = rec.capture_table_port(table)
 
-    async def boot_load(self, values):
+    async def boot_load(self, config, dump=rec.DUMP_CONFIG_RESET):
+        """One configuration pulse; header values not given are 0."""
         await FallingEdge(self.dut.i_clk)
-        self.dut.i_boot_config.value = pack(BOOT_CONFIG_T, values)
+        self.dut.i_boot_config.value = rec.pack_boot_config(config, dump)
         self.dut.i_boot_config_valid.value = 1
         await FallingEdge(self.dut.i_clk)
         self.dut.i_boot_config_valid.value = 0
@@ -673,23 +513,16 @@ async def new_bench(dut):
 async def reset_values(dut):
     bench = await new_bench(dut)
     model = bench.model
-    assert len(dut.o_config) == CONFIG_W
-    expected = {ID: ID_VALUE, LOCK: 1, BUDGET: 0xFFF, RESET_POLICY: 0, FAULT_STATUS: 0,
-                FAULT_CLASS0: 0x95555555, FAULT_CLASS1: 0x5, FAULT_IRQ_EN: 0, EVENT_STATUS: 0,
-                RQ_STATUS: 0x100, RQ_THRESHOLD: 0, QUIESCE_CFG: 0x00100010,
-                CLOCK_CFG: 0x01000010, FUSE_CTRL: 0, BOOT_STATUS: 0, SESSION_STATUS: 0,
-                DUMP_BASE: 0, DUMP_SIZE: 0, DUMP_LIMIT: 0, DUMP_TIMEOUT: 0x400, DUMP_PTR: 0,
-                DUMP_STATUS: 0,
-                **{address: rec.REGISTER_RESET[address] for address in CAPTURE_TABLE}}
+    assert len(dut.o_config) == rec.CONFIG_LAYOUT.width
+    assert len(dut.o_dump_config) == rec.DUMP_CONFIG_LAYOUT.width
+    assert len(dut.i_boot_config) == rec.BOOT_CONFIG_PORT_LAYOUT.width
     for address in sorted(MAPPED):
         data, error = await bench.read(address)
         assert error == 0
-        if address in expected:
-            assert data == expected[address], f"{address:#x} resets to {data:#x}"
-    build = (int(model.online_en) | (int(model.repair_en) << 1) | (int(model.osc_en) << 2)
-             | 0x08101000)
+        if address in rec.REGISTER_RESET and not model.absent(address):
+            assert data == rec.REGISTER_RESET[address], f"{address:#x} resets to {data:#x}"
     data, _ = await bench.read(BUILD)
-    assert data == build
+    assert data == model.build.build_register()
 
 
 @cocotb.test()
@@ -847,7 +680,7 @@ async def boot_config_load(dut):
 async def status_views(dut):
     bench = await new_bench(dut)
     for _ in range(20):
-        bench.set_status(fault_status=random.getrandbits(NUM_FAULT_SRC),
+        bench.set_status(fault_status=random.getrandbits(rec.NUM_FAULT_SOURCES),
                          inject_status=random.getrandbits(2),
                          session_event=random.getrandbits(1),
                          boot_status=random.getrandbits(23),
@@ -864,8 +697,8 @@ def random_dump_config():
     """Boot-loaded dump fields as the boot unit delivers them, inside their ranges."""
     size = random.getrandbits(25) << 7
     base = random.randrange(0, (1 << 32) - size + 1, 128)
-    return {"dump_base": base, "dump_size": size, "dump_limit": random.randrange(DUMP_LIMIT_MAX + 1),
-            "dump_timeout": random.getrandbits(16)}
+    return {"base": base, "size": size, "limit": random.randrange(rec.MAX_DUMP_LIMIT + 1),
+            "timeout": random.getrandbits(16)}
 
 
 def random_capture_table():
@@ -1061,7 +894,7 @@ async def random_traffic(dut):
         if step % 100 == 0:
             bench.set_session(random.choice([SESSION_IDLE, SESSION_IDLE, SESSION_ONLINE,
                                              SESSION_BOOT]), random.getrandbits(5))
-            bench.set_status(fault_status=random.getrandbits(NUM_FAULT_SRC),
+            bench.set_status(fault_status=random.getrandbits(rec.NUM_FAULT_SOURCES),
                              trim_codes=random.getrandbits(16), dump_busy=int(random.random() < 0.3),
                              dump_hung=random.getrandbits(1), dump_next_seq=random.getrandbits(8))
             bench.set_capture_table(random_capture_table())
@@ -1069,8 +902,7 @@ async def random_traffic(dut):
         if step % 250 == 10 and model.session_state == SESSION_BOOT:
             await bench.boot_load({"budget": random.getrandbits(12),
                                    "reset_policy": random.getrandbits(32),
-                                   "lock_timeout": random.getrandbits(16),
-                                   **random_dump_config()})
+                                   "lock_timeout": random.getrandbits(16)}, random_dump_config())
         choice = random.random()
         if choice < 0.1:
             await bench.access(KEY, True, random.choice([KEY_FIRST, KEY_SECOND,
@@ -1203,7 +1035,7 @@ def dump_write_value(address):
         return random.choice([0, 0x80, 0x80000000, 0xFFFFFF80, random.getrandbits(25) << 7,
                               random.getrandbits(12) << 7])
     if address == DUMP_LIMIT:
-        return random.choice([0, DUMP_LIMIT_MAX, DUMP_LIMIT_MAX + 1, random.getrandbits(20)])
+        return random.choice([0, rec.MAX_DUMP_LIMIT, rec.MAX_DUMP_LIMIT + 1, random.getrandbits(20)])
     if address == DUMP_TIMEOUT:
         return random.getrandbits(16)
     return 0
@@ -1213,7 +1045,7 @@ def dump_write_value(address):
 async def debug_register_classes(dut):
     bench = await new_bench(dut)
     model = bench.model
-    bench.set_status(fault_status=random.getrandbits(NUM_FAULT_SRC), boot_status=random.getrandbits(23),
+    bench.set_status(fault_status=random.getrandbits(rec.NUM_FAULT_SOURCES), boot_status=random.getrandbits(23),
                      trim_codes=random.getrandbits(16), fuse_bad_count=7, fuse_load_done=1)
     unmapped = [0x090, 0x0FC, 0xFFC, 0x002, 0x015, 0x803]
     refused = 0
@@ -1481,7 +1313,7 @@ async def random_traffic_with_debug(dut):
     for step in range(12):
         bench.set_session(random.choice([SESSION_IDLE, SESSION_IDLE, SESSION_ONLINE, SESSION_BOOT]),
                           random.getrandbits(5))
-        bench.set_status(fault_status=random.getrandbits(NUM_FAULT_SRC), trim_codes=random.getrandbits(16))
+        bench.set_status(fault_status=random.getrandbits(rec.NUM_FAULT_SOURCES), trim_codes=random.getrandbits(16))
         bench.push_rate = random.choice([0.02, 0.05, 0.3])
         if step % 4 == 3:
             await bench.write(LOCK, 1)
@@ -1528,9 +1360,9 @@ async def dump_value_rules(bench, write, read):
     assert await write(DUMP_BASE, 0xFFFFF080) == 1
 
     # pattern limit at most 2^20
-    assert await write(DUMP_LIMIT, DUMP_LIMIT_MAX) == 0
-    assert (await read(DUMP_LIMIT))[0] == DUMP_LIMIT_MAX
-    for value in (DUMP_LIMIT_MAX + 1, 0x1FFFFF, 0x00200000, 0xFFFFFFFF):
+    assert await write(DUMP_LIMIT, rec.MAX_DUMP_LIMIT) == 0
+    assert (await read(DUMP_LIMIT))[0] == rec.MAX_DUMP_LIMIT
+    for value in (rec.MAX_DUMP_LIMIT + 1, 0x1FFFFF, 0x00200000, 0xFFFFFFFF):
         assert await write(DUMP_LIMIT, value) == 1
     assert await write(DUMP_LIMIT, 0x5A5A5) == 0
     assert (await read(DUMP_LIMIT))[0] == 0x5A5A5
@@ -1587,7 +1419,7 @@ async def dump_lock_and_idle(dut):
             assert await bench.write(address, value) == 1
             assert await bench.debug_write(address, value) == 1
     assert bench.ptr_resets == 0
-    for address, value in DUMP_RESET.items():
+    for address, value in rec.DUMP_CONFIG_RESET.items():
         assert bench.model.dump[address] == value
 
     # idle and unlocked
@@ -1666,21 +1498,25 @@ async def dump_boot_load(dut):
     model = bench.model
     bench.set_session(SESSION_BOOT)
     bench.set_status(dump_ptr=0x300)
-    values = {"budget": 0x0AB, "dump_base": 0x12345680, "dump_size": 0x00100000,
-              "dump_limit": DUMP_LIMIT_MAX, "dump_timeout": 0xBEEF}
-    await bench.boot_load(values)
+
+    # the configuration of an image with a dump buffer record
+    dump = {"base": 0x12345680, "size": 0x00100000, "limit": rec.MAX_DUMP_LIMIT, "timeout": 0xBEEF}
+    result = image.boot(image.build_image({"budget": 0x0AB}, [image.dump_buffer_record(**dump)]))
+    assert result.valid
+    await bench.boot_load(result.config, result.dump)
     await bench.cycles(2)
     assert bench.ptr_resets == 1
     assert await bench.read(DUMP_BASE) == (0x12345680, 0)
     assert await bench.read(DUMP_SIZE) == (0x00100000, 0)
-    assert await bench.read(DUMP_LIMIT) == (DUMP_LIMIT_MAX, 0)
+    assert await bench.read(DUMP_LIMIT) == (rec.MAX_DUMP_LIMIT, 0)
     assert await bench.read(DUMP_TIMEOUT) == (0xBEEF, 0)
     assert await bench.read(DUMP_PTR) == (0, 0)
     assert await bench.read(BUDGET) == (0x0AB, 0)
-    assert model.dump == {"base": 0x12345680, "size": 0x00100000, "limit": DUMP_LIMIT_MAX, "timeout": 0xBEEF}
+    assert model.dump == dump
 
     # a boot load without a dump buffer record carries the reset values
-    await bench.boot_load({"budget": 0x0CD, "dump_timeout": 0x400})
+    result = image.boot(image.build_image({"budget": 0x0CD}, []))
+    await bench.boot_load(result.config, result.dump)
     await bench.cycles(2)
     assert bench.ptr_resets == 2
     for address, value in ((DUMP_BASE, 0), (DUMP_SIZE, 0), (DUMP_LIMIT, 0), (DUMP_TIMEOUT, 0x400)):
@@ -1695,7 +1531,7 @@ async def upset_dump(bench, field, bit):
     # just after the falling edge, once the monitor has checked this cycle's outputs
     await FallingEdge(dut.i_clk)
     await Timer(1, unit="ps")
-    lsb = DUMP_CONFIG_LAYOUT.fields[field][0]
+    lsb = rec.DUMP_CONFIG_LAYOUT.fields[field][0]
     dut.dump_r.value = int(dut.dump_r.value) ^ (1 << (lsb + bit))
     bench.model.dump[field] ^= 1 << bit
     # the stored state after the last edge is the upset one
@@ -1733,7 +1569,7 @@ async def dump_parity(dut):
         await bench.cycles(5)
         events += 1
         assert bench.parity_events == events and model.mismatch()
-        assert await bench.write(DUMP_LIMIT, DUMP_LIMIT_MAX + 1) == 1
+        assert await bench.write(DUMP_LIMIT, rec.MAX_DUMP_LIMIT + 1) == 1
         await bench.cycles(4)
         assert model.mismatch()
         assert await bench.write(DUMP_LIMIT, 0x10) == 0
