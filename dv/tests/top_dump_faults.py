@@ -316,6 +316,57 @@ async def slave_never_answers(dut, hang):
     offline.conclude(bench, problems)
 
 
+@cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
+async def late_response_ends_session_wait(dut):
+    """The slave answers the final header only after DUMP_TIMEOUT has expired on that wait, so
+    the dump ends incomplete with the scan dump fault and the unit is hung when the session
+    ends. The response then arrives while the session end waits, and the partitions are
+    released right after it, before the end wait's own DUMP_TIMEOUT cycles have passed."""
+    timeout = 200
+    late = timeout + 100
+    partition = 9
+    scenario = DumpScenario(dump_buffer=dict(BUFFER, timeout=timeout))
+    entry = dump_entry(scenario, partition, "late final response")
+    final = final_header_number(entry, scenario)
+    bench = await dump_session(dut, 131, scenario)
+    slave = bench.axi_write
+    await offline.wait_boot(bench, 20_000)
+
+    # every burst before the final header answered at once, the final header late
+    await bench.until(lambda: sum(burst.answered for burst in slave.bursts) == final, 60_000,
+                      "the data responses")
+    slave.response_delay = late
+    await offline.wait_idle(bench, 100_000)
+
+    unit = dump.DumpUnit(scenario.dump_config())
+    expected = predict(0, entry, scenario, unit, slave_timeout=True)
+    unit.answered()
+    problems = []
+    bursts = slave.bursts
+    header = bursts[-1] if bursts else None
+    if header is None or header.number != final or not header.answered:
+        problems.append("the final header was not answered at last")
+    else:
+        written = replace(expected, status=dump.DUMP_COMPLETE)
+        problems += burst_problems(bench, written, bursts[:-1], final=False)
+        problems += memory_problems(bench, written)
+        if header.b_cycle - header.last_cycle < late:
+            problems.append(f"final header answered {header.b_cycle - header.last_cycle} cycles after its "
+                            f"last beat, {late} set")
+        release = session_release(bench)
+        if release is None or not header.b_cycle < release <= header.b_cycle + 16:
+            problems.append(f"partitions released at cycle {release}, the late response came at {header.b_cycle}")
+        elif release - header.last_cycle >= 2 * timeout:
+            problems.append(f"partitions released {release - header.last_cycle} cycles after the final "
+                            "header, so the end wait expired instead of seeing the response")
+        log.info("final header at %d, answered at %d, partitions released at %s", header.last_cycle,
+                 header.b_cycle, release)
+    _, found = await offline.finish_session(bench, scenario, {0: expected.record}, extra_sources=DUMP_FAULT)
+    problems += found
+    problems += await register_problems(bench, unit)
+    offline.conclude(bench, problems)
+
+
 # SD-1
 
 
