@@ -14,18 +14,17 @@ yet built, or a weakness found by review, with its reason.
 - Memory fault classes at the top: the 252 cases of `top_memory_faults` run on the default build with fuse programming off. The 51 cases of one boot, which cover every class, also run on the reduced build with repair cleared. With fuse programming on, `top_fuse` runs all 36 variants of the SRAM model's fault classes, three to a group on 32- and 64-word macros, not every placement.
 - Fuse row check: the fuse unit knows only the build's largest macro, so a valid spare row past a smaller macro's words is loaded, takes a spare row and never matches a used address (specified under Repair word). The check of row bits at or above `MEM_ADDR_WIDTH` cannot fire in the default build. It runs at the top only on the narrow build (`MEM_ADDR_WIDTH` 10, `top_narrow`), which reaches `cp_fuse_reject_row`. The reference model's range check of a march record assumes 12 address bits, so records asking for 11 or 12 address bits on the narrow build are not modelled, and `top_narrow` uses none.
 - Fuse load during a RAM upset: a stored word that reads back with bad parity during the fuse load raises the parity fault and counts as no word, so the next word for that macro loads as if it were the first. Found by reading, no test.
-- Layout (`make pnr`): with the port delays at the reference pin of the present constraints, `mbst_sched` (full size, 30% core), `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) and `mbst_bira` (1 group, 1 engine, 72-bit data, 25% core) have completed layouts on the present RTL that meet every check. `mbst_regs` still needs its 20 ps hold repair margin: without it the routed layout missed hold at the fast corner by 5.3 ps, from `i_push_record` into the write data of the result queue's register file, whose clock arrives 10.5 ps after the reference pin and which has a 50 ps hold time. Its layout with the margin on these constraints has not run yet. `mbst_resp` (2 partitions) and `mbst_prpg` (8 partitions) have no completed layout on these constraints yet, and are laid out one at a time. `mbst_boot`, `mbst_fault`, `mbst_part`, `mbst_clk`, `mbst_osc`, `mbst_jtag` and `mbst_regs` (20 ps hold repair margin) have completed layouts on the earlier port-edge delays only, `mbst_fault` and `mbst_part` on the RTL before reseeding and `mbst_boot` on the RTL before the register file and TCAM instruction checks. On the port edge `mbst_prpg` and `mbst_bira` did not complete in two and three attempts, and the synthesis notes give every attempt.
+- Layout (`make pnr`): on the port delays at the reference pin of the present constraints, `mbst_sched` (full size, 30% core), `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core), `mbst_bira` (1 group, 1 engine, 72-bit data, 25% core), `mbst_prpg` (8 partitions, 30% core), `mbst_resp` (2 partitions) and `mbst_regs` have completed layouts that meet every check, `mbst_resp` and `mbst_regs` with a hold repair margin of 20 ps, because each missed fast-corner hold by 5.3 to 5.7 ps without it (synthesis notes). These layouts ran on the RTL before the scan dumps. The dumps changed `mbst_prpg`, `mbst_resp`, `mbst_sched`, `mbst_regs`, `mbst_boot` and `mbst_fault`, which have not been laid out again on the present RTL, so their figures are of the RTL before the dumps; `make synth` on the present RTL gives each of them positive slack. `mbst_boot`, `mbst_fault`, `mbst_part`, `mbst_clk`, `mbst_osc` and `mbst_jtag` have completed layouts on the earlier port-edge delays only, `mbst_fault` and `mbst_part` on the RTL before reseeding and `mbst_boot` on the RTL before the register file and TCAM instruction checks. On the port edge `mbst_prpg` and `mbst_bira` did not complete in two and three attempts.
 - Gate-level check: `make gate` runs two tests from an all-X start (reset to known control outputs with TRST held low and TCK stopped, and a bypass boot with ID and BUILD reads). On the netlist of the present RTL both pass: every control output, `o_tdo_en` and the debug port between `u_jtag` and `u_regs` included, is known from core cycle 2 of the reset, after the release and over six TCK cycles with TMS high, and the bypass boot is seen done by cycle 31 (1,478 s of simulation). It covers no test session, no debug access and no run with random flop start values. `o_fuse_prog_data` and `o_scan_in` stay X until first written, because their registers have no reset and are written before their valid or enable output is raised.
 - Port hold in layouts: the port delays refer to the clock pin of one of the unit's own flops, which stands for the chip's launching and capturing flops on the same balanced tree. Hold repair after clock tree synthesis fell from 6,745 buffers to none in `mbst_sched` and from 4,667 to 1 in `mbst_resp`, `mbst_march` needed 2 and `mbst_bira` none. The model is off by the spread of the unit's tree around that pin, from 41.4 ps earlier to 24.4 ps later in `mbst_sched` at the slow corner, and the minimum output delay of zero takes the receiver's hold time as covered by its own wire.
 - Response testbench constant: `tb_resp` keeps the shift strobe period of four cycles as a local number, because the package has no constant for it.
-- eqy proofs of the equivalent mutants (m04, m13, m19, m24, m36, m37, configs in `formal/eqy/`) are not rerun by CI. m24 was proved again after its file changed for the capture table registers, and m36 and m37 were proved on the present RTL; the files of m04, m13 and m19 have not changed since their proofs.
+- eqy proofs of the equivalent mutants (m04, m13, m19, m24, m36, m37, m77, configs in `formal/eqy/`) are not rerun by CI. m24 was extended for the dump registers and proved again on the present RTL, m36 and m37 were proved again on the present RTL, and m77 (on the pattern count of `mbst_dump`) is new; the files of m04, m13 and m19 have not changed since their proofs.
 - The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its short form in `make test`, `test_top_trim_short`, is two items of two trims in one session each. The first item has the targets and oscillator curves of the figure's runs 0 and 1, and the second draws its two from the seed of run 2, so they differ from the figure's runs 2 and 3.
 - LBIST verdict next to a lock loss: an at-speed LBIST that reports its own mismatch a few cycles after a lock loss is recorded as fail with cause mismatch and retried. The LBIST section of the interface specification keeps a mismatch found while a capture is in flight over a later abort, and `top_review.capture_done_never_comes` and `completions_meet_watchdog` rely on that. Whether the mismatch was found before the loss is not told apart. Found by reading and one exploratory run, no test kept.
 - Test time: `.ci/run` was not timed on 8 idle cores. It took 22 min 14 s (5,933 processor seconds) pinned to 6 idle cores while the other two ran the 2-core run, and 50 min 14 s (3,014 s) pinned to 2 cores with two test workers, so the half-hour aim on 8 cores is met by inference from the 6-core run, not by a measurement. `make test` is now 1,171 items and about 2,550 processor seconds, down from about 5,800, because the top-level builds make only the top module's signals public, start-up code is compiled without optimization, identical unit builds are shared and the longest items are handed out first. The top-level model still runs at about 900 cycles per CPU second, and the longest items are `top_bad_input.trim_and_trace_records_out_of_range` (163 s), `top_narrow` (116 s), `top_hang.aborted_march_without_repair_reduced` (97 s) and the march unit bench (94 s) in the 2-core run.
 - Long waits in single items: a few top-level items spend most of their simulated time in waits that a test cannot shorten. `top_boot.boot_watchdog_with_stalled_slave` waits out the boot watchdog of 50,000 cycles that every top-level test build is given, and `top_reset.ref_reset_in_window`, `osc_reset_in_window` and `top_main.main_path_pass` each run a trim of 30 windows at the shortest legal window of 256 reference cycles. `top_jtag_openocd` spends its time in the scans of the script and OpenOCD's chain scans of 21 words, and its 10 MHz form runs only the scans of the debug registers at 10 MHz.
 - Launch-on-shift first pattern: the launch of a test's first pattern in launch-on-shift mode starts from what the chains held before the test, so the transition it launches depends on earlier activity (specified under LBIST). The model predicts every run from the partition state it is given and does not carry the chain content of one run into the next, so the top-level tests start partitions with transition faults from the model's own state, and `top_random` never starts a test with a launch-on-shift pattern on a partition with transition faults.
 - Partition model: the testbench keeps one chain length per partition model, so a partition whose tests use different chain lengths is not exercised with transition faults at the top.
-- Later work of the requirements not yet built: failing-pattern scan dumps over AXI writes.
 - Macro classes at the top: only the default `MACRO_CLASS` is built at the top level, so register files and TCAMs are tested at positions 12 to 15 only. The repair unit bench has a build with other classes (`tb_bira_classes`), and the march unit bench runs the default. In `top_classes.class_sessions` the tests of one group share one geometry and data width per session, so the TCAMs of a group share one key width.
 - Two-port port interaction and address order: a two-port element pairs each write with the next word in its order, so the interaction with the word in the same column is found only in fast-row order and with the word in the same row only in fast-column order. The built-in schedule uses fast column, so a same-column port interaction is never found by a fallback boot. On a macro without column bits both are the same fault.
 - TCAM model faults: the TCAM model injects the listed cell, comparator, match line, encoder, multiple-hit, mask and entry decoder faults. It has no transition or coupling faults inside either plane, so that elements 1 to 12 of the TCAM program find those is not shown by a test.
@@ -39,7 +38,7 @@ yet built, or a weakness found by review, with its reason.
 - Repeated logic: the seed read port of `mbst_prpg` repeats the round-robin read port of the signature RAM in `mbst_resp` (first reads ahead, boot writes hold the port), differing only in that its pointer does not move on a first read. A shared wrapper was not made.
 - Fault CAM size: each engine's 8-entry fault CAM is about 11,500 cells, nearly the same at 72-bit and 144-bit data, and with the allocator and engine it is 88% of `mbst_bira` at full size. Its cost is not in the column masks, and it was not reduced; the repair RAM and the fuse unit's per-macro clear vector were.
 - Partition unit testbench: `tb_part` checks every edge in the same cycle as its model, from the latencies of the Quiesce section of the interface specification. The unit's internal ports (window request, session end) have no specified latency, so there the bench's model is the only reference.
-- Mutants m06 and m31 are marked gone in the table, because their lines were rewritten for the seed blocks of the boot image. m65 and m66 were drawn on the boot unit's lines in their place.
+- Mutants m06 and m31 are marked gone in the table, because their lines were rewritten for the seed blocks of the boot image. m65 and m66 were drawn on the boot unit's lines in their place. m32 and m45 are marked gone because their lines in `mbst_boot_check` were rewritten for the dump buffer record and the dump flag; m75 was drawn on the new range check line among the ten rows of the scan dump lines (m75 to m84, drawn with `--since 7ac9a63`, the revision before the feature).
 - Mutant draw of the register file and TCAM lines: rows m67 to m74 were drawn by `scripts/mutants.py draw` on the lines of `mbst_march` and `mbst_boot` changed by the feature, but the revision given to `--since` was not recorded, and a later draw from the candidate revisions did not give the same rows again. Each row was checked to be a candidate the script offers on a line changed since the feature began, with the script's own operator and text.
 - OpenOCD after TRST: OpenOCD 0.12 treats the TAP as bypassed after it drives TRST, and a `drscan` without an `irscan` then stops OpenOCD on an internal assertion, so `top_jtag_openocd` reads the IDCODE after TRST through `jtag arp_init` and an explicit IDCODE `irscan`. That the instruction becomes IDCODE on TRST alone is checked by `tb_jtag` only.
 - OpenOCD slow form: `openocd_10mhz` runs the identification, busy, TRST and core reset sections of the script at 10 MHz TCK, not the whole script, because the whole script took 376 s at that rate. The idle counts from 0 to 4 edges run at 50 MHz only.
