@@ -437,9 +437,10 @@ Review of the scan dump plan
        dump fault. The verdict is fixed at the mismatch, and a unit left
        with unanswered bursts reports later dumps as hung.
      - ``top_dump_faults.slow_slave_held_cycles``,
+       ``top_dump_faults.hold_expiry``,
        ``top_dump_faults.slave_never_answers`` (address, data and response
-       channels), ``tb_fault`` (watchdog pause), ``tb_dump`` (hold and wait
-       expiry), formal ``dump``
+       channels), ``tb_fault.watchdog_pause``, ``tb_dump.hold_timeout``,
+       ``tb_dump.slave_wait_timeout``, formal ``dump`` (hold bound)
    * - SD-2
      - A retry dump at the buffer base that an error response ended left the
        previous dump's header in place, describing new data mixed with old,
@@ -460,8 +461,8 @@ Review of the scan dump plan
      - high
      - A launch-on-shift request is held, like a strobe, until the FIFO has
        room for its launch word. A request already up is never held.
-     - ``top_dump_content.held_launch_on_shift``, ``tb_prpg`` (held strobes
-       and launch-on-shift requests)
+     - ``top_dump_content.held_launch_on_shift``,
+       ``tb_prpg.held_strobes_and_requests``
    * - SD-4
      - After an abort with bursts still unanswered, the session ended and the
        global reset pulsed while the dump was in flight, so a fabric in the
@@ -471,8 +472,9 @@ Review of the scan dump plan
      - The end of every session waits until the dump unit has no burst
        outstanding, for at most the dump timeout.
      - ``top_dump_faults.session_end_after_last_response``,
-       ``top_dump_faults.slave_never_answers``, ``tb_sched`` (session end
-       wait)
+       ``top_dump_faults.late_response_ends_session_wait``,
+       ``top_dump_faults.slave_never_answers``,
+       ``test_sched_smoke.scan_dumps``, ``tb_dump.session_end_wait``
    * - SD-5
      - A mismatch found while a capture is in flight is kept over a later
        lock loss, but the plan said that a run ended by lock loss gives no
@@ -480,7 +482,8 @@ Review of the scan dump plan
      - low
      - The trigger is the first run's recorded cause. A dump is taken
        exactly when that cause is mismatch and the retry starts.
-     - ``top_dump_faults.lock_loss_after_first_mismatch``
+     - ``top_dump_faults.lock_loss_after_first_mismatch``,
+       ``test_sched_smoke.scan_dumps`` (arms)
 
 Code review
 -----------
