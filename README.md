@@ -123,22 +123,24 @@ rewrites the stored scan seeds) run outside CI.
 
 Release 1.0 contained every feature of the requirements' first part. Since
 then launch-on-shift transition patterns with programmable capture, LFSR
-reseeding from stored seeds, JTAG access checked with OpenOCD and MBIST of
-two-port register files and TCAMs have been added, a stuck capture channel
-ends every later LBIST of its partition as skipped, and corrupt fuse words
-are dropped with a fault. Scan dumps over AXI are not built.
+reseeding from stored seeds, JTAG access checked with OpenOCD, MBIST of
+two-port register files and TCAMs and failing-pattern scan dumps over AXI
+writes have been added, a stuck capture channel ends every later LBIST of
+its partition as skipped, and corrupt fuse words are dropped with a fault.
+Every later feature of the requirements is built.
 `KNOWN_ISSUES.md` lists no known data corruption or hang. Not every sign-off item of a release is met,
 and `KNOWN_ISSUES.md` says why:
 
 - `make pnr` on the present constraints, whose port delays refer to a clock
-  pin of the unit's own tree, has met every check on `mbst_sched` (full
-  size), `mbst_march` (2 groups, 2 engines, 72-bit data) and `mbst_bira` (1
-  group, 1 engine, 72-bit data). `mbst_regs` missed fast-corner hold by
-  5.3 ps there without its own hold repair margin, and `mbst_resp` and
-  `mbst_prpg` have no completed layout on these constraints yet. `mbst_boot`,
-  `mbst_fault`, `mbst_part`, `mbst_clk`, `mbst_osc`, `mbst_jtag` and
-  `mbst_regs` with its margin were laid out on the earlier port-edge delays.
-  The synthesis notes give each attempt.
+  pin of the unit's own tree, has met every check on `mbst_dump` (full size)
+  on the present RTL, and on `mbst_sched` (full size), `mbst_march`,
+  `mbst_bira`, `mbst_prpg`, `mbst_resp` and `mbst_regs` (reduced sizes where
+  given) on the RTL before the scan dumps. The units that the dumps changed
+  (`mbst_prpg`, `mbst_resp`, `mbst_sched`, `mbst_regs`, `mbst_boot`,
+  `mbst_fault`) have not been laid out again on the present RTL, and
+  `mbst_boot`, `mbst_fault`, `mbst_part`, `mbst_clk`, `mbst_osc` and
+  `mbst_jtag` have layouts on the earlier port-edge delays only. The
+  synthesis notes give each attempt.
 - `make fault-coverage` ran on the present RTL, with the register file and
   TCAM elements, after `make seeds` had solved the stored seeds of both
   units again for it.
@@ -159,6 +161,7 @@ by a run that is not listed.
 | LBIST per-pattern overhead at the top level, 16 partitions at the shortest legal interval | at most 4 cycles | 1 cycle | `make test` (top_review) |
 | LBIST per-pattern overhead with seed reloads, unit level | at most 4 cycles | worst 4 (launch-on-shift at L = 1, as without seeds), and a reloaded pattern never costs more than a pattern of the same procedure without a reload | `make test` (dv/unit/prpg) |
 | The same at the top level, 16 partitions at N·L = 8, L = 1, P·L = 8 started together by the clock-select acknowledge | at most 4 cycles | 1 cycle on every pattern, the 64 reloaded patterns included, no seed stall | `make test` (top_reseed) |
+| LBIST per-pattern overhead of a dumping retry at the top level, slave accepting a beat every cycle | at most 4 cycles | 1 cycle on every pattern of the dumping retry, and no pattern slower than the same retry without a dump | `make test` (top_dump, top_dump_content) |
 | March C- at the top level, N = 1,024, read latency 1 / 2 / 3, first access to last read data | at most 10N + 32 | 10N + 1 / 2 / 3 | `make test` (top_figures) |
 | Built-in register file program (12N + 2 operation cycles), first strobe to last read data, N = 256 and 1,024, read latency 1 / 2 / 3 | at most 12N + 2 + 32 | 12N + 2 + 0 / 1 / 2, and the same at N = 4,096 in the unit bench | `make test` (top_classes, dv/unit/march) |
 | Built-in TCAM program (30N + 2W operations), first strobe to last search result, W = 144, N = 64 and 256, read latency 1 / 2 / 3 | at most 30N + 2W + 32 | 30N + 2W + 0 / 1 / 2, and the same at N = 4,096 in the unit bench; TCAMs of 2 to 1,024 entries fault-free within the bound | `make test` (top_classes, dv/unit/march) |
@@ -169,15 +172,14 @@ by a run that is not listed.
 | Stuck-at coverage with 16,384 PRPG patterns, full scan, `mbst_march` / `mbst_sched` | at least 90% | 96.04% / 95.72% on the present RTL, and 97.72% / 98.58% with 512 / 364 stored seeds of one pattern each added | `make fault-coverage` |
 | Debug access over OpenOCD at 50 MHz TCK, Run-Test/Idle edges between an access and the capture of its result | the specification's 4 edges always suffice | busy with 0 and 1 edges, the right result from 2 edges on | `make test` (top_jtag_openocd) |
 | APB wait states beside debug accesses | 1, or 2 when a debug access is taken first (specified) | 7,856 APB transfers beside 80 debug accesses, 11 with 2 wait states, each next to a debug access | `make test` (top_debug_mix) |
-| Line / branch coverage of the RTL, every test of every build merged | at least 90% / 90% | 97.29% / 97.42%, 163 of 163 cover points hit, no exclusion | `make coverage` |
-| Formal proofs | pass, bounded depths stated | every task and Verilator run passes, 174 s in all within a `.ci/run` on 6 cores: result queue with its head sequence number, its pop path through `mbst_regs` with the debug port (one access a cycle, at most two waits), slot watchdog, capture channel, partition channel and partition unit unbounded; scheduler bounded at 15 cycles at full size (14 for the record properties) and 22 cycles on a reduced package; the debug bridge with both clocks and resets of either side bounded at 64 solver steps (32 core cycles); the TAP controller and the JTAG data registers against an IEEE 1149.1 reference at every depth; the register file and TCAM collar rules on the march engine (k-induction at depth 8, 2 groups, 3 address bits, 8 data bits) and the search latency and outcome rules on the march compare unit (k-induction at depth 10, 3 address bits, 16 data bits) unbounded | `make formal` |
-| Mutants, one-line RTL faults | 30, at most 2 waived, and rows added on the lines of each later feature | 73 rows (29 of release 1.0, 10 on the launch-on-shift lines, 12 on the lines of reseeding, the repair unit's reduction and the named widths, 12 on the lines of JTAG access, 2 on the boot unit's lines in place of m06 and m31, which are marked gone, and 8 on the register file and TCAM lines of `mbst_march` and `mbst_boot`; m22 left the table when its line was rewritten for the debug port): 64 killed, 7 proved equivalent (6 with eqy, m57 with a SymbiYosys miter), 2 gone, none waived | `make mutants` |
+| Line / branch coverage of the RTL, every test of every build merged | at least 90% / 90% | 97.48% / 97.61%, 199 of 199 cover points hit (36 of them on the scan dumps), no exclusion; `mbst_dump` 99.2% / 99.3% | `make coverage` |
+| Formal proofs | pass, bounded depths stated | every task and Verilator run passes, 174 s in all within a `.ci/run` on 6 cores: result queue with its head sequence number, its pop path through `mbst_regs` with the debug port (one access a cycle, at most two waits), slot watchdog, capture channel, partition channel and partition unit unbounded; scheduler bounded at 15 cycles at full size (14 for the record properties) and 22 cycles on a reduced package; the debug bridge with both clocks and resets of either side bounded at 64 solver steps (32 core cycles); the TAP controller and the JTAG data registers against an IEEE 1149.1 reference at every depth; the register file and TCAM collar rules on the march engine (k-induction at depth 8, 2 groups, 3 address bits, 8 data bits) and the search latency and outcome rules on the march compare unit (k-induction at depth 10, 3 address bits, 16 data bits) unbounded; the AXI write rules, the FIFO, the hold bound and the end wait of `mbst_dump` (2 partitions, 8 chains) by k-induction at depth 3, unbounded | `make formal` |
+| Mutants, one-line RTL faults | 30, at most 2 waived, and rows added on the lines of each later feature | 83 rows (29 of release 1.0, 10 on the launch-on-shift lines, 12 on the lines of reseeding, the repair unit's reduction and the named widths, 12 on the lines of JTAG access, 2 on the boot unit's lines in place of m06 and m31, 8 on the register file and TCAM lines, and 10 on the scan dump lines; m22 left the table when its line was rewritten for the debug port): 71 killed, 8 proved equivalent (7 with eqy, m57 with a SymbiYosys miter), 4 gone (m06, m31, m32, m45), none waived | `make mutants` |
 | `make test` wall time | about 10 minutes | 7 min 38 s for 1,171 items (1,165 passed, 6 slow forms skipped) with 6 workers, and 22 min 54 s with 2 workers pinned to 2 cores, 2,528 to 2,571 processor seconds | `make test` in `.ci/run` |
 | `.ci/run` wall time | about 30 minutes on 8 cores, within 120 minutes on 2 | 22 min 14 s (1,334 s, 5,933 processor seconds) pinned to 6 idle cores, the other two running the 2-core run; 2-core run with two test workers: 50 min 14 s (3,014 s, 5,720 processor seconds: formal 246 s, test 1,374 s, coverage 14 s, mutants 1,360 s); both on a clean clone with an empty HOME, all steps passing | `.ci/run` |
-| Worst setup slack before placement, slow corner, 2.5 ns, per unit | at least 0 | on the present RTL, 657,145 cells: `mbst_bira` 465.0 ps, `mbst_march` 810.5 ps, `mbst_boot` 949.1 ps, every other unit 1,024.8 ps (`mbst_sched`) to 2,104.8 ps (`mbst_jtag`), worst hold 47.3 ps, and 3,910.9 ps on the tck output paths at 20 ns | `make synth` |
-| Worst setup slack before placement, slow corner, 2.5 ns, units changed for register files and TCAMs | at least 0 | `mbst_march` 637.4 ps (233,269 cells), `mbst_boot` 936.6 ps (16,328 cells), `mbst_bira` 546.6 ps (183,936 cells); the full `make synth` was not rerun on this RTL | `make synth-march`, `make synth-boot`, `make synth-bira` |
-| Gate-level netlist from X: control outputs known after reset, bypass boot and ID read | pass | both pass on the netlist of the present RTL, TRST held with TCK stopped, control outputs and `o_tdo_en` known from the second core cycle of reset, boot done by cycle 31 | `make gate` |
-| Layout at 2.5 ns: nets routed, no router DRC violation, setup and hold at slow and fast corners | every unit | every net routed and no DRC violation. With the port delays at the reference pin of the present constraints, on the present RTL: `mbst_sched` (full size, 30% core) setup 435.3 / 1,122.8 ps and hold 48.8 / 8.1 ps at the slow / fast corner, `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) setup 602.8 / 1,255.1 ps and hold 31.3 / 21.6 ps, `mbst_bira` (1 group, 1 engine, 72-bit data, 25% core) setup 747.6 / 1,382.1 ps and hold 66.0 / 35.1 ps. With the earlier port-edge delays: `mbst_regs` (20 ps hold repair margin) setup 824.0 / 1,345.3 ps and hold 41.1 / 19.5 ps, `mbst_boot` setup 1,119.9 / 1,545.5 ps and hold 47.6 / 41.8 ps, `mbst_fault` setup 1,247.0 / 1,511.6 ps and hold 12.8 / 46.6 ps, `mbst_part` setup 1,040.6 / 1,429.9 ps and hold 23.9 / 44.2 ps, `mbst_clk` setup 634.5 / 830.0 ps and hold 11.6 / 45.0 ps, `mbst_osc` setup 1,194.9 / 1,544.0 ps and hold 15.3 / 36.6 ps, `mbst_jtag` setup 1,502.1 / 1,634.0 ps and hold 20.4 / 26.8 ps (`mbst_fault` and `mbst_part` on the RTL before reseeding). Not yet completed on the present constraints: `mbst_regs` (hold -5.3 ps at the fast corner without its margin, the layout with the margin not run yet), `mbst_resp` (2 partitions) and `mbst_prpg` (8 partitions), laid out one at a time | `make pnr` |
+| Worst setup slack before placement, slow corner, 2.5 ns, per unit | at least 0 | on the present RTL, 717,008 cells: `mbst_bira` 562.8 ps, `mbst_dump` 633.1 ps, `mbst_march` 650.8 ps, `mbst_regs` 925.2 ps, `mbst_boot` 964.1 ps, `mbst_sched` 997.6 ps, every other unit 1,021.3 ps (`mbst_osc`) to 2,128.2 ps (`mbst_jtag`), worst hold 40.1 ps, and 3,910.9 ps on the tck output paths at 20 ns | `make synth` |
+| Gate-level netlist from X: control outputs known after reset, bypass boot and ID read | pass | both pass on the netlist of the present RTL, TRST held with TCK stopped, control outputs (the AXI write channels included) and `o_tdo_en` known from the second core cycle of reset, boot done by cycle 31 | `make gate` |
+| Layout at 2.5 ns: nets routed, no router DRC violation, setup and hold at slow and fast corners | every unit | every net routed and no DRC violation. With the port delays at the reference pin of the present constraints, on the present RTL: `mbst_dump` (full size, 40% core) setup 356.7 / 704.4 ps and hold 46.3 / 32.1 ps at the slow / fast corner. On the same constraints, on the RTL before the scan dumps: `mbst_sched` (full size, 30% core) setup 435.3 / 1,122.8 ps and hold 48.8 / 8.1 ps, `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) setup 602.8 / 1,255.1 ps and hold 31.3 / 21.6 ps, `mbst_bira` (1 group, 1 engine, 72-bit data, 25% core) setup 747.6 / 1,382.1 ps and hold 66.0 / 35.1 ps, `mbst_prpg` (8 partitions, 30% core) setup 649.8 / 1,249.2 ps and hold 7.8 / 4.7 ps, `mbst_resp` (2 partitions, 20 ps hold repair margin) setup 786.6 / 1,303.6 ps and hold 23.8 / 8.9 ps, `mbst_regs` (20 ps hold repair margin) setup 714.9 / 1,281.4 ps and hold 43.9 / 11.5 ps. With the earlier port-edge delays: `mbst_boot` setup 1,119.9 / 1,545.5 ps and hold 47.6 / 41.8 ps, `mbst_fault` setup 1,247.0 / 1,511.6 ps and hold 12.8 / 46.6 ps, `mbst_part` setup 1,040.6 / 1,429.9 ps and hold 23.9 / 44.2 ps, `mbst_clk` setup 634.5 / 830.0 ps and hold 11.6 / 45.0 ps, `mbst_osc` setup 1,194.9 / 1,544.0 ps and hold 15.3 / 36.6 ps, `mbst_jtag` setup 1,502.1 / 1,634.0 ps and hold 20.4 / 26.8 ps (`mbst_fault` and `mbst_part` on the RTL before reseeding, `mbst_boot` before the register file and TCAM instruction checks) | `make pnr` |
 
 `syn/README.md` gives the synthesis, layout and scan coverage runs in full,
 with the slack of every unit and the reduced sizes used for layout.
