@@ -123,7 +123,7 @@ as separate groups, `SYN_PATHS` of each (by default 3), in
 
 ## Layout
 
-`make pnr` takes every unit in `PNR_UNITS` (by default all twelve) through the
+`make pnr` takes every unit in `PNR_UNITS` (by default all thirteen) through the
 stock flow from `config.mk` and `constraint.sdc`, with `DESIGN_NAME` set to the
 unit. The top level is not laid out as a whole. Each unit is built in
 `build/syn/pnr/<unit>` from a copy of `rtl/` and `syn/`, so edits made during a
@@ -290,31 +290,35 @@ by the queue head pointer (`head_r`, 2,251). In `mbst_sched` the record push
 ## Results
 
 The last `make synth` of the whole default design ran on the present RTL,
-with reseeding, the repair unit's reduction and JTAG access. Its Yosys runs
-took about 55 minutes with `SYN_JOBS=3` on 8 cores shared with layouts,
-formal runs and tests. The JTAG unit was mapped again after the bridge's
-reset flag was added, and the joined netlist was timed again with it. The
-design has 657,145 cells, of which 93,896 are flops, and 96,922.9 µm² of
-cell and macro area. Every unit meets setup at the slow corner and 2.5 ns
-with zero total negative slack, and every hold check passes with ideal
-clocks (worst 47.3 ps, at an address pin of the signature RAM macro of
-`mbst_resp`). The paths to the top-level outputs have 1,643.5 ps of slack
-in the core domain and 3,910.9 ps in the tck domain.
+with the scan dumps. Its Yosys runs took about 35 minutes with `SYN_JOBS=2`
+on 4 cores shared with layouts, formal runs and tests. The design has
+717,008 cells, of which 102,592 are flops, and 105,125.5 µm² of cell and
+macro area. Every unit meets setup at the slow corner and 2.5 ns with zero
+total negative slack, and every hold check passes with ideal clocks (worst
+40.1 ps, in the instruction shift register of the TAP). The paths to the
+top-level outputs have 1,643.4 ps of slack in the core domain and 3,910.9 ps
+in the tck domain.
 
 | Unit | Cells | Flops | Area (µm²) | Worst setup slack (ps) |
 |---|---|---|---|---|
-| `mbst_regs` | 4,713 | 741 | 1,108.9 | 1,065.3 |
-| `mbst_boot` | 16,064 | 3,391 | 2,503.7 | 949.1 |
-| `mbst_sched` | 32,012 | 5,468 | 7,630.6 | 1,024.8 |
-| `mbst_fault` | 4,663 | 747 | 654.0 | 1,995.2 |
+| `mbst_regs` | 6,256 | 851 | 1,300.7 | 925.2 |
+| `mbst_boot` | 16,805 | 3,496 | 2,602.3 | 964.1 |
+| `mbst_sched` | 32,481 | 5,524 | 7,690.8 | 997.6 |
+| `mbst_fault` | 4,597 | 748 | 643.8 | 1,273.0 |
 | `mbst_part` | 6,733 | 1,153 | 960.9 | 1,499.5 |
 | `mbst_clk` | 2,726 | 628 | 427.3 | 1,522.7 |
-| `mbst_prpg` | 50,662 | 9,452 | 8,968.4 | 1,121.0 |
-| `mbst_resp` | 137,645 | 17,834 | 19,590.0 | 1,077.8 |
-| `mbst_march` | 208,221 | 33,641 | 28,937.2 | 810.5 |
-| `mbst_bira` | 184,547 | 19,233 | 24,802.6 | 465.0 |
-| `mbst_osc` | 8,237 | 1,350 | 1,185.2 | 1,037.7 |
-| `mbst_jtag` | 922 | 258 | 154.1 | 2,104.8 |
+| `mbst_prpg` | 50,848 | 9,468 | 8,975.3 | 1,177.0 |
+| `mbst_resp` | 141,049 | 17,834 | 19,893.5 | 1,157.1 |
+| `mbst_dump` | 28,735 | 5,686 | 4,247.2 | 633.1 |
+| `mbst_march` | 232,855 | 36,313 | 32,198.0 | 650.8 |
+| `mbst_bira` | 184,849 | 19,283 | 24,852.4 | 562.8 |
+| `mbst_osc` | 8,154 | 1,350 | 1,179.2 | 1,021.3 |
+| `mbst_jtag` | 920 | 258 | 154.1 | 2,128.2 |
+
+The dump FIFO (32 by 128 bits) is 4,096 bits, at the wrapper's threshold, so
+it is built from flops rather than a macro, and it is 4,096 of the dump
+unit's 5,686 flops. The worst path of `mbst_dump` ends at the dump pointer,
+which moves past the new region.
 
 The JTAG unit's worst path in the tck domain has 3.9 ns of slack in the
 half period from the falling-edge TDO flops to the output.
@@ -337,6 +341,7 @@ the port edge with a 90 ps minimum input delay of the earlier ones.
 
 | Unit | Port delays | Run time | Nets | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
 |---|---|---|---|---|---|---|---|
+| `mbst_dump`, full size, 40% core | reference pin | 33 min | 33,498 | 356.7 | 46.3 | 704.4 | 32.1 |
 | `mbst_sched`, 30% core | reference pin | 117 min | 41,172 | 435.3 | 48.8 | 1,122.8 | 8.1 |
 | `mbst_march`, 2 groups, 2 engines, 72-bit data, 25% core | reference pin | 66 min | 41,647 | 602.8 | 31.3 | 1,255.1 | 21.6 |
 | `mbst_bira`, 1 group, 1 engine, 72-bit data, 25% core | reference pin | 59 min | 31,513 | 747.6 | 66.0 | 1,382.1 | 35.1 |
@@ -352,8 +357,8 @@ the port edge with a 90 ps minimum input delay of the earlier ones.
 
 The layouts of `mbst_fault` and `mbst_part` ran on the RTL before
 reseeding, and `mbst_boot` on the RTL before the register file and TCAM
-instruction checks. The layouts on the reference pin ran on the RTL before
-the scan dumps, which changed `mbst_prpg`, `mbst_resp`, `mbst_sched`,
+instruction checks. The layout of `mbst_dump` ran on the present RTL, and
+the other layouts on the reference pin ran on the RTL before the scan dumps, which changed `mbst_prpg`, `mbst_resp`, `mbst_sched`,
 `mbst_regs`, `mbst_boot` and `mbst_fault` (below).
 
 `mbst_sched` is laid out at full size. The flow's own synthesis gives
@@ -372,6 +377,7 @@ the resizer inserts after clock tree synthesis and after global routing.
 
 | Unit | Cells | Core use | Hold buffers, clock tree synthesis | Hold buffers, global routing | Router peak |
 |---|---|---|---|---|---|
+| `mbst_dump` | 34,411 | 41% | 0 | 0 | 11.4 GB |
 | `mbst_sched` | 36,221 | 30% | 0 | 75 | 16.4 GB |
 | `mbst_march` | 43,564 | 26% | 2 | 0 | 16.2 GB |
 | `mbst_bira` | 33,053 | 25% | 0 | 0 | 12.7 GB |
@@ -403,6 +409,11 @@ violation, and the routed layout had 783.3 / 1,301.7 ps of setup and
 14.6 / -5.7 ps of hold slack at the slow / fast corner, so it missed
 fast-corner hold by 5.7 ps. It was laid out again with the same 20 ps hold
 repair margin as `mbst_regs`, which meets every check.
+
+`mbst_dump` is laid out at full size (34,411 cells in the flow's synthesis,
+with the 4,096 flops of its FIFO) on a 40% core and completed at the first
+attempt. Hold repair found no violation after clock tree synthesis or after
+global routing.
 
 `mbst_prpg` at 8 partitions on a 30% core completed at the first attempt on
 the reference pin. Hold repair inserted 2 buffers after clock tree
@@ -442,6 +453,7 @@ an earlier form of the check.
 | `mbst_sched` | `core` | 287.3 to 353.1 | 328.7 | 166.3 to 210.7 | 190.8 |
 | `mbst_march` | `core` | 236.1 to 277.2 | 246.2 to 263.5 | 144.1 to 174.0 | 150.7 to 161.4 |
 | `mbst_bira` | `core` | 213.7 to 246.7 | 224.4 to 238.4 | 128.3 to 152.0 | 136.6 to 145.6 |
+| `mbst_dump` | `core` | 210.5 to 240.1 | 216.6 to 230.8 | 125.1 to 145.7 | 127.0 to 135.1 |
 | `mbst_prpg` | `core` | 238.3 to 290.8 | 264.9 to 280.5 | 135.9 to 170.0 | 151.9 to 161.4 |
 | `mbst_resp` | `core` | 197.1 to 255.3 | 213.2 to 228.7 | 114.8 to 158.2 | 126.0 to 135.6 |
 | `mbst_regs` | `core` | 135.7 to 160.2 | 143.1 to 155.2 | 74.4 to 91.0 | 79.8 to 86.5 |
