@@ -11,30 +11,16 @@ from model import records as rec
 from model.records import (CLASS_NONE, CLASS_RECOVERABLE, CLASS_UNRECOVERABLE, FAULT_BOOT_WATCHDOG,
                            FAULT_PARITY, NUM_SLOTS)
 
-# The scan dump source is 17 of 18 in the interface specification. The model still counts 17
-# sources, so the bench widens the fault fields of config_t itself.
-FAULT_DUMP = 17
-NUM_FAULT_SRC = max(rec.NUM_FAULT_SOURCES, FAULT_DUMP + 1)
+FAULT_DUMP = rec.FAULT_DUMP
+NUM_FAULT_SRC = rec.NUM_FAULT_SOURCES
 WATCHDOG_UNIT = rec.WDOG_UNIT_CYCLES
 BOOT_WATCHDOG_CYCLES = int(os.environ.get("BOOT_WATCHDOG_CYCLES", "3000"))
 SOURCES_MASK = (1 << NUM_FAULT_SRC) - 1
 UNITS = ("regs", "boot", "sched", "part", "clk", "march", "bira", "osc", "dump")
 NUM_PARTITIONS = rec.NUM_PARTITIONS
-FAULT_WIDTHS = {"fault_irq_enable": NUM_FAULT_SRC, "fault_class": 2 * NUM_FAULT_SRC}
 
 
-def config_layout():
-    """config_t in the model's field order, with a fault field per source."""
-    fields = []
-    lsb = 0
-    for name, (_, size) in sorted(rec.CONFIG_LAYOUT.fields.items(), key=lambda item: item[1][0]):
-        size = FAULT_WIDTHS.get(name, size)
-        fields.append((name, lsb, size))
-        lsb += size
-    return rec.Layout(lsb, fields)
-
-
-CONFIG_LAYOUT = config_layout()
+CONFIG_LAYOUT = rec.CONFIG_LAYOUT
 
 
 def pack_config(**values):
@@ -43,10 +29,7 @@ def pack_config(**values):
 
 def class_reset():
     """Every source recoverable but parity, as out of reset."""
-    classes = fault_class_reset()
-    for source in range(rec.NUM_FAULT_SOURCES, NUM_FAULT_SRC):
-        classes |= CLASS_RECOVERABLE << (2 * source)
-    return classes
+    return fault_class_reset()
 
 
 class FaultModel:

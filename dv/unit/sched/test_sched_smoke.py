@@ -55,25 +55,12 @@ DONE_W = rec.DONE_W
 
 # Scan dumps of the interface specification, not yet in the model: 18 fault sources, the dump
 # status and sequence bits of the LBIST detail, and the dump result per partition.
-NUM_FAULT_SOURCES = max(rec.NUM_FAULT_SOURCES, 18)
-FAULT_WIDTHS = {"fault_irq_enable": NUM_FAULT_SOURCES, "fault_class": 2 * NUM_FAULT_SOURCES}
 DETAIL_DUMP_LSB = 88
 DUMP_RESULT_W = 8
 DUMP_COMPLETE, DUMP_TRUNCATED, DUMP_INCOMPLETE = 1, 2, 5
 
 
-def config_layout():
-    """config_t in the model's field order, with a fault field per source."""
-    fields = []
-    lsb = 0
-    for name, (_, size) in sorted(rec.CONFIG_LAYOUT.fields.items(), key=lambda item: item[1][0]):
-        size = FAULT_WIDTHS.get(name, size)
-        fields.append((name, lsb, size))
-        lsb += size
-    return rec.Layout(lsb, fields)
-
-
-CONFIG_LAYOUT = config_layout()
+CONFIG_LAYOUT = rec.CONFIG_LAYOUT
 
 
 def pack_config(**values):

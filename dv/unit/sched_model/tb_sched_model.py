@@ -41,23 +41,7 @@ def describe(view):
     return " ".join(words)
 
 
-# config_t has a fault field per source, 18 in the interface specification, where the model
-# still counts 17
-FAULT_SOURCES = max(rec.NUM_FAULT_SOURCES, 18)
-FAULT_WIDTHS = {"fault_irq_enable": FAULT_SOURCES, "fault_class": 2 * FAULT_SOURCES}
-
-
-def config_layout():
-    fields = []
-    lsb = 0
-    for name, (_, size) in sorted(rec.CONFIG_LAYOUT.fields.items(), key=lambda item: item[1][0]):
-        size = FAULT_WIDTHS.get(name, size)
-        fields.append((name, lsb, size))
-        lsb += size
-    return rec.Layout(lsb, fields)
-
-
-CONFIG_LAYOUT = config_layout()
+CONFIG_LAYOUT = rec.CONFIG_LAYOUT
 
 # An LBIST slot reports its detail with the dump bits 95:88 at 0, the scheduler fills them in.
 LBIST_SLOT_DETAIL = (1 << 88) - 1
