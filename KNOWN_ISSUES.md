@@ -35,7 +35,7 @@ yet built, or a weakness found by review, with its reason.
 - Reseeding at the top: a seed that is late at its shift stalls the sequencer, and the assertion that this never happens in a legal configuration is exercised negatively only by the unit test `tb_prpg.late_seed_stalls` (a seed port held by boot writes), because the boot unit cannot load an illegal configuration. The reduced build draws no reseeded tests in `top_random`, the reseeded watchdog abort of `top_reseed` lands while a capture handshake is held rather than in a shift, and the seed RAM contents after a failed boot cannot be seen at the ports and are not tested.
 - Stored scan seeds: `dv/tests/cases/seeds_march.txt` and `seeds_sched.txt` were solved against the netlists of the present RTL, with the register file and TCAM elements, and lose their effect when a unit's RTL changes, until `make seeds` is run again. The generator has no full test generation, so most faults it targets find no propagation path, and `mbst_march` used all 512 seeds from its first round of candidates. The generator and `make fault-coverage` count 1,085 and 1,087 faults left in `mbst_sched`; the cause of the difference was not found.
 
-- Repeated logic: the seed read port of `mbst_prpg` repeats the round-robin read port of the signature RAM in `mbst_resp` (first reads ahead, boot writes hold the port), differing only in that its pointer does not move on a first read. A shared wrapper was not made.
+- Repeated logic: the seed read port of `mbst_prpg` repeats the round-robin read port of the signature RAM in `mbst_resp` (first reads ahead, boot writes hold the port), differing only in that its pointer does not move on a first read. A shared wrapper was not made. The dump FIFO (`mbst_dump_fifo`) repeats the RAM-backed FIFO of the march fail queue (`mbst_march_fifo`, a head register fed from the RAM in the cycle after its read), with a flush added and without the march FIFO's write-through path to an empty head. A shared FIFO in `rtl/common` was not made, because the march FIFO's proofs, mutant rows and layout would have to be taken again.
 - Fault CAM size: each engine's 8-entry fault CAM is about 11,500 cells, nearly the same at 72-bit and 144-bit data, and with the allocator and engine it is 88% of `mbst_bira` at full size. Its cost is not in the column masks, and it was not reduced; the repair RAM and the fuse unit's per-macro clear vector were.
 - Partition unit testbench: `tb_part` checks every edge in the same cycle as its model, from the latencies of the Quiesce section of the interface specification. The unit's internal ports (window request, session end) have no specified latency, so there the bench's model is the only reference.
 - Mutants m06 and m31 are marked gone in the table, because their lines were rewritten for the seed blocks of the boot image. m65 and m66 were drawn on the boot unit's lines in their place. m32 and m45 are marked gone because their lines in `mbst_boot_check` were rewritten for the dump buffer record and the dump flag; m75 was drawn on the new range check line among the ten rows of the scan dump lines (m75 to m84, drawn with `--since 7ac9a63`, the revision before the feature).
