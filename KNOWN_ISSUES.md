@@ -21,7 +21,7 @@ yet built, or a weakness found by review, with its reason.
 - eqy proofs of the equivalent mutants (m04, m13, m19, m24, m36, m37, m77, configs in `formal/eqy/`) are not rerun by CI. m24 was extended for the dump registers and proved again on the present RTL, m36 and m37 were proved again on the present RTL, and m77 (on the pattern count of `mbst_dump`) is new; the files of m04, m13 and m19 have not changed since their proofs.
 - The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its short form in `make test`, `test_top_trim_short`, is two items of two trims in one session each. The first item has the targets and oscillator curves of the figure's runs 0 and 1, and the second draws its two from the seed of run 2, so they differ from the figure's runs 2 and 3.
 - LBIST verdict next to a lock loss: an at-speed LBIST that reports its own mismatch a few cycles after a lock loss is recorded as fail with cause mismatch and retried. The LBIST section of the interface specification keeps a mismatch found while a capture is in flight over a later abort, and `top_review.capture_done_never_comes` and `completions_meet_watchdog` rely on that. Whether the mismatch was found before the loss is not told apart. Found by reading and one exploratory run, no test kept.
-- Test time: `.ci/run` was not timed on 8 idle cores. It took 22 min 14 s (5,933 processor seconds) pinned to 6 idle cores while the other two ran the 2-core run, and 50 min 14 s (3,014 s) pinned to 2 cores with two test workers, so the half-hour aim on 8 cores is met by inference from the 6-core run, not by a measurement. `make test` is now 1,171 items and about 2,550 processor seconds, down from about 5,800, because the top-level builds make only the top module's signals public, start-up code is compiled without optimization, identical unit builds are shared and the longest items are handed out first. The top-level model still runs at about 900 cycles per CPU second, and the longest items are `top_bad_input.trim_and_trace_records_out_of_range` (163 s), `top_narrow` (116 s), `top_hang.aborted_march_without_repair_reduced` (97 s) and the march unit bench (94 s) in the 2-core run.
+- Test time: `.ci/run` was timed on this revision only pinned to 4 cores, while a layout held the other four: 21 min 45 s and 4,591 processor seconds, all steps passing. It was not timed on 8 idle cores or on 2 cores. The last 2-core run, before the scan dumps, took 50 min 14 s for 5,720 processor seconds, and this revision needs fewer processor seconds, so the 120 minutes on 2 cores and the half-hour aim on 8 cores are met by inference, not by a measurement. `make test` is 1,296 items and 1,844 processor seconds in that run. The top-level model still runs at about 900 cycles per CPU second, and the longest items in that run are the march unit bench (107 s), `top_bad_input.trim_and_trace_records_out_of_range` (99 s), the repair rate bench (73 s) and `top_narrow` (70 s).
 - Long waits in single items: a few top-level items spend most of their simulated time in waits that a test cannot shorten. `top_boot.boot_watchdog_with_stalled_slave` waits out the boot watchdog of 50,000 cycles that every top-level test build is given, and `top_reset.ref_reset_in_window`, `osc_reset_in_window` and `top_main.main_path_pass` each run a trim of 30 windows at the shortest legal window of 256 reference cycles. `top_jtag_openocd` spends its time in the scans of the script and OpenOCD's chain scans of 21 words, and its 10 MHz form runs only the scans of the debug registers at 10 MHz.
 - Launch-on-shift first pattern: the launch of a test's first pattern in launch-on-shift mode starts from what the chains held before the test, so the transition it launches depends on earlier activity (specified under LBIST). The model predicts every run from the partition state it is given and does not carry the chain content of one run into the next, so the top-level tests start partitions with transition faults from the model's own state, and `top_random` never starts a test with a launch-on-shift pattern on a partition with transition faults.
 - Partition model: the testbench keeps one chain length per partition model, so a partition whose tests use different chain lengths is not exercised with transition faults at the top.

@@ -175,8 +175,8 @@ by a run that is not listed.
 | Line / branch coverage of the RTL, every test of every build merged | at least 90% / 90% | 97.48% / 97.61%, 199 of 199 cover points hit (36 of them on the scan dumps), no exclusion; `mbst_dump` 99.2% / 99.3% | `make coverage` |
 | Formal proofs | pass, bounded depths stated | every task and Verilator run passes, 174 s in all within a `.ci/run` on 6 cores: result queue with its head sequence number, its pop path through `mbst_regs` with the debug port (one access a cycle, at most two waits), slot watchdog, capture channel, partition channel and partition unit unbounded; scheduler bounded at 15 cycles at full size (14 for the record properties) and 22 cycles on a reduced package; the debug bridge with both clocks and resets of either side bounded at 64 solver steps (32 core cycles); the TAP controller and the JTAG data registers against an IEEE 1149.1 reference at every depth; the register file and TCAM collar rules on the march engine (k-induction at depth 8, 2 groups, 3 address bits, 8 data bits) and the search latency and outcome rules on the march compare unit (k-induction at depth 10, 3 address bits, 16 data bits) unbounded; the AXI write rules, the FIFO, the hold bound and the end wait of `mbst_dump` (2 partitions, 8 chains) by k-induction at depth 3, unbounded | `make formal` |
 | Mutants, one-line RTL faults | 30, at most 2 waived, and rows added on the lines of each later feature | 83 rows (29 of release 1.0, 10 on the launch-on-shift lines, 12 on the lines of reseeding, the repair unit's reduction and the named widths, 12 on the lines of JTAG access, 2 on the boot unit's lines in place of m06 and m31, 8 on the register file and TCAM lines, and 10 on the scan dump lines; m22 left the table when its line was rewritten for the debug port): 71 killed, 8 proved equivalent (7 with eqy, m57 with a SymbiYosys miter), 4 gone (m06, m31, m32, m45), none waived | `make mutants` |
-| `make test` wall time | about 10 minutes | 7 min 38 s for 1,171 items (1,165 passed, 6 slow forms skipped) with 6 workers, and 22 min 54 s with 2 workers pinned to 2 cores, 2,528 to 2,571 processor seconds | `make test` in `.ci/run` |
-| `.ci/run` wall time | about 30 minutes on 8 cores, within 120 minutes on 2 | 22 min 14 s (1,334 s, 5,933 processor seconds) pinned to 6 idle cores, the other two running the 2-core run; 2-core run with two test workers: 50 min 14 s (3,014 s, 5,720 processor seconds: formal 246 s, test 1,374 s, coverage 14 s, mutants 1,360 s); both on a clean clone with an empty HOME, all steps passing | `.ci/run` |
+| `make test` wall time | about 10 minutes | 7 min 50 s for 1,296 items (1,290 passed, 6 slow forms skipped) with 4 workers pinned to 4 cores, 1,844 processor seconds | `make test` in `.ci/run` |
+| `.ci/run` wall time | about 30 minutes on 8 cores, within 120 minutes on 2 | 21 min 45 s (1,305 s, 4,591 processor seconds: formal 133 s, test 471 s, coverage 8 s, mutants 679 s, lint and elaboration in the background) pinned to 4 cores while a layout held the other four, on a clean clone with an empty HOME, all steps passing. Not measured on this revision: 8 idle cores and 2 cores (the last 2-core run, before the scan dumps, took 50 min 14 s for 5,720 processor seconds) | `.ci/run` |
 | Worst setup slack before placement, slow corner, 2.5 ns, per unit | at least 0 | on the present RTL, 717,008 cells: `mbst_bira` 562.8 ps, `mbst_dump` 633.1 ps, `mbst_march` 650.8 ps, `mbst_regs` 925.2 ps, `mbst_boot` 964.1 ps, `mbst_sched` 997.6 ps, every other unit 1,021.3 ps (`mbst_osc`) to 2,128.2 ps (`mbst_jtag`), worst hold 40.1 ps, and 3,910.9 ps on the tck output paths at 20 ns | `make synth` |
 | Gate-level netlist from X: control outputs known after reset, bypass boot and ID read | pass | both pass on the netlist of the present RTL, TRST held with TCK stopped, control outputs (the AXI write channels included) and `o_tdo_en` known from the second core cycle of reset, boot done by cycle 31 | `make gate` |
 | Layout at 2.5 ns: nets routed, no router DRC violation, setup and hold at slow and fast corners | every unit | every net routed and no DRC violation. With the port delays at the reference pin of the present constraints, on the present RTL: `mbst_dump` (full size, 40% core) setup 356.7 / 704.4 ps and hold 46.3 / 32.1 ps at the slow / fast corner. On the same constraints, on the RTL before the scan dumps: `mbst_sched` (full size, 30% core) setup 435.3 / 1,122.8 ps and hold 48.8 / 8.1 ps, `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) setup 602.8 / 1,255.1 ps and hold 31.3 / 21.6 ps, `mbst_bira` (1 group, 1 engine, 72-bit data, 25% core) setup 747.6 / 1,382.1 ps and hold 66.0 / 35.1 ps, `mbst_prpg` (8 partitions, 30% core) setup 649.8 / 1,249.2 ps and hold 7.8 / 4.7 ps, `mbst_resp` (2 partitions, 20 ps hold repair margin) setup 786.6 / 1,303.6 ps and hold 23.8 / 8.9 ps, `mbst_regs` (20 ps hold repair margin) setup 714.9 / 1,281.4 ps and hold 43.9 / 11.5 ps. With the earlier port-edge delays: `mbst_boot` setup 1,119.9 / 1,545.5 ps and hold 47.6 / 41.8 ps, `mbst_fault` setup 1,247.0 / 1,511.6 ps and hold 12.8 / 46.6 ps, `mbst_part` setup 1,040.6 / 1,429.9 ps and hold 23.9 / 44.2 ps, `mbst_clk` setup 634.5 / 830.0 ps and hold 11.6 / 45.0 ps, `mbst_osc` setup 1,194.9 / 1,544.0 ps and hold 15.3 / 36.6 ps, `mbst_jtag` setup 1,502.1 / 1,634.0 ps and hold 20.4 / 26.8 ps (`mbst_fault` and `mbst_part` on the RTL before reseeding, `mbst_boot` before the register file and TCAM instruction checks) | `make pnr` |
