@@ -24,17 +24,18 @@ ASAP7 and verified with cocotb on Verilator against a Python reference model.
   | mbst_prpg |--->| mbst_resp |   | mbst_march|<----->| mbst_bira |<-fuses|
   | 16 LBIST  |    | 16 MISR   |<--+ 8 engines |  fail | CAM, spare|       |
   +-----------+    +-----------+   +-----------+       +-----------+       |
-     ^  hold          | raw words
-     |           +-----------+
-     +-----------| mbst_dump |---> AXI4 write (scan dumps to system memory)
-                 +-----------+
-     |  scan, capture     ^  scan-out   | collars            | repair chains
-     v                    |             v                    v
-  +-----------+    +-----------+   16 memory groups (256 macros)
-  | mbst_clk  |    | mbst_part |   +-----------+
-  | PLL, caps |    | windows   |   | mbst_osc  |  ref / osc / pll domains,
-  +-----------+    +-----------+   | trim,trace|  trim codes
-   16 scan partitions               +-----------+
+   |       ^ hold    ^    | raw words   | collars            | repair chains
+   |       |         |    v             v                    v
+   |       |         |  +-----------+  16 memory groups (256 macros)
+   |       +---------|--| mbst_dump |---> AXI4 write (scan dumps to memory)
+   |                 |  +-----------+
+   | scan, capture   | scan-out
+   v                 |
+  +-----------+    +-----------+   +-----------+
+  | mbst_clk  |    | mbst_part |   | mbst_osc  |  ref / osc / pll domains,
+  | PLL, caps |    | windows   |   | trim,trace|  trim codes
+  +-----------+    +-----------+   +-----------+
+   16 scan partitions
 ```
 
 ## Features
