@@ -63,6 +63,9 @@ HOLD_MARGIN_regs = 20
 # mbst_resp missed fast-corner hold by 5.7 ps after routing without a margin,
 # so its repair aims higher in the same way.
 HOLD_MARGIN_resp = 20
+# mbst_prpg with the dump hold missed fast-corner hold by 6.6 ps after routing
+# without a margin, so its repair aims higher in the same way.
+HOLD_MARGIN_prpg = 20
 ifneq ($(HOLD_MARGIN_$(UNIT)),)
 export HOLD_SLACK_MARGIN = $(HOLD_MARGIN_$(UNIT))
 endif

@@ -344,6 +344,7 @@ the port edge with a 90 ps minimum input delay of the earlier ones.
 | `mbst_dump`, full size, 40% core, dump RTL | reference pin | 33 min | 33,498 | 356.7 | 46.3 | 704.4 | 32.1 |
 | `mbst_resp`, 2 partitions, 20 ps hold repair margin, dump RTL | reference pin | 33 min | 24,512 | 520.5 | 30.9 | 760.6 | 12.5 |
 | `mbst_regs`, 20 ps hold repair margin, dump RTL | reference pin | 12 min | 8,524 | 611.4 | 45.8 | 891.7 | 15.3 |
+| `mbst_fault`, dump RTL | reference pin | 5 min | 5,249 | 1,101.4 | 47.1 | 1,432.6 | 40.3 |
 | `mbst_sched`, 30% core | reference pin | 117 min | 41,172 | 435.3 | 48.8 | 1,122.8 | 8.1 |
 | `mbst_march`, 2 groups, 2 engines, 72-bit data, 25% core | reference pin | 66 min | 41,647 | 602.8 | 31.3 | 1,255.1 | 21.6 |
 | `mbst_bira`, 1 group, 1 engine, 72-bit data, 25% core | reference pin | 59 min | 31,513 | 747.6 | 66.0 | 1,382.1 | 35.1 |
@@ -362,8 +363,9 @@ reseeding, and `mbst_boot` on the RTL before the register file and TCAM
 instruction checks. The scan dumps changed `mbst_prpg`, `mbst_resp`,
 `mbst_sched`, `mbst_regs`, `mbst_boot` and `mbst_fault`. The rows marked
 "dump RTL" ran on the present RTL, with the dumps, and the other layouts on
-the reference pin ran on the RTL before them. `mbst_sched`, `mbst_boot` and
-`mbst_fault` have not been laid out on the present RTL.
+the reference pin ran on the RTL before them. `mbst_sched` and `mbst_boot`
+have not been laid out on the present RTL, and `mbst_prpg` missed hold there
+at its first attempt (below).
 
 `mbst_sched` is laid out at full size. The flow's own synthesis gives
 36,221 cells with 5,468 flops and the two macros of the first-run detail
@@ -384,6 +386,7 @@ the resizer inserts after clock tree synthesis and after global routing.
 | `mbst_dump` | 34,411 | 41% | 0 | 0 | 11.4 GB |
 | `mbst_resp`, 20 ps margin, dump RTL | 23,532 | 40% | 745 | 0 | 9.7 GB |
 | `mbst_regs`, 20 ps margin, dump RTL | 6,929 | 43% | 226 | 32 | 4.5 GB |
+| `mbst_fault`, dump RTL | 4,442 | 43% | 0 | 0 | 2.9 GB |
 | `mbst_sched` | 36,221 | 30% | 0 | 75 | 16.4 GB |
 | `mbst_march` | 43,564 | 26% | 2 | 0 | 16.2 GB |
 | `mbst_bira` | 33,053 | 25% | 0 | 0 | 12.7 GB |
@@ -429,7 +432,14 @@ port edge, and none after global routing.
 On the present RTL, with the scan dumps, `mbst_resp` and `mbst_regs` met
 every check at the first attempt with their 20 ps margins. Hold repair
 inserted 745 buffers after clock tree synthesis and none after global
-routing in `mbst_resp`, and 226 and 32 in `mbst_regs`.
+routing in `mbst_resp`, and 226 and 32 in `mbst_regs`. `mbst_fault` met
+every check without a hold buffer. `mbst_prpg` at 8 partitions (27,016
+cells, 30% core) found no hold violation to repair after clock tree synthesis
+or after global routing, and its routed layout, with every net routed and no
+DRC violation, missed hold at the fast corner by 6.6 ps (setup 539.3 /
+789.9 ps and hold 12.0 / -6.6 ps at the slow / fast corner). It is laid out
+again with the same 20 ps hold repair margin as `mbst_resp` and
+`mbst_regs`.
 
 `mbst_march` at 2 groups, 2 engines and 72-bit data has 43,564 cells with
 the register files and TCAMs (32,369 before them) and a design area of
@@ -467,6 +477,7 @@ an earlier form of the check.
 | `mbst_dump` | `core` | 210.5 to 240.1 | 216.6 to 230.8 | 125.1 to 145.7 | 127.0 to 135.1 |
 | `mbst_resp`, dump RTL | `core` | 207.7 to 260.0 | 212.1 to 226.6 | 122.7 to 161.1 | 126.3 to 135.3 |
 | `mbst_regs`, dump RTL | `core` | 143.6 to 167.3 | 145.0 to 157.6 | 78.7 to 94.0 | 79.6 to 86.1 |
+| `mbst_fault`, dump RTL | `core` | 131.1 to 150.7 | 133.5 to 146.8 | 66.5 to 78.1 | 69.0 to 75.2 |
 | `mbst_prpg` | `core` | 238.3 to 290.8 | 264.9 to 280.5 | 135.9 to 170.0 | 151.9 to 161.4 |
 | `mbst_resp` | `core` | 197.1 to 255.3 | 213.2 to 228.7 | 114.8 to 158.2 | 126.0 to 135.6 |
 | `mbst_regs` | `core` | 135.7 to 160.2 | 143.1 to 155.2 | 74.4 to 91.0 | 79.8 to 86.5 |
