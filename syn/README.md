@@ -344,6 +344,7 @@ the port edge with a 90 ps minimum input delay of the earlier ones.
 | `mbst_dump`, full size, 40% core, dump RTL | reference pin | 33 min | 33,498 | 356.7 | 46.3 | 704.4 | 32.1 |
 | `mbst_resp`, 2 partitions, 20 ps hold repair margin, dump RTL | reference pin | 33 min | 24,512 | 520.5 | 30.9 | 760.6 | 12.5 |
 | `mbst_regs`, 20 ps hold repair margin, dump RTL | reference pin | 12 min | 8,524 | 611.4 | 45.8 | 891.7 | 15.3 |
+| `mbst_prpg`, 8 partitions, 30% core, 20 ps hold repair margin, dump RTL | reference pin | 32 min | 29,548 | 538.5 | 15.8 | 789.1 | -1.1 |
 | `mbst_fault`, dump RTL | reference pin | 5 min | 5,249 | 1,101.4 | 47.1 | 1,432.6 | 40.3 |
 | `mbst_sched`, 30% core | reference pin | 117 min | 41,172 | 435.3 | 48.8 | 1,122.8 | 8.1 |
 | `mbst_march`, 2 groups, 2 engines, 72-bit data, 25% core | reference pin | 66 min | 41,647 | 602.8 | 31.3 | 1,255.1 | 21.6 |
@@ -386,6 +387,7 @@ the resizer inserts after clock tree synthesis and after global routing.
 | `mbst_dump` | 34,411 | 41% | 0 | 0 | 11.4 GB |
 | `mbst_resp`, 20 ps margin, dump RTL | 23,532 | 40% | 745 | 0 | 9.7 GB |
 | `mbst_regs`, 20 ps margin, dump RTL | 6,929 | 43% | 226 | 32 | 4.5 GB |
+| `mbst_prpg`, 20 ps margin, dump RTL | 27,016 | 32% | 85 | 67 | |
 | `mbst_fault`, dump RTL | 4,442 | 43% | 0 | 0 | 2.9 GB |
 | `mbst_sched` | 36,221 | 30% | 0 | 75 | 16.4 GB |
 | `mbst_march` | 43,564 | 26% | 2 | 0 | 16.2 GB |
@@ -439,7 +441,9 @@ or after global routing, and its routed layout, with every net routed and no
 DRC violation, missed hold at the fast corner by 6.6 ps (setup 539.3 /
 789.9 ps and hold 12.0 / -6.6 ps at the slow / fast corner). It is laid out
 again with the same 20 ps hold repair margin as `mbst_resp` and
-`mbst_regs`.
+`mbst_regs`, and that second attempt missed fast-corner hold too (hold
+15.8 / -1.1 ps), so its best figure on the present RTL is listed in the
+known issues.
 
 `mbst_march` at 2 groups, 2 engines and 72-bit data has 43,564 cells with
 the register files and TCAMs (32,369 before them) and a design area of
