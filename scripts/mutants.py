@@ -412,11 +412,15 @@ def mutated_copy(row):
     return folder
 
 
-def baseline(node, timeout):
-    log_name = "pytest_" + re.sub(r"\W+", "_", node) + ".log"
-    result = pytest(WORK / "clean", [node], timeout, log_name)
-    print(f"clean  {node}: {result}", flush=True)
-    return result
+def baseline(nodes, timeout):
+    """Run the nodes of one test file one after another on the clean copy. Nodes of one file
+    share its test folder and the result file of each item, so they never run side by side."""
+    results = {}
+    for node in nodes:
+        log_name = "pytest_" + re.sub(r"\W+", "_", node) + ".log"
+        results[node] = pytest(WORK / "clean", [node], timeout, log_name)
+        print(f"clean  {node}: {results[node]}", flush=True)
+    return results
 
 
 def mutant(row, timeout, clean):
@@ -467,7 +471,12 @@ def run(arguments):
     if nodes:
         copy_tree(WORK / "clean")
     with ThreadPoolExecutor(jobs) as pool:
-        clean = dict(zip(nodes, pool.map(lambda node: baseline(node, arguments.timeout), nodes)))
+        by_file = {}
+        for node in nodes:
+            by_file.setdefault(node.split("::")[0], []).append(node)
+        clean = {}
+        for results in pool.map(lambda group: baseline(group, arguments.timeout), by_file.values()):
+            clean.update(results)
         shutil.rmtree(WORK / "clean" / "build", ignore_errors=True)
         statuses = list(pool.map(lambda row: mutant(row, arguments.timeout, clean), rows))
 
