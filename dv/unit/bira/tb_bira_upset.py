@@ -128,7 +128,8 @@ async def upset_between_words_of_a_macro(dut):
         if macro_id in (conflicts, alone):
             continue
         if word != load.chain_word(macro_id):
-            problems.append(f"macro {macro_id}: collar {Repair.unpack(word)}, model {Repair.unpack(load.chain_word(macro_id))}")
+            model = Repair.unpack(load.chain_word(macro_id))
+            problems.append(f"macro {macro_id}: collar {Repair.unpack(word)}, model {model}")
 
     # which of the two readings the conflicting macro followed
     choices = {0: load.corrupt, later[conflicts].encode(): without.corrupt}
@@ -149,7 +150,8 @@ async def upset_between_words_of_a_macro(dut):
 
     # one parity fault at each read of an upset word: the three later words and the chain load
     accepted = {word: cycle for cycle, word in bench.fuse_accepted[taken:]}
-    windows = [(accepted[fuse_word(macro_id, later[macro_id])], WORD_CYCLES + 2) for macro_id in (keeps, conflicts, third)]
+    windows = [(accepted[fuse_word(macro_id, later[macro_id])], WORD_CYCLES + 2)
+               for macro_id in (keeps, conflicts, third)]
     final = accepted[fuse_word(third, last)]
     windows.append((final, bench.cycle - final))
     seen = parity_cycles(bench)

@@ -1,0 +1,215 @@
+import logging
+import random
+
+import cocotb
+
+from env import offline
+from env.bench import Bench
+from env.corner_models import SignalLog
+from env.corner_session import aborted_record, finish_offline, start
+from env.scenario import LbistEntry, Scenario
+from env.scoreboard import FIELDS
+from model import records as rec
+
+CYCLE_NS = 2.5
+PARTITION = 6
+LENGTH = 8
+PATTERNS = 16
+INTERVAL_LOG = 2
+FAIL_INTERVAL = 0
+STROBE_SPACING = 4
+# the strobe that absorbs the last word of the failing interval, counted from 1
+INTERVAL_END = (min((FAIL_INTERVAL + 1) << INTERVAL_LOG, PATTERNS) + 1) * LENGTH
+# A change of i_pll_lock is seen by the controller two or three cycles later. The compare that
+# ends an interval comes no earlier than the strobe that absorbs its last word, and it is taken
+# as at most two cycles later, a latency the specification does not give. A loss seen before
+# that strobe aborts the run, a mismatch found no later than the loss is kept over it, and the
+# offsets between may end either way.
+SYNC_CYCLES = (2, 3)
+COMPARE_CYCLES = 2
+LAST_ABORTED = -SYNC_CYCLES[1] - 1
+FIRST_KEPT = COMPARE_CYCLES - SYNC_CYCLES[0]
+# offsets of the lock drop from the interval's last strobe, in cycles
+OFFSETS = [-12, -8, -6, -4, -3, -2, -1, 0, 2, 8]
+# strobe of the retry after which the lock drops in the retry case
+RETRY_STROBE = 20
+CLOCK_PORTS = ("o_pll_req", "o_clk_sel_req", "i_clk_sel_ack", "i_pll_lock", "o_cap_req")
+LOCK_LOSS_FAULT = 1 << rec.FAULT_LOCK_LOSS
+log = logging.getLogger("cocotb.lock_verdict")
+
+
+def mismatch_scenario():
+    """One retried at-speed LBIST with a stuck-at fault that the model finds first in
+    FAIL_INTERVAL."""
+    rng = random.Random("lock verdict")
+    for _ in range(200):
+        fault = (rng.randrange(rec.NUM_CHAINS), rng.randrange(LENGTH), rng.randrange(2))
+        entry = LbistEntry(
+            PARTITION,
+            seed=rng.getrandbits(64) | 1,
+            patterns=PATTERNS,
+            length=LENGTH,
+            interval_log=INTERVAL_LOG,
+            sig_base=0,
+            at_speed=True,
+            capture_first=1,
+            retry=True,
+            watchdog=16,
+            faults=(fault,),
+        )
+        scenario = Scenario()
+        scenario.add(entry)
+        done, _, detail = entry.outcome(scenario)
+        if done == rec.DONE_FAIL and rec.LBIST_DETAIL.unpack(detail)["interval"] == FAIL_INTERVAL:
+            return scenario, entry
+    raise AssertionError(f"no stuck-at fault of partition {PARTITION} fails first in interval {FAIL_INTERVAL}")
+
+
+async def drop_at_offset(bench, offset):
+    """Drop the lock `offset` cycles from the strobe that ends the failing interval of run 1.
+    The strobes of one pattern are evenly spaced, so that strobe is known from the first one of
+    its pattern."""
+    first = INTERVAL_END - LENGTH + 1
+    shifts = bench.scan.shift_cycles[PARTITION]
+    await bench.until(lambda: len(shifts) >= first, 60_000, f"strobe {first} of run 1")
+    planned = shifts[first - 1] + (LENGTH - 1) * STROBE_SPACING
+    assert planned + offset > bench.cycle, f"offset {offset} is already past"
+    await bench.cycles(planned + offset - bench.cycle)
+    bench.pll._set_lock(0)
+    return planned, bench.cycle
+
+
+async def drop_in_retry(bench):
+    shifts = bench.scan.shift_cycles[PARTITION]
+    strobe = INTERVAL_END + RETRY_STROBE
+    await bench.until(lambda: len(shifts) >= strobe, 60_000, f"strobe {RETRY_STROBE} of the retry")
+    await bench.cycles(1)
+    bench.pll._set_lock(0)
+    return shifts[strobe - 1], bench.cycle
+
+
+def run_problems(bench, signals, session_start, drop, runs, finished):
+    """The strobes of each run, and the PLL request and clock select before a retry. A
+    finished retry stops at the same mismatch as run 1, and an aborted run stops shifting."""
+    problems = []
+    shifts = bench.scan.shift_cycles[PARTITION]
+    requests = signals.edges("o_pll_req", 0, 1, session_start)
+
+    # restore handshake
+    steps = [signals.edges(name, 0, 0, drop)[:1] for name in ("o_clk_sel_req", "i_clk_sel_ack", "o_pll_req")]
+    if not all(steps) or not steps[0][0] <= steps[1][0] <= steps[2][0]:
+        problems.append(f"after the loss at {drop}: clock select fell at {steps[0]}, acknowledge at {steps[1]}, "
+                        f"PLL request at {steps[2]}")
+    else:
+        log.info("clock select fell %d cycles after the lock", steps[0][0] - drop)
+
+    later = [cycle for cycle in shifts if cycle > drop + 16]
+    if not finished:
+        if later:
+            problems.append(f"{len(later)} strobes from cycle {later[0]} on, after the lock fell at {drop}")
+        if [cycle for cycle in requests if cycle > drop]:
+            problems.append(f"PLL requested at {requests}, again after the loss at {drop}")
+    if runs == 1:
+        return problems
+
+    if finished and len(shifts) != 2 * INTERVAL_END:
+        problems.append(f"{len(shifts)} strobes, expected {INTERVAL_END} in each run")
+    if len(shifts) <= INTERVAL_END:
+        problems.append(f"{len(shifts)} strobes, the retry never shifted")
+        return problems
+    if not finished:
+        return problems
+    retry_start = shifts[INTERVAL_END]
+    if retry_start <= drop:
+        problems.append(f"retry strobe at {retry_start}, before the lock fell at {drop}")
+    if len(requests) != 2:
+        problems.append(f"PLL requested at {requests}, expected again for the retry")
+        return problems
+    lock_rises = [cycle for cycle in signals.edges("i_pll_lock", 0, 1, session_start) if cycle > requests[1]]
+    acknowledges = [cycle for cycle in signals.edges("i_clk_sel_ack", 0, 1, session_start) if cycle > requests[1]]
+    captures = [cycle for cycle in signals.edges("o_cap_req", PARTITION, 1, session_start) if cycle > retry_start]
+    falls = [cycle for cycle in signals.edges("o_pll_req", 0, 0, session_start) if cycle < requests[1]]
+    if not [cycle for cycle in falls if cycle > drop]:
+        problems.append(f"PLL request not dropped between the loss at {drop} and the retry's request at {requests[1]}")
+    if not lock_rises or not acknowledges or not captures:
+        problems.append(f"after the second PLL request: lock rises {lock_rises}, acknowledges {acknowledges}, "
+                        f"retry captures {captures[:1]}")
+    elif not lock_rises[0] + rec.LOCK_STABLE_CYCLES <= acknowledges[0] <= captures[0]:
+        problems.append(f"retry capture at {captures[0]}, clock-select acknowledge at {acknowledges[0]}, lock "
+                        f"rose at {lock_rises[0]}")
+    return problems
+
+
+def verdict_check(kept, aborted, outcome):
+    """Check of a record that may be either the kept mismatch or the abort; outcome takes the
+    one seen."""
+
+    def check(record):
+        if record == kept:
+            outcome.append("kept")
+        elif record == aborted:
+            outcome.append("aborted")
+        else:
+            return [f"record {record.describe()}, expected {kept.describe()} or {aborted.describe()}"]
+        return []
+
+    return tuple(FIELDS), check
+
+
+async def lock_verdict_session(dut, seed, offset=None):
+    bench = Bench(dut, seed=seed)
+    bench.unmeasured_counter_clocks()
+    scenario, entry = mismatch_scenario()
+    await start(bench, scenario)
+    signals = SignalLog(bench, CLOCK_PORTS).start()
+    session_start = bench.cycle
+    if offset is None:
+        dropped = cocotb.start_soon(drop_in_retry(bench))
+    else:
+        dropped = cocotb.start_soon(drop_at_offset(bench, offset))
+    await offline.wait_boot(bench, 20_000)
+    await offline.wait_idle(bench, 100_000)
+    end, drop = await dropped
+
+    kept = entry.expect(0, scenario)
+    both_fail = (rec.STATUS_FAIL, 2, rec.CAUSE_MISMATCH)
+    assert (kept.status, kept.runs, kept.cause) == both_fail, "the model does not fail both runs"
+    aborted = aborted_record(0, entry, rec.CAUSE_LOCK_LOSS, runs=2 if offset is None else 1)
+    outcome = []
+    if offset is None:
+        expected, checks = aborted, None
+    elif offset <= LAST_ABORTED:
+        expected, checks = aborted, None
+    elif offset >= FIRST_KEPT:
+        expected, checks = kept, None
+    else:
+        expected, checks = kept, {0: verdict_check(kept, aborted, outcome)}
+    records, problems = await finish_offline(bench, scenario, {0: expected}, checks, extra_sources=LOCK_LOSS_FAULT)
+
+    record = records[0] if len(records) == 1 else None
+    runs = record.runs if record is not None else expected.runs
+    problems += run_problems(bench, signals, session_start, drop, runs, finished=offset is not None and runs == 2)
+    shifts = bench.scan.shift_cycles[PARTITION]
+    if offset is not None and len(shifts) >= INTERVAL_END and shifts[INTERVAL_END - 1] != end:
+        problems.append(f"interval {FAIL_INTERVAL} ended at {shifts[INTERVAL_END - 1]}, planned at {end}")
+    log.info("lock fell at %d, %s %d; record %s%s", drop, "retry strobe" if offset is None else "interval end", end,
+             record.describe() if record else None, f" ({outcome[0]})" if outcome else "")
+    offline.conclude(bench, problems)
+
+
+@cocotb.test(timeout_time=120_000 * CYCLE_NS, timeout_unit="ns")
+@cocotb.parametrize(offset=OFFSETS)
+async def lock_loss_near_mismatch(dut, offset):
+    """The PLL lock falls a number of cycles before or after the strobe that ends the failing
+    interval of an at-speed LBIST's first run. A loss the controller sees before that strobe
+    aborts the test with lock loss, without retry. A mismatch found no later than the loss is
+    kept over it, and the test is retried once the lock is qualified again."""
+    await lock_verdict_session(dut, 131 + OFFSETS.index(offset), offset)
+
+
+@cocotb.test(timeout_time=120_000 * CYCLE_NS, timeout_unit="ns")
+async def lock_loss_in_retry(dut):
+    """The PLL lock falls in mid retry of a test whose first run found its mismatch. The retry
+    is aborted, and the record is fail with cause lock loss after two runs, with the detail of
+    an aborted run."""
+    await lock_verdict_session(dut, 130)
