@@ -147,6 +147,8 @@ async def upset_between_words_of_a_macro(dut):
     # the macro without a later word never gets the upset bits
     if collars[alone] not in (early[alone].encode(), 0):
         problems.append(f"macro {alone}: collar {Repair.unpack(collars[alone])}, neither its fuse word nor empty")
+    else:
+        dut._log.info("upset word without a later word: %s", "kept" if collars[alone] else "no repair")
 
     # one parity fault at each read of an upset word: the three later words and the chain load
     accepted = {word: cycle for cycle, word in bench.fuse_accepted[taken:]}
