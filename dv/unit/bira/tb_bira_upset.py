@@ -62,12 +62,13 @@ def corrupt_cycles(bench):
 
 
 @cocotb.test()
-async def upset_between_words_of_a_macro(dut):
+@cocotb.parametrize(seed=[41, 42, 43])
+async def upset_between_words_of_a_macro(dut, seed):
     """Stored words of four macros are upset in the repair RAM during the load. The later word of
     one keeps every spare of the upset word, two later words move a spare, one of them followed
     by a third word, and the fourth macro gets no later word. Words of other macros and an
     ordinary pair of words are loaded beside them."""
-    bench = await new_bench(dut, seed=41)
+    bench = await new_bench(dut, seed=seed)
     rng = bench.rng
     free = list(SRAM_POSITIONS)
     rng.shuffle(free)
@@ -75,9 +76,8 @@ async def upset_between_words_of_a_macro(dut):
     others = [free.pop() for _ in range(12)]
 
     # first words, then the upsets
-    early = {macro_id: random_repair(rng, 1, 2) for macro_id in (keeps, conflicts, third, alone, plain)}
-    early[conflicts] = random_repair(rng, 2, 2)
-    early[third] = random_repair(rng, 2, 2)
+    shapes = {keeps: (1, 2), conflicts: (2, 2), third: (2, 2), alone: (1, 2), plain: (1, 2)}
+    early = {macro_id: random_repair(rng, *shape) for macro_id, shape in shapes.items()}
     first = [fuse_word(macro_id, repair) for macro_id, repair in early.items()]
     first += [fuse_word(macro_id, random_repair(rng)) for macro_id in others[:6]]
     rng.shuffle(first)
