@@ -192,6 +192,10 @@ async def lock_verdict_session(dut, seed, offset=None):
     shifts = bench.scan.shift_cycles[PARTITION]
     if offset is not None and len(shifts) >= INTERVAL_END and shifts[INTERVAL_END - 1] != end:
         problems.append(f"interval {FAIL_INTERVAL} ended at {shifts[INTERVAL_END - 1]}, planned at {end}")
+    rises = [cycle for cycle in signals.edges("o_cap_req", PARTITION, 1, session_start) if cycle <= drop]
+    falls = [cycle for cycle in signals.edges("o_cap_req", PARTITION, 0, session_start) if cycle <= drop]
+    if rises and (not falls or falls[-1] < rises[-1]):
+        log.info("capture requested at %d was in flight at the loss", rises[-1])
     log.info("lock fell at %d, %s %d; record %s%s", drop, "retry strobe" if offset is None else "interval end", end,
              record.describe() if record else None, f" ({outcome[0]})" if outcome else "")
     offline.conclude(bench, problems)
