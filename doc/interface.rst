@@ -2089,7 +2089,11 @@ signature base + i. The first mismatch ends the test as failed, with that
 interval's index and the MISR value in the record. After the final unload
 scan enable stays high until the test ends. A verdict that arrives in the
 cycle of an abort wins over the abort, and a mismatch found while a capture
-is in flight is kept over a later abort or capture timeout. An aborted run
+is in flight is kept over a later abort or capture timeout. A mismatch is
+also kept over a loss of lock when the strobe that absorbs the last response
+of its interval comes no later than the first cycle in which the
+synchronized lock is low, although its compare ends after that cycle,
+because every response of the interval was captured before the loss. An aborted run
 and a capture timeout leave the LBIST detail at zero, except the dump
 status and sequence bits of a run that took a dump (section Scan dumps).
 
@@ -2607,7 +2611,14 @@ with the same row or bit. Otherwise the stored word is cleared, so the
 macro gets no repair from either word, and the new word counts as corrupt
 (fault and ``FUSE_STATUS``). A later word for the macro is compared with
 the cleared word, which has no spares, and is loaded. A macro without a
-stored word takes its first good word. The fuse controller must send the
+stored word takes its first good word.
+
+The repair RAM checks the CRC of a stored word on every read. A word that
+reads back with a bad CRC raises the parity fault at that read and counts as
+no stored word. A later fuse word for the macro in the same load is then
+taken as its first good word, without the comparison and without counting
+as corrupt, and a macro whose stored word still reads back bad gets no
+repair from the chain load. The fuse controller must send the
 words of one macro in the order in which they were programmed, because a
 program request carries the whole word, the spares of the earlier words
 included.

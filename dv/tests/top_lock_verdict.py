@@ -20,15 +20,12 @@ FAIL_INTERVAL = 0
 STROBE_SPACING = 4
 # the strobe that absorbs the last word of the failing interval, counted from 1
 INTERVAL_END = (min((FAIL_INTERVAL + 1) << INTERVAL_LOG, PATTERNS) + 1) * LENGTH
-# A change of i_pll_lock is seen by the controller two or three cycles later. The compare that
-# ends an interval comes no earlier than the strobe that absorbs its last word, and it is taken
-# as at most two cycles later, a latency the specification does not give. A loss seen before
-# that strobe aborts the run, a mismatch found no later than the loss is kept over it, and the
-# offsets between may end either way.
+# A change of i_pll_lock is seen by the controller two or three cycles later, and a mismatch is
+# kept over the loss when its interval's last strobe comes no later than the first cycle with the
+# synchronized lock low. Only the offset at which the two latencies differ may end either way.
 SYNC_CYCLES = (2, 3)
-COMPARE_CYCLES = 2
 LAST_ABORTED = -SYNC_CYCLES[1] - 1
-FIRST_KEPT = COMPARE_CYCLES - SYNC_CYCLES[0]
+FIRST_KEPT = -SYNC_CYCLES[0]
 # offsets of the lock drop from the interval's last strobe, in cycles
 OFFSETS = [-12, -8, -6, -4, -3, -2, -1, 0, 2, 8]
 # strobe of the retry after which the lock drops in the retry case

@@ -107,9 +107,9 @@ async def upset_between_words_of_a_macro(dut, seed):
     words = first + second + [fuse_word(third, last)]
     assert [word for _, word in bench.fuse_accepted] == words
 
-    # the load as specified, and the load with every upset word counted as no word
+    # the load without the upsets, and the load with every upset word counted as no word
     load = bira.load_fuses(words)
-    upset_words = {fuse_word(macro_id, early[macro_id]) for macro_id in (keeps, conflicts, third)}
+    upset_words = {fuse_word(macro_id, early[macro_id]) for macro_id in (keeps, conflicts, third, alone)}
     without = bira.load_fuses([word for word in words if word not in upset_words])
     for reading in (load, without):
         assert reading.chain_word(keeps) == later[keeps].encode()
@@ -124,31 +124,16 @@ async def upset_between_words_of_a_macro(dut, seed):
             problems.append(f"group {group}: {len(bench.updates[group])} chain updates")
         for macro, word in enumerate(bench.collar_words(group)):
             collars[group * rec.GROUP_MACROS + macro] = word
+    # an upset word counts as no word, so the conflicting word is loaded as the first and the
+    # macro without a later word gets no repair
     for macro_id, word in collars.items():
-        if macro_id in (conflicts, alone):
-            continue
-        if word != load.chain_word(macro_id):
-            model = Repair.unpack(load.chain_word(macro_id))
+        if word != without.chain_word(macro_id):
+            model = Repair.unpack(without.chain_word(macro_id))
             problems.append(f"macro {macro_id}: collar {Repair.unpack(word)}, model {model}")
-
-    # which of the two readings the conflicting macro followed
-    choices = {0: load.corrupt, later[conflicts].encode(): without.corrupt}
-    if collars[conflicts] not in choices:
-        problems.append(f"macro {conflicts}: collar {Repair.unpack(collars[conflicts])}, expected no repair or "
-                        f"{later[conflicts]}")
-    else:
-        count = choices[collars[conflicts]]
-        if int(dut.o_fuse_bad_count.value) != count:
-            problems.append(f"corrupt count {int(dut.o_fuse_bad_count.value)} with that collar word, expected {count}")
-        if len(corrupt_cycles(bench)) != count:
-            problems.append(f"{len(corrupt_cycles(bench))} corrupt-fuse faults, expected {count}")
-        dut._log.info("conflicting word after the upset: %s", "loaded" if collars[conflicts] else "cleared")
-
-    # the macro without a later word never gets the upset bits
-    if collars[alone] not in (early[alone].encode(), 0):
-        problems.append(f"macro {alone}: collar {Repair.unpack(collars[alone])}, neither its fuse word nor empty")
-    else:
-        dut._log.info("upset word without a later word: %s", "kept" if collars[alone] else "no repair")
+    if int(dut.o_fuse_bad_count.value) != without.corrupt:
+        problems.append(f"corrupt count {int(dut.o_fuse_bad_count.value)}, expected {without.corrupt}")
+    if len(corrupt_cycles(bench)) != without.corrupt:
+        problems.append(f"{len(corrupt_cycles(bench))} corrupt-fuse faults, expected {without.corrupt}")
 
     # one parity fault at each read of an upset word: the three later words and the chain load
     accepted = {word: cycle for cycle, word in bench.fuse_accepted[taken:]}
