@@ -23,6 +23,12 @@ BUILDS = {
 }
 
 
+def current():
+    """Options of the build that the running simulation was made from, as the model holds them."""
+    _, build = BUILDS[os.environ.get("MBST_BUILD", "default")]
+    return build
+
+
 def cocotb_tests(module):
     """Names of the cocotb tests of a module, in source order."""
     tree = ast.parse(Path(module).read_text())
@@ -57,7 +63,7 @@ def run(module, build="default", seed=1, tests=None):
     import runner
 
     parameters, _ = BUILDS[build]
-    env = {}
+    env = {"MBST_BUILD": build}
     if tests:
         env["COCOTB_TEST_FILTER"] = r"\.(" + "|".join(re.escape(name) for name in tests) + r")(/.*)?$"
     folder = runner.run([module], parameters=parameters, name=f"top/{build}", seed=seed, env=env)
@@ -72,7 +78,7 @@ def run_case(module, case, build="default", seed=1):
     import runner
 
     parameters, _ = BUILDS[build]
-    env = {"COCOTB_TEST_FILTER": r"\." + re.escape(case) + "$"}
+    env = {"MBST_BUILD": build, "COCOTB_TEST_FILTER": r"\." + re.escape(case) + "$"}
     folder = runner.run([module], parameters=parameters, name=f"top/{build}", seed=seed, env=env)
     ran = tests_run(folder)
     assert case in ran, f"cocotb ran {sorted(ran)}, not {case}"

@@ -3,13 +3,14 @@ import random
 
 import cocotb
 
-from env import dump_check, offline
+from env import builds, dump_check, offline
 from env.bench import Bench
 from env.corner_session import finish_offline
 from env.scan import OVERHEAD_TARGET
 from model import dump, lbist
 from model import records as rec
 
+BUILD = builds.current()
 CYCLE_NS = 2.5
 BOOT_LIMIT = 20_000
 log = logging.getLogger("cocotb.dump")
@@ -56,7 +57,7 @@ async def stuck_at_complete(dut):
     registers, the buffer walk and the timing of the session end are compared with the model,
     and the words in memory with the scan-out words the partition's ports carried. With a
     slave that never waits, the dumping run keeps the per-pattern overhead limit."""
-    bench = Bench(dut, seed=71)
+    bench = Bench(dut, seed=71, build=BUILD)
     bench.unmeasured_counter_clocks()
     rng = random.Random("stuck at complete")
     partition = 5
@@ -64,7 +65,7 @@ async def stuck_at_complete(dut):
     chain = rng.randrange(rec.NUM_CHAINS)
     value = rng.randrange(2)
     config = {"base": 0x4000_0000, "size": 0x1_0000, "limit": rec.MAX_DUMP_LIMIT, "timeout": 0x400}
-    scenario = dump_check.DumpScenario(dump_buffer=config, reset_policy=rec.POLICY_ALWAYS << (2 * partition))
+    scenario = dump_check.DumpScenario(BUILD, dump_buffer=config, reset_policy=rec.POLICY_ALWAYS << (2 * partition))
     entry = dump_check.DumpEntry(partition, seed=0x5DEE_CE66_D1CE_4E5B, patterns=22, length=length, interval_log=2,
                                  faults=((chain, length - 1, value),))
     scenario.add(entry)
@@ -120,9 +121,9 @@ async def no_dump_taken(dut):
     reset value 0 (status none), a passing test with the flag, and a failing test with retry
     and without the flag. No burst is addressed and the dump registers keep their reset
     values."""
-    bench = Bench(dut, seed=72)
+    bench = Bench(dut, seed=72, build=BUILD)
     bench.unmeasured_counter_clocks()
-    scenario = dump_check.DumpScenario()
+    scenario = dump_check.DumpScenario(BUILD)
     faulty = dump_check.DumpEntry(2, seed=0x1F83_D9AB_FB41_BD6B, patterns=9, length=4, interval_log=1,
                                   faults=((33, 3, 1),))
     passing = dump_check.DumpEntry(7, seed=0x5BE0_CD19_137E_2179, patterns=9, length=4, interval_log=1,
@@ -157,10 +158,10 @@ async def buffer_end(dut):
     (truncated, 16 of its 32 words), and one that finds the buffer full (truncated, sequence
     number 2, nothing written). The walk from DUMP_BASE finds the two regions, and DUMP_PTR
     ends at DUMP_SIZE."""
-    bench = Bench(dut, seed=73)
+    bench = Bench(dut, seed=73, build=BUILD)
     bench.unmeasured_counter_clocks()
     config = {"base": 0x0012_3400, "size": 0x400, "limit": 100, "timeout": 0x400}
-    scenario = dump_check.DumpScenario(dump_buffer=config)
+    scenario = dump_check.DumpScenario(BUILD, dump_buffer=config)
     seeds = (0x9B05_688C_2B3E_6C1F, 0x1F83_D9AB_5BE0_CD19, 0xCBBB_9D5D_C105_9ED8)
     for number, seed in enumerate(seeds):
         scenario.add(dump_check.DumpEntry(9, seed=seed, patterns=16, length=8, interval_log=2, sig_base=4 * number,

@@ -4,7 +4,7 @@ from dataclasses import replace
 
 import cocotb
 
-from env import bootcheck, dump_check, offline
+from env import builds, bootcheck, dump_check, offline
 from env.bench import Bench
 from env.corner_models import SignalLog
 from env.corner_session import clear_faults, finish_offline, run_online, start
@@ -15,6 +15,7 @@ from env.scoreboard import compare
 from model import dump, image, lbist
 from model import records as rec
 
+BUILD = builds.current()
 CYCLE_NS = 2.5
 BOOT_LIMIT = 30_000
 SESSION_LIMIT = 80_000
@@ -47,7 +48,7 @@ def scenario_of(dump_buffer, seeds=(), **header):
     """Tests run one at a time (budget 1, weight 1), so every dump run starts after the dump
     before it has ended."""
     header.setdefault("budget", 1)
-    scenario = DumpScenario(dump_buffer=dump_buffer, seeds=seeds, **header)
+    scenario = DumpScenario(BUILD, dump_buffer=dump_buffer, seeds=seeds, **header)
     scenario.capture_table = TABLE
     return scenario
 
@@ -191,7 +192,7 @@ async def failing_cells(dut):
     at-speed launch-on-capture pulse pair, each on a partition of its own. Both first runs
     fail, both retries dump their interval, and the words in memory show the failing chain and
     flop against the fault-free response. Regions follow each other in the buffer."""
-    bench = Bench(dut, seed=81)
+    bench = Bench(dut, seed=81, build=BUILD)
     bench.unmeasured_counter_clocks()
     config = buffer()
     scenario = scenario_of(config)
@@ -237,7 +238,7 @@ async def capture_modes_reseeded(dut):
     seed records: launch-on-capture only, launch-on-shift only, and a mix of both. Each fails in
     its one interval, which takes in the reseeded patterns, and each retry dumps it. The word
     of a launch shift ends the previous response."""
-    bench = Bench(dut, seed=82)
+    bench = Bench(dut, seed=82, build=BUILD)
     bench.unmeasured_counter_clocks()
     config = buffer()
     seeds = random_seeds(random.Random("capture modes"), 8)
@@ -282,7 +283,7 @@ async def partial_last_interval(dut):
     """T = 10 with intervals of 4 patterns, so the last interval holds patterns 8 and 9. A
     transition fault first seen there makes the retry dump two patterns, the second of them
     unloaded by the final unload."""
-    bench = Bench(dut, seed=83)
+    bench = Bench(dut, seed=83, build=BUILD)
     bench.unmeasured_counter_clocks()
     config = buffer()
     scenario = scenario_of(config)
@@ -309,7 +310,7 @@ async def pattern_limit(dut):
     """DUMP_LIMIT 3 from the dump buffer record. A failing interval of 8 patterns is cut to 3
     (truncated, 3 patterns and 12 words in the header, a short last burst). A failing last
     interval of 2 patterns stays below the limit and is complete."""
-    bench = Bench(dut, seed=84)
+    bench = Bench(dut, seed=84, build=BUILD)
     bench.unmeasured_counter_clocks()
     config = buffer(limit=3)
     scenario = scenario_of(config)
@@ -341,7 +342,7 @@ async def full_buffer(dut):
     """A buffer of 768 bytes: a first region of 384 bytes, a second region clipped at the end of
     the buffer to 16 of its 32 words (truncated), and a third dump that finds no room (truncated,
     sequence number taken, nothing written, DUMP_PTR left at DUMP_SIZE)."""
-    bench = Bench(dut, seed=85)
+    bench = Bench(dut, seed=85, build=BUILD)
     bench.unmeasured_counter_clocks()
     config = buffer(size=768)
     scenario = scenario_of(config)
@@ -388,7 +389,7 @@ async def random_backpressure(dut):
     """Pauses in random runs on the write address, write data and write response channels. Two
     dumps of 56 and 20 words, the second ending in a short burst, are still exact, and every
     burst keeps its address order and the four-burst limit."""
-    bench = Bench(dut, seed=86)
+    bench = Bench(dut, seed=86, build=BUILD)
     bench.unmeasured_counter_clocks()
     config = buffer()
     scenario = scenario_of(config)
@@ -436,7 +437,7 @@ async def held_launch_on_shift(dut):
     launch-on-shift request, which does not rise until the slave is released 400 cycles later.
     The dump then completes with every word and a full header, without a dump fault."""
     partition = HELD_PARTITION
-    bench = Bench(dut, seed=87)
+    bench = Bench(dut, seed=87, build=BUILD)
     bench.unmeasured_counter_clocks()
     config = buffer(timeout=0x2000)
     scenario = scenario_of(config)
@@ -527,7 +528,7 @@ async def overhead_with_dump(dut):
     pattern of the dumping run keeps the overhead limit of four cycles, and the same test
     without the dump flag, run next on the same partition, gives the figures to compare."""
     partition = 8
-    bench = Bench(dut, seed=88)
+    bench = Bench(dut, seed=88, build=BUILD)
     bench.unmeasured_counter_clocks()
     config = buffer()
     scenario = scenario_of(config)
@@ -580,10 +581,12 @@ def boot_cases():
     second dump buffer record, and the edges of the rules that are still in range (failing
     record None)."""
     config = buffer(size=0x2000, limit=64, timeout=0x300)
-    scenario = DumpScenario(dump_buffer=config)
+    scenario = DumpScenario(BUILD, dump_buffer=config)
     scenario.add(DumpEntry(3, seed=0x5BE0_CD19_137E_2179, patterns=8, length=4, interval_log=2))
     scenario.add(MbistEntry(5, last_macro=0, address_bits=4, column_bits=1, retry=True))
-    scenario.add(TraceEntry(samples=3, retry=True))
+    # a trace record needs OSC_EN
+    if BUILD.osc_en:
+        scenario.add(TraceEntry(samples=3, retry=True))
     tables = scenario.table_records()
     tests = [image.test_record(index, entry.desc()) for index, entry in enumerate(scenario.entries)]
     dump_at = len(tables) - 1
@@ -605,11 +608,14 @@ def boot_cases():
         units.insert(position, image.dump_buffer_record(base=0x4000, size=0x80))
         return scenario.image(units)
 
-    return scenario, [
+    cases = [
         ("valid image", scenario.image(tables + tests), None),
         ("dump flag without retry", with_desc(0, retry=0), first_test),
         ("dump flag on an MBIST record", with_desc(1, dump=1), first_test + 1),
-        ("dump flag on a trace record", with_desc(2, dump=1), first_test + 2),
+    ]
+    if BUILD.osc_en:
+        cases.append(("dump flag on a trace record", with_desc(2, dump=1), first_test + 2))
+    return scenario, cases + [
         ("base not a multiple of 128", with_buffer(base=BASE + 0x40), dump_at),
         ("base bit 0 set", with_buffer(base=BASE + 1), dump_at),
         ("size not a multiple of 128", with_buffer(size=0x2010), dump_at),
@@ -637,7 +643,7 @@ async def bad_dump_records(dut):
     image: BOOT_STATUS gives the model's cause and failing record, the boot-fallback fault is
     raised, and the dump registers keep their reset values. The valid image and the in-range
     edges load the record into DUMP_BASE, DUMP_SIZE, DUMP_LIMIT and DUMP_TIMEOUT."""
-    bench = Bench(dut, seed=89)
+    bench = Bench(dut, seed=89, build=BUILD)
     bench.unmeasured_counter_clocks()
     scenario, cases = boot_cases()
     scenario.configure(bench)
@@ -646,7 +652,7 @@ async def bad_dump_records(dut):
     await offline.wait_boot(bench, BOOT_LIMIT)
     problems = []
     for name, data, failing in cases:
-        boot = image.boot(data)
+        boot = image.boot(data, BUILD)
         log.info("%s: model boot status %#x, dump registers %s", name, boot.boot_status(), boot.dump)
         wanted = (rec.BOOT_CAUSE_NONE, 0) if failing is None else (rec.BOOT_CAUSE_RANGE, failing)
         if (boot.cause, boot.failed_index) != wanted:
@@ -690,7 +696,7 @@ async def dump_register_writes(dut):
     it can. DUMP_SIZE lowered below DUMP_PTR then leaves no room for the next dump, and a
     pattern limit of 0 gives a region of the header slot alone."""
     partition = 10
-    bench = Bench(dut, seed=90)
+    bench = Bench(dut, seed=90, build=BUILD)
     bench.unmeasured_counter_clocks()
     scenario = scenario_of(None, quiesce_debounce=8, quiesce_timeout=4)
     entry = DumpEntry(partition, seed=0x7137_4491_B5C0_FBCF, patterns=8, length=4, interval_log=2, offline=False,

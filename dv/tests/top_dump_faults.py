@@ -4,7 +4,7 @@ from dataclasses import replace
 
 import cocotb
 
-from env import offline
+from env import builds, offline
 from env.axi_write import RESP_OKAY, RESP_SLVERR
 from env.bench import Bench
 from env.corner_session import fault_sources, run_online, start, with_online
@@ -23,6 +23,7 @@ from env.scoreboard import compare
 from model import dump
 from model import records as rec
 
+BUILD = builds.current()
 CYCLE_NS = 2.5
 BASE = 0x0001_0000
 SIZE = 0x8000
@@ -75,7 +76,7 @@ def aborted(expectation, cause):
 
 async def dump_session(dut, seed, scenario):
     """Power on with the scenario's image and a buffer filled with a marker byte."""
-    bench = Bench(dut, seed=seed)
+    bench = Bench(dut, seed=seed, build=scenario.build)
     bench.unmeasured_counter_clocks()
     await start(bench, scenario)
     bench.axi_write.write(BASE, bytes([FILL]) * SIZE)
@@ -176,7 +177,7 @@ async def bus_error(dut, burst):
     bus error, and the scan dump fault is raised. An error on the open header leaves the
     region without data. An error on the final header, written with status complete, gives
     the record status bus error and no second final header."""
-    scenario = DumpScenario(dump_buffer=BUFFER)
+    scenario = DumpScenario(BUILD, dump_buffer=BUFFER)
     entry = dump_entry(scenario, 5, "bus error")
     number = {"data": 2, "open_header": 0, "final_header": final_header_number(entry, scenario)}[burst]
     bench = await dump_session(dut, 101 + number, scenario)
@@ -236,7 +237,7 @@ async def slave_never_answers(dut, hang):
     and DUMP_PTR can be reset again."""
     timeout = 200
     partition = 9
-    scenario = DumpScenario(dump_buffer=dict(BUFFER, timeout=timeout))
+    scenario = DumpScenario(BUILD, dump_buffer=dict(BUFFER, timeout=timeout))
     first = dump_entry(scenario, partition, "hung first")
     second = dump_entry(scenario, partition, "hung second")
     number = final_header_number(first, scenario) if hang == "final_b" else 0
@@ -325,7 +326,7 @@ async def late_response_ends_session_wait(dut):
     timeout = 200
     late = timeout + 100
     partition = 9
-    scenario = DumpScenario(dump_buffer=dict(BUFFER, timeout=timeout))
+    scenario = DumpScenario(BUILD, dump_buffer=dict(BUFFER, timeout=timeout))
     entry = dump_entry(scenario, partition, "late final response")
     final = final_header_number(entry, scenario)
     bench = await dump_session(dut, 131, scenario)
@@ -377,7 +378,7 @@ async def slow_slave_held_cycles(dut):
     signature failure with its detail and a complete dump, not a timeout. DUMP_PTR and
     DUMP_STATUS are read throughout the session."""
     watchdog = 1
-    scenario = DumpScenario(dump_buffer=BUFFER)
+    scenario = DumpScenario(BUILD, dump_buffer=BUFFER)
     entry = dump_entry(scenario, 7, "slow slave", length=8, patterns=32, interval_log=4, watchdog=watchdog)
     bench = await dump_session(dut, 105, scenario)
     bench.scan.cap_delay = [(1, 2)] * rec.NUM_PARTITIONS
@@ -457,7 +458,7 @@ async def hold_expiry(dut):
     hold expires after at most 65 held cycles, the dump takes no further word, ends with status
     incomplete and the scan dump fault, and the run goes on unheld to its mismatch."""
     timeout = 64
-    scenario = DumpScenario(dump_buffer=dict(BUFFER, timeout=timeout))
+    scenario = DumpScenario(BUILD, dump_buffer=dict(BUFFER, timeout=timeout))
     entry = dump_entry(scenario, 10, "hold expiry", interval_log=3)
     bench = await dump_session(dut, 121, scenario)
     bench.axi_write.slow(40)
@@ -522,7 +523,7 @@ async def lock_loss_after_first_mismatch(dut, when):
     the capture of the next pattern is in flight, or as run 1 ends after that capture. Run 1
     keeps its mismatch, so the retry starts once the lock is qualified again and dumps the
     failing interval."""
-    scenario = DumpScenario(dump_buffer=BUFFER)
+    scenario = DumpScenario(BUILD, dump_buffer=BUFFER)
     entry = dump_entry(scenario, 4, "lock after mismatch", at_speed=True, capture_first=1)
     strobes = run_strobes(entry)
     bench = await dump_session(dut, 107 + (when == "at_run_end"), scenario)
@@ -557,7 +558,7 @@ async def lock_loss_in_dumping_run(dut, when):
     the verdict and a complete dump, or in mid run 2, which aborts the run before the dump has
     its words: the dump sends what it took, writes its final header with status incomplete, and
     the record carries the lock loss."""
-    scenario = DumpScenario(dump_buffer=BUFFER)
+    scenario = DumpScenario(BUILD, dump_buffer=BUFFER)
     entry = dump_entry(scenario, 11, f"lock {when}", at_speed=True, capture_first=1)
     strobes = run_strobes(entry)
     bench = await dump_session(dut, 109 + (when == "during_dump"), scenario)
@@ -599,7 +600,7 @@ async def lock_loss_in_dumping_run(dut, when):
 async def second_failing_test_busy(dut):
     """A second test's retry starts while the first test's dump runs: its dump status is busy,
     it takes no region and no sequence number."""
-    scenario = DumpScenario(dump_buffer=BUFFER)
+    scenario = DumpScenario(BUILD, dump_buffer=BUFFER)
     first = dump_entry(scenario, 1, "busy first", interval_log=2)
     second = dump_entry(scenario, 2, "busy second", interval_log=3)
     bench = await dump_session(dut, 111, scenario)
@@ -632,7 +633,7 @@ async def sixteen_partitions_failing(dut):
     patterns so that the retries start apart. One dump runs at a time, each other retry is busy
     or dumps later, and the buffer walked from header to header holds the dumps in sequence
     order, each with the words of its own partition."""
-    scenario = DumpScenario(dump_buffer=BUFFER)
+    scenario = DumpScenario(BUILD, dump_buffer=BUFFER)
     for partition in range(rec.NUM_PARTITIONS):
         log2 = 2 + partition % 4
         dump_entry(scenario, partition, "sixteen", length=2, patterns=2 << log2, interval_log=log2)
@@ -695,7 +696,7 @@ async def core_reset_during_dump(dut):
     """A core reset while data bursts are in flight resets the block and the slave together.
     DUMP_PTR and the sequence number return to 0, and the rerun session dumps again into the
     same region with sequence number 0."""
-    scenario = DumpScenario(dump_buffer=BUFFER)
+    scenario = DumpScenario(BUILD, dump_buffer=BUFFER)
     entry = dump_entry(scenario, 3, "core reset")
     bench = await dump_session(dut, 115, scenario)
     bench.axi_write.slow(6)
@@ -729,7 +730,7 @@ async def buffer_reused_after_error(dut):
     on-line dumps overwrite the start of the old region. The buffer walked from header to
     header up to DUMP_PTR shows only the two new regions, in sequence."""
     partition = 6
-    scenario = DumpScenario(dump_buffer=BUFFER, quiesce_debounce=8, quiesce_timeout=4)
+    scenario = DumpScenario(BUILD, dump_buffer=BUFFER, quiesce_debounce=8, quiesce_timeout=4)
     first = dump_entry(scenario, 2, "reuse off-line", interval_log=3)
     online = [dump_entry(scenario, partition, f"reuse on-line {number}", interval_log=1, offline=False, online=True)
               for number in range(2)]
@@ -781,7 +782,7 @@ async def session_end_after_last_response(dut):
     for their responses. Session-done and the global reset request come only after the last
     write response in the slave's log."""
     partition = 13
-    scenario = DumpScenario(dump_buffer=BUFFER, reset_policy=rec.POLICY_ALWAYS << (2 * partition))
+    scenario = DumpScenario(BUILD, dump_buffer=BUFFER, reset_policy=rec.POLICY_ALWAYS << (2 * partition))
     entry = dump_entry(scenario, partition, "session end", at_speed=True, capture_first=1)
     bench = await dump_session(dut, 119, scenario)
     bench.axi_write.response_delay = 120
