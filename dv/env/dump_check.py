@@ -229,16 +229,31 @@ async def register_problems(bench, unit):
             if seen[name] != value]
 
 
-def run_starts(bench, entry, scenario):
-    """Index in bench.scan.words of the first shift of every run of an entry, found where the
-    scan-in stream starts again from the record seed."""
+def run_spans(bench, entry, scenario):
+    """(first, end) indexes in bench.scan.words of every run of an entry. A run starts where the
+    scan-in words start the test's stream from the record seed and lasts while they follow it,
+    so a run that stops early ends where the next run or another test begins, or at the end
+    of the log."""
     words = bench.scan.words[entry.partition] or []
-    length = entry.length
     test = entry.test(scenario)
-    stream = lbist.scan_in_stream(test.seed, min(len(words), 4 * length + 8), reloads=test.reload_shifts())
-    check = min(len(stream), 2 * length + 8)
-    return [index for index in range(len(words) - check + 1)
-            if all(words[index + k][1] == stream[k] for k in range(check))]
+    stream = lbist.scan_in_stream(test.seed, (test.total_patterns + 1) * test.length, reloads=test.reload_shifts())
+    spans = []
+    index = 0
+    while index < len(words):
+        if words[index][1] != stream[0]:
+            index += 1
+            continue
+        end = index + 1
+        while end < len(words) and end - index < len(stream) and words[end][1] == stream[end - index]:
+            end += 1
+        spans.append((index, end))
+        index = end
+    return spans
+
+
+def run_starts(bench, entry, scenario):
+    """Index in bench.scan.words of the first shift of every run of an entry."""
+    return [first for first, _ in run_spans(bench, entry, scenario)]
 
 
 def held_overheads(bench, entry, scenario, run=-1):
@@ -258,38 +273,43 @@ def held_overheads(bench, entry, scenario, run=-1):
 
 
 def port_responses(bench, entry, scenario, run=-1):
-    """Raw responses of one run as the partition's ports carried them, {pattern: [L words]},
-    from the words that bench.scan.record_words keeps. A run is found where the scan-in stream
-    starts again from the record seed, so the partition's words must be recorded from before
-    its first run."""
+    """Raw responses of one run as the partition's ports carried them, {pattern: [words]},
+    from the words that bench.scan.record_words keeps. Every response holds L words but the
+    last one of a run that stopped in mid unload, which holds the words shifted out before
+    the stop. The partition's words must be recorded from before the run."""
+    spans = run_spans(bench, entry, scenario)
+    if not spans:
+        return {}
+    begin, end = spans[run]
     words = bench.scan.words[entry.partition]
     length = entry.length
-    starts = run_starts(bench, entry, scenario)
-    if not starts:
-        return {}
-    begin = starts[run]
-    end = starts[starts.index(begin) + 1] if begin != starts[-1] else len(words)
     responses = {}
     for position in range(begin + length, end):
-        pattern, offset = divmod(position - begin - length, length)
+        pattern = (position - begin - length) // length
         responses.setdefault(pattern, []).append(words[position][2])
-    return {pattern: values for pattern, values in responses.items() if len(values) == length}
+    return responses
 
 
 def port_word_problems(bench, expectation, scenario):
     """The words in memory against the scan-out words the partition's ports carried in the
-    dumping run, independent of the model's partition."""
+    dumping run, the last run of the entry in the log, independent of the model's partition.
+    A dump never holds a word that its run did not shift out, so the log must cover every
+    word in memory, also when the run stopped early."""
     plan = expectation.plan
     if plan is None or plan.full:
         return []
     seen = port_responses(bench, expectation.entry, scenario)
     want = dump.dump_words(seen, plan.first, plan.count)[: len(expectation.words)]
     words = dump.read_words(bench.axi_write.read, plan.word_address(0), len(expectation.words))
+    spans = run_spans(bench, expectation.entry, scenario)
     if len(want) < len(words):
-        return [f"dump {plan.seq}: the port log holds {len(want)} of the {len(words)} words of the dumping run"]
+        return [f"dump {plan.seq}: the port log holds {len(want)} of the {len(words)} words of the dumping run "
+                f"(runs found at log spans {spans})"]
     wrong = [index for index, (word, port) in enumerate(zip(words, want)) if word != port]
     if wrong:
-        return [f"dump {plan.seq}: words {wrong[:8]} in memory differ from the sampled scan-out words"]
+        first = wrong[0]
+        return [f"dump {plan.seq}: words {wrong[:8]} in memory differ from the sampled scan-out words (word {first} "
+                f"{words[first]:#034x}, port {want[first]:#034x})"]
     return []
 
 

@@ -1224,8 +1224,9 @@ def cover_points(plan, bench, records, modes):
 
 
 async def dump_problems(bench, plan):
-    """The dump of the off-line session, region, bursts and registers, against the model; a
-    seed without a dump writes nothing."""
+    """The dump of the off-line session, region, bursts and registers, against the model, and
+    its words against the scan-out words of the dumping run; a seed without a dump writes
+    nothing."""
     slave = bench.axi_write
     expected = list(plan.dumps.values())
     if not expected:
@@ -1233,6 +1234,7 @@ async def dump_problems(bench, plan):
     problems = []
     for item in expected:
         problems += dump_check.memory_problems(bench, item)
+        problems += dump_check.port_word_problems(bench, item, plan.scenario)
         problems += dump_check.burst_problems(bench, item)
     wanted = sum(len(item.plan.bursts()) for item in expected if item.plan is not None)
     if len(slave.bursts) != wanted:
@@ -1383,6 +1385,8 @@ async def random_sessions(dut):
     offline_entries = [index for index, item in enumerate(plan.items) if item.session is None]
     session_clocks(bench, plan, offline_entries)
     bench.start_task(pll_obs_on_request(bench, plan))
+    for item in plan.dumps.values():
+        bench.scan.record_words(item.entry.partition)
     await offline.start(bench, plan.scenario)
     if plan.dumps:
         bench.axi_write.backpressure(*plan.write_pauses)
