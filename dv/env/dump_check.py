@@ -301,8 +301,8 @@ def port_word_problems(bench, expectation, scenario):
     seen = port_responses(bench, expectation.entry, scenario)
     want = dump.dump_words(seen, plan.first, plan.count)[: len(expectation.words)]
     words = dump.read_words(bench.axi_write.read, plan.word_address(0), len(expectation.words))
-    spans = run_spans(bench, expectation.entry, scenario)
     if len(want) < len(words):
+        spans = run_spans(bench, expectation.entry, scenario)
         return [f"dump {plan.seq}: the port log holds {len(want)} of the {len(words)} words of the dumping run "
                 f"(runs found at log spans {spans})"]
     wrong = [index for index, (word, port) in enumerate(zip(words, want)) if word != port]
