@@ -461,6 +461,7 @@ async def hold_expiry(dut):
     scenario = DumpScenario(BUILD, dump_buffer=dict(BUFFER, timeout=timeout))
     entry = dump_entry(scenario, 10, "hold expiry", interval_log=3)
     bench = await dump_session(dut, 121, scenario)
+    bench.scan.record_words(entry.partition)
     bench.axi_write.slow(40)
     await offline.wait_boot(bench, 20_000)
     await offline.wait_idle(bench, 100_000)
@@ -469,6 +470,7 @@ async def hold_expiry(dut):
     sent = words_sent(bench.axi_write.bursts)
     expected = predict(0, entry, scenario, unit, incomplete=True, words_sent=sent)
     problems = sent_problems(bench, expected)
+    problems += port_word_problems(bench, expected, scenario)
     if not 0 < sent < expected.plan.words_taken:
         problems.append(f"{sent} of {expected.plan.words_taken} words sent by a dump whose hold expired")
     strobes = run_strobes(entry)
@@ -562,6 +564,7 @@ async def lock_loss_in_dumping_run(dut, when):
     entry = dump_entry(scenario, 11, f"lock {when}", at_speed=True, capture_first=1)
     strobes = run_strobes(entry)
     bench = await dump_session(dut, 109 + (when == "during_dump"), scenario)
+    bench.scan.record_words(entry.partition)
     bench.axi_write.slow(6)
     if when == "during_dump":
         dropped = cocotb.start_soon(lock_loss_at(bench, entry.partition, 2 * strobes, 24))
@@ -587,6 +590,7 @@ async def lock_loss_in_dumping_run(dut, when):
         if not 0 < sent < expected.plan.words_taken:
             problems.append(f"{sent} of {expected.plan.words_taken} words sent by a run aborted in mid dump")
     problems += sent_problems(bench, expected)
+    problems += port_word_problems(bench, expected, scenario)
     _, found = await offline.finish_session(bench, scenario, {0: record}, extra_sources=LOCK_LOSS_FAULT)
     problems += found
     problems += await register_problems(bench, unit)
