@@ -5,7 +5,9 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Event, First, ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
+from collar_rules import broken_rules, built_classes
 from env.ports import reader
 from env.unit_bench import wait_count
 from env.scan import bits
@@ -17,6 +19,9 @@ from model import records as rec
 
 CLOCK_PS = 2500
 ALL_ENGINES = (1 << rec.NUM_ENGINES) - 1
+PORTS = ("o_mem_test", "o_mem_en", "o_mem_we", "o_mem_sel", "o_mem_addr", "o_mem_wdata", "o_mem_rd", "o_mem_rd_addr",
+         "o_mem_plane", "o_mem_search", "o_fail_valid", "o_fail_ready", "o_fail", "o_done_valid", "o_done",
+         "o_fault_events")
 
 
 def field_of(bus, index, width):
@@ -28,7 +33,9 @@ class Bench:
 
     One coroutine drives every input right after the clock edge and samples
     every output in the read-only phase of the same cycle, so cycle numbers
-    are exact and nothing races.
+    are exact and nothing races. The group bus rules of each class are
+    checked in every sampled cycle, and finish() fails a test whose
+    sampling missed cycles.
     """
 
     def __init__(self, dut, use_model=True, ready_probability=1.0, seed=1):
@@ -39,6 +46,7 @@ class Bench:
         self.faults = {}
         self.macros = {}
         self.classes = rec.DEFAULT_GROUP_CLASSES
+        self.group_classes = [rec.group_classes(group) for group in range(rec.NUM_GROUPS)]
         self.tests = {}
         self.latency = [1] * rec.NUM_GROUPS
         self.cycle = 0
@@ -65,12 +73,15 @@ class Bench:
         self.check_idle = False
         self.release_cycle = None
         self.last_read_due = [0] * rec.NUM_GROUPS
-        self.ports = {
-            name: reader(getattr(dut, name))
-            for name in ("o_mem_test", "o_mem_en", "o_mem_we", "o_mem_sel", "o_mem_addr", "o_mem_wdata", "o_mem_rd",
-                         "o_mem_rd_addr", "o_mem_plane", "o_mem_search", "o_fail_valid", "o_fail_ready", "o_fail",
-                         "o_done_valid", "o_done", "o_fault_events")
-        }
+        self.sampled = 0
+        self.run_began = None
+        missing = [name for name in PORTS if not hasattr(dut, name)]
+        assert not missing, f"the bench cannot see {', '.join(missing)}"
+        self.ports = {name: reader(getattr(dut, name)) for name in PORTS}
+
+        # the models and the rules use the default table, which must be the one built
+        built = built_classes(dut.u_march)
+        assert built == rec.MACRO_CLASS_DEFAULT, f"MACRO_CLASS of the build is {built:#x}, not the default"
 
     @staticmethod
     def default_answer(entry):
@@ -165,6 +176,7 @@ class Bench:
                 driven[handle] = value
 
         dut.i_done_ready.value = ALL_ENGINES
+        self.run_began = get_sim_time("ps")
         while True:
             await RisingEdge(dut.i_clk)
             self.cycle += 1
@@ -242,36 +254,28 @@ class Bench:
 
     def sample(self, cycle):
         port = self.ports
+        self.sampled += 1
         test = port["o_mem_test"]()
         en = port["o_mem_en"]()
-        if self.check_idle and (test or en or port["o_fail_valid"]() or port["o_done_valid"]()):
+        rd = port["o_mem_rd"]()
+        search = port["o_mem_search"]()
+        plane = port["o_mem_plane"]()
+        strobes = en | rd | search
+        if self.check_idle and (test or strobes or plane or port["o_fail_valid"]() or port["o_done_valid"]()):
             self.errors.append(f"cycle {cycle}: output active in reset")
         # test mode rises at least a cycle before the first strobe and falls
         # only after the last read data has returned
-        for group in bits(en & ~self.test_previous):
+        for group in bits(strobes & ~self.test_previous):
             self.errors.append(f"cycle {cycle}: group {group} strobed without test mode the cycle before")
         for group in bits(self.test_previous & ~test):
             if self.last_read_due[group] >= cycle and not self.check_idle:
                 self.errors.append(f"cycle {cycle}: group {group} left test mode before its last read data")
         self.test_previous = test
-        rd = port["o_mem_rd"]()
-        search = port["o_mem_search"]()
-        plane = port["o_mem_plane"]()
-        if en or rd or search:
+        if strobes or plane:
             we = port["o_mem_we"]()
-            sel = port["o_mem_sel"]()
-            addr = port["o_mem_addr"]()
-            rd_addr = port["o_mem_rd_addr"]() if rd else 0
-            wdata = port["o_mem_wdata"]() if (we & en) or search else 0
-            for group in bits(en | rd | search):
-                if not (test >> group) & 1:
-                    self.errors.append(f"cycle {cycle}: strobe on group {group} outside test mode")
-                self.collar(cycle, group, field_of(sel, group, rec.MACRO_W), (en >> group) & 1, (we >> group) & 1,
-                            (rd >> group) & 1, (search >> group) & 1, (plane >> group) & 1,
-                            field_of(addr, group, rec.MEM_ADDR_WIDTH), field_of(rd_addr, group, rec.MEM_ADDR_WIDTH),
-                            field_of(wdata, group, rec.MEM_DATA_WIDTH))
-        elif plane:
-            self.errors.append(f"cycle {cycle}: plane select without a strobe")
+            self.group_bus(cycle, test, en, we, rd, search, plane, port["o_mem_sel"](), port["o_mem_addr"](),
+                           port["o_mem_rd_addr"]() if rd else 0,
+                           port["o_mem_wdata"]() if (we & en) or search else 0)
 
         valid = port["o_fail_valid"]()
         taken = valid & port["o_fail_ready"]() if valid else 0
@@ -299,6 +303,34 @@ class Bench:
         events = port["o_fault_events"]()
         if events:
             self.fault_events.append((cycle, events))
+
+    def group_bus(self, cycle, test, en, we, rd, search, plane, sel, addr, rd_addr, wdata):
+        """The class rules on every group with a strobe or a plane select, then the strobes to
+        the collars."""
+        strobes = en | rd | search
+        for group in bits(strobes | plane):
+            number = field_of(sel, group, rec.MACRO_W)
+            address = field_of(addr, group, rec.MEM_ADDR_WIDTH)
+            rd_address = field_of(rd_addr, group, rec.MEM_ADDR_WIDTH)
+            flags = ((en >> group) & 1, (we >> group) & 1, (rd >> group) & 1, (search >> group) & 1,
+                     (plane >> group) & 1)
+            broken = broken_rules(self.group_classes[group][number], *flags, same_word=address == rd_address)
+            if broken:
+                self.errors.append(f"cycle {cycle}: group {group} macro {number}: {', '.join(broken)}")
+            if not (strobes >> group) & 1:
+                continue
+            if not (test >> group) & 1:
+                self.errors.append(f"cycle {cycle}: strobe on group {group} outside test mode")
+            self.collar(cycle, group, number, *flags, address, rd_address, field_of(wdata, group, rec.MEM_DATA_WIDTH))
+
+    def finish(self):
+        """Ends a test: the run loop sampled every clock cycle since it began, and no check
+        found an error."""
+        assert self.run_began is not None, "the bench never ran, so no strobe was checked"
+        cycles = int(get_sim_time("ps") - self.run_began) // CLOCK_PS
+        # the test may resume in a cycle that the run loop has not sampled yet
+        assert cycles and self.sampled >= cycles - 1, f"strobes checked in {self.sampled} of {cycles} cycles"
+        assert not self.errors, self.errors[:5]
 
     def collar(self, cycle, group, number, en, we, rd, search, plane, address, rd_address, data):
         """One cycle of strobes on a group: the macro model takes them, and the bench keeps the
@@ -456,7 +488,7 @@ async def march_c_cycle_budget(dut):
         if done["detail"]["repair"] != rec.REPAIR_NONE:
             problems.append(f"latency {latency}: repair outcome {done['detail']['repair']}")
     assert not problems, "\n".join(problems)
-    assert not bench.errors, bench.errors[:5]
+    bench.finish()
 
 
 BACKGROUND_CASES = [
@@ -520,7 +552,7 @@ async def backgrounds_and_orders(dut, builtin):
         bench.check_operations(group, test)
         bench.check_fail_stream(engine, group, test, run_passed=True)
         assert (done["status"], done["cause"]) == (rec.DONE_PASS, rec.CAUSE_NONE), done
-    assert not bench.errors, bench.errors[:5]
+    bench.finish()
     assert not bench.fault_events
 
 
@@ -553,7 +585,7 @@ async def stuck_column_latency3(dut):
     assert (detail["macro"], detail["address"]) == first[:2]
     assert detail["low_bit"] == min(bits(first[2]))
     assert detail["fail_bits"] == bin(first[2]).count("1")
-    assert not bench.errors, bench.errors[:5]
+    bench.finish()
 
 
 @cocotb.test()
@@ -573,7 +605,7 @@ async def stuck_column_full_macro(dut):
     words = 1 << test.address_bits
     assert seen[-1][0] - seen[0][0] + 1 == march.operations(test.elements) * words, "fail stream stalled the march"
     assert done["status"] == rec.DONE_FAIL
-    assert not bench.errors, bench.errors[:5]
+    bench.finish()
 
 
 @cocotb.test()
@@ -616,7 +648,7 @@ async def repair_outcome_and_cause(dut):
     assert (done["status"], done["cause"], done["new_repair"]) == (rec.DONE_PASS, rec.CAUSE_NONE, 0)
     assert done["detail"]["repair"] == rec.REPAIR_REPAIRED
     assert (done["detail"]["macro"], done["detail"]["address"], done["detail"]["fail_bits"]) == (0, 0, 0)
-    assert not bench.errors, bench.errors[:5]
+    bench.finish()
 
 
 @cocotb.test()
@@ -652,7 +684,7 @@ async def abort_while_run_end_is_answered(dut):
     bench.start(engine, group, test)
     done = await abort_after_run_end(2)
     assert (done["status"], done["cause"], done["new_repair"]) == (rec.DONE_PASS, rec.CAUSE_NONE, 0)
-    assert not bench.errors, bench.errors[:5]
+    bench.finish()
 
 
 @cocotb.test()
@@ -691,7 +723,7 @@ async def abort_mid_run(dut):
     for _ in range(10):
         await RisingEdge(dut.i_clk)
     assert len(bench.done[engine]) == 2
-    assert not bench.errors, bench.errors[:5]
+    bench.finish()
 
 
 @cocotb.test()
@@ -719,7 +751,7 @@ async def microcode_parity_error(dut):
     entries = [entry for _, entry in bench.fails[4]]
     assert [e["kind"] for e in entries] == [rec.FAIL_RUN_END] and entries[0]["run_passed"] == 0
     assert entries[0]["run_failed"] == 1
-    assert not bench.errors, bench.errors[:5]
+    bench.finish()
 
 
 @cocotb.test()
@@ -745,7 +777,7 @@ async def reset_mid_run(dut):
     bench.check_operations(group, short, since=since)
     entries = [entry for cycle, entry in bench.fails[engine] if cycle >= bench.release_cycle]
     assert [e["kind"] for e in entries] == [rec.FAIL_MACRO_END, rec.FAIL_RUN_END]
-    assert not bench.errors, bench.errors[:5]
+    bench.finish()
 
 
 def first_strobe_and_last_result(bench, group, number):
@@ -820,7 +852,7 @@ async def class_cycle_budget(dut):
                                                                            rec.REPAIR_NONE):
             problems.append(f"{name} latency {latency}: completion {done}")
     assert not problems, "\n".join(problems)
-    assert not bench.errors, bench.errors[:5]
+    bench.finish()
 
 
 # stored programs of each class: three that find every fault class, then a weaker one whose
@@ -920,7 +952,7 @@ async def class_faults(dut, stored):
     dut._log.info("%s program: missed %s", program, missed)
     if stored is None or stored < 3:
         assert not missed, f"the {program} programs miss {missed}"
-    assert not bench.errors, bench.errors[:5]
+    bench.finish()
 
 
 LACKING_CASES = [
@@ -968,7 +1000,7 @@ async def class_lacks_element(dut):
         stop = result.run.lacks[0]
         dut._log.info("range %d to %d: stopped on macro %d, detail %s", test.first_macro, test.last_macro, stop,
                       done["detail"])
-    assert not bench.errors, bench.errors[:5]
+    bench.finish()
 
 
 @cocotb.test()
@@ -1002,7 +1034,7 @@ async def mixed_range(dut, background):
             assert result.status == rec.DONE_FAIL
         else:
             assert result.status == rec.DONE_PASS
-    assert not bench.errors, bench.errors[:5]
+    bench.finish()
 
 
 @cocotb.test()
@@ -1038,7 +1070,7 @@ async def class_fail_queue_full(dut):
                       len(expected))
         assert span > 2 * len(seen), f"group {group}: the fail queue never held the march back"
         assert done["status"] == rec.DONE_FAIL
-    assert not bench.errors, bench.errors[:5]
+    bench.finish()
 
 
 @cocotb.test()
@@ -1090,4 +1122,65 @@ async def class_abort_mid_element(dut):
     for _ in range(10):
         await RisingEdge(dut.i_clk)
     assert not int(dut.o_mem_test.value) & ((1 << 6) | (1 << 9)), "group still in test mode"
-    assert not bench.errors, bench.errors[:5]
+    bench.finish()
+
+
+# group, position, strobes (enable, write, read, search, plane), read port address and the rules
+# they break; the access strobe addresses word 2 throughout
+STROBE_CASES = [
+    (0, 12, (1, 0, 0, 0, 0), 5, ["read through the access strobe"]),
+    (1, 3, (0, 0, 1, 0, 0), 5, ["read-port strobe"]),
+    (2, 14, (0, 0, 1, 0, 0), 5, ["read-port strobe"]),
+    (3, 14, (1, 0, 1, 0, 0), 5, ["read-port strobe", "more than one strobe"]),
+    (4, 3, (1, 0, 1, 0, 0), 5, ["read-port strobe", "more than one strobe"]),
+    (5, 13, (1, 1, 1, 0, 1), 5, ["plane select"]),
+    (6, 14, (0, 0, 0, 1, 1), 5, ["plane select without an access strobe"]),
+    (7, 12, (1, 1, 1, 0, 0), 5, []),
+    (8, 14, (1, 0, 0, 0, 1), 5, []),
+    (9, 14, (0, 0, 0, 1, 0), 5, []),
+    (10, 3, (1, 0, 0, 0, 0), 5, []),
+    (11, 15, (0, 0, 0, 0, 1), 5, ["plane select without an access strobe"]),
+    (12, 13, (1, 1, 1, 0, 0), 2, ["read and write of one word"]),
+    (13, 9, (1, 1, 0, 0, 0), 5, ["strobe on a position of class 3"]),
+    (14, 1, (0, 0, 0, 1, 0), 5, ["search strobe"]),
+]
+
+
+@cocotb.test()
+async def strobe_rules(dut):
+    """The class rules of one cycle of the group bus reach the bench errors for every group,
+    and a bench that cannot see its class table or its cycles fails."""
+    bench = Bench(dut)
+    assert built_classes(dut.u_march) == rec.MACRO_CLASS_DEFAULT
+    try:
+        built_classes(dut)
+    except AssertionError:
+        pass
+    else:
+        raise AssertionError("a unit without MACRO_CLASS gave a class table")
+    try:
+        bench.finish()
+    except AssertionError:
+        pass
+    else:
+        raise AssertionError("a bench that never ran passed its checks")
+
+    bench.group_classes[13] = tuple(3 if number == 9 else kind for number, kind in enumerate(bench.classes))
+    vectors = [0] * 5
+    sel = addr = rd_addr = 0
+    for group, number, strobes, read_address, _ in STROBE_CASES:
+        for index, value in enumerate(strobes):
+            vectors[index] |= value << group
+        sel |= number << (group * rec.MACRO_W)
+        addr |= 2 << (group * rec.MEM_ADDR_WIDTH)
+        rd_addr |= read_address << (group * rec.MEM_ADDR_WIDTH)
+    en, we, rd, search, plane = vectors
+    test = (1 << rec.NUM_GROUPS) - 1
+    bench.group_bus(1, test, en, we, rd, search, plane, sel, addr, rd_addr, 0)
+    bench.group_bus(2, test & ~(1 << 10), 1 << 10, 0, 0, 0, 0, 3 << (10 * rec.MACRO_W), 0, 0, 0)
+    for group, number, _, _, rules in STROBE_CASES:
+        found = [error for error in bench.errors if error.startswith(f"cycle 1: group {group} macro {number}: ")]
+        named = found[0].split(": ", 2)[2].split(", ") if found else []
+        assert named == rules, f"group {group} macro {number}: {found}, expected {rules}"
+    assert [error for error in bench.errors if error.startswith("cycle 2:")] == [
+        "cycle 2: strobe on group 10 outside test mode"]

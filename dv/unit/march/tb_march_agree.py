@@ -7,8 +7,6 @@ from dataclasses import dataclass, field
 import cocotb
 from cocotb.triggers import Event
 
-from collar_rules import broken_rules
-from env.scan import bits
 from model import march
 from model import regfile
 from model import tcam
@@ -113,28 +111,6 @@ def cross_product():
     return runs
 
 
-class AgreeBench(Bench):
-    """The march unit bench with the strobe rules of each class checked per group."""
-
-    def sample(self, cycle):
-        plane = self.ports["o_mem_plane"]()
-        if plane:
-            self.check_planes(cycle, plane,
-                              self.ports["o_mem_en"]() | self.ports["o_mem_rd"]() | self.ports["o_mem_search"]())
-        super().sample(cycle)
-
-    def check_planes(self, cycle, plane, strobes):
-        """Plane selects of groups without any strobe, which the collar calls never see."""
-        for group in bits(plane & ~strobes):
-            self.errors.append(f"cycle {cycle}: group {group} plane select without an access strobe")
-
-    def collar(self, cycle, group, number, en, we, rd, search, plane, address, rd_address, data):
-        broken = broken_rules(self.classes[number], en, we, rd, search, plane)
-        if broken:
-            self.errors.append(f"cycle {cycle}: group {group} macro {number}: {' and '.join(broken)}")
-        super().collar(cycle, group, number, en, we, rd, search, plane, address, rd_address, data)
-
-
 def march_test(run, number):
     width = {SRAM: SRAM_WIDTH, REGFILE: rec.MEM_DATA_WIDTH, TCAM: TCAM_WIDTH}[run.macro_class]
     elements = PROGRAMS[run.macro_class][run.phase][1]
@@ -214,45 +190,13 @@ def summary(runs):
     return lines
 
 
-# group, position, strobes (enable, write, read, search, plane) and the rules they break
-STROBE_CASES = [
-    (0, 12, (1, 0, 0, 0, 0), ["read through the access strobe"]),
-    (1, 3, (0, 0, 1, 0, 0), ["read-port strobe"]),
-    (2, 14, (0, 0, 1, 0, 0), ["read-port strobe"]),
-    (3, 14, (1, 0, 1, 0, 0), ["read-port strobe", "more than one strobe"]),
-    (4, 3, (1, 0, 1, 0, 0), ["read-port strobe", "more than one strobe"]),
-    (5, 13, (1, 1, 1, 0, 1), ["plane select"]),
-    (6, 14, (0, 0, 0, 1, 1), ["plane select without an access strobe"]),
-    (7, 12, (1, 1, 1, 0, 0), []),
-    (8, 14, (1, 0, 0, 0, 1), []),
-    (9, 14, (0, 0, 0, 1, 0), []),
-    (10, 3, (1, 0, 0, 0, 0), []),
-]
-
-
-@cocotb.test()
-async def strobe_rules(dut):
-    """The class rules reach the bench errors from a collar call, and a plane select on a group
-    without a strobe is caught per group."""
-    bench = AgreeBench(dut)
-    for group, number, (enable, write, read, search, plane), _ in STROBE_CASES:
-        bench.collar(1, group, number, enable, write, read, search, plane, 2, 5, 0)
-    bench.check_planes(2, (1 << 11) | (1 << 12), 1 << 12)
-    for group, number, _, rules in STROBE_CASES:
-        found = [error for error in bench.errors if error.startswith(f"cycle 1: group {group} macro {number}: ")]
-        named = found[0].split(": ", 2)[2].split(" and ") if found else []
-        assert named == rules, f"group {group} macro {number}: {found}, expected {rules}"
-    assert [error for error in bench.errors if error.startswith("cycle 2:")] == [
-        "cycle 2: group 11 plane select without an access strobe"]
-
-
 @cocotb.test()
 async def fault_agreement(dut):
     """Every single fault of the SRAM, register file and TCAM catalogues under the built-in program
     and three stored programs of its class, at each background: the record, the fail stream and
     every strobe agree with the model."""
     began = time.monotonic()
-    bench = AgreeBench(dut, use_model=False, ready_probability=0.8, seed=23)
+    bench = Bench(dut, use_model=False, ready_probability=0.8, seed=23)
     await bench.reset()
     await wait_repair_ready(dut)
     runs = cross_product()
@@ -284,4 +228,4 @@ async def fault_agreement(dut):
         assert any(run.model_detected for run in runs if run.macro_class == macro_class), \
             f"no {rec.MACRO_CLASS_NAMES[macro_class]} fault reached the model"
     assert not differing, f"{len(differing)} of {len(runs)} runs differ from the model"
-    assert not bench.errors, bench.errors[:5]
+    bench.finish()
