@@ -1,5 +1,6 @@
 import heapq
 import random
+from collections import Counter
 
 from cocotb.handle import Immediate
 
@@ -48,6 +49,8 @@ class MemoryBank:
         self.macro_access = {}
         self.macro_first = {}
         self.macro_last_result = {}
+        self.macro_strobes = Counter()
+        self.most_groups = 0
         self.rdata = [0] * count
         self.rdata_dirty = set()
         self.results = [(0, 0, 0)] * count
@@ -207,6 +210,7 @@ class MemoryBank:
             bench.error(f"memory strobe {strobes & s.part_rst:#06x} to groups whose partition is in reset")
         if plane & ~enable:
             bench.error(f"plane select {plane & ~enable:#06x} without an access strobe")
+        self.most_groups = max(self.most_groups, strobes.bit_count())
         for group in bits(strobes):
             if self.first_access[group] is None:
                 self.first_access[group] = s.cycle
@@ -224,6 +228,7 @@ class MemoryBank:
             is_read = read >> group & 1
             is_search = search >> group & 1
             is_plane = plane >> group & 1
+            self.macro_strobes[key] += is_enable + is_read + is_search
             broken = []
             if is_search and kind != rec.MACRO_TCAM:
                 broken.append("search strobe")
