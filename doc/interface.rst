@@ -403,7 +403,9 @@ Memory groups
 A read strobe in cycle t, on ``o_mem_en`` with ``o_mem_we`` low or on
 ``o_mem_rd``, returns its data on ``i_mem_rdata[g]`` in cycle t + L, where L
 (1 to 3) is the read latency programmed in the test record. The collar ring
-must keep that latency exactly.
+must keep that latency exactly. ``o_mem_test[g]`` rises at least one cycle
+before the first strobe of a test on group g and falls only after the last
+read data or search result of that test has returned.
 
 Each class uses the group bus in its own way. ``o_mem_sel[g]`` selects the
 macro for every strobe.
