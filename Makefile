@@ -81,6 +81,13 @@ formal:
 	$(call need,verilator)
 	formal/run.sh
 
+# eqy proofs of the mutant rows marked equivalent, each on a copy with its row applied
+.PHONY: eqy
+eqy:
+	$(call need,eqy)
+	$(call need,sby)
+	formal/eqy/run.sh
+
 # the long top-level tests (the fallback March C- of 16 groups and the second-review cases)
 test-slow:
 	@test -x $(VENV)/bin/pytest || { echo "error: $(VENV) is not set up, run make setup" >&2; exit 1; }

@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
-"""Write the file of one row of the mutant table with the row's line replaced, as the gate of a proof."""
+"""Write the file of one row of the mutant table with the row's line replaced, as the gate of a proof,
+or list the rows proved equivalent with their proof configs."""
 
+import re
 import sys
 from pathlib import Path
 
@@ -9,10 +11,28 @@ sys.path.insert(0, str(ROOT / "scripts"))
 
 from mutants import read_table  # noqa: E402
 
+PROOF = re.compile(r"\bproof (formal/eqy/[\w.]+\.(?:eqy|sby))\b")
+
+
+def proofs():
+    failed = False
+    for row in read_table():
+        if not row["status"].startswith("equivalent"):
+            continue
+        found = PROOF.search(row["status"])
+        if not found or not (ROOT / found.group(1)).is_file():
+            print(f"error: {row['id']}: no proof config in formal/eqy is named by its status", file=sys.stderr)
+            failed = True
+            continue
+        print(row["id"], row["file"], found.group(1))
+    sys.exit(failed)
+
 
 def main():
+    if sys.argv[1:] == ["--proofs"]:
+        proofs()
     if len(sys.argv) != 3:
-        sys.exit("usage: mutant.py <row id> <output file>")
+        sys.exit("usage: mutant.py <row id> <output file>\n       mutant.py --proofs")
     row_id, output = sys.argv[1:]
     rows = {row["id"]: row for row in read_table()}
     if row_id not in rows:
