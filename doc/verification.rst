@@ -180,6 +180,16 @@ line is rewritten is marked gone, and a survivor is either given a test that
 kills it (``scripts/mutants.py items`` runs a row against single tests) or
 proved equivalent with eqy (``formal/eqy``).
 
+``make mutants`` skips the rows marked equivalent. ``make eqy`` reruns their
+proofs instead. It applies each such row to a copy of its file under
+``build/eqy`` in the same way as the mutant runs, and runs the proof named in
+the row's status, which is an eqy proof except for m57, where eqy cannot
+match the answer register and a SymbiYosys miter of the two versions is used.
+The target fails when a proof fails, stays undecided, ends in an error or
+runs past 900 s, and when a row's line is not found exactly once. It is not
+part of ``.ci/run`` and is run after a change to any file named by these
+rows.
+
 The rows of the scan dump were drawn on the lines changed since revision
 7ac9a63. Rows m32 and m45 are gone, because their lines in
 ``mbst_boot_check`` gained the dump buffer record and the dump flag.
