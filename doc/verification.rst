@@ -186,9 +186,8 @@ proofs instead. It applies each such row to a copy of its file under
 the row's status, which is an eqy proof except for m57, where eqy cannot
 match the answer register and a SymbiYosys miter of the two versions is used.
 The target fails when a proof fails, stays undecided, ends in an error or
-runs past 900 s, and when a row's line is not found exactly once. It is not
-part of ``.ci/run`` and is run after a change to any file named by these
-rows.
+runs past 900 s, and when a row's line is not found exactly once.
+``.ci/run`` runs it after ``make formal``.
 
 The rows of the scan dump were drawn on the lines changed since revision
 7ac9a63. Rows m32 and m45 are gone, because their lines in

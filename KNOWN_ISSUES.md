@@ -18,7 +18,6 @@ yet built, or a weakness found by review, with its reason.
 - Gate-level check: `make gate` runs two tests from an all-X start (reset to known control outputs with TRST held low and TCK stopped, and a bypass boot with ID and BUILD reads). On the netlist of the present RTL both pass: every control output, `o_tdo_en` and the debug port between `u_jtag` and `u_regs` included, is known from core cycle 2 of the reset, after the release and over six TCK cycles with TMS high, and the bypass boot is seen done by cycle 31 (1,478 s of simulation). It covers no test session, no debug access and no run with random flop start values. `o_fuse_prog_data` and `o_scan_in` stay X until first written, because their registers have no reset and are written before their valid or enable output is raised.
 - Port hold in layouts: the port delays refer to the clock pin of one of the unit's own flops, which stands for the chip's launching and capturing flops on the same balanced tree. Hold repair after clock tree synthesis fell from 6,745 buffers to none in `mbst_sched` and from 4,667 to 1 in `mbst_resp`, `mbst_march` needed 2 and `mbst_bira` none. The model is off by the spread of the unit's tree around that pin, from 41.4 ps earlier to 24.4 ps later in `mbst_sched` at the slow corner, and the minimum output delay of zero takes the receiver's hold time as covered by its own wire.
 - Response testbench constant: `tb_resp` keeps the shift strobe period of four cycles as a local number, because the package has no constant for it.
-- Equivalence proofs of the mutant table outside CI: `make eqy` applies each row marked equivalent (m04, m13, m19, m24, m36, m37 and m77 with eqy, m57 with its SymbiYosys miter, configs in `formal/eqy/`) to a copy of its file and reruns its proof, and it fails on a proof that does not pass within 900 s or a line that is not found exactly once. All eight pass on the present RTL. `make eqy` with `NUM_CORES=2` took 7 min 25 s and 7 min 9 s in two runs (475 and 479 processor seconds) pinned to 2 cores that other jobs were also using. It was left out of `.ci/run` for that length, so a change to a file of these rows is not checked against its proof until `make eqy` is run by hand.
 - The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its short form in `make test`, `test_top_trim_short`, is two items of two trims in one session each. The first item has the targets and oscillator curves of the figure's runs 0 and 1, and the second draws its two from the seed of run 2, so they differ from the figure's runs 2 and 3.
 - LBIST verdict next to a lock loss: `top_lock_verdict` drops the PLL lock at ten offsets from 12 cycles before to 8 cycles after the strobe that ends the failing interval of an at-speed LBIST's first run, and once in mid retry, and checks each record and retry against the LBIST section (a mismatch is kept over a loss when its interval's last strobe comes no later than the first cycle with the synchronized lock low). A loss 3 cycles before that strobe may end either way, because the lock is seen two or three cycles after it changes, and the test accepts both records there (the design aborts). The compare latency of an interval is not specified and not checked.
 - Test time: `.ci/run` was timed on this revision only pinned to 4 cores, while a layout held the other four: 21 min 45 s and 4,591 processor seconds, all steps passing. It was not timed on 8 idle cores or on 2 cores. The last 2-core run, before the scan dumps, took 50 min 14 s for 5,720 processor seconds, and this revision needs fewer processor seconds, so the 120 minutes on 2 cores and the half-hour aim on 8 cores are met by inference, not by a measurement. `make test` is 1,296 items and 1,844 processor seconds in that run. The top-level model still runs at about 900 cycles per CPU second, and the longest items in that run are the march unit bench (107 s), `top_bad_input.trim_and_trace_records_out_of_range` (99 s), the repair rate bench (73 s) and `top_narrow` (70 s).

@@ -109,6 +109,7 @@ make lint elab test   # lint, elaboration and tests of the default and reduced b
 make coverage         # merged line, branch and cover-point coverage of the last make test
 make formal           # SymbiYosys proofs and the Verilator runs of the same properties
 make mutants          # the deliberate test bugs of dv/mutants/mutants.csv
+make eqy              # eqy proofs of the mutant rows marked equivalent
 ```
 
 `.ci/run` installs the system packages and runs `make setup` followed by
