@@ -4,6 +4,7 @@ module mbst_boot
     parameter bit ONLINE_EN = 1'b1,
     parameter bit REPAIR_EN = 1'b1,
     parameter bit OSC_EN = 1'b1,
+    parameter int MEM_ADDR_WIDTH = mbst_pkg::MEM_ADDR_WIDTH,
     parameter logic [AXI_ADDR_W-1:0] FLASH_BASE = '0
 ) (
     input  logic                                           i_clk,
@@ -187,9 +188,10 @@ module mbst_boot
   );
 
   mbst_boot_check #(
-      .ONLINE_EN(ONLINE_EN),
-      .REPAIR_EN(REPAIR_EN),
-      .OSC_EN   (OSC_EN)
+      .ONLINE_EN     (ONLINE_EN),
+      .REPAIR_EN     (REPAIR_EN),
+      .OSC_EN        (OSC_EN),
+      .MEM_ADDR_WIDTH(MEM_ADDR_WIDTH)
   ) u_check (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -448,8 +450,9 @@ module mbst_boot
   assign writer_push = (record_pass && !unit_capture && !unit_dump_buffer) || block_pass;
 
   mbst_boot_writer #(
-      .OSC_EN      (OSC_EN),
-      .RECORD_SLOTS(RECORD_SLOTS)
+      .OSC_EN        (OSC_EN),
+      .MEM_ADDR_WIDTH(MEM_ADDR_WIDTH),
+      .RECORD_SLOTS  (RECORD_SLOTS)
   ) u_writer (
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),

@@ -3,7 +3,8 @@ module mbst_boot_check
 #(
     parameter bit ONLINE_EN = 1'b1,
     parameter bit REPAIR_EN = 1'b1,
-    parameter bit OSC_EN = 1'b1
+    parameter bit OSC_EN = 1'b1,
+    parameter int MEM_ADDR_WIDTH = mbst_pkg::MEM_ADDR_WIDTH
 ) (
     input  logic                                i_clk,
     input  logic                                i_rst_n,

@@ -1,7 +1,8 @@
 module mbst_boot_fallback
   import mbst_pkg::*;
 #(
-    parameter bit OSC_EN = 1'b1
+    parameter bit OSC_EN = 1'b1,
+    parameter int MEM_ADDR_WIDTH = mbst_pkg::MEM_ADDR_WIDTH
 ) (
     input  logic       [$clog2(NUM_GROUPS+1)-1:0] i_index,
     output test_desc_t                            o_desc

@@ -2,6 +2,7 @@ module mbst_boot_writer
   import mbst_pkg::*;
 #(
     parameter bit OSC_EN = 1'b1,
+    parameter int MEM_ADDR_WIDTH = mbst_pkg::MEM_ADDR_WIDTH,
     parameter int RECORD_SLOTS = 8
 ) (
     input  logic                                         i_clk,
@@ -152,7 +153,8 @@ module mbst_boot_writer
   logic                        fallback_last;
 
   mbst_boot_fallback #(
-      .OSC_EN(OSC_EN)
+      .OSC_EN        (OSC_EN),
+      .MEM_ADDR_WIDTH(MEM_ADDR_WIDTH)
   ) u_fallback (
       .i_index(fallback_index_r),
       .o_desc (fallback_desc)

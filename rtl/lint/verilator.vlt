@@ -6,6 +6,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/mbst_ram_1*.sv" -match "*'rdata_p
 // the top-level size parameters take their defaults from the package constants of the same name
 lint_off -rule VARHIDDEN -file "*rtl/top/mbst_top.sv"
 
+// the boot unit's address width parameter takes its default from the package constant of the same
+// name, which the unit imports in its header for its port types
+lint_off -rule VARHIDDEN -file "*rtl/boot/mbst_boot*.sv" -match "*'MEM_ADDR_WIDTH'*"
+
 // the last stage of the reset synchronizer is the asynchronous reset of the flops it serves
 lint_off -rule SYNCASYNCNET -file "*rtl/common/mbst_reset_sync.sv" -match "*stage_r*"
 

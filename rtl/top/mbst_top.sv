@@ -359,6 +359,7 @@ module mbst_top
     .ONLINE_EN(ONLINE_EN),
     .REPAIR_EN(REPAIR_EN),
     .OSC_EN(OSC_EN),
+    .MEM_ADDR_WIDTH(MEM_ADDR_WIDTH),
     .FLASH_BASE(FLASH_BASE)
   ) u_boot (
     .i_clk(i_clk),
