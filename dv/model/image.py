@@ -231,7 +231,7 @@ def desc_in_range(desc, build=DEFAULT_BUILD, capture_table=rec.CAPTURE_TABLE_RES
     if kind == rec.KIND_MBIST:
         if f["first_macro"] > f["last_macro"] or f["last_macro"] >= rec.GROUP_MACROS:
             return False
-        if not 1 <= f["address_bits"] <= rec.MEM_ADDR_WIDTH or f["column_bits"] > f["address_bits"]:
+        if not 1 <= f["address_bits"] <= build.address_width or f["column_bits"] > f["address_bits"]:
             return False
         if not 1 <= f["data_width"] <= rec.MEM_DATA_WIDTH or not 1 <= f["read_latency"] <= 3:
             return False
@@ -654,7 +654,7 @@ def random_seed_fields(rng, total, chain, seed_count):
 
 
 def random_mbist(rng, build):
-    address_bits = rng.randrange(1, rec.MEM_ADDR_WIDTH + 1)
+    address_bits = rng.randrange(1, build.address_width + 1)
     first = rng.randrange(rec.GROUP_MACROS)
     return {
         "program_start": rng.randrange(rec.UCODE_DEPTH),
@@ -878,7 +878,7 @@ def descriptor_faults(build):
         ],
         rec.KIND_MBIST: [
             {"address_bits": 0, "column_bits": 0},
-            {"address_bits": rec.MEM_ADDR_WIDTH + 1},
+            {"address_bits": build.address_width + 1},
             {"address_bits": 4, "column_bits": 5},
             {"first_macro": 9, "last_macro": 8},
             {"data_width": 0},

@@ -341,6 +341,8 @@ class Build:
     partitions: int = NUM_PARTITIONS
     groups: int = NUM_GROUPS
     engines: int = NUM_ENGINES
+    # MEM_ADDR_WIDTH, which BUILD does not report
+    address_width: int = MEM_ADDR_WIDTH
 
     def build_register(self):
         return (
@@ -355,6 +357,7 @@ class Build:
 
 DEFAULT_BUILD = Build()
 REDUCED_BUILD = Build(online_en=False, repair_en=False, osc_en=False)
+NARROW_BUILD = Build(address_width=10)
 
 
 class Layout:

@@ -250,6 +250,43 @@ def test_options_of_the_reduced_build():
     assert len(image.builtin_schedule(reduced)) == 16
 
 
+@pytest.mark.parametrize("address_bits,column_bits,narrow", [
+    (10, 0, True),
+    (10, 10, True),
+    (10, 11, False),
+    (11, 0, False),
+    (11, 11, False),
+    (12, 2, False),
+])
+def test_address_bits_of_the_narrow_build(address_bits, column_bits, narrow):
+    desc = mbist_desc(address_bits=address_bits, column_bits=column_bits)
+    data = image.build_image({}, [image.test_record(0, desc)])
+    if narrow:
+        assert image.boot(data, rec.NARROW_BUILD).valid
+    else:
+        expect(data, rec.BOOT_CAUSE_RANGE, 0, rec.NARROW_BUILD)
+
+    # the default build takes up to 12 address bits
+    assert image.boot(data).valid == (column_bits <= address_bits)
+
+
+def test_random_records_of_the_narrow_build():
+    rng = random.Random(5)
+    widest = 0
+    for _ in range(20):
+        records = image.random_records(rng, rec.NARROW_BUILD, rng.randrange(1, 60))
+        assert image.boot(image.build_image({}, records), rec.NARROW_BUILD).valid
+        for unit in records:
+            fields = image.record_fields(unit)
+            if fields["type"] == rec.RECORD_TEST and rec.COMMON_LAYOUT.get(fields["payload"], "kind") == rec.KIND_MBIST:
+                widest = max(widest, rec.unpack_desc(fields["payload"])["address_bits"])
+        position = rng.randrange(len(records))
+        records[position] = image.break_record(rng, rec.NARROW_BUILD, records[position])
+        result = image.boot(image.build_image({}, records), rec.NARROW_BUILD)
+        assert result.fallback and result.failed_record == position
+    assert widest == rec.NARROW_BUILD.address_width
+
+
 def test_offline_count():
     records = [image.test_record(i, mbist_desc(target=i % 16)) for i in range(64)]
     assert image.boot(image.build_image({}, records)).valid

@@ -321,3 +321,9 @@ def test_header_seed_count_and_boot_status_index():
     assert rec.BOOT_STATUS_LAYOUT.pack(cause=11, failed_record=170, entries=17) == 17 << 16 | 170 << 8 | 11 << 4
     assert rec.BOOT_STATUS_PORT_LAYOUT.fields == rec.BOOT_STATUS_LAYOUT.fields
     assert rec.BOOT_STATUS_PORT_LAYOUT.width == 24
+
+
+def test_address_width_of_the_builds():
+    assert rec.DEFAULT_BUILD.address_width == rec.REDUCED_BUILD.address_width == rec.MEM_ADDR_WIDTH == 12
+    assert rec.NARROW_BUILD.address_width == 10
+    assert rec.NARROW_BUILD.build_register() == rec.DEFAULT_BUILD.build_register()
