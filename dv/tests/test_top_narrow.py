@@ -1,10 +1,12 @@
 from pathlib import Path
 
+import pytest
+
 from env import builds
-from model import bira
+from model import bira, image
 from model import records as rec
 from top_fuse import macro_id
-from top_narrow import GROUP, WIDE_GROUP, load, model, row_check_scenario
+from top_narrow import GROUP, WIDE_GROUP, changed_images, edge_scenario, load, model, row_check_scenario
 
 MODULE = Path(__file__).resolve().parent / "top_narrow.py"
 
@@ -38,5 +40,28 @@ def test_row_check_model():
     assert rec.Repair.unpack(outcome["fuse_programs"][0]).rows == [0x3FF, None]
 
 
-def test_top_narrow():
-    builds.run(MODULE, build="narrow", seed=31)
+def test_narrow_build_width():
+    assert rec.NARROW_BUILD.address_width == builds.NARROW_ADDRESS_WIDTH
+    assert builds.NARROW["MEM_ADDR_WIDTH"] == rec.NARROW_BUILD.address_width
+
+
+def test_edge_model():
+    scenario = edge_scenario()
+    assert scenario.boot().valid
+    [record] = scenario.expected(None).values()
+    detail = rec.MBIST_DETAIL.unpack(record.detail)
+    assert (record.status, record.runs, record.cause) == (rec.STATUS_FAIL, 1, rec.CAUSE_MISMATCH)
+    assert (detail["macro"], detail["address"], detail["low_bit"], detail["fail_bits"]) == (3, 0x3FF, 77, 1)
+
+    # each changed record is refused by the narrow build, and only the column case by the default
+    index = len(scenario.table_records())
+    for name, data in changed_images(scenario).items():
+        boot = scenario.boot(data)
+        assert (boot.cause, boot.failed_record) == (rec.BOOT_CAUSE_RANGE, index), name
+        assert boot.fault_sources() == 1 << rec.FAULT_BOOT_FALLBACK
+        assert image.boot(data).valid == (name != "11 column bits"), name
+
+
+@pytest.mark.parametrize("tests", builds.items(MODULE))
+def test_top_narrow(tests):
+    builds.run(MODULE, build="narrow", seed=31, tests=tests)

@@ -3,30 +3,34 @@ import time
 
 import cocotb
 
-from env import builds, offline
+from env import bootcheck, builds, offline
 from env.bench import Bench
 from env.builds import NARROW_ADDRESS_WIDTH
 from env.narrow import narrow_bench
 from env.scenario import MbistEntry, Scenario
-from model import bira, march
+from model import bira, image, march
 from model import records as rec
 from top_fuse import boot_chain_problems, collar_problems, macro_id, program_problems
 
 CYCLE_NS = 2.5
 GROUP = 6
 WIDE_GROUP = 7
+EDGE_GROUP = 9
+# four operations a word against the ten of March C-, to keep the 1,024-word run short
+SHORT_MARCH = (march.element("up", "w0"), march.element("up", "r0", "w1"), march.element("down", "r1"))
 log = logging.getLogger("cocotb.top")
 
 
 def load(words):
-    return bira.load_fuses(words, address_width=NARROW_ADDRESS_WIDTH)
+    return bira.load_fuses(words, address_width=rec.NARROW_BUILD.address_width)
 
 
 class NarrowEntry(MbistEntry):
     """A march test whose macros take the repairs of a fuse load with the narrow row field."""
 
     def outcome(self, scenario, build, factories=None):
-        test = march.MarchTest.from_desc(self.desc(), {})
+        microcode = dict(enumerate(self.program(), self.program_start)) if not self.builtin else {}
+        test = march.MarchTest.from_desc(self.desc(), microcode)
         return march.mbist_test(
             self.macros(load(scenario.fuse_words).repairs, factories),
             test,
@@ -143,5 +147,84 @@ async def fuse_row_past_address_width(dut):
                  repair.columns)
     log.info("FUSE_STATUS %s, %d records, %d cycles, %.0f s", fuse_status, len(records), bench.cycle,
              time.monotonic() - started)
+    offline.conclude(bench, problems)
+    bench.check()
+
+
+def edge_scenario():
+    """A record at the build's width whose address bits are all column bits, on a macro with a
+    stuck cell in its top word."""
+    scenario = Scenario(rec.NARROW_BUILD)
+    scenario.add(NarrowEntry(
+        EDGE_GROUP, first_macro=3, last_macro=3, address_bits=NARROW_ADDRESS_WIDTH,
+        column_bits=NARROW_ADDRESS_WIDTH, fast_row=True, background=rec.BG_CHECKERBOARD, builtin=False,
+        elements=SHORT_MARCH, faults={3: [march.stuck_at(0x3FF, 77, 1)]},
+    ))
+    return scenario
+
+
+def changed_images(scenario):
+    """The edge record changed to ask for 11 and 12 address bits, and for one column bit more
+    than its address bits, by name."""
+    good = scenario.image()
+    index = len(scenario.table_records())
+    return {
+        "11 address bits": image.set_payload_field(good, index, "address_bits", 11),
+        "12 address bits": image.set_payload_field(good, index, "address_bits", 12),
+        "11 column bits": image.set_payload_field(good, index, "column_bits", 11),
+    }
+
+
+async def refused_boots(bench, scenario, names):
+    """Cold restarts with changed images, each refused in the model. BOOT_STATUS and
+    FAULT_STATUS are compared with the model, and the built-in schedule must start."""
+    problems = []
+    bootcheck.configure_fallback_memories(bench)
+    images = changed_images(scenario)
+    for name in names:
+        boot = scenario.boot(images[name])
+        if not boot.fallback:
+            problems.append(f"{name}: the model accepts this image")
+            continue
+        bench.memory.first_access[0] = None
+        case_problems = await bootcheck.boot_case(bench, name, images[name], boot)
+        problems += case_problems
+        if case_problems:
+            continue
+        try:
+            await bench.until(lambda: bench.memory.first_access[0] is not None, 4_000, f"{name}: fallback march")
+        except AssertionError as error:
+            problems.append(str(error))
+    return problems
+
+
+@cocotb.test(timeout_time=100_000 * CYCLE_NS, timeout_unit="ns")
+async def address_bits_at_the_build_width(dut):
+    """A march record of 10 address bits, all of them column bits, runs, and one column bit
+    more selects the built-in schedule at boot."""
+    scenario = edge_scenario()
+    bench = narrow_bench(Bench(dut, seed=93, build=rec.NARROW_BUILD), NARROW_ADDRESS_WIDTH)
+    bench.unmeasured_counter_clocks()
+
+    # session of the edge record
+    await offline.start(bench, scenario)
+    await offline.wait_boot(bench, 20_000)
+    await offline.wait_idle(bench, 40_000)
+    _, problems = await offline.finish_session(bench, scenario, scenario.expected(bench))
+
+    problems += await refused_boots(bench, scenario, ["11 column bits"])
+    offline.conclude(bench, problems)
+    bench.check()
+
+
+@cocotb.test(timeout_time=100_000 * CYCLE_NS, timeout_unit="ns")
+async def address_bits_past_the_build_width(dut):
+    """March records of 11 and 12 address bits select the built-in schedule at boot, with the
+    range cause at the record and the boot-fallback fault."""
+    scenario = edge_scenario()
+    bench = narrow_bench(Bench(dut, seed=95, build=rec.NARROW_BUILD), NARROW_ADDRESS_WIDTH)
+    bench.unmeasured_counter_clocks()
+    await bench.power_on(fuse_trim=scenario.fuse_trim)
+    problems = await refused_boots(bench, scenario, ["11 address bits", "12 address bits"])
     offline.conclude(bench, problems)
     bench.check()
