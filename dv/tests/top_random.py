@@ -307,7 +307,7 @@ class Plan:
         # the pattern count drawn for it as T, so the schedule and its run time stay as they were
         self.seed_rng = random.Random(seed * 4_099 + 7)
         seeds = []
-        if profile != "reduced" and self.seed_rng.random() < 0.85:
+        if self.seed_rng.random() < 0.85:
             seeds = random_seeds(self.seed_rng, self.seed_rng.randint(2, 48))
         self.scenario = DumpScenario(self.build, seeds=seeds, budget=self.budget, reset_policy=policy,
                                      quiesce_debounce=self.debounce, quiesce_timeout=self.quiesce_units,
