@@ -1,6 +1,7 @@
 import json
 import sys
 from collections import Counter
+from dataclasses import replace
 from pathlib import Path
 
 import pytest
@@ -87,6 +88,29 @@ def test_random_dump_draws():
     for status in ("complete", "truncated", "none", "not drawn"):
         assert any(count for (_, name), count in statuses.items() if name == status), f"no seed with dump {status}"
     assert statuses[("reduced", "complete")] + statuses[("reduced", "truncated")], "no dump taken in the reduced build"
+
+
+def test_random_reduced_draws():
+    """The reduced seeds draw reseeded LBISTs, at-speed LBISTs with launch-on-shift entries in
+    their capture range, and transition faults that change a test's outcome in the model."""
+    drawn = Counter()
+    for seed in REDUCED_SEEDS:
+        plan = Plan(seed, None, "reduced")
+        table = plan.scenario.procedures
+        for item in plan.items:
+            entry = item.entry
+            if entry.kind != rec.KIND_LBIST or item.role != "normal":
+                continue
+            procedures = table[entry.capture_first:entry.capture_first + entry.capture_count + 1]
+            drawn["reseeded"] += bool(entry.seed_count)
+            drawn["launch-on-shift"] += entry.at_speed and any(procedure.los for procedure in procedures)
+            if entry.transitions:
+                drawn["transition"] += 1
+                plain = replace(entry, transitions=())
+                drawn["transition found"] += entry.outcome(plan.scenario)[0] != plain.outcome(plan.scenario)[0]
+    print(dict(sorted(drawn.items())))
+    for name in ("reseeded", "launch-on-shift", "transition", "transition found"):
+        assert drawn[name], f"no {name} LBIST drawn on the reduced build"
 
 
 @pytest.mark.parametrize("seed", SEEDS)

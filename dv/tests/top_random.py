@@ -126,9 +126,10 @@ class EventPll(Pll):
     normal, lock lost right after the clock-select acknowledge or later, no lock, a lock that
     chatters and then holds or never holds, a slow acknowledge and no acknowledge."""
 
-    def __init__(self, bench, rng, lock_timeout, clksel_timeout):
+    def __init__(self, bench, rng, lock_timeout, clksel_timeout, opening=()):
         super().__init__(bench)
         self.events = rng
+        self.opening = list(opening)
         self.lock_timeout = lock_timeout
         self.clksel_timeout = clksel_timeout
         self.pool = ("normal",)
@@ -144,7 +145,10 @@ class EventPll(Pll):
         self.pool = tuple(pool)
 
     def draw(self):
-        """Every event of a pool once, in a shuffled order, before any comes again."""
+        """The opening events first, then every event of a pool once, in a shuffled order,
+        before any comes again."""
+        if self.opening:
+            return self.opening.pop(0)
         order = self.orders.setdefault(self.pool, [])
         if not order:
             order += self.pool
@@ -296,6 +300,9 @@ class Plan:
         clock_rng = random.Random(seed * 7_919 + 3)
         self.clock_rng = clock_rng
         self.at_speed_rate = 0.6 if self.events else 0.25
+        # a reduced seed has every at-speed LBIST in its off-line session, where five of the eight clock events
+        # abort them, so its first PLL request stays normal and the LBISTs that start with it reach their captures
+        self.opening_events = ("normal",) if profile == "reduced" else ()
         self.lock_units = clock_rng.randint(3, 4) if self.events else 0x10
         self.clksel_timeout = clock_rng.randint(200, 600) if self.events else 0x100
         rng = self.rng
@@ -367,10 +374,12 @@ class Plan:
         return self.partitions[partition]
 
     def capture_table(self):
-        """A capture table record in most seeds. Entries 0 and 1 are launch-on-capture, so that
-        tests which are not at speed have a choice of ranges."""
+        """A capture table record in most seeds and in every reduced seed, because the reset
+        table has no launch-on-shift entry and the reduced build runs only three seeds. Entries
+        0 and 1 are launch-on-capture, so that tests which are not at speed have a choice of
+        ranges."""
         rng = self.capture_rng
-        if rng.random() < 0.2:
+        if rng.random() < 0.2 and self.profile != "reduced":
             return None
         return tuple(rec.CaptureProc(rng.randint(1, 15), entry >= 2 and rng.random() < 0.5)
                      for entry in range(rec.CAPTURE_ENTRIES))
@@ -1367,7 +1376,8 @@ async def random_sessions(dut):
     plan = Plan(seed, bench, profile)
     bench.flash = RandomFlash(bench, plan.flash_rates)
     if plan.events:
-        bench.pll = EventPll(bench, plan.clock_rng, plan.lock_units * rec.WDOG_UNIT_CYCLES, plan.clksel_timeout)
+        bench.pll = EventPll(bench, plan.clock_rng, plan.lock_units * rec.WDOG_UNIT_CYCLES, plan.clksel_timeout,
+                             plan.opening_events)
         bench.pll.use(LBIST_EVENTS)
     plan.choose_trim_targets()
     for item in plan.items:
