@@ -10,7 +10,7 @@ yet built, or a weakness found by review, with its reason.
 - Repair throughput: a failing read that writes the fault CAM holds the fail queue for up to 9 cycles, plus 5 for the first read of a macro, and the repair RAM port can add up to 24 cycles under contention. `top_repair_contention` runs eight groups with failing reads beside chain shifts and program requests, but March C- alternates reads and writes, so the eight engines read in the same cycle in only a few cycles of the run (24 in its present seed), and at most seven engines can take failing reads while a chain loads, because an engine waits for its own group's chain.
 - First-run detail of the scheduler: the detail kept between the runs of a retried test is a 25 by 96 RAM that the wrapper builds from about 2,400 flops.
 - Port monitors: the oscillator unit's weight counts only in cycles where the trim codes change, and a trace is not seen at the ports. An MBIST counts at the lowest weight its session gives the group.
-- Random regression: `top_random` runs six base seeds and four seeds with PLL events on the default build, and three seeds on the reduced build. No lock loss is drawn while a trace measures its PLL windows (`top_trace` covers it directed), and no quiesce loss and clock event meet in one on-line session. An at-speed LBIST that starts or ends within 32 cycles of a clock event may end either way, and the check accepts both records. The fault of a late loss next to the release of the clock select may or may not be set. Transition faults and capture procedures are drawn on the default build only.
+- Random regression: `top_random` runs six base seeds and four seeds with PLL events on the default build, and three seeds on the reduced build. No lock loss is drawn while a trace measures its PLL windows (`top_trace` covers it directed), and no quiesce loss and clock event meet in one on-line session. An at-speed LBIST that starts or ends within 32 cycles of a clock event may end either way, and the check accepts both records. The fault of a late loss next to the release of the clock select may or may not be set. The reduced seeds draw capture procedures, transition faults and reseeded tests as the default seeds do. Each of them loads a capture table and keeps the first PLL request of its session free of clock events, so that some of its at-speed LBISTs reach their captures.
 - Memory fault classes at the top: the 252 cases of `top_memory_faults` run on the default build with fuse programming off. The 51 cases of one boot, which cover every class, also run on the reduced build with repair cleared. With fuse programming on, `top_fuse` runs all 36 variants of the SRAM model's fault classes, three to a group on 32- and 64-word macros, not every placement.
 - Fuse row check: the fuse unit knows only the build's largest macro, so a valid spare row past a smaller macro's words is loaded, takes a spare row and never matches a used address (specified under Repair word). The check of row bits at or above `MEM_ADDR_WIDTH` cannot fire in the default build. It runs at the top only on the narrow build (`MEM_ADDR_WIDTH` 10, `top_narrow`), which reaches `cp_fuse_reject_row`. The reference model's range check of a march record assumes 12 address bits, so records asking for 11 or 12 address bits on the narrow build are not modelled, and `top_narrow` uses none.
 - Fuse load during a RAM upset: the repair unit bench `tb_bira_upset` upsets stored repair RAM words between fuse words of their macros, with three seeds, and checks the load against the model as the Repair word section specifies it (an upset word counts as no word, so a later word is taken as the first and a macro with no later word gets no repair) and one parity fault at every read of an upset word. The upset cannot be injected at the top, because `FAULT_INJECT` and `PARITY_INJECT` do not reach the repair RAM, and a read of an upset word by a test's repair analysis is not tested.
@@ -30,7 +30,7 @@ yet built, or a weakness found by review, with its reason.
 - Class checks in the repair unit: the repair engine also treats a search word or a fail word of a position other than an SRAM as uncovered when the march engine has not marked it, so the repair unit bench cannot see a missing mark. The march unit bench checks the marks against the model.
 - Proof of the march engine: `march_engine` proves the collar rules and that no element runs on a class that lacks it by k-induction at depth 8 on 2 groups, 3 address bits and 8 data bits, on the engine and its issue stage only, and `march_compare` proves the search latency and outcome rules at depth 10 on the compare unit alone (3 address bits, 16 data bits). Neither covers the crossbar or the fail queue. Unlike the other proofs, the two march harnesses have no Verilator testbench of their own; the same rules are concurrent assertions of `mbst_march_issue`, `mbst_march` and `mbst_march_compare` and run in every simulation of the engines.
 - Fuse load speed: the fuse tests poll `FUSE_STATUS` after boot as firmware does, bounded by the boot watchdog (50,000 cycles in the test builds), so they do not check the specified load time of at most 7 cycles a word. `top_fuse_words.fuse_load_after_boot` runs a fuse controller slow enough that the load outlasts the boot fetch.
-- Reseeding at the top: a seed that is late at its shift stalls the sequencer, and the assertion that this never happens in a legal configuration is exercised negatively only by the unit test `tb_prpg.late_seed_stalls` (a seed port held by boot writes), because the boot unit cannot load an illegal configuration. The reduced build draws no reseeded tests in `top_random`, the reseeded watchdog abort of `top_reseed` lands while a capture handshake is held rather than in a shift, and the seed RAM contents after a failed boot cannot be seen at the ports and are not tested.
+- Reseeding at the top: a seed that is late at its shift stalls the sequencer, and the assertion that this never happens in a legal configuration is exercised negatively only by the unit test `tb_prpg.late_seed_stalls` (a seed port held by boot writes), because the boot unit cannot load an illegal configuration. The reseeded watchdog abort of `top_reseed` lands while a capture handshake is held rather than in a shift, and the seed RAM contents after a failed boot cannot be seen at the ports and are not tested.
 - Stored scan seeds: `dv/tests/cases/seeds_march.txt` and `seeds_sched.txt` were solved against the netlists of the present RTL, with the register file and TCAM elements, and lose their effect when a unit's RTL changes, until `make seeds` is run again. The generator has no full test generation, so most faults it targets find no propagation path, and `mbst_march` used all 512 seeds from its first round of candidates. The generator and `make fault-coverage` count 1,085 and 1,087 faults left in `mbst_sched`; the cause of the difference was not found.
 
 - Repeated logic: the seed read port of `mbst_prpg` repeats the round-robin read port of the signature RAM in `mbst_resp` (first reads ahead, boot writes hold the port), differing only in that its pointer does not move on a first read. A shared wrapper was not made. The dump FIFO (`mbst_dump_fifo`) repeats the RAM-backed FIFO of the march fail queue (`mbst_march_fifo`, a head register fed from the RAM in the cycle after its read), with a flush added and without the march FIFO's write-through path to an empty head. A shared FIFO in `rtl/common` was not made, because the march FIFO's proofs, mutant rows and layout would have to be taken again.
