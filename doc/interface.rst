@@ -1848,7 +1848,7 @@ MBIST fields, payload bits:
      - first at most last
    * - 81:78
      - address bits
-     - 1 to 12
+     - 1 to ``MEM_ADDR_WIDTH`` (12)
    * - 85:82
      - column bits
      - at most the address bits
@@ -1997,7 +1997,7 @@ load runs beside the fetch and takes at most 7 cycles a word.
 
 The built-in schedule replaces entries 0 to 15 with an MBIST of every
 group that runs the built-in program of each macro's class (off-line,
-weight 1, bound 0xFFFF, macros 0 to 15, 12 address bits, 2 column bits,
+weight 1, bound 0xFFFF, macros 0 to 15, ``MEM_ADDR_WIDTH`` address bits (12), 2 column bits,
 fast column, solid background, 144 bits, read latency 1, no repair) and,
 with ``OSC_EN``,
 entry 16 with an oscillator trace (off-line, weight 1, bound 0xFFFF,

@@ -14,12 +14,12 @@ BOOT_WATCHDOG_CYCLES = 50_000
 DEFAULT = {"BOOT_WATCHDOG_CYCLES": BOOT_WATCHDOG_CYCLES}
 REDUCED = {**DEFAULT, "ONLINE_EN": 0, "REPAIR_EN": 0, "OSC_EN": 0}
 # every option of the default build, with the row field of the repair words wider than the macros
-NARROW_ADDRESS_WIDTH = 10
+NARROW_ADDRESS_WIDTH = rec.NARROW_BUILD.address_width
 NARROW = {**DEFAULT, "MEM_ADDR_WIDTH": NARROW_ADDRESS_WIDTH}
 BUILDS = {
     "default": (DEFAULT, rec.DEFAULT_BUILD),
     "reduced": (REDUCED, rec.REDUCED_BUILD),
-    "narrow": (NARROW, rec.DEFAULT_BUILD),
+    "narrow": (NARROW, rec.NARROW_BUILD),
 }
 
 
