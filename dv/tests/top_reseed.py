@@ -1,5 +1,6 @@
 import logging
 import random
+from bisect import bisect_left
 from dataclasses import replace
 
 import cocotb
@@ -7,11 +8,14 @@ import galois
 
 from env import offline
 from env.corner_models import SignalLog
-from env.corner_session import WINDOW_PORTS, aborted_record, corner_bench, finish_offline, start
+from env.corner_session import (WINDOW_PORTS, aborted_record, corner_bench, finish_offline, offline_window_problems,
+                                skipped_record, start)
+from env.scan import SHIFT_SPACING
 from env.scenario import LbistEntry
 from env.seeds import MAX_SEED_PERIOD_LOG, SEED_DEPTH, SeededLbistEntry, SeedScenario, random_seeds, seeded_copy
 from model import lbist
 from model import records as rec
+from model import sched
 
 CYCLE_NS = 2.5
 BOOT_LIMIT = 60_000
@@ -422,3 +426,194 @@ async def aborted_reseeded(dut, cause):
             problems.append(f"after the lock loss clock select fell at {selects[:1]} and the PLL request at {pll[:1]}")
     log.info("%s at cycle %d after %d shifts", cause, event, len(words))
     offline.conclude(bench, problems)
+
+
+# aborts in the shift of a top-up pattern
+
+SHIFT_PARTITION = 9
+SHIFT_LENGTH = 16
+SHIFT_SHAPE = {"patterns": 2, "length": SHIFT_LENGTH, "interval_log": 1, "seed_count": 3, "seed_period_log": 1}
+# pattern N + P loads seed b + 1 while seed b + 2 waits in the prefetch
+RELOAD_PATTERN = 4
+# strobes of the reload pattern before the abort
+ABORT_STROBE = 3
+# cycles from a capture-done release to the first strobe after it, about
+RELEASE_LEAD = 16
+
+
+def shift_abort_scenario(name, at_speed=False, watchdog=64, retry=False, reseeded_next=False):
+    """A reseeded test to be aborted in the shift of pattern N + P, then a test without seeds
+    and a reseeded one with other seeds on the same partition, in either order."""
+    scenario = SeedScenario(seeds=random_seeds(random.Random(name), 6))
+    aborted = SeededLbistEntry(SHIFT_PARTITION, seed=SEED ^ 0xA5, sig_base=0, seed_base=2, watchdog=watchdog,
+                               retry=retry, at_speed=at_speed, **SHIFT_SHAPE)
+    plain = LbistEntry(SHIFT_PARTITION, seed=SEED ^ 0x3C, patterns=4, length=SHIFT_LENGTH, interval_log=1,
+                       sig_base=4, at_speed=at_speed)
+    reseeded = SeededLbistEntry(SHIFT_PARTITION, seed=SEED ^ 0xC3, patterns=2, length=SHIFT_LENGTH, interval_log=1,
+                                sig_base=6, seed_base=0, seed_count=2, seed_period_log=0, at_speed=at_speed)
+    followers = (reseeded, plain) if reseeded_next else (plain, reseeded)
+    for entry in (aborted,) + followers:
+        scenario.add(entry)
+    assert aborted.total_patterns > RELOAD_PATTERN + 1
+    assert aborted.reloads(scenario)[RELOAD_PATTERN * SHIFT_LENGTH] == scenario.seed_table[aborted.seed_base + 1]
+    assert set(aborted.used_seeds(scenario)).isdisjoint(reseeded.used_seeds(scenario))
+    return scenario
+
+
+def shift_abort_problems(bench, scenario, signals, completed):
+    """Port words of the partition: a partial run of the first entry that ended in the shift of
+    its reload pattern, then the complete runs of the entries in completed. After the partial
+    run no capture is requested and scan enable falls before the next run strobes."""
+    partition = SHIFT_PARTITION
+    aborted = scenario.entries[0]
+    words = bench.scan.words[partition]
+    shifts = bench.scan.shift_cycles[partition]
+    completed = [entry if isinstance(entry, SeededLbistEntry) else seeded_copy(entry) for entry in completed]
+    lengths = [(entry.total_patterns + 1) * entry.length for entry in completed]
+    partial = len(words) - sum(lengths)
+    low = RELOAD_PATTERN * SHIFT_LENGTH + 1
+    if not low <= partial < low + SHIFT_LENGTH - 1:
+        return [f"the aborted run gave {partial} strobes, the shift of pattern {RELOAD_PATTERN} is strobes "
+                f"{low} to {low + SHIFT_LENGTH - 2}"]
+    log.info("the aborted run ended after strobe %d of pattern %d", partial - low + 1, RELOAD_PATTERN)
+
+    problems = port_problems(aborted, scenario, words[:partial], aborted.signatures(scenario), False)
+    position = partial
+    for entry, count in zip(completed, lengths):
+        problems += port_problems(entry, scenario, words[position : position + count], entry.signatures(scenario), True)
+        problems += bench.scan.overhead_problems(entry.test(scenario), since=shifts[position])
+        position += count
+
+    last = shifts[partial - 1]
+    following = shifts[partial] if completed else bench.cycle
+    requests = bench.scan.captures[partition]
+    made = bisect_left(requests, following) - bisect_left(requests, last)
+    if made:
+        problems.append(f"{made} capture requests between the aborted run's last strobe at {last} and {following}")
+    falls = signals.edges("o_scan_en", partition, 0, last)
+    if not falls or falls[0] >= following:
+        problems.append(f"scan enable fell at {falls[:1]} after the aborted run's last strobe at {last}, "
+                        f"expected before {following}")
+    return problems
+
+
+def shift_abort_records(scenario, cause):
+    """Records the model gives when the first entry's first run is aborted by cause, and the
+    entries whose runs must then complete."""
+    entries = scenario.entries
+    aborted = entries[0]
+    expected = {index: pass_record(index, entry, scenario) for index, entry in enumerate(entries)}
+    if cause == "core_reset":
+        return expected, entries
+    if cause == "watchdog" and aborted.retry:
+        expected[0] = pass_record(0, aborted, scenario, rec.STATUS_RETRIED, 2)
+        return expected, entries
+    expected[0] = aborted_record(0, aborted, rec.CAUSE_WATCHDOG if cause == "watchdog" else rec.CAUSE_LOCK_LOSS)
+    _, retried = sched.ABORTS[expected[0].cause]
+    if retried and aborted.retry:
+        raise ValueError("a retried abort is expected as a pass on its second run")
+    if expected[0].status != rec.STATUS_TIMEOUT:
+        return expected, entries[1:]
+    # a timeout on the last run skips the rest of the partition's session
+    skip = sched.skip_reason(target_timed_out=True)
+    expected.update({index: skipped_record(index, entry, skip) for index, entry in enumerate(entries) if index})
+    return expected, []
+
+
+async def abort_in_shift(bench, scenario, cause):
+    """Run the scenario and end the first run of its first entry in the shift of pattern N + P
+    by a watchdog expiry, a loss of lock or a core reset, and check the records, the port words
+    of every run and the partition's window."""
+    partition = SHIFT_PARTITION
+    aborted = scenario.entries[0]
+    model_checks(scenario)
+    expected, completed = shift_abort_records(scenario, cause)
+    extra = 1 << rec.FAULT_LOCK_LOSS if cause == "lock_loss" else 0
+    bench.scan.record_words(partition)
+    if cause == "watchdog":
+        bench.scan.hold(partition, RELOAD_PATTERN - 1)
+
+    await start(bench, scenario)
+    signals = SignalLog(bench, WINDOW_PORTS + ("o_clk_sel_req", "o_pll_req")).start()
+    await booted(bench, scenario)
+    session_start = bench.cycle
+    if cause == "watchdog":
+        # the release places the expiry a few strobes into the reload pattern
+        await bench.until(lambda: partition in bench.scan.held, 30_000, "held capture")
+        event = bench.scan.shift_cycles[partition][0] + aborted.watchdog * rec.WDOG_UNIT_CYCLES
+        bench.scan.release(partition, event - RELEASE_LEAD - SHIFT_SPACING * ABORT_STROBE)
+    else:
+        strobes = RELOAD_PATTERN * SHIFT_LENGTH + ABORT_STROBE
+        await bench.until(lambda: len(bench.scan.shift_cycles[partition]) >= strobes, 30_000, "top-up pattern")
+        event = bench.cycle
+    if cause == "lock_loss":
+        bench.pll._set_lock(0)
+    problems = []
+    if cause == "core_reset":
+        await bench.core_reset(6)
+        queue = await bench.apb.read(rec.REG_RQ_STATUS)
+        if queue != rec.REGISTER_RESET[rec.REG_RQ_STATUS]:
+            problems.append(f"RQ_STATUS {queue:#x} right after the core reset")
+        await bench.apb.unlock()
+        await bench.apb.write(rec.REG_FAULT_IRQ_EN, offline.SESSION_DONE_IRQ)
+        await booted(bench, scenario)
+        session_start = event + 8
+    _, found = await finish_offline(bench, scenario, expected, extra_sources=extra)
+    problems += found
+
+    problems += shift_abort_problems(bench, scenario, signals, completed)
+    problems += offline_window_problems(signals, partition, session_start)
+    if cause == "lock_loss":
+        selects = signals.edges("o_clk_sel_req", 0, 0, event)
+        falls = signals.edges("o_pll_req", 0, 0, event)
+        rises = signals.edges("o_pll_req", 0, 1, event)
+        if not selects or not falls or falls[0] < selects[0]:
+            problems.append(f"after the lock loss clock select fell at {selects[:1]} and the PLL request at {falls[:1]}")
+        elif not rises or rises[0] <= falls[0]:
+            problems.append(f"the PLL request did not rise again for the next at-speed test (rises {rises[:2]})")
+    log.info("%s at cycle %d", cause, event)
+    offline.conclude(bench, problems)
+
+
+@cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
+async def watchdog_in_top_up_shift(dut):
+    """The watchdog of a reseeded test expires a few strobes after seed b + 1 was loaded. The
+    test ends with status timeout and detail 0, and the later tests of its partition are
+    skipped because it timed out on its last run."""
+    bench = corner_bench(dut, seed=77)
+    bench.unmeasured_counter_clocks()
+    scenario = shift_abort_scenario("watchdog in shift", watchdog=1)
+    await abort_in_shift(bench, scenario, "watchdog")
+
+
+@cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
+async def watchdog_retry_in_top_up_shift(dut):
+    """As watchdog_in_top_up_shift with the retry flag: the retry starts again from the record
+    seed and seed b and passes, and a test without seeds and a reseeded test with other seeds
+    then pass on the same partition."""
+    bench = corner_bench(dut, seed=80)
+    bench.unmeasured_counter_clocks()
+    scenario = shift_abort_scenario("watchdog retry in shift", watchdog=1, retry=True)
+    await abort_in_shift(bench, scenario, "watchdog")
+
+
+@cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
+async def lock_loss_in_top_up_shift(dut):
+    """An at-speed reseeded test with the retry flag loses PLL lock a few strobes after seed
+    b + 1 was loaded. It is not retried, and the next at-speed tests on the partition, reseeded
+    first, pass once the PLL is locked again."""
+    bench = corner_bench(dut, seed=78)
+    bench.unmeasured_counter_clocks()
+    scenario = shift_abort_scenario("lock loss in shift", at_speed=True, retry=True, reseeded_next=True)
+    await abort_in_shift(bench, scenario, "lock_loss")
+
+
+@cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
+async def core_reset_in_top_up_shift(dut):
+    """A core reset a few strobes after seed b + 1 was loaded ends the session without a
+    record. The boot loads the seeds again, and the rerun session passes every test from its
+    record seed and seed b."""
+    bench = corner_bench(dut, seed=79)
+    bench.unmeasured_counter_clocks()
+    scenario = shift_abort_scenario("core reset in shift")
+    await abort_in_shift(bench, scenario, "core_reset")
