@@ -432,10 +432,10 @@ async def aborted_reseeded(dut, cause):
 
 SHIFT_PARTITION = 9
 SHIFT_LENGTH = 16
-SHIFT_SHAPE = {"patterns": 2, "length": SHIFT_LENGTH, "interval_log": 1, "seed_count": 3, "seed_period_log": 1}
-# pattern N + P loads seed b + 1 while seed b + 2 waits in the prefetch
+SHIFT_SHAPE = {"patterns": 2, "length": SHIFT_LENGTH, "interval_log": 1, "seed_count": 4, "seed_period_log": 1}
+# pattern N + P loads seed b + 1, and seeds b + 2 and b + 3 are still to come
 RELOAD_PATTERN = 4
-# strobes of the reload pattern before the abort
+# strobes of the reload pattern before a watchdog expiry
 ABORT_STROBE = 3
 # cycles from a capture-done release to the first strobe after it, about
 RELEASE_LEAD = 16
@@ -448,13 +448,14 @@ def shift_abort_scenario(name, at_speed=False, watchdog=64, retry=False, reseede
     aborted = SeededLbistEntry(SHIFT_PARTITION, seed=SEED ^ 0xA5, sig_base=0, seed_base=2, watchdog=watchdog,
                                retry=retry, at_speed=at_speed, **SHIFT_SHAPE)
     plain = LbistEntry(SHIFT_PARTITION, seed=SEED ^ 0x3C, patterns=4, length=SHIFT_LENGTH, interval_log=1,
-                       sig_base=4, at_speed=at_speed)
+                       sig_base=aborted.intervals, at_speed=at_speed)
     reseeded = SeededLbistEntry(SHIFT_PARTITION, seed=SEED ^ 0xC3, patterns=2, length=SHIFT_LENGTH, interval_log=1,
-                                sig_base=6, seed_base=0, seed_count=2, seed_period_log=0, at_speed=at_speed)
+                                sig_base=aborted.intervals + 2, seed_base=0, seed_count=2, seed_period_log=0,
+                                at_speed=at_speed)
     followers = (reseeded, plain) if reseeded_next else (plain, reseeded)
     for entry in (aborted,) + followers:
         scenario.add(entry)
-    assert aborted.total_patterns > RELOAD_PATTERN + 1
+    assert aborted.total_patterns > RELOAD_PATTERN + 1 and seeded_copy(plain).intervals == 2
     assert aborted.reloads(scenario)[RELOAD_PATTERN * SHIFT_LENGTH] == scenario.seed_table[aborted.seed_base + 1]
     assert set(aborted.used_seeds(scenario)).isdisjoint(reseeded.used_seeds(scenario))
     return scenario
@@ -486,11 +487,12 @@ def shift_abort_problems(bench, scenario, signals, completed):
 
     last = shifts[partial - 1]
     following = shifts[partial] if completed else bench.cycle
+    falls = signals.edges("o_scan_en", partition, 0, last)
+    log.info("last strobe of the aborted run at cycle %d, scan enable fell at %s", last, falls[:1])
     requests = bench.scan.captures[partition]
     made = bisect_left(requests, following) - bisect_left(requests, last)
     if made:
         problems.append(f"{made} capture requests between the aborted run's last strobe at {last} and {following}")
-    falls = signals.edges("o_scan_en", partition, 0, last)
     if not falls or falls[0] >= following:
         problems.append(f"scan enable fell at {falls[:1]} after the aborted run's last strobe at {last}, "
                         f"expected before {following}")
@@ -520,10 +522,11 @@ def shift_abort_records(scenario, cause):
     return expected, []
 
 
-async def abort_in_shift(bench, scenario, cause):
-    """Run the scenario and end the first run of its first entry in the shift of pattern N + P
-    by a watchdog expiry, a loss of lock or a core reset, and check the records, the port words
-    of every run and the partition's window."""
+async def abort_in_shift(bench, scenario, cause, strobe=ABORT_STROBE):
+    """Run the scenario and end the first run of its first entry in the shift of pattern N + P,
+    after the given strobe of that pattern, by a watchdog expiry, a loss of lock or a core
+    reset, and check the records, the port words of every run and the partition's window. The
+    watchdog expiry is placed only to within a few cycles."""
     partition = SHIFT_PARTITION
     aborted = scenario.entries[0]
     model_checks(scenario)
@@ -541,9 +544,9 @@ async def abort_in_shift(bench, scenario, cause):
         # the release places the expiry a few strobes into the reload pattern
         await bench.until(lambda: partition in bench.scan.held, 30_000, "held capture")
         event = bench.scan.shift_cycles[partition][0] + aborted.watchdog * rec.WDOG_UNIT_CYCLES
-        bench.scan.release(partition, event - RELEASE_LEAD - SHIFT_SPACING * ABORT_STROBE)
+        bench.scan.release(partition, event - RELEASE_LEAD - SHIFT_SPACING * strobe)
     else:
-        strobes = RELOAD_PATTERN * SHIFT_LENGTH + ABORT_STROBE
+        strobes = RELOAD_PATTERN * SHIFT_LENGTH + strobe
         await bench.until(lambda: len(bench.scan.shift_cycles[partition]) >= strobes, 30_000, "top-up pattern")
         event = bench.cycle
     if cause == "lock_loss":
@@ -593,27 +596,30 @@ async def watchdog_retry_in_top_up_shift(dut):
     then pass on the same partition."""
     bench = corner_bench(dut, seed=80)
     bench.unmeasured_counter_clocks()
-    scenario = shift_abort_scenario("watchdog retry in shift", watchdog=1, retry=True)
+    # two units, so that the retry of T = 10 patterns ends within its own watchdog
+    scenario = shift_abort_scenario("watchdog retry in shift", watchdog=2, retry=True)
     await abort_in_shift(bench, scenario, "watchdog")
 
 
 @cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
-async def lock_loss_in_top_up_shift(dut):
-    """An at-speed reseeded test with the retry flag loses PLL lock a few strobes after seed
-    b + 1 was loaded. It is not retried, and the next at-speed tests on the partition, reseeded
-    first, pass once the PLL is locked again."""
-    bench = corner_bench(dut, seed=78)
+@cocotb.parametrize(strobe=[1, ABORT_STROBE])
+async def lock_loss_in_top_up_shift(dut, strobe):
+    """An at-speed reseeded test with the retry flag loses PLL lock at the reload strobe of seed
+    b + 1 or a few strobes later. It is not retried, and the next at-speed tests on the
+    partition, reseeded first, pass once the PLL is locked again."""
+    bench = corner_bench(dut, seed=78 + 16 * strobe)
     bench.unmeasured_counter_clocks()
-    scenario = shift_abort_scenario("lock loss in shift", at_speed=True, retry=True, reseeded_next=True)
-    await abort_in_shift(bench, scenario, "lock_loss")
+    scenario = shift_abort_scenario(f"lock loss in shift {strobe}", at_speed=True, retry=True, reseeded_next=True)
+    await abort_in_shift(bench, scenario, "lock_loss", strobe)
 
 
 @cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
-async def core_reset_in_top_up_shift(dut):
-    """A core reset a few strobes after seed b + 1 was loaded ends the session without a
-    record. The boot loads the seeds again, and the rerun session passes every test from its
-    record seed and seed b."""
-    bench = corner_bench(dut, seed=79)
+@cocotb.parametrize(strobe=[1, ABORT_STROBE])
+async def core_reset_in_top_up_shift(dut, strobe):
+    """A core reset at the reload strobe of seed b + 1 or a few strobes later ends the session
+    without a record. The boot loads the seeds again, and the rerun session passes every test
+    from its record seed and seed b."""
+    bench = corner_bench(dut, seed=79 + 16 * strobe)
     bench.unmeasured_counter_clocks()
-    scenario = shift_abort_scenario("core reset in shift")
-    await abort_in_shift(bench, scenario, "core_reset")
+    scenario = shift_abort_scenario(f"core reset in shift {strobe}")
+    await abort_in_shift(bench, scenario, "core_reset", strobe)
