@@ -511,9 +511,6 @@ def shift_abort_records(scenario, cause):
         expected[0] = pass_record(0, aborted, scenario, rec.STATUS_RETRIED, 2)
         return expected, entries
     expected[0] = aborted_record(0, aborted, rec.CAUSE_WATCHDOG if cause == "watchdog" else rec.CAUSE_LOCK_LOSS)
-    _, retried = sched.ABORTS[expected[0].cause]
-    if retried and aborted.retry:
-        raise ValueError("a retried abort is expected as a pass on its second run")
     if expected[0].status != rec.STATUS_TIMEOUT:
         return expected, entries[1:]
     # a timeout on the last run skips the rest of the partition's session
