@@ -30,6 +30,7 @@ yet built, or a weakness found by review, with its reason.
 - Class checks in the repair unit: the repair engine also treats a search word or a fail word of a position other than an SRAM as uncovered when the march engine has not marked it, so the repair unit bench cannot see a missing mark. The march unit bench checks the marks against the model.
 - Proof of the march engine: `march_engine` proves the collar rules and that no element runs on a class that lacks it by k-induction at depth 8 on 2 groups, 3 address bits and 8 data bits, on the engine and its issue stage only, and `march_compare` proves the search latency and outcome rules at depth 10 on the compare unit alone (3 address bits, 16 data bits). Neither covers the crossbar or the fail queue. Unlike the other proofs, the two march harnesses have no Verilator testbench of their own; the same rules are concurrent assertions of `mbst_march_issue`, `mbst_march` and `mbst_march_compare` and run in every simulation of the engines.
 - Fuse load speed: the fuse tests poll `FUSE_STATUS` after boot as firmware does, bounded by the boot watchdog (50,000 cycles in the test builds), so they do not check the specified load time of at most 7 cycles a word. `top_fuse_words.fuse_load_after_boot` runs a fuse controller slow enough that the load outlasts the boot fetch.
+- Abort latency at the partition ports: the interface specification does not say how soon a run aborted between capture handshakes gives its last strobe and lowers `o_scan_en`. The abort tests of `top_reseed` check only the order (no capture request after the last strobe, the run ends within the pattern's shift, scan enable falls before the next run strobes). In those runs a lock loss at the input in cycle t gave the last strobe at t + 3 and scan enable low at t + 5.
 - Reseeding at the top: a seed that is late at its shift stalls the sequencer, and the assertion that this never happens in a legal configuration is exercised negatively only by the unit test `tb_prpg.late_seed_stalls` (a seed port held by boot writes), because the boot unit cannot load an illegal configuration. In `top_reseed` a watchdog abort in the shift of a top-up pattern lands a few strobes after its seed reload and cannot be aimed at the reload strobe itself, as the lock loss and core reset cases are, because the run start that the watchdog counts from is not seen at the ports. The seed RAM contents after a failed boot cannot be seen at the ports and are not tested.
 - Stored scan seeds: `dv/tests/cases/seeds_march.txt` and `seeds_sched.txt` were solved against the netlists of the present RTL, with the register file and TCAM elements, and lose their effect when a unit's RTL changes, until `make seeds` is run again. The generator has no full test generation, so most faults it targets find no propagation path, and `mbst_march` used all 512 seeds from its first round of candidates. The generator and `make fault-coverage` count 1,085 and 1,087 faults left in `mbst_sched`; the cause of the difference was not found.
 
