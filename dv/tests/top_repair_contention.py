@@ -20,6 +20,8 @@ DRAW_LIMIT = 200
 WRITE_ALLOWANCE = 16
 # longest wait for the shared repair RAM port while every other requester is active
 RAM_WAIT = 24
+CAM_HOLD = 9
+LOAD_HOLD = 5
 PROGRAM_DELAY = (0, 30)
 log = logging.getLogger("cocotb.top")
 
@@ -145,8 +147,8 @@ def contention_scenario(seed=CASE_SEED):
 
 
 def run_budgets(entry, outcome, repairs):
-    """Target of each run from its first access to its last read data: 10N + 32 per macro, 16
-    more per CAM write, and the longest repair RAM wait for each macro with a failing read.
+    """Target of each run from its first access to its last read data: the operation cycles of
+    the program and 32 per macro (10N + 32 for March C-), 16 more per CAM write, and the longest repair RAM wait for each macro with a failing read.
     Also returns the CAM writes and RAM reads of each run."""
     budgets = []
     existing = {number: repairs.get(macro_id(entry.group, number), rec.Repair.empty()) for number in
@@ -159,7 +161,7 @@ def run_budgets(entry, outcome, repairs):
                 writes += len(bira.cam_writes(existing[number], reads, entry.column_bits))
                 loads += 1
         macros = entry.last_macro - entry.first_macro + 1
-        budget = macros * march.march_c_minus_budget(1 << entry.address_bits) + WRITE_ALLOWANCE * writes
+        budget = macros * march.cycle_bound(entry.march_test(), rec.MACRO_SRAM) + WRITE_ALLOWANCE * writes
         budgets.append((budget + RAM_WAIT * loads, writes, loads))
         for number, repair in result.repairs.items():
             existing[number] = repair
@@ -355,6 +357,270 @@ async def repair_ram_contention(dut):
         problems.append("no chain shift beside failing reads on the other seven engines")
     if not with_program or not during:
         problems.append("no program request sent while every engine has failing reads")
+    log.info("%d fail words, %d program requests, %d cycles, %.0f s", sum(len(reads) for reads in port_log.failures.values()),
+             len(bench.fuses.programs), bench.cycle, time.monotonic() - started)
+    offline.conclude(bench, problems)
+    bench.check()
+
+
+# Reads dominate the stored program, so the engines take failing reads in nearly every cycle
+# of their first runs, and their read cycles line up whatever the dispatch order.
+READ_PRESSURE = (
+    march.element("up", "w0"),
+    march.element("up", "r0", "r0", "r0", "r0"),
+    march.element("down", "r0", "r0", "r0", "r0"),
+    march.element("up", "r0", "r0"),
+)
+PRESSURE_SEED = 4417
+PRESSURE_SHAPE = Shape(4, 6, 2)
+PRESSURE_WATCHDOG = 8
+# fault kinds of the four macros of each group, and whether its record asks for a retry
+PRESSURE_PLAN = (
+    (("repair",) * 4, False),
+    (("repair",) * 4, True),
+    (("repair", "repair", "repair", "overflow"), False),
+    (("repair", "repair", "rows", "repair"), True),
+    (("overflow", "columns", "rows", "overflow"), False),
+    (("columns", "overflow", "rows", "columns"), True),
+    (("repair", "columns", "repair", "repair"), False),
+    (("repair",) * 4, False),
+)
+CHAIN_BITS = rec.GROUP_MACROS * rec.REPAIR_W
+
+
+def beyond_limits(rng, shape, background, kind, avoid):
+    """Faults that the repair analysis cannot cover: nine lone cells that overflow the CAM, three
+    rows of four more failing bits, or three more stuck columns. A cell is stuck at the inverse
+    of the background, so that every read of it fails."""
+    others = [bit for bit in range(rec.MEM_DATA_WIDTH) if bit not in avoid]
+
+    def failing(address, bit):
+        expected = march.background_word(address, shape.column_bits, background, rec.MEM_DATA_WIDTH) >> bit & 1
+        return march.stuck_at(address, bit, expected ^ 1)
+
+    def somewhere(row):
+        return row << shape.column_bits | rng.randrange(1 << shape.column_bits)
+
+    if kind == "overflow":
+        rows = rng.sample(range(3, shape.rows), rec.CAM_ENTRIES + 1)
+        return [failing(somewhere(row), bit) for row, bit in zip(rows, rng.sample(others, len(rows)))]
+    if kind == "rows":
+        return [failing(address, bit) for address in map(somewhere, rng.sample(range(shape.rows), rec.SPARE_ROWS + 1))
+                for bit in rng.sample(others, 4)]
+    return [march.stuck_at(address, bit, value) for bit in rng.sample(others, 3) for value in (rng.randrange(2),)
+            for address in range(shape.words)]
+
+
+def pressure_macro(rng, group, number, shape, background, kind):
+    """The fuse word (or None) and faults of one macro. Every macro has the two stuck columns
+    that fail every read, and the other faults of its kind."""
+    word, faults, pattern = draw_macro(rng, group, number, shape)
+    if kind != "repair":
+        low, high = faults[0].cell[1], faults[shape.words].cell[1]
+        faults = faults[:2 * shape.words] + beyond_limits(rng, shape, background, kind, (low, high))
+        pattern = kind
+    return word, faults, pattern
+
+
+def macro_fits(kind, outcome, number):
+    if kind == "repair":
+        return outcome["status"] == rec.STATUS_RETRIED and len(outcome["fuse_programs"]) == 1
+    analysis = outcome["run_results"][0].outcomes.get(number)
+    return (analysis is not None and analysis.outcome == rec.REPAIR_UNREPAIRABLE
+            and analysis.overflow == (kind == "overflow"))
+
+
+def pressure_entry(group, shape, latency, background, retry, faults, first_macro=0, last_macro=None):
+    return MbistEntry(
+        group,
+        first_macro=first_macro,
+        last_macro=shape.macros - 1 if last_macro is None else last_macro,
+        address_bits=shape.address_bits,
+        column_bits=shape.column_bits,
+        background=background,
+        latency=latency,
+        repair=True,
+        retry=retry,
+        builtin=False,
+        elements=READ_PRESSURE,
+        program_start=0,
+        watchdog=PRESSURE_WATCHDOG,
+        faults=faults,
+    )
+
+
+def pressure_scenario(seed=PRESSURE_SEED):
+    """One entry per engine, all running the read-pressure program on four macros of their
+    group, with fuse programming on. Each macro is drawn again until the model, running it
+    alone, gives the outcome of its kind."""
+    rng = random.Random(seed)
+    scenario = Scenario()
+    scenario.fuse_program = True
+    patterns = {}
+    words = []
+    shape = PRESSURE_SHAPE
+    for group, (kinds, retry) in enumerate(PRESSURE_PLAN):
+        latency = rng.randint(1, 3)
+        background = rng.randrange(4)
+        faults = {}
+        for number, kind in enumerate(kinds):
+            for _ in range(DRAW_LIMIT):
+                word, macro_faults, pattern = pressure_macro(rng, group, number, shape, background, kind)
+                alone = Scenario()
+                alone.fuse_program = True
+                alone.fuse_words = [word] if word is not None else []
+                single = pressure_entry(group, shape, latency, background, retry, {number: macro_faults}, number,
+                                        number)
+                if macro_fits(kind, model(single, alone), number):
+                    break
+            else:
+                raise AssertionError(f"group {group} macro {number}: no {kind} draw in {DRAW_LIMIT}")
+            faults[number] = macro_faults
+            patterns[(group, number)] = pattern
+            if word is not None:
+                words.append(word)
+        scenario.add(pressure_entry(group, shape, latency, background, retry, faults))
+    rng.shuffle(words)
+    scenario.fuse_words = words
+    return scenario, patterns
+
+
+def run_cycles(port_log, group, run):
+    operations = port_log.operations[group]
+    return port_log.accesses[group][run * len(operations):(run + 1) * len(operations)], operations
+
+
+def element_gaps(entry, cycles):
+    """Cycles without a strobe inside the elements of a run, left out between elements."""
+    gaps = []
+    position = 0
+    for _ in range(entry.first_macro, entry.last_macro + 1):
+        for item in READ_PRESSURE:
+            length = march.element_cycles(item, 1 << entry.address_bits, entry.data_width)
+            part = cycles[position:position + length]
+            gaps += [(position + index + 1, later - earlier - 1)
+                     for index, (earlier, later) in enumerate(zip(part, part[1:])) if later > earlier + 1]
+            position += length
+    return gaps
+
+
+def clean_run_problems(port_log, entry, outcome):
+    """A run without failing reads is a run of fault-free macros: every element issues a strobe in
+    every cycle, and each macro takes at most its operation cycles plus 32 from its first strobe
+    to its last read data."""
+    problems = []
+    group = entry.group
+    bound = march.cycle_bound(entry.march_test(), rec.MACRO_SRAM)
+    for run, result in enumerate(outcome["run_results"]):
+        cycles, operations = run_cycles(port_log, group, run)
+        if result.run.failures or len(cycles) != len(operations):
+            continue
+        gaps = element_gaps(entry, cycles)
+        if gaps:
+            access, length = gaps[0]
+            problems.append(f"group {group} run {run + 1}: {len(gaps)} gaps inside elements without a failing read, "
+                            f"the first of {length} cycles before access {access}")
+        for number in range(entry.first_macro, entry.last_macro + 1):
+            own = [cycle for cycle, (macro, *_) in zip(cycles, operations) if macro == number]
+            taken = span(own, entry.latency)
+            if taken > bound:
+                problems.append(f"group {group} run {run + 1} macro {number}: {taken} cycles without a failing read, "
+                                f"bound {bound}")
+    return problems
+
+
+def hold_problems(port_log, entry, outcome, repairs):
+    """A read that leaves the CAM as it was never stalls the engine, so the cycles without a
+    strobe inside the elements of a run are at most the holds of its CAM writes: 9 cycles each,
+    and 5 more and the repair RAM wait for the first failing read of each macro."""
+    problems = []
+    budgets = run_budgets(entry, outcome, repairs)
+    for run, (budget, writes, loads) in enumerate(budgets):
+        cycles, operations = run_cycles(port_log, entry.group, run)
+        if len(cycles) != len(operations):
+            continue
+        inside = sum(length for _, length in element_gaps(entry, cycles))
+        between = cycles[-1] - cycles[0] + 1 - len(cycles) - inside
+        bound = CAM_HOLD * writes + (LOAD_HOLD + RAM_WAIT) * loads
+        log.info("group %d run %d from cycle %5d: %4d cycles to the last read data, %4d failing reads, %3d cycles "
+                 "without a strobe inside elements (hold bound %3d for %2d CAM writes and %d repair word loads) and "
+                 "%3d between them, March C- form of the run target %4d", entry.group, run + 1, cycles[0],
+                 span(cycles, entry.latency), len(outcome["run_results"][run].run.failures), inside, bound, writes,
+                 loads, between, budget)
+        if inside > bound:
+            problems.append(f"group {entry.group} run {run + 1}: {inside} cycles without a strobe inside elements, "
+                            f"the holds of {writes} CAM writes and {loads} repair word loads allow {bound}")
+    return problems
+
+
+def watchdog_problems(port_log, scenario, outcomes):
+    """Each run, from its first strobe to its last read data, inside its watchdog."""
+    problems = []
+    for index, entry in enumerate(scenario.entries):
+        limit = entry.watchdog * rec.WDOG_UNIT_CYCLES
+        for run in range(outcomes[index]["runs"]):
+            cycles, operations = run_cycles(port_log, entry.group, run)
+            if len(cycles) == len(operations) and span(cycles, entry.latency) >= limit:
+                problems.append(f"group {entry.group} run {run + 1}: {span(cycles, entry.latency)} cycles of "
+                                f"strobes, watchdog {limit}")
+    return problems
+
+
+@cocotb.test(timeout_time=200_000 * CYCLE_NS, timeout_unit="ns")
+async def read_pressure(dut):
+    """Eight engines run a program of reads over macros whose every read fails, with faults
+    within and beyond what the repair analysis covers, so that all eight take failing reads in
+    the same cycles through most of their first runs."""
+    started = time.monotonic()
+    scenario, _ = pressure_scenario()
+    outcomes = {index: model(entry, scenario) for index, entry in enumerate(scenario.entries)}
+    fuses = bira.load_fuses(scenario.fuse_words)
+    bench = Bench(dut, seed=83)
+    bench.unmeasured_counter_clocks()
+    bench.fuses.program_delay = PROGRAM_DELAY
+    port_log = PortLog(bench, scenario)
+    problems = []
+
+    # soft repair at boot
+    await offline.start(bench, scenario, fuse_program=True)
+    await offline.wait_boot(bench, 20_000)
+    await bench.until(lambda: all(chain is not None for chain in bench.memory.boot_chain), 8_000, "repair chains")
+    fuse_status = rec.FUSE_STATUS_LAYOUT.unpack(await bench.apb.read(rec.REG_FUSE_STATUS))
+    if fuse_status != {"done": 1, "corrupt": 0}:
+        problems.append(f"FUSE_STATUS {fuse_status}, every fuse word is good")
+    if bench.fuses.accepted != scenario.fuse_words:
+        problems.append("fuse words not all taken in order")
+    problems += boot_chain_problems(bench, fuses)
+
+    # session, records and program requests
+    await offline.wait_idle(bench, 100_000)
+    _, session_problems = await offline.finish_session(bench, scenario, scenario.expected(bench))
+    problems += session_problems
+    wanted = sum(len(outcome["fuse_programs"]) for outcome in outcomes.values())
+    for _ in range(40):
+        if len(bench.fuses.programs) >= wanted:
+            break
+        await bench.cycles(200)
+    await bench.cycles(200)
+    problems += program_problems(bench.fuses.programs, scenario, outcomes, bench.memory.macro_access)
+    problems += collar_problems(bench, scenario, outcomes)
+
+    # accesses, failing reads and throughput at the ports
+    problems += sequence_problems(port_log, outcomes, scenario)
+    problems += watchdog_problems(port_log, scenario, outcomes)
+    for index, entry in enumerate(scenario.entries):
+        problems += clean_run_problems(port_log, entry, outcomes[index])
+        problems += hold_problems(port_log, entry, outcomes[index], fuses.repairs)
+
+    # the overlap the case is built for
+    all_failing, beside_shift, with_program = overlap_figures(port_log)
+    first_runs = [len(outcome["run_results"][0].run.failures) for outcome in outcomes.values()]
+    log.info("%d cycles with failing reads on all %d engines (first runs of %d to %d failing reads), %d with a "
+             "chain shifting beside seven, %d with a program request up", len(all_failing), rec.NUM_ENGINES,
+             min(first_runs), max(first_runs), len(beside_shift), len(with_program))
+    if len(all_failing) < min(first_runs) // 2:
+        problems.append(f"{len(all_failing)} cycles with failing reads on every engine, at least {min(first_runs) // 2} "
+                        f"wanted (half the failing reads of the shortest first run)")
     log.info("%d fail words, %d program requests, %d cycles, %.0f s", sum(len(reads) for reads in port_log.failures.values()),
              len(bench.fuses.programs), bench.cycle, time.monotonic() - started)
     offline.conclude(bench, problems)
