@@ -70,14 +70,14 @@ def test_pressure_cases_model():
     scenario, patterns = pressure_scenario()
     repairs = bira.load_fuses(scenario.fuse_words).repairs
     assert bira.load_fuses(scenario.fuse_words).corrupt == 0
-    assert [entry.group for entry in scenario.entries] == list(range(rec.NUM_ENGINES))
+    assert [entry.group for entry in scenario.entries] == list(range(rec.NUM_ENGINES + 1))
     outcomes = [model(entry, scenario) for entry in scenario.entries]
     analyses = []
-    for entry, outcome, (kinds, _) in zip(scenario.entries, outcomes, PRESSURE_PLAN):
+    for entry, outcome, (_, _, kinds, _) in zip(scenario.entries, outcomes, PRESSURE_PLAN):
         assert not entry.builtin and tuple(entry.elements) == READ_PRESSURE
         first = outcome["run_results"][0]
         reads = sum(1 for _, is_read, _, _ in march.march_operations(entry.march_test()) if is_read)
-        assert reads == 10 * (1 << entry.address_bits) * len(kinds)
+        assert reads == 24 * (1 << entry.address_bits) * len(kinds)
         assert len(first.run.failures) >= reads * 9 // 10, entry.group
         analyses += list(first.outcomes.values())
 

@@ -367,23 +367,30 @@ async def repair_ram_contention(dut):
 # of their first runs, and their read cycles line up whatever the dispatch order.
 READ_PRESSURE = (
     march.element("up", "w0"),
-    march.element("up", "r0", "r0", "r0", "r0"),
-    march.element("down", "r0", "r0", "r0", "r0"),
-    march.element("up", "r0", "r0"),
+    march.element("up", *["r0"] * 8),
+    march.element("down", *["r0"] * 8),
+    march.element("up", *["r0"] * 8),
 )
-PRESSURE_SEED = 4417
-PRESSURE_SHAPE = Shape(4, 6, 2)
-PRESSURE_WATCHDOG = 8
-# fault kinds of the four macros of each group, and whether its record asks for a retry
+PRESSURE_SEED = 4425
+PRESSURE_WATCHDOG = 12
+PRESSURE_COLUMN_BITS = 2
+# The fuse controller takes each program request late, so that one is still up when the next
+# test on the engine reaches its failing reads.
+PRESSURE_PROGRAM_DELAY = (100, 200)
+# Group, address bits, fault kinds of the macros from 0 up, and whether the record asks for a
+# retry. Entry 0 is short, so its chain shift, verifying run and program request fall among the
+# failing reads of entries 1 to 7 in their first macro, and entry 8 then takes engine 0 while
+# those still fail.
 PRESSURE_PLAN = (
-    (("repair",) * 4, False),
-    (("repair",) * 4, True),
-    (("repair", "repair", "repair", "overflow"), False),
-    (("repair", "repair", "rows", "repair"), True),
-    (("overflow", "columns", "rows", "overflow"), False),
-    (("columns", "overflow", "rows", "columns"), True),
-    (("repair", "columns", "repair", "repair"), False),
-    (("repair",) * 4, False),
+    (0, 6, ("repair",), False),
+    (1, 7, ("repair",) * 3, True),
+    (2, 7, ("repair", "overflow", "repair"), False),
+    (3, 7, ("repair", "rows", "repair"), True),
+    (4, 7, ("overflow", "columns", "rows"), False),
+    (5, 7, ("columns", "overflow", "rows"), True),
+    (6, 7, ("columns", "repair", "repair"), False),
+    (7, 7, ("repair",) * 3, False),
+    (8, 6, ("repair", "overflow", "repair"), False),
 )
 CHAIN_BITS = rec.GROUP_MACROS * rec.REPAIR_W
 
@@ -405,10 +412,13 @@ def beyond_limits(rng, shape, background, kind, avoid):
         rows = rng.sample(range(3, shape.rows), rec.CAM_ENTRIES + 1)
         return [failing(somewhere(row), bit) for row, bit in zip(rows, rng.sample(others, len(rows)))]
     if kind == "rows":
-        return [failing(address, bit) for address in map(somewhere, rng.sample(range(shape.rows), rec.SPARE_ROWS + 1))
-                for bit in rng.sample(others, 4)]
-    return [march.stuck_at(address, bit, value) for bit in rng.sample(others, 3) for value in (rng.randrange(2),)
-            for address in range(shape.words)]
+        addresses = [somewhere(row) for row in rng.sample(range(shape.rows), rec.SPARE_ROWS + 1)]
+        return [failing(address, bit) for address in addresses for bit in rng.sample(others, 4)]
+    faults = []
+    for bit in rng.sample(others, 3):
+        value = rng.randrange(2)
+        faults += [march.stuck_at(address, bit, value) for address in range(shape.words)]
+    return faults
 
 
 def pressure_macro(rng, group, number, shape, background, kind):
@@ -450,16 +460,15 @@ def pressure_entry(group, shape, latency, background, retry, faults, first_macro
 
 
 def pressure_scenario(seed=PRESSURE_SEED):
-    """One entry per engine, all running the read-pressure program on four macros of their
-    group, with fuse programming on. Each macro is drawn again until the model, running it
-    alone, gives the outcome of its kind."""
+    """Entries on groups 0 to 8, all running the read-pressure program, with fuse programming on.
+    Each macro is drawn again until the model, running it alone, gives the outcome of its kind."""
     rng = random.Random(seed)
     scenario = Scenario()
     scenario.fuse_program = True
     patterns = {}
     words = []
-    shape = PRESSURE_SHAPE
-    for group, (kinds, retry) in enumerate(PRESSURE_PLAN):
+    for group, address_bits, kinds, retry in PRESSURE_PLAN:
+        shape = Shape(len(kinds), address_bits, PRESSURE_COLUMN_BITS)
         latency = rng.randint(1, 3)
         background = rng.randrange(4)
         faults = {}
@@ -577,7 +586,7 @@ async def read_pressure(dut):
     fuses = bira.load_fuses(scenario.fuse_words)
     bench = Bench(dut, seed=83)
     bench.unmeasured_counter_clocks()
-    bench.fuses.program_delay = PROGRAM_DELAY
+    bench.fuses.program_delay = PRESSURE_PROGRAM_DELAY
     port_log = PortLog(bench, scenario)
     problems = []
 
@@ -612,16 +621,24 @@ async def read_pressure(dut):
         problems += clean_run_problems(port_log, entry, outcomes[index])
         problems += hold_problems(port_log, entry, outcomes[index], fuses.repairs)
 
-    # the overlap the case is built for
+    # The overlaps the case is built for. Every engine has failing reads only while engine 0 runs
+    # the first run of entry 0 or entry 8, and half of those runs' failing reads are asked to meet
+    # failing reads on all seven other engines.
     all_failing, beside_shift, with_program = overlap_figures(port_log)
-    first_runs = [len(outcome["run_results"][0].run.failures) for outcome in outcomes.values()]
-    log.info("%d cycles with failing reads on all %d engines (first runs of %d to %d failing reads), %d with a "
-             "chain shifting beside seven, %d with a program request up", len(all_failing), rec.NUM_ENGINES,
-             min(first_runs), max(first_runs), len(beside_shift), len(with_program))
-    if len(all_failing) < min(first_runs) // 2:
-        problems.append(f"{len(all_failing)} cycles with failing reads on every engine, at least {min(first_runs) // 2} "
-                        f"wanted (half the failing reads of the shortest first run)")
-    log.info("%d fail words, %d program requests, %d cycles, %.0f s", sum(len(reads) for reads in port_log.failures.values()),
-             len(bench.fuses.programs), bench.cycle, time.monotonic() - started)
+    engine_zero = sum(len(outcomes[index]["run_results"][0].run.failures) for index in (0, len(PRESSURE_PLAN) - 1))
+    log.info("%d cycles with failing reads on all %d engines (%d failing reads in the first runs on engine 0), %d "
+             "with a chain shifting beside seven engines with failing reads, %d with all eight and a program request "
+             "up", len(all_failing), rec.NUM_ENGINES, engine_zero, len(beside_shift), len(with_program))
+    if len(all_failing) < engine_zero // 2:
+        problems.append(f"{len(all_failing)} cycles with failing reads on every engine, at least {engine_zero // 2} "
+                        f"wanted")
+    if len(beside_shift) < CHAIN_BITS // 2:
+        problems.append(f"{len(beside_shift)} cycles with a chain shifting beside seven engines with failing reads, "
+                        f"at least half a chain load wanted")
+    if not with_program:
+        problems.append("no program request up while every engine has failing reads")
+    fail_words = sum(len(reads) for reads in port_log.failures.values())
+    log.info("%d fail words, %d program requests, %d cycles, %.0f s", fail_words, len(bench.fuses.programs),
+             bench.cycle, time.monotonic() - started)
     offline.conclude(bench, problems)
     bench.check()
