@@ -7,7 +7,7 @@ yet built, or a weakness found by review, with its reason.
 - Simulation speed: the Verilator model runs at about 900 cycles per CPU second with all four clocks, most of it in logic driven by the inputs, which Verilator evaluates again at every clock edge. The environment adds under 10%. Tests that measure neither counter clock run the oscillator at 25 MHz and the PLL observation clock at 50 MHz (`Bench.unmeasured_counter_clocks`), which raised the idle simulation speed by about half. `top_random` sets both clocks per session (`Bench.counter_clocks`): the oscillator runs at its measured rate only in sessions with a trim or trace whose counts are checked, and the PLL observation clock only while such a session holds `o_pll_req` high.
 - Undriven nets: Yosys `read_slang` ties undriven nets to x, so `make elab` cannot see them. They are caught by `make lint` (Verilator UNDRIVEN and the slang checks in `rtl/lint/slang.f`).
 - Formal depth: the scheduler proof is bounded, at 15 cycles from reset at full size (14 for the record properties), and at 22 cycles on a reduced package (4 partitions, 2 engines, 16 entries) with one entry per session, no clock or quiesce events and an unpopped queue, which includes one complete retry. Deferred and cancelled retries, and retries beside other entries, are covered by simulation only. The capture channel is proved at a small timeout and the partition unit at 2 partitions. The debug bridge is proved for 64 solver steps (32 core cycles) with TCK at most half the core clock and the reset-answer wait scaled to 6 cycles, which covers the first request with a reset of either side in each phase but not a long series of requests; its Verilator testbench runs the built 8:1 ratio and 24-cycle wait. The TAP controller and the JTAG data registers are proved at every depth against an IEEE 1149.1 reference, with the bridge status held to the rule that the bridge is proved to keep, but their cover task reaches only partial DBG_ACCESS scans (a complete scan from TRST is 124 solver steps), and complete scans are run by their Verilator testbench only.
-- Repair throughput: a failing read that writes the fault CAM holds the fail queue for up to 9 cycles, plus 5 for the first read of a macro, and the repair RAM port can add up to 24 cycles under contention. `top_repair_contention` runs eight groups with failing reads beside chain shifts and program requests, but March C- alternates reads and writes, so the eight engines read in the same cycle in only a few cycles of the run (24 in its present seed), and at most seven engines can take failing reads while a chain loads, because an engine waits for its own group's chain.
+- Repair throughput: a failing read that writes the fault CAM holds the fail queue for up to 9 cycles, plus 5 for the first read of a macro, and the repair RAM port can add up to 24 cycles under contention. `top_repair_contention.read_pressure` runs a stored program of 24 reads to each write on groups whose every read fails, with faults within and beyond what the repair analysis covers (must-repair rows and columns, a CAM overflow, too many rows or columns), and in its present seed the eight engines take failing reads in the same cycle in 4,866 cycles, 1,299 cycles have a chain loading beside seven engines with failing reads, and 43 have all eight with a program request up. At most seven engines can take failing reads while a chain loads, because an engine waits for its own group's chain. The specification gives a run length with failing reads for March C- only and the fail queue holds per read without a queue depth, so the test checks the cycles without a strobe inside elements against the sum of the hold bounds and only logs each run against the March C- form (first runs of 9,698 to 9,804 cycles against 9,912 to 10,232). The March C- case `repair_ram_contention` keeps its run targets, and its eight engines take failing reads in the same cycle in only 28 cycles.
 - First-run detail of the scheduler: the detail kept between the runs of a retried test is a 25 by 96 RAM that the wrapper builds from about 2,400 flops.
 - Port monitors: the oscillator unit's weight counts only in cycles where the trim codes change, and a trace is not seen at the ports. An MBIST counts at the lowest weight its session gives the group.
 - Random regression: `top_random` runs six base seeds and four seeds with PLL events on the default build, and three seeds on the reduced build. No lock loss is drawn while a trace measures its PLL windows (`top_trace` covers it directed), and no quiesce loss and clock event meet in one on-line session. An at-speed LBIST that starts or ends within 32 cycles of a clock event may end either way, and the check accepts both records. The fault of a late loss next to the release of the clock select may or may not be set. The reduced seeds draw capture procedures, transition faults and reseeded tests as the default seeds do. Each of them loads a capture table and keeps the first PLL request of its session free of clock events, so that some of its at-speed LBISTs reach their captures.
