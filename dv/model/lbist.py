@@ -129,7 +129,13 @@ class Partition:
     for the first pulse of launch-on-shift) was 0, and slow-to-fall is the same with 0 and 1
     exchanged. Every other pulse captures the next-state value, so LOC
     0001, gapped masks and tests not at speed never show a transition fault. The states used
-    are those the faulty partition really held."""
+    are those the faulty partition really held.
+
+    The chains keep their content from one run to the next. Nothing but strobes, launch shifts
+    and capture pulses changes them, so tests of other kinds, partition resets and core resets
+    leave them as they were, and the first launch-on-shift pattern of a run launches from the
+    content that the previous run left. run_lbist and replay_run change a partition in place
+    for that reason."""
 
     def __init__(self, length, chains=rec.NUM_CHAINS, lengths=None, seed=1):
         self.chains = chains
@@ -473,15 +479,49 @@ def raw_responses(partition, test, patterns=None, expected=None):
     return {pattern: list(run.raw[pattern]) for pattern in chosen if 0 <= pattern < len(run.raw)}
 
 
-def retry_runs(partition, test, expected):
+def replay_run(partition, test, strobes, captures):
+    """Gives a partition (changed in place) the first strobes shift strobes and captures capture
+    windows of a run of test, in the order of lbist_steps, and returns it. A launch shift goes
+    with its capture request. This is the chain content that a run leaves when it stops after
+    that much activity at the ports, whatever ended it, so strobes given after a mismatch, an
+    abort in mid pattern and a handshake finished after an abort are all covered."""
+    stream = prpg_states(test.seed, (test.total_patterns + 1) * test.length, test.reload_shifts())
+    for step in lbist_steps(test):
+        if step.kind == "strobe":
+            if not strobes:
+                break
+            strobes -= 1
+            partition.shift(phase_shift(next(stream), partition.chains))
+        elif step.kind == "launch":
+            if not captures:
+                break
+            partition.launch_shift(phase_shift(next(stream), partition.chains))
+        else:
+            if not captures:
+                break
+            captures -= 1
+            partition.capture_window(step.procedure.mask, step.procedure.los, test.at_speed)
+    return partition
+
+
+def launch_depends(partition, test):
+    """Whether a run's verdict depends on the chain content it starts from. Only the launch of a
+    first pattern in launch-on-shift mode sees it, because every other pattern loads all L flops
+    of each chain first, and only a transition fault at speed can tell."""
+    return bool(partition.transitions) and test.at_speed and test.procedure(0).los
+
+
+def retry_runs(partition, test, expected, first_activity=None):
     """Run 1 and the retry of a test against its stored signatures, each with its raw words.
 
-    The retry starts from the state that run 1 left in a copy of the partition. Only a
-    launch-on-shift first pattern with a transition fault can tell the two starts apart, and
-    the bench's partition may also have taken strobes after the stop that the model does not
-    give, so such a test must take its run-2 state from the bench."""
+    Run 1 starts from the chain content of the partition. The retry starts from what run 1 left
+    in the chains. The model stops run 1 at its mismatch, but the sequencer may strobe or capture
+    a little longer before the verdict stops it, so first_activity, the (strobes, captures) of
+    run 1 at the ports, replays run 1 from the partition for the retry's start instead."""
     model = partition.copy()
     first = run_lbist(model, test, expected, keep_raw=True)
+    if first_activity is not None:
+        model = replay_run(partition.copy(), test, *first_activity)
     second = run_lbist(model, test, expected, keep_raw=True)
     return first, second
 
