@@ -456,6 +456,21 @@ class ScanBank:
             else:
                 self.bench.error(f"partition {partition} capture mask {mask:#x} and launch mode {los} without a request")
 
+    def run_activity(self, partition):
+        """(entry, strobes, capture requests) of every LBIST run on a partition so far, in order,
+        with the runs the port monitors found. A run's activity lasts until the next run of the
+        partition starts, so strobes and captures given after a verdict or an abort count with it."""
+        runs = [run for run in self.bench.monitors.runs if run.kind == rec.KIND_LBIST and run.target == partition]
+        shifts = self.shift_cycles[partition]
+        captures = self.captures[partition]
+        result = []
+        for position, run in enumerate(runs):
+            end = runs[position + 1].start if position + 1 < len(runs) else float("inf")
+            strobes = bisect_left(shifts, end) - bisect_left(shifts, run.start)
+            requests = bisect_left(captures, end) - bisect_left(captures, run.start)
+            result.append((run.entry, strobes, requests))
+        return result
+
     def pattern_overheads(self, partition, since=0, count=None):
         """Per pattern after the first, over count requests from a cycle on: cycles from one
         capture request to the next, less the capture handshake (request to capture-done seen

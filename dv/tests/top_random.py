@@ -17,7 +17,7 @@ from env.flash import Flash
 from env.scenario import MbistEntry, TraceEntry, TrimEntry, osc_detail_check, record_status
 from env.scoreboard import FIELDS, compare
 from env.seeds import MIN_SEED_SHIFTS, SeededLbistEntry, draw_seed_fields, random_seeds
-from model import bira, dump, image, march, regfile, sched, tcam
+from model import bira, dump, image, lbist, march, regfile, sched, tcam
 from model import records as rec
 
 CYCLE_NS = 2.5
@@ -386,14 +386,11 @@ class Plan:
 
     def capture_range(self, profile, draw):
         """First entry and entry count field of an LBIST, picked by a draw in [0, 1) among the
-        ranges its at-speed flag allows. A partition with a transition fault never starts with
-        a launch-on-shift pattern, whose launch sees the state an earlier run left, which the
-        model does not follow."""
+        ranges its at-speed flag allows."""
         table = self.scenario.procedures
         ranges = [(first, used) for first in range(rec.CAPTURE_ENTRIES) for used in range(1, rec.MAX_CAPTURE_USED + 1)
                   if first + used <= rec.CAPTURE_ENTRIES
-                  and (profile["at_speed"] or not any(proc.los for proc in table[first:first + used]))
-                  and not (profile["transitions"] and table[first].los)]
+                  and (profile["at_speed"] or not any(proc.los for proc in table[first:first + used]))]
         first, used = ranges[int(draw * len(ranges))]
         return first, used - 1
 
@@ -733,7 +730,9 @@ class Plan:
         """The dump flag on one off-line LBIST, mostly a failing one, with a dump buffer record and
         pauses on the write channels. The draws come from a generator of their own, so the
         schedules stay as they were. With clock events only a test off the PLL dumps, because an
-        event can abort an at-speed run, and one dump per seed is never refused as busy."""
+        event can abort an at-speed run, and one dump per seed is never refused as busy. A test
+        whose verdict depends on the chain content it starts from never dumps, because the dump
+        is predicted before the session runs."""
         self.dumps = {}
         self.dump_unit = None
         self.write_pauses = (0.0, 0.0, 0.0)
@@ -742,7 +741,7 @@ class Plan:
             return
         candidates = [index for index, item in enumerate(self.items)
                       if item.role == "normal" and item.session is None and item.entry.kind == rec.KIND_LBIST
-                      and not (self.events and item.entry.at_speed)]
+                      and not (self.events and item.entry.at_speed) and not self.carries(item.entry)]
         if not candidates:
             return
         failing = [index for index in candidates if self.items[index].entry.outcome(self.scenario)[0] != rec.DONE_PASS]
@@ -764,6 +763,11 @@ class Plan:
         self.dump_unit = dump.DumpUnit(dict(self.scenario.dump_buffer))
         self.dumps[index] = dump_check.predict(index, entry, self.scenario, self.dump_unit)
         self.write_pauses = tuple(rng.uniform(0, 0.3) for _ in range(3))
+
+    def carries(self, entry):
+        """Whether an LBIST's verdict depends on what earlier runs left in its partition's chains."""
+        return entry.kind == rec.KIND_LBIST and lbist.launch_depends(entry.partition_model(),
+                                                                        entry.test(self.scenario))
 
     def choose_trim_targets(self):
         """Move each trim target until the model's outcome does not hinge on a single count. A
@@ -797,6 +801,7 @@ class Prediction:
         # PLL requests of the session in order, one per passing trace
         self.trace_epochs = None
         self.fates = Counter()
+        self.carried_launches = 0
 
     def session(self, indexes, online, dropped=None, quiesce_timeout=False):
         """An over-budget entry of an on-line session is skipped for its weight before the window
@@ -836,6 +841,8 @@ class Prediction:
         scenario = self.plan.scenario
         if kind == rec.KIND_LBIST and index in self.plan.dumps:
             expected = self.plan.dumps[index].record
+        elif kind == rec.KIND_LBIST and self.plan.carries(entry):
+            expected = self.carried(index, entry)
         elif kind == rec.KIND_LBIST:
             expected = entry.expect(index, scenario)
         elif kind == rec.KIND_MBIST:
@@ -845,6 +852,34 @@ class Prediction:
         else:
             expected = self.trace(index, entry)
         return replace(expected, online=online)
+
+    def carried(self, index, entry):
+        """Record of an LBIST whose first launch-on-shift pattern sees the chain content that the
+        earlier runs on its partition left. The model replays every earlier run from the
+        partition's state at configuration, each to the strobes and captures it gave at the
+        ports, and a retry starts from what run 1 left the same way."""
+        scenario = self.plan.scenario
+        test = entry.test(scenario)
+        signatures = entry.signatures(scenario)
+        runs = self.plan.bench.scan.run_activity(entry.partition)
+        own = [position for position, (number, _, _) in enumerate(runs) if number == index]
+        model = entry.partition_model()
+        for number, strobes, captures in runs[: own[0] if own else len(runs)]:
+            lbist.replay_run(model, self.plan.items[number].entry.test(scenario), strobes, captures)
+        first = lbist.run_lbist(model.copy(), test, expected=signatures)
+        run = first
+        if not first.passed and entry.retry:
+            if own:
+                _, strobes, captures = runs[own[0]]
+                lbist.replay_run(model, test, strobes, captures)
+            else:
+                lbist.run_lbist(model, test, expected=signatures)
+            run = lbist.run_lbist(model, test, expected=signatures)
+        done = {True: rec.DONE_PASS, False: rec.DONE_FAIL}
+        status, runs_done = record_status(done[first.passed], entry.retry, done[run.passed])
+        cause = rec.CAUSE_NONE if run.passed else rec.CAUSE_MISMATCH
+        self.carried_launches += 1
+        return rec.ResultRecord(index, rec.KIND_LBIST, entry.partition, status, runs_done, cause, 0, run.detail())
 
     def trim(self, index, entry):
         scenario = self.plan.scenario
@@ -1443,6 +1478,7 @@ async def random_sessions(dut):
         cover["clock causes"] = dict(sorted(Counter(
             CAUSE_NAMES.get(r.cause, str(r.cause)) for r in every if r.cause in EVENT_SOURCES).items()))
         log.info("PLL requests:\n  %s", "\n  ".join(epoch.describe() for epoch in bench.pll.epochs))
+    cover["LBISTs launching from carried chain content"] = prediction.carried_launches
     cover["register actions"] = dict(sorted(traffic.actions.items()))
     cover["dump"] = [dump.status_name(item.status) for item in plan.dumps.values()]
     text = json.dumps(cover, indent=1, sort_keys=True)
