@@ -1,0 +1,48 @@
+import sys
+from pathlib import Path
+
+import pytest
+
+from env import builds
+
+HERE = Path(__file__).resolve().parent
+MODULE = HERE / "top_los_carry.py"
+
+
+def test_carry_case_in_the_model():
+    """The directed case depends on the carry: the first test passes, and the second fails run 1
+    in interval 0 only from what the first left, so a model that started it afresh would pass it."""
+    if str(HERE) not in sys.path:
+        sys.path.insert(0, str(HERE))
+    from top_los_carry import carry_scenario, model_runs
+
+    scenario, first, second = carry_scenario()
+    run, carried, fresh, _ = model_runs(scenario, first, second)
+    assert run.passed
+    assert not carried.passed and carried.interval == 0
+    assert fresh.passed
+
+
+@pytest.mark.parametrize("tests", builds.items(MODULE))
+def test_top_los_carry(tests):
+    builds.run(MODULE, seed=19, tests=tests)
+
+
+def test_replay_of_a_whole_run():
+    """Replaying every strobe and capture of a run leaves the content that the run itself leaves,
+    and replaying part of it leaves the content after the last strobe given."""
+    if str(HERE) not in sys.path:
+        sys.path.insert(0, str(HERE))
+    from top_los_carry import carry_scenario
+
+    from model import lbist
+
+    scenario, first, _ = carry_scenario()
+    test = first.test(scenario)
+    whole = first.partition_model()
+    run = lbist.run_lbist(whole, test)
+    replayed = lbist.replay_run(first.partition_model(), test, run.strobes, test.total_patterns)
+    assert (replayed.state == whole.state).all()
+    part = lbist.replay_run(first.partition_model(), test, 2, 0)
+    stream = lbist.scan_in_stream(test.seed, 2)
+    assert [int(bit) for bit in part.state[:, 0]] == [stream[1] >> chain & 1 for chain in range(part.chains)]

@@ -22,7 +22,7 @@ yet built, or a weakness found by review, with its reason.
 - LBIST verdict next to a lock loss: `top_lock_verdict` drops the PLL lock at ten offsets from 12 cycles before to 8 cycles after the strobe that ends the failing interval of an at-speed LBIST's first run, and once in mid retry, and checks each record and retry against the LBIST section (a mismatch is kept over a loss when its interval's last strobe comes no later than the first cycle with the synchronized lock low). A loss 3 cycles before that strobe may end either way, because the lock is seen two or three cycles after it changes, and the test accepts both records there (the design aborts). The compare latency of an interval is not specified and not checked.
 - Test time: `.ci/run` was timed on this revision only pinned to 4 cores, while a layout held the other four: 21 min 45 s and 4,591 processor seconds, all steps passing. It was not timed on 8 idle cores or on 2 cores. The last 2-core run, before the scan dumps, took 50 min 14 s for 5,720 processor seconds, and this revision needs fewer processor seconds, so the 120 minutes on 2 cores and the half-hour aim on 8 cores are met by inference, not by a measurement. `make test` is 1,296 items and 1,844 processor seconds in that run. The top-level model still runs at about 900 cycles per CPU second, and the longest items in that run are the march unit bench (107 s), `top_bad_input.trim_and_trace_records_out_of_range` (99 s), the repair rate bench (73 s) and `top_narrow` (70 s).
 - Long waits in single items: a few top-level items spend most of their simulated time in waits that a test cannot shorten. `top_boot.boot_watchdog_with_stalled_slave` waits out the boot watchdog of 50,000 cycles that every top-level test build is given, and `top_reset.ref_reset_in_window`, `osc_reset_in_window` and `top_main.main_path_pass` each run a trim of 30 windows at the shortest legal window of 256 reference cycles. `top_jtag_openocd` spends its time in the scans of the script and OpenOCD's chain scans of 21 words, and its 10 MHz form runs only the scans of the debug registers at 10 MHz.
-- Launch-on-shift first pattern: the launch of a test's first pattern in launch-on-shift mode starts from what the chains held before the test, so the transition it launches depends on earlier activity (specified under LBIST). The model predicts every run from the partition state it is given and does not carry the chain content of one run into the next, so the top-level tests start partitions with transition faults from the model's own state, and `top_random` never starts a test with a launch-on-shift pattern on a partition with transition faults.
+- Launch-on-shift first pattern: the launch of a test's first pattern in launch-on-shift mode starts from what the chains held before the test, so the transition it launches depends on earlier activity (specified under LBIST). The model carries a partition's chain content from one run to the next, and tests of other kinds and resets leave it as it was. The specification does not say how many strobes and capture requests a run gives after the strobe that ends its failing interval, so the top-level tests replay each earlier run of a partition to the strobes and capture requests it gave at the ports and predict the next run from what that leaves. `top_random` draws such tests, and `top_los_carry` runs two in a row on one partition, the second failing only from what the first left. A partition with transition faults still starts the simulation from the model's own state (all flops 0), not from random content.
 - Partition model: the testbench keeps one chain length per partition model, so a partition whose tests use different chain lengths is not exercised with transition faults at the top.
 - Macro classes at the top: only the default `MACRO_CLASS` is built at the top level, so register files and TCAMs are tested at positions 12 to 15 only. The repair unit bench has a build with other classes (`tb_bira_classes`), and the march unit bench runs the default. In `top_classes.class_sessions` the tests of one group share one geometry and data width per session, so the TCAMs of a group share one key width.
 - Two-port port interaction and address order: a two-port element pairs each write with the next word in its order, so the interaction with the word in the same column is found only in fast-row order and with the word in the same row only in fast-column order. The built-in schedule uses fast column, so a same-column port interaction is never found by a fallback boot. On a macro without column bits both are the same fault.
@@ -46,5 +46,5 @@ yet built, or a weakness found by review, with its reason.
 - Back-to-back register accesses: an access taken in the cycle after one from the other requester is decided on forwarded views of the first one's effects (lock, key, configuration, queue, status clears, accepted start), a wide multiplexer in front of the read data and the checks. It meets timing in `make synth` (1,065.3 ps in `mbst_regs`) and is exercised by `tb_regs` and `top_debug_mix`, and its layout needs the unit's own 20 ps hold repair margin (above).
 - Repeated code in the proofs: the bridge proof harness restates the unit's wiring of the two bridge halves, the TAP proof harness restates the wiring of the TAP and the data registers, and its reference holds the IEEE 1149.1 state table that the TAP also holds, and the miter of m57 keeps its own copies of the done and reset status codes, because it is read with the plain Verilog front end after flattening. A change of the package encoding must be made there too.
 - Proof of the dump unit: `dump` proves the AXI write rules, the FIFO level, the hold bound and the end wait of `mbst_dump` by k-induction at 2 partitions and 8 chains. It does not prove the order of the open header, the data bursts and the final header, that data bursts stay inside their region, or any data value; the unit bench and the top-level tests check those. Its cover task runs in a narrowed environment with the assertions left out (153 s), because the hold needs 31 words in the FIFO, and its Verilator testbench builds with `-Wno-WIDTHTRUNC`, because the unit indexes its partition vectors with the package's 4-bit partition width.
-- Scan dump tests at the top: the tests of `top_dump`, `top_dump_content` and `top_dump_faults` run on the default and the reduced build, both of 16 partitions, except `top_dump_content.dump_register_writes` and `top_dump_faults.buffer_reused_after_error`, which take on-line dumps and so run on the default build only. The APB write rules of `DUMP_BASE`, `DUMP_SIZE`, `DUMP_LIMIT` and `DUMP_TIMEOUT` are therefore not run on the reduced build. What memory holds after a burst answered with SLVERR is not specified, so the tests compare in memory only the words of bursts answered OKAY and check the others on the write data channel. `top_random` compares every dump it takes with the model's raw words and with the scan-out words seen at the ports. The port check finds each run where the scan-in words follow the stream of its record seed, so a retry that stops early is found too. The port words of a dumping run that is aborted or whose hold expires are compared by `top_dump_faults.lock_loss_in_dumping_run` and `hold_expiry` only, because `top_random` draws no abort in a dumping run. The model starts a retry from the partition state that run 1 left, so a dump of a test whose first pattern is a launch-on-shift pattern on a partition with transition faults is not predicted, and no test draws one.
+- Scan dump tests at the top: the tests of `top_dump`, `top_dump_content` and `top_dump_faults` run on the default and the reduced build, both of 16 partitions, except `top_dump_content.dump_register_writes` and `top_dump_faults.buffer_reused_after_error`, which take on-line dumps and so run on the default build only. The APB write rules of `DUMP_BASE`, `DUMP_SIZE`, `DUMP_LIMIT` and `DUMP_TIMEOUT` are therefore not run on the reduced build. What memory holds after a burst answered with SLVERR is not specified, so the tests compare in memory only the words of bursts answered OKAY and check the others on the write data channel. `top_random` compares every dump it takes with the model's raw words and with the scan-out words seen at the ports. The port check finds each run where the scan-in words follow the stream of its record seed, so a retry that stops early is found too. The port words of a dumping run that is aborted or whose hold expires are compared by `top_dump_faults.lock_loss_in_dumping_run` and `hold_expiry` only, because `top_random` draws no abort in a dumping run. A dump of a test whose first pattern is a launch-on-shift pattern on a partition with transition faults is predicted from run 1's activity at the ports, so only after the session. `top_los_carry` takes one, and `top_random`, which predicts its dumps before the session, draws none.
 - Dump unit size: the dump FIFO of 32 by 128 bits is 4,096 bits, at the RAM wrapper's threshold, so it is built from 4,096 flops instead of a macro, which is most of the unit's 28,735 cells in `make synth`.
