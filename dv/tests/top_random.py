@@ -801,7 +801,7 @@ class Prediction:
         # PLL requests of the session in order, one per passing trace
         self.trace_epochs = None
         self.fates = Counter()
-        self.carried_launches = 0
+        self.carried_launches = Counter()
 
     def session(self, indexes, online, dropped=None, quiesce_timeout=False):
         """An over-budget entry of an on-line session is skipped for its weight before the window
@@ -878,8 +878,10 @@ class Prediction:
         done = {True: rec.DONE_PASS, False: rec.DONE_FAIL}
         status, runs_done = record_status(done[first.passed], entry.retry, done[run.passed])
         cause = rec.CAUSE_NONE if run.passed else rec.CAUSE_MISMATCH
-        self.carried_launches += 1
-        return rec.ResultRecord(index, rec.KIND_LBIST, entry.partition, status, runs_done, cause, 0, run.detail())
+        record = rec.ResultRecord(index, rec.KIND_LBIST, entry.partition, status, runs_done, cause, 0, run.detail())
+        self.carried_launches["predicted"] += 1
+        self.carried_launches["not as from the partition's own state"] += record != entry.expect(index, scenario)
+        return record
 
     def trim(self, index, entry):
         scenario = self.plan.scenario
@@ -1478,7 +1480,7 @@ async def random_sessions(dut):
         cover["clock causes"] = dict(sorted(Counter(
             CAUSE_NAMES.get(r.cause, str(r.cause)) for r in every if r.cause in EVENT_SOURCES).items()))
         log.info("PLL requests:\n  %s", "\n  ".join(epoch.describe() for epoch in bench.pll.epochs))
-    cover["LBISTs launching from carried chain content"] = prediction.carried_launches
+    cover["LBISTs launching from carried chain content"] = dict(sorted(prediction.carried_launches.items()))
     cover["register actions"] = dict(sorted(traffic.actions.items()))
     cover["dump"] = [dump.status_name(item.status) for item in plan.dumps.values()]
     text = json.dumps(cover, indent=1, sort_keys=True)
