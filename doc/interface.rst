@@ -2062,10 +2062,12 @@ rise of ``o_cap_req[p]`` to the cycle in which capture-done is seen low) is
 at most four cycles for every procedure and for mixed tests.
 
 Before the launch of a first pattern in launch-on-shift mode, the last flop
-of each chain still holds what it held before the test, which the
-controller does not set. The transition that this launch makes therefore
+of each chain holds what the chain's first flop held before the test, which
+the controller does not set. The transition that this launch makes therefore
 depends on earlier activity, and only the patterns after it test
-transitions from a known state.
+transitions from a known state. The controller gives no strobe outside a
+run, so whether a partition reset changes the chains is decided by the
+partition alone.
 
 A response bit of chain c is forced to 0 when c is set in the partition's
 X-mask, or when a valid range-mask entry names this partition and chain and
