@@ -66,6 +66,10 @@ HOLD_MARGIN_resp = 20
 # mbst_prpg with the dump hold missed fast-corner hold by 6.6 ps after routing
 # without a margin, so its repair aims higher in the same way.
 HOLD_MARGIN_prpg = 20
+# mbst_sched with the dump waits missed fast-corner hold by 8.1 ps after routing
+# with no hold buffer inserted, and a 20 ps margin left mbst_prpg 1.1 ps short,
+# so its repair aims 30 ps higher.
+HOLD_MARGIN_sched = 30
 ifneq ($(HOLD_MARGIN_$(UNIT)),)
 export HOLD_SLACK_MARGIN = $(HOLD_MARGIN_$(UNIT))
 endif
