@@ -298,17 +298,15 @@ def budget_problems(port_log, outcomes, scenario, repairs):
     return problems
 
 
-@cocotb.test(timeout_time=400_000 * CYCLE_NS, timeout_unit="ns")
-async def repair_ram_contention(dut):
-    """Every engine takes failing reads in the same cycles, while chains shift and program
-    requests of earlier tests are read from the repair RAM."""
-    started = time.monotonic()
-    scenario, _ = contention_scenario()
+async def contention_session(dut, scenario, seed, program_delay, idle_limit):
+    """Boot with soft repair from fuses, run the session and wait for its program requests;
+    returns the bench, the port log, the model's outcomes and fuse load, and the problems
+    found in the records, repair words and program requests."""
     outcomes = {index: model(entry, scenario) for index, entry in enumerate(scenario.entries)}
     fuses = bira.load_fuses(scenario.fuse_words)
-    bench = Bench(dut, seed=81)
+    bench = Bench(dut, seed=seed)
     bench.unmeasured_counter_clocks()
-    bench.fuses.program_delay = PROGRAM_DELAY
+    bench.fuses.program_delay = program_delay
     port_log = PortLog(bench, scenario)
     problems = []
 
@@ -324,7 +322,7 @@ async def repair_ram_contention(dut):
     problems += boot_chain_problems(bench, fuses)
 
     # session, records and program requests
-    await offline.wait_idle(bench, 300_000)
+    await offline.wait_idle(bench, idle_limit)
     _, session_problems = await offline.finish_session(bench, scenario, scenario.expected(bench))
     problems += session_problems
     wanted = sum(len(outcome["fuse_programs"]) for outcome in outcomes.values())
@@ -335,6 +333,16 @@ async def repair_ram_contention(dut):
     await bench.cycles(200)
     problems += program_problems(bench.fuses.programs, scenario, outcomes, bench.memory.macro_access)
     problems += collar_problems(bench, scenario, outcomes)
+    return bench, port_log, outcomes, fuses, problems
+
+
+@cocotb.test(timeout_time=400_000 * CYCLE_NS, timeout_unit="ns")
+async def repair_ram_contention(dut):
+    """Every engine takes failing reads in the same cycles, while chains shift and program
+    requests of earlier tests are read from the repair RAM."""
+    started = time.monotonic()
+    scenario, _ = contention_scenario()
+    bench, port_log, outcomes, fuses, problems = await contention_session(dut, scenario, 81, PROGRAM_DELAY, 300_000)
 
     # accesses, failing reads and run lengths at the ports
     problems += sequence_problems(port_log, outcomes, scenario)
@@ -582,37 +590,8 @@ async def read_pressure(dut):
     the same cycles through most of their first runs."""
     started = time.monotonic()
     scenario, _ = pressure_scenario()
-    outcomes = {index: model(entry, scenario) for index, entry in enumerate(scenario.entries)}
-    fuses = bira.load_fuses(scenario.fuse_words)
-    bench = Bench(dut, seed=83)
-    bench.unmeasured_counter_clocks()
-    bench.fuses.program_delay = PRESSURE_PROGRAM_DELAY
-    port_log = PortLog(bench, scenario)
-    problems = []
-
-    # soft repair at boot
-    await offline.start(bench, scenario, fuse_program=True)
-    await offline.wait_boot(bench, 20_000)
-    await bench.until(lambda: all(chain is not None for chain in bench.memory.boot_chain), 8_000, "repair chains")
-    fuse_status = rec.FUSE_STATUS_LAYOUT.unpack(await bench.apb.read(rec.REG_FUSE_STATUS))
-    if fuse_status != {"done": 1, "corrupt": 0}:
-        problems.append(f"FUSE_STATUS {fuse_status}, every fuse word is good")
-    if bench.fuses.accepted != scenario.fuse_words:
-        problems.append("fuse words not all taken in order")
-    problems += boot_chain_problems(bench, fuses)
-
-    # session, records and program requests
-    await offline.wait_idle(bench, 100_000)
-    _, session_problems = await offline.finish_session(bench, scenario, scenario.expected(bench))
-    problems += session_problems
-    wanted = sum(len(outcome["fuse_programs"]) for outcome in outcomes.values())
-    for _ in range(40):
-        if len(bench.fuses.programs) >= wanted:
-            break
-        await bench.cycles(200)
-    await bench.cycles(200)
-    problems += program_problems(bench.fuses.programs, scenario, outcomes, bench.memory.macro_access)
-    problems += collar_problems(bench, scenario, outcomes)
+    bench, port_log, outcomes, fuses, problems = await contention_session(dut, scenario, 83, PRESSURE_PROGRAM_DELAY,
+                                                                          100_000)
 
     # accesses, failing reads and throughput at the ports
     problems += sequence_problems(port_log, outcomes, scenario)
