@@ -2090,15 +2090,47 @@ port or a read of a stopped run is still in flight. Interval i ends when the res
 absorbed, so the last interval may be partial and always ends after the
 final unload. At the end of each interval the MISR is compared with
 signature base + i. The first mismatch ends the test as failed, with that
-interval's index and the MISR value in the record. After the final unload
-scan enable stays high until the test ends. A verdict that arrives in the
-cycle of an abort wins over the abort, and a mismatch found while a capture
-is in flight is kept over a later abort or capture timeout. A mismatch is
-also kept over a loss of lock when the strobe that absorbs the last response
-of its interval comes no later than the first cycle in which the
-synchronized lock is low, although its compare ends after that cycle,
-because every response of the interval was captured before the loss. An aborted run
-and a capture timeout leave the LBIST detail at zero, except the dump
+interval's index and the MISR value in the record.
+
+The compare of an interval ends in the fourth cycle after the one in which
+its last word is sampled, which is the cycle of the strobe that absorbs it,
+or the cycle before ``o_cap_req[p]`` rises when a launch shift absorbs it.
+A run gives no strobe after the one that absorbs the last word of a failing
+interval. When that strobe ends the shift of a launch-on-capture pattern,
+the capture of that pattern is still requested, two cycles after the strobe,
+and completed, and a launch shift completes its own capture. A run that fails
+interval i therefore ends with the capture of pattern e + 1, e being the last
+response of interval i, or with the final unload when e is T - 1. After the
+final unload scan enable stays high until the test ends, and without an
+abort it falls in the fifth cycle after the last strobe, whatever the
+verdict.
+
+An abort takes effect in cycle A of the sequencer. For a loss of lock A is
+s + 2, s being the first cycle in which the synchronized lock is low, which
+is cycle t + 2 when ``i_pll_lock`` is first sampled low at the rising edge
+of ``i_clk`` that ends cycle t. For a quiesce loss A is the second cycle
+after the first cycle in which the synchronized acknowledge is low, and for
+a watchdog expiry it is the cycle after the expiry. The run gives no strobe
+after cycle A, and no capture request rises after cycle A + 1. If no
+capture request is up in cycle A, ``o_scan_en[p]`` is low from cycle A + 1.
+A request already raised completes its handshake, and ``o_scan_en[p]`` is
+then low from the second cycle after capture-done is seen low. Scan enable
+rises in the cycle after a run starts, so when a watchdog of W units
+expires with no capture request up, ``o_scan_en[p]`` is low from cycle
+R + 1,024·W + H + 1, R being the first cycle of the run with scan enable
+high and H the run's held cycles. A core reset ends a run without a handshake:
+``o_shift[p]``, ``o_scan_en[p]`` and ``o_cap_req[p]`` are low from the cycle
+after the first cycle in which ``i_rst_n`` is low.
+
+A verdict that arrives in the cycle of an abort wins over the abort, and a
+mismatch found while a capture is in flight is kept over a later abort or
+capture timeout. A mismatch is also kept over a loss of lock when the strobe
+that absorbs the last response of its interval comes no later than cycle s,
+although its compare ends after that cycle, because every response of the
+interval was captured before the loss. A launch shift that absorbs it always
+counts as coming before the loss, because no at-speed capture request rises
+after cycle s + 2. A mismatch whose interval ends with a strobe after cycle s
+is replaced by the abort. An aborted run and a capture timeout leave the LBIST detail at zero, except the dump
 status and sequence bits of a run that took a dump (section Scan dumps).
 
 Scan dumps
