@@ -2,49 +2,56 @@ import logging
 import random
 
 import cocotb
+from cocotb.triggers import FallingEdge
 
 from env import offline
 from env.bench import Bench
 from env.corner_models import SignalLog
 from env.corner_session import aborted_record, finish_offline, start
 from env.scenario import LbistEntry, Scenario
-from env.scoreboard import FIELDS
 from model import records as rec
 
 CYCLE_NS = 2.5
 PARTITION = 6
 LENGTH = 8
 PATTERNS = 16
+# a test of one interval, which ends with the final unload
+SHORT_PATTERNS = 4
 INTERVAL_LOG = 2
 FAIL_INTERVAL = 0
 STROBE_SPACING = 4
-# the strobe that absorbs the last word of the failing interval, counted from 1
-INTERVAL_END = (min((FAIL_INTERVAL + 1) << INTERVAL_LOG, PATTERNS) + 1) * LENGTH
-# A change of i_pll_lock is seen by the controller two or three cycles later, and a mismatch is
-# kept over the loss when its interval's last strobe comes no later than the first cycle with the
-# synchronized lock low. Only the offset at which the two latencies differ may end either way.
-SYNC_CYCLES = (2, 3)
-LAST_ABORTED = -SYNC_CYCLES[1] - 1
-FIRST_KEPT = -SYNC_CYCLES[0]
+SYNC_STAGES = 2
 # offsets of the lock drop from the interval's last strobe, in cycles
 OFFSETS = [-12, -8, -6, -4, -3, -2, -1, 0, 2, 8]
+SHORT_OFFSETS = [-4, -3, -2, -1, 0, 2]
 # strobe of the retry after which the lock drops in the retry case
 RETRY_STROBE = 20
-CLOCK_PORTS = ("o_pll_req", "o_clk_sel_req", "i_clk_sel_ack", "i_pll_lock", "o_cap_req")
+CLOCK_PORTS = ("o_pll_req", "o_clk_sel_req", "i_clk_sel_ack", "i_pll_lock", "o_cap_req", "o_scan_en")
 LOCK_LOSS_FAULT = 1 << rec.FAULT_LOCK_LOSS
 log = logging.getLogger("cocotb.lock_verdict")
 
 
-def mismatch_scenario():
+def interval_end(patterns):
+    """The strobe that absorbs the last word of the failing interval, counted from 1."""
+    return (min((FAIL_INTERVAL + 1) << INTERVAL_LOG, patterns) + 1) * LENGTH
+
+
+def failing_captures(patterns):
+    """Capture requests of a run that fails FAIL_INTERVAL: those of the patterns up to the one
+    whose shift absorbs the interval's last response."""
+    return min(interval_end(patterns) // LENGTH, patterns)
+
+
+def mismatch_scenario(patterns):
     """One retried at-speed LBIST with a stuck-at fault that the model finds first in
     FAIL_INTERVAL."""
-    rng = random.Random("lock verdict")
+    rng = random.Random("lock verdict" if patterns == PATTERNS else f"lock verdict {patterns}")
     for _ in range(200):
         fault = (rng.randrange(rec.NUM_CHAINS), rng.randrange(LENGTH), rng.randrange(2))
         entry = LbistEntry(
             PARTITION,
             seed=rng.getrandbits(64) | 1,
-            patterns=PATTERNS,
+            patterns=patterns,
             length=LENGTH,
             interval_log=INTERVAL_LOG,
             sig_base=0,
@@ -62,30 +69,50 @@ def mismatch_scenario():
     raise AssertionError(f"no stuck-at fault of partition {PARTITION} fails first in interval {FAIL_INTERVAL}")
 
 
-async def drop_at_offset(bench, offset):
-    """Drop the lock `offset` cycles from the strobe that ends the failing interval of run 1.
-    The strobes of one pattern are evenly spaced, so that strobe is known from the first one of
-    its pattern."""
-    first = INTERVAL_END - LENGTH + 1
+async def drop_at_offset(bench, offset, patterns):
+    """Drop the lock at the falling edge of the cycle `offset` cycles from the strobe that ends
+    the failing interval of run 1, so that it is sampled low at the end of that cycle. The
+    strobes of one pattern are evenly spaced, so that strobe is known from the first one of its
+    pattern."""
+    first = interval_end(patterns) - LENGTH + 1
     shifts = bench.scan.shift_cycles[PARTITION]
     await bench.until(lambda: len(shifts) >= first, 60_000, f"strobe {first} of run 1")
     planned = shifts[first - 1] + (LENGTH - 1) * STROBE_SPACING
     assert planned + offset > bench.cycle, f"offset {offset} is already past"
     await bench.cycles(planned + offset - bench.cycle)
+    await FallingEdge(bench.dut.i_clk)
     bench.pll._set_lock(0)
     return planned, bench.cycle
 
 
-async def drop_in_retry(bench):
+async def drop_in_retry(bench, patterns):
     shifts = bench.scan.shift_cycles[PARTITION]
-    strobe = INTERVAL_END + RETRY_STROBE
+    strobe = interval_end(patterns) + RETRY_STROBE
     await bench.until(lambda: len(shifts) >= strobe, 60_000, f"strobe {RETRY_STROBE} of the retry")
     await bench.cycles(1)
     bench.pll._set_lock(0)
     return shifts[strobe - 1], bench.cycle
 
 
-def run_problems(bench, signals, session_start, drop, runs, finished):
+def abort_problems(bench, signals, effect, since):
+    """The run ended by the loss: no strobe after the cycle in which the abort takes effect, no
+    capture request after the next cycle, and scan enable low from that next cycle on."""
+    problems = []
+    late = [cycle for cycle in bench.scan.shift_cycles[PARTITION] if cycle > effect]
+    if late:
+        problems.append(f"{len(late)} strobes from cycle {late[0]} on, after the abort in effect at {effect}")
+    requests = [cycle for cycle in signals.edges("o_cap_req", PARTITION, 1, since) if cycle > effect + 1]
+    if requests:
+        problems.append(f"capture requests at {requests[:3]}, after the abort in effect at {effect}")
+    enabled = signals.value_at("o_scan_en", effect + 1) >> PARTITION & 1
+    rises = signals.edges("o_scan_en", PARTITION, 1, effect + 1)
+    if enabled or rises:
+        problems.append(f"scan enable {enabled} in cycle {effect + 1} and rising at {rises[:3]}, after the abort in "
+                        f"effect at {effect}")
+    return problems
+
+
+def run_problems(bench, signals, session_start, drop, runs, finished, end_strobe):
     """The strobes of each run, and the PLL request and clock select before a retry. A
     finished retry stops at the same mismatch as run 1, and an aborted run stops shifting."""
     problems = []
@@ -100,23 +127,19 @@ def run_problems(bench, signals, session_start, drop, runs, finished):
     else:
         log.info("clock select fell %d cycles after the lock", steps[0][0] - drop)
 
-    later = [cycle for cycle in shifts if cycle > drop + 16]
-    if not finished:
-        if later:
-            problems.append(f"{len(later)} strobes from cycle {later[0]} on, after the lock fell at {drop}")
-        if [cycle for cycle in requests if cycle > drop]:
-            problems.append(f"PLL requested at {requests}, again after the loss at {drop}")
+    if not finished and [cycle for cycle in requests if cycle > drop]:
+        problems.append(f"PLL requested at {requests}, again after the loss at {drop}")
     if runs == 1:
         return problems
 
-    if finished and len(shifts) != 2 * INTERVAL_END:
-        problems.append(f"{len(shifts)} strobes, expected {INTERVAL_END} in each run")
-    if len(shifts) <= INTERVAL_END:
+    if finished and len(shifts) != 2 * end_strobe:
+        problems.append(f"{len(shifts)} strobes, expected {end_strobe} in each run")
+    if len(shifts) <= end_strobe:
         problems.append(f"{len(shifts)} strobes, the retry never shifted")
         return problems
     if not finished:
         return problems
-    retry_start = shifts[INTERVAL_END]
+    retry_start = shifts[end_strobe]
     if retry_start <= drop:
         problems.append(f"retry strobe at {retry_start}, before the lock fell at {drop}")
     if len(requests) != 2:
@@ -137,64 +160,52 @@ def run_problems(bench, signals, session_start, drop, runs, finished):
     return problems
 
 
-def verdict_check(kept, aborted, outcome):
-    """Check of a record that may be either the kept mismatch or the abort; outcome takes the
-    one seen."""
-
-    def check(record):
-        if record == kept:
-            outcome.append("kept")
-        elif record == aborted:
-            outcome.append("aborted")
-        else:
-            return [f"record {record.describe()}, expected {kept.describe()} or {aborted.describe()}"]
-        return []
-
-    return tuple(FIELDS), check
-
-
-async def lock_verdict_session(dut, seed, offset=None):
+async def lock_verdict_session(dut, seed, offset=None, patterns=PATTERNS):
     bench = Bench(dut, seed=seed)
     bench.unmeasured_counter_clocks()
-    scenario, entry = mismatch_scenario()
+    scenario, entry = mismatch_scenario(patterns)
+    end_strobe = interval_end(patterns)
     await start(bench, scenario)
     signals = SignalLog(bench, CLOCK_PORTS).start()
     session_start = bench.cycle
     if offset is None:
-        dropped = cocotb.start_soon(drop_in_retry(bench))
+        dropped = cocotb.start_soon(drop_in_retry(bench, patterns))
     else:
-        dropped = cocotb.start_soon(drop_at_offset(bench, offset))
+        dropped = cocotb.start_soon(drop_at_offset(bench, offset, patterns))
     await offline.wait_boot(bench, 20_000)
     await offline.wait_idle(bench, 100_000)
     end, drop = await dropped
+
+    # s, the first cycle with the synchronized lock low, and the abort in effect two cycles later
+    lock_low = signals.edges("i_pll_lock", 0, 0, drop)
+    assert lock_low, f"no fall of i_pll_lock logged from cycle {drop}"
+    synced = lock_low[0] + SYNC_STAGES
+    effect = synced + 2
 
     kept = entry.expect(0, scenario)
     both_fail = (rec.STATUS_FAIL, 2, rec.CAUSE_MISMATCH)
     assert (kept.status, kept.runs, kept.cause) == both_fail, "the model does not fail both runs"
     aborted = aborted_record(0, entry, rec.CAUSE_LOCK_LOSS, runs=2 if offset is None else 1)
-    outcome = []
-    if offset is None:
-        expected, checks = aborted, None
-    elif offset <= LAST_ABORTED:
-        expected, checks = aborted, None
-    elif offset >= FIRST_KEPT:
-        expected, checks = kept, None
-    else:
-        expected, checks = kept, {0: verdict_check(kept, aborted, outcome)}
-    records, problems = await finish_offline(bench, scenario, {0: expected}, checks, extra_sources=LOCK_LOSS_FAULT)
+    keep = offset is not None and end <= synced
+    expected = kept if keep else aborted
+    records, problems = await finish_offline(bench, scenario, {0: expected}, extra_sources=LOCK_LOSS_FAULT)
 
     record = records[0] if len(records) == 1 else None
     runs = record.runs if record is not None else expected.runs
-    problems += run_problems(bench, signals, session_start, drop, runs, finished=offset is not None and runs == 2)
+    problems += run_problems(bench, signals, session_start, drop, runs, offset is not None and runs == 2, end_strobe)
     shifts = bench.scan.shift_cycles[PARTITION]
-    if offset is not None and len(shifts) >= INTERVAL_END and shifts[INTERVAL_END - 1] != end:
-        problems.append(f"interval {FAIL_INTERVAL} ended at {shifts[INTERVAL_END - 1]}, planned at {end}")
-    rises = [cycle for cycle in signals.edges("o_cap_req", PARTITION, 1, session_start) if cycle <= drop]
-    falls = [cycle for cycle in signals.edges("o_cap_req", PARTITION, 0, session_start) if cycle <= drop]
-    if rises and (not falls or falls[-1] < rises[-1]):
-        log.info("capture requested at %d was in flight at the loss", rises[-1])
-    log.info("lock fell at %d, %s %d; record %s%s", drop, "retry strobe" if offset is None else "interval end", end,
-             record.describe() if record else None, f" ({outcome[0]})" if outcome else "")
+    if offset is not None and len(shifts) >= end_strobe and shifts[end_strobe - 1] != end:
+        problems.append(f"interval {FAIL_INTERVAL} ended at {shifts[end_strobe - 1]}, planned at {end}")
+    if keep:
+        # run 1 stops at its mismatch whatever the loss did
+        retry_start = shifts[end_strobe] if len(shifts) > end_strobe else bench.cycle
+        made = len([cycle for cycle in bench.scan.captures[PARTITION] if cycle < retry_start])
+        if made != failing_captures(patterns):
+            problems.append(f"run 1 made {made} capture requests, expected {failing_captures(patterns)}")
+    else:
+        problems += abort_problems(bench, signals, effect, session_start)
+    log.info("lock low at the input in cycle %d, synchronized at %d, %s %d; record %s", lock_low[0], synced,
+             "retry strobe" if offset is None else "interval end", end, record.describe() if record else None)
     offline.conclude(bench, problems)
 
 
@@ -202,10 +213,19 @@ async def lock_verdict_session(dut, seed, offset=None):
 @cocotb.parametrize(offset=OFFSETS)
 async def lock_loss_near_mismatch(dut, offset):
     """The PLL lock falls a number of cycles before or after the strobe that ends the failing
-    interval of an at-speed LBIST's first run. A loss the controller sees before that strobe
-    aborts the test with lock loss, without retry. A mismatch found no later than the loss is
-    kept over it, and the test is retried once the lock is qualified again."""
+    interval of an at-speed LBIST's first run. A mismatch whose interval's last strobe comes no
+    later than the first cycle with the synchronized lock low is kept, and the test is retried
+    once the lock is qualified again. Otherwise the loss aborts the test with lock loss, without
+    retry, and the run stops within the latency of an abort."""
     await lock_verdict_session(dut, 131 + OFFSETS.index(offset), offset)
+
+
+@cocotb.test(timeout_time=120_000 * CYCLE_NS, timeout_unit="ns")
+@cocotb.parametrize(offset=SHORT_OFFSETS)
+async def lock_loss_near_final_mismatch(dut, offset):
+    """As lock_loss_near_mismatch for a test of one interval, which ends with the final unload,
+    so that its compare has no capture in flight to cover it."""
+    await lock_verdict_session(dut, 151 + SHORT_OFFSETS.index(offset), offset, SHORT_PATTERNS)
 
 
 @cocotb.test(timeout_time=120_000 * CYCLE_NS, timeout_unit="ns")

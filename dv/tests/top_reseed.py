@@ -439,6 +439,7 @@ RELOAD_PATTERN = 4
 ABORT_STROBE = 3
 # cycles from a capture-done release to the first strobe after it, about
 RELEASE_LEAD = 16
+SYNC_STAGES = 2
 
 
 def shift_abort_scenario(name, at_speed=False, watchdog=64, retry=False, reseeded_next=False):
@@ -461,10 +462,12 @@ def shift_abort_scenario(name, at_speed=False, watchdog=64, retry=False, reseede
     return scenario
 
 
-def shift_abort_problems(bench, scenario, signals, completed):
+def shift_abort_problems(bench, scenario, signals, completed, effect):
     """Port words of the partition: a partial run of the first entry that ended in the shift of
-    its reload pattern, then the complete runs of the entries in completed. After the partial
-    run no capture is requested and scan enable falls before the next run strobes."""
+    its reload pattern, then the complete runs of the entries in completed. The abort takes
+    effect in cycle `effect` (the first cycle of a core reset): the last strobe is the one the
+    shift gives in that cycle or the three before it, no capture is requested after it, and
+    scan enable is low from the next cycle."""
     partition = SHIFT_PARTITION
     aborted = scenario.entries[0]
     words = bench.scan.words[partition]
@@ -488,14 +491,17 @@ def shift_abort_problems(bench, scenario, signals, completed):
     last = shifts[partial - 1]
     following = shifts[partial] if completed else bench.cycle
     falls = signals.edges("o_scan_en", partition, 0, last)
-    log.info("last strobe of the aborted run at cycle %d, scan enable fell at %s", last, falls[:1])
+    log.info("abort in effect at cycle %d, last strobe of the aborted run at %d, scan enable fell at %s", effect,
+             last, falls[:1])
+    if not last <= effect < last + SHIFT_SPACING:
+        problems.append(f"last strobe of the aborted run at {last}, expected within {SHIFT_SPACING} cycles up to "
+                        f"{effect}")
     requests = bench.scan.captures[partition]
     made = bisect_left(requests, following) - bisect_left(requests, last)
     if made:
         problems.append(f"{made} capture requests between the aborted run's last strobe at {last} and {following}")
-    if not falls or falls[0] >= following:
-        problems.append(f"scan enable fell at {falls[:1]} after the aborted run's last strobe at {last}, "
-                        f"expected before {following}")
+    if falls[:1] != [effect + 1]:
+        problems.append(f"scan enable fell at {falls[:1]}, expected at {effect + 1}")
     return problems
 
 
@@ -534,7 +540,7 @@ async def abort_in_shift(bench, scenario, cause, strobe=ABORT_STROBE):
         bench.scan.hold(partition, RELOAD_PATTERN - 1)
 
     await start(bench, scenario)
-    signals = SignalLog(bench, WINDOW_PORTS + ("o_clk_sel_req", "o_pll_req")).start()
+    signals = SignalLog(bench, WINDOW_PORTS + ("o_clk_sel_req", "o_pll_req", "i_pll_lock", "i_rst_n")).start()
     await booted(bench, scenario)
     session_start = bench.cycle
     if cause == "watchdog":
@@ -561,7 +567,15 @@ async def abort_in_shift(bench, scenario, cause, strobe=ABORT_STROBE):
     _, found = await finish_offline(bench, scenario, expected, extra_sources=extra)
     problems += found
 
-    problems += shift_abort_problems(bench, scenario, signals, completed)
+    # cycle in which the abort takes effect, from the LBIST section
+    if cause == "watchdog":
+        run_start = signals.edges("o_scan_en", partition, 1)[0]
+        effect = run_start + aborted.watchdog * rec.WDOG_UNIT_CYCLES
+    elif cause == "lock_loss":
+        effect = signals.edges("i_pll_lock", 0, 0, event)[0] + SYNC_STAGES + 2
+    else:
+        effect = signals.edges("i_rst_n", 0, 0, event)[0]
+    problems += shift_abort_problems(bench, scenario, signals, completed, effect)
     problems += offline_window_problems(signals, partition, session_start)
     if cause == "lock_loss":
         selects = signals.edges("o_clk_sel_req", 0, 0, event)
