@@ -72,6 +72,16 @@ def model_runs(scenario, first, second, activity=None):
     return run, carried, fresh, model
 
 
+def port_activity(test, run):
+    """(strobes, capture requests) that a run gives at the ports: every strobe up to the one
+    that absorbs the last response of a failing interval, and the captures up to that of the
+    pattern whose shift absorbed it."""
+    if run.passed:
+        return run.strobes, test.total_patterns
+    last = test.interval_ends()[run.interval]
+    return run.strobes, min(last + 2, test.total_patterns)
+
+
 def chain_words(model):
     packed = np.packbits(model.state.T, axis=1, bitorder="little")
     return [int.from_bytes(row.tobytes(), "little") for row in packed]
@@ -108,8 +118,16 @@ async def second_launch_from_first(dut):
         problems.append(f"runs of entries {[number for number, _, _ in activity]} on partition {PARTITION}, "
                         f"expected 0, 1, 1")
         activity = (activity + [(None, 0, 0)] * 3)[:3]
-    _, first_strobes, first_captures = activity[0]
-    run, carried, _, model = model_runs(scenario, first, second, (first_strobes, first_captures))
+    # activity of each run from the LBIST section and the model's stop points
+    first_test, second_test = first.test(scenario), second.test(scenario)
+    first_activity = port_activity(first_test, run)
+    run, carried, _, model = model_runs(scenario, first, second, first_activity)
+    second_activity = port_activity(second_test, carried)
+    _, retry = lbist.retry_runs(model, second_test, second.signatures(scenario), second_activity)
+    predicted = [(0, *first_activity), (1, *second_activity), (1, *port_activity(second_test, retry))]
+    if activity != predicted:
+        problems.append(f"runs at the ports {activity}, the specification gives {predicted}")
+    activity = predicted
     second.start_model = model
     second.first_activity = activity[1][1:]
     unit = dump.DumpUnit(scenario.dump_config())
