@@ -202,6 +202,10 @@ async def lock_verdict_session(dut, seed, offset=None, patterns=PATTERNS):
         made = len([cycle for cycle in bench.scan.captures[PARTITION] if cycle < retry_start])
         if made != failing_captures(patterns):
             problems.append(f"run 1 made {made} capture requests, expected {failing_captures(patterns)}")
+        # the verdict of a final unload comes four cycles after its last strobe, ahead of the abort
+        falls = signals.edges("o_scan_en", PARTITION, 0, end)
+        if end_strobe == (patterns + 1) * LENGTH and end + 4 <= effect and falls[:1] != [end + 5]:
+            problems.append(f"scan enable fell at {falls[:1]} after the final unload, expected at {end + 5}")
     else:
         problems += abort_problems(bench, signals, effect, session_start)
     log.info("lock low at the input in cycle %d, synchronized at %d, %s %d; record %s", lock_low[0], synced,
