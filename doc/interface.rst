@@ -832,7 +832,8 @@ first of: schedule parity error (cause none), target timed out, capture
 stuck, quiesce timeout or loss, over budget. When several abort requests
 reach a slot in the same cycle, the cause recorded is the first of: quiesce
 loss, lock loss, clock-select timeout, lock timeout, watchdog. A slot that
-reports its own pass or fail in the cycle of an abort keeps its own status.
+reports its own pass or fail in the cycle of an abort (for an LBIST, cycle A
+of section LBIST) keeps its own status.
 
 A quiesce timeout or loss holds the entries of its partition, a stuck
 capture channel holds the LBIST entries of its partition, and a lock loss,
