@@ -2113,15 +2113,16 @@ of ``i_clk`` that ends cycle t. For a quiesce loss A is the second cycle
 after the first cycle in which the synchronized acknowledge is low, and for
 a watchdog expiry it is the cycle after the expiry. The run gives no strobe
 after cycle A, and no capture request rises after cycle A + 1. If no
-capture request is up in cycle A, ``o_scan_en[p]`` is low from cycle A + 1.
-A request already raised completes its handshake, and ``o_scan_en[p]`` is
-then low from the second cycle after capture-done is seen low. Scan enable
-rises in the cycle after a run starts, so when a watchdog of W units
-expires with no capture request up, ``o_scan_en[p]`` is low from cycle
-R + 1,024·W + H + 1, R being the first cycle of the run with scan enable
-high and H the run's held cycles. A core reset ends a run without a handshake:
-``o_shift[p]``, ``o_scan_en[p]`` and ``o_cap_req[p]`` are low from the cycle
-after the first cycle in which ``i_rst_n`` is low.
+capture handshake is in progress, ``o_scan_en[p]`` is low from cycle A + 1.
+A handshake in progress, which includes a request that rises in cycle
+A + 1, is completed, and ``o_scan_en[p]`` is then low from the second cycle
+after capture-done is seen low. Scan enable rises in the cycle after a run
+starts, so when a watchdog of W units expires with no capture handshake in
+progress, ``o_scan_en[p]`` is low from cycle R + 1,024·W + H + 1, R being
+the first cycle of the run with scan enable high and H the run's held
+cycles. A core reset ends a run without a handshake. ``o_shift[p]``,
+``o_scan_en[p]`` and ``o_cap_req[p]`` are low from the cycle after the first
+cycle in which ``i_rst_n`` is low.
 
 A verdict that arrives in the cycle of an abort wins over the abort, and a
 mismatch found while a capture is in flight is kept over a later abort or
@@ -2131,8 +2132,9 @@ although its compare ends after that cycle, because every response of the
 interval was captured before the loss. A launch shift that absorbs it always
 counts as coming before the loss, because no at-speed capture request rises
 after cycle s + 2. A mismatch whose interval ends with a strobe after cycle s
-is replaced by the abort. An aborted run and a capture timeout leave the LBIST detail at zero, except the dump
-status and sequence bits of a run that took a dump (section Scan dumps).
+is replaced by the abort. An aborted run and a capture timeout leave the
+LBIST detail at zero, except the dump status and sequence bits of a run that
+took a dump (section Scan dumps).
 
 Scan dumps
 ----------
