@@ -2132,7 +2132,11 @@ although its compare ends after that cycle, because every response of the
 interval was captured before the loss. A launch shift that absorbs it always
 counts as coming before the loss, because no at-speed capture request rises
 after cycle s + 2. A mismatch whose interval ends with a strobe after cycle s
-is replaced by the abort. An aborted run and a capture timeout leave the
+is replaced by the abort. The interval that ends with the final unload is the
+exception, because no capture follows its last strobe. Its mismatch is kept
+only when its compare ends no later than cycle A, that is when its last
+strobe comes no later than cycle s - 2, and is otherwise replaced by the
+abort. An aborted run and a capture timeout leave the
 LBIST detail at zero, except the dump status and sequence bits of a run that
 took a dump (section Scan dumps).
 

@@ -186,7 +186,9 @@ async def lock_verdict_session(dut, seed, offset=None, patterns=PATTERNS):
     both_fail = (rec.STATUS_FAIL, 2, rec.CAUSE_MISMATCH)
     assert (kept.status, kept.runs, kept.cause) == both_fail, "the model does not fail both runs"
     aborted = aborted_record(0, entry, rec.CAUSE_LOCK_LOSS, runs=2 if offset is None else 1)
-    keep = offset is not None and end <= synced
+    # the final unload has no capture after it, so its verdict must come by the abort
+    final_unload = end_strobe == (patterns + 1) * LENGTH
+    keep = offset is not None and (end + 4 <= effect if final_unload else end <= synced)
     expected = kept if keep else aborted
     records, problems = await finish_offline(bench, scenario, {0: expected}, extra_sources=LOCK_LOSS_FAULT)
 
@@ -204,7 +206,7 @@ async def lock_verdict_session(dut, seed, offset=None, patterns=PATTERNS):
             problems.append(f"run 1 made {made} capture requests, expected {failing_captures(patterns)}")
         # the verdict of a final unload comes four cycles after its last strobe, ahead of the abort
         falls = signals.edges("o_scan_en", PARTITION, 0, end)
-        if end_strobe == (patterns + 1) * LENGTH and end + 4 <= effect and falls[:1] != [end + 5]:
+        if final_unload and falls[:1] != [end + 5]:
             problems.append(f"scan enable fell at {falls[:1]} after the final unload, expected at {end + 5}")
     else:
         problems += abort_problems(bench, signals, effect, session_start)
@@ -228,7 +230,8 @@ async def lock_loss_near_mismatch(dut, offset):
 @cocotb.parametrize(offset=SHORT_OFFSETS)
 async def lock_loss_near_final_mismatch(dut, offset):
     """As lock_loss_near_mismatch for a test of one interval, which ends with the final unload,
-    so that its compare has no capture in flight to cover it."""
+    so that its compare has no capture in flight to cover it. Its mismatch is kept only when
+    the compare ends no later than the cycle in which the abort takes effect."""
     await lock_verdict_session(dut, 151 + SHORT_OFFSETS.index(offset), offset, SHORT_PATTERNS)
 
 

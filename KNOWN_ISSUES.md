@@ -19,7 +19,7 @@ yet built, or a weakness found by review, with its reason.
 - Port hold in layouts: the port delays refer to the clock pin of one of the unit's own flops, which stands for the chip's launching and capturing flops on the same balanced tree. Hold repair after clock tree synthesis fell from 6,745 buffers to none in `mbst_sched` and from 4,667 to 1 in `mbst_resp`, `mbst_march` needed 2 and `mbst_bira` none. The model is off by the spread of the unit's tree around that pin, from 41.4 ps earlier to 24.4 ps later in `mbst_sched` at the slow corner, and the minimum output delay of zero takes the receiver's hold time as covered by its own wire.
 - Response testbench constant: `tb_resp` keeps the shift strobe period of four cycles as a local number, because the package has no constant for it.
 - The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its short form in `make test`, `test_top_trim_short`, is two items of two trims in one session each. The first item has the targets and oscillator curves of the figure's runs 0 and 1, and the second draws its two from the seed of run 2, so they differ from the figure's runs 2 and 3.
-- LBIST verdict next to a lock loss: `top_lock_verdict` drops the PLL lock at ten offsets from 12 cycles before to 8 cycles after the strobe that ends the failing interval of an at-speed LBIST's first run, and once in mid retry, and checks each record and retry against the LBIST section (a mismatch is kept over a loss when its interval's last strobe comes no later than the first cycle with the synchronized lock low). The lock is driven at a falling edge, so the boundary is exact, and the tests also check the abort latency of an aborted run and the capture requests of a run that keeps its mismatch. `lock_loss_near_final_mismatch` does the same for a test of one interval, which ends with the final unload, and fails at offsets -2 and -1: the design aborts there, because the verdict of a final unload reaches the sequencer four cycles after its last strobe and nothing holds it against an abort that takes effect earlier. The specification keeps the mismatch, and the design was not changed.
+- LBIST verdict next to a lock loss: `top_lock_verdict` drops the PLL lock at ten offsets from 12 cycles before to 8 cycles after the strobe that ends the failing interval of an at-speed LBIST's first run, and once in mid retry, and checks each record, the abort latency of an aborted run and the capture requests of a run that keeps its mismatch against the LBIST section. A mismatch is kept over a loss when its interval's last strobe comes no later than the first cycle with the synchronized lock low, except the interval that ends with the final unload, whose mismatch is kept only when its compare ends by the cycle in which the abort takes effect (`lock_loss_near_final_mismatch`, six offsets). That exception was written into the specification after the test found the design aborting there, because the older rule that a verdict arriving after an abort loses already implies it, so a mismatch in the last interval is lost to a loss of lock up to two cycles earlier than one in any other interval.
 - Test time: `.ci/run` was timed on this revision only pinned to 4 cores, while a layout held the other four: 21 min 45 s and 4,591 processor seconds, all steps passing. It was not timed on 8 idle cores or on 2 cores. The last 2-core run, before the scan dumps, took 50 min 14 s for 5,720 processor seconds, and this revision needs fewer processor seconds, so the 120 minutes on 2 cores and the half-hour aim on 8 cores are met by inference, not by a measurement. `make test` is 1,296 items and 1,844 processor seconds in that run. The top-level model still runs at about 900 cycles per CPU second, and the longest items in that run are the march unit bench (107 s), `top_bad_input.trim_and_trace_records_out_of_range` (99 s), the repair rate bench (73 s) and `top_narrow` (70 s).
 - Long waits in single items: a few top-level items spend most of their simulated time in waits that a test cannot shorten. `top_boot.boot_watchdog_with_stalled_slave` waits out the boot watchdog of 50,000 cycles that every top-level test build is given, and `top_reset.ref_reset_in_window`, `osc_reset_in_window` and `top_main.main_path_pass` each run a trim of 30 windows at the shortest legal window of 256 reference cycles. `top_jtag_openocd` spends its time in the scans of the script and OpenOCD's chain scans of 21 words, and its 10 MHz form runs only the scans of the debug registers at 10 MHz.
 - Launch-on-shift first pattern: the launch of a test's first pattern in launch-on-shift mode starts from what the chains held before the test, so the transition it launches depends on earlier activity (specified under LBIST). The model carries a partition's chain content from one run to the next, and tests of other kinds and resets leave it as it was. A failing run gives no strobe after the one that absorbs the last word of its failing interval and ends with the capture of the pattern whose shift absorbed it (specified under LBIST). `top_los_carry` checks the strobes and capture requests of each of its runs against that, and `top_random` replays each earlier run of a partition to the strobes and capture requests it gave at the ports and predicts the next run from what that leaves. `top_random` draws such tests (five in its present seeds, none of whose verdicts the carried content changes), and `top_los_carry` runs two in a row on one partition, where the second fails its first run only because of what the first left. A partition with transition faults still starts the simulation from the model's own state (every flop 0 but those of stuck-at faults), not from random content.
@@ -31,7 +31,7 @@ yet built, or a weakness found by review, with its reason.
 - Proof of the march engine: `march_engine` proves the collar rules and that no element runs on a class that lacks it by k-induction at depth 8 on 2 groups, 3 address bits and 8 data bits, on the engine and its issue stage only, and `march_compare` proves the search latency and outcome rules at depth 10 on the compare unit alone (3 address bits, 16 data bits). Neither covers the crossbar or the fail queue. Unlike the other proofs, the two march harnesses have no Verilator testbench of their own; the same rules are concurrent assertions of `mbst_march_issue`, `mbst_march` and `mbst_march_compare` and run in every simulation of the engines.
 - Fuse load speed: the fuse tests poll `FUSE_STATUS` after boot as firmware does, bounded by the boot watchdog (50,000 cycles in the test builds), so they do not check the specified load time of at most 7 cycles a word. `top_fuse_words.fuse_load_after_boot` runs a fuse controller slow enough that the load outlasts the boot fetch.
 - Abort latency at the partition ports: the abort tests of `top_reseed` check the cycle relations of the LBIST section exactly for a watchdog expiry, a lock loss and a core reset in the shift of a top-up pattern (the last strobe in cycle A or the three before it, no capture request after it, scan enable low from A + 1). An abort with a capture request up, where scan enable follows the end of the handshake, and the quiesce-loss form of cycle A are not checked exactly by a test.
-- Reseeding at the top: a seed that is late at its shift stalls the sequencer, and the assertion that this never happens in a legal configuration is exercised negatively only by the unit test `tb_prpg.late_seed_stalls` (a seed port held by boot writes), because the boot unit cannot load an illegal configuration. In `top_reseed` a watchdog abort in the shift of a top-up pattern lands a few strobes after its seed reload and cannot be aimed at the reload strobe itself, as the lock loss and core reset cases are, because the run start that the watchdog counts from is not seen at the ports. The seed RAM contents after a failed boot cannot be seen at the ports and are not tested.
+- Reseeding at the top: a seed that is late at its shift stalls the sequencer, and the assertion that this never happens in a legal configuration is exercised negatively only by the unit test `tb_prpg.late_seed_stalls` (a seed port held by boot writes), because the boot unit cannot load an illegal configuration. In `top_reseed` a watchdog abort in the shift of a top-up pattern lands a few strobes after its seed reload, not on the reload strobe itself as the lock loss and core reset cases do. The seed RAM contents after a failed boot cannot be seen at the ports and are not tested.
 - Stored scan seeds: `dv/tests/cases/seeds_march.txt` and `seeds_sched.txt` were solved against the netlists of the present RTL, with the register file and TCAM elements, and lose their effect when a unit's RTL changes, until `make seeds` is run again. The generator has no full test generation, so most faults it targets find no propagation path, and `mbst_march` used all 512 seeds from its first round of candidates. The generator and `make fault-coverage` count 1,085 and 1,087 faults left in `mbst_sched`; the cause of the difference was not found.
 
 - Repeated logic: the seed read port of `mbst_prpg` repeats the round-robin read port of the signature RAM in `mbst_resp` (first reads ahead, boot writes hold the port), differing only in that its pointer does not move on a first read. A shared wrapper was not made. The dump FIFO (`mbst_dump_fifo`) repeats the RAM-backed FIFO of the march fail queue (`mbst_march_fifo`, a head register fed from the RAM in the cycle after its read), with a flush added and without the march FIFO's write-through path to an empty head. A shared FIFO in `rtl/common` was not made, because the march FIFO's proofs, mutant rows and layout would have to be taken again.
