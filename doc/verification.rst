@@ -48,6 +48,8 @@ Make targets
      - the SymbiYosys proofs and the Verilator runs of the same properties
    * - ``make mutants``
      - the deliberate one-line test bugs of ``dv/mutants/mutants.csv``
+   * - ``make eqy``
+     - the equivalence proofs of the mutant rows marked equivalent
 
 Coverage
 --------
@@ -359,4 +361,7 @@ Builds
 
 ``make test`` runs the default and reduced builds of ``mbst_top``, and a
 third build with ``MEM_ADDR_WIDTH`` 10 for ``top_narrow``, the fuse row check
-that the default build cannot reach. ``make lint`` checks all three.
+and the address bit range of a march record that the default build cannot
+reach. ``make lint`` checks all three. The scan dump tests run on the default
+and reduced builds, except the two that take on-line dumps, which the
+reduced build cannot run.
