@@ -19,8 +19,14 @@ class DumpEntry(SeededLbistEntry):
     def desc(self):
         return rec.COMMON_LAYOUT.pack(super().desc(), dump=int(self.dump))
 
-    def runs(self, scenario):
-        """Run 1 and the retry in the model, each with its raw words (lbist.retry_runs)."""
+    def runs(self, scenario, start=None, first_activity=None):
+        """Run 1 and the retry in the model, each with its raw words (lbist.retry_runs). Run 1
+        starts from the partition model start, or from the partition's own state without it, and
+        first_activity is the (strobes, captures) of run 1 at the ports that the retry starts
+        after. Only runs from the partition's own state are cached."""
+        if start is not None or first_activity is not None:
+            model = self.partition_model() if start is None else start
+            return lbist.retry_runs(model, self.test(scenario), self.signatures(scenario), first_activity)
         key = self._key("dump runs", scenario, True)
         if key not in MODEL_CACHE:
             MODEL_CACHE[key] = lbist.retry_runs(self.partition_model(), self.test(scenario), self.signatures(scenario))
@@ -87,14 +93,16 @@ def record_of(index, entry, run, runs, status, dump_status, seq):
     return rec.ResultRecord(index, rec.KIND_LBIST, entry.partition, status, runs, cause, 0, detail)
 
 
-def predict(index, entry, scenario, unit, slave_timeout=False, bus_error=False, incomplete=False, words_sent=None):
+def predict(index, entry, scenario, unit, slave_timeout=False, bus_error=False, incomplete=False, words_sent=None,
+            start=None, first_activity=None):
     """Record and dump of an entry whose dump run starts with the unit in its present state
     (dump.DumpUnit, changed in place). The flags name ends that the test provokes; words_sent
     is then the words the test expects in memory. An error response to the final header is a
     bus error whose header stays open in memory (memory_problems(..., header=dump.HEADER_OPEN)).
-    The run on the bench must follow the model, so a transition fault on a launch-on-shift
-    first pattern is not supported."""
-    first, second = entry.runs(scenario)
+    start and first_activity go to DumpEntry.runs. A test whose first launch-on-shift pattern
+    sees a transition fault needs the chain content that earlier runs left as start, and run
+    1's activity at the ports, so it is predicted after the session."""
+    first, second = entry.runs(scenario, start, first_activity)
     if first.passed:
         return DumpExpectation(index, entry, record_of(index, entry, first, 1, rec.STATUS_PASS, dump.DUMP_NONE, 0),
                                dump.DUMP_NONE)

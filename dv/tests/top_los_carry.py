@@ -29,17 +29,6 @@ DUMP_BUFFER = {"base": 0x4000_0000, "size": 0x1_0000, "limit": rec.MAX_DUMP_LIMI
 log = logging.getLogger("cocotb.los_carry")
 
 
-class CarriedDumpEntry(dump_check.DumpEntry):
-    """A dump entry whose runs start from a given partition model, and whose retry starts from
-    the activity of run 1 at the ports when it is known."""
-
-    start_model = None
-    first_activity = None
-
-    def runs(self, scenario):
-        return lbist.retry_runs(self.start_model, self.test(scenario), self.signatures(scenario), self.first_activity)
-
-
 def carry_scenario():
     """Two launch-on-shift tests in a row on one partition: the first passes, and the second
     fails run 1 in interval 0 and dumps its retry."""
@@ -47,9 +36,9 @@ def carry_scenario():
     scenario.capture_table = TABLE
     first = LbistEntry(PARTITION, seed=0xBC15_F910_252F_6A87, patterns=5, length=LENGTH, interval_log=1, at_speed=True,
                        capture_first=0, capture_count=1, transitions=(TRANSITION,))
-    second = CarriedDumpEntry(PARTITION, seed=0x5C8F_95AB_2D68_7737, patterns=8, length=LENGTH, interval_log=1,
-                              sig_base=-(-first.patterns >> first.interval_log), at_speed=True,
-                              capture_first=2, capture_count=1, transitions=(TRANSITION,))
+    second = dump_check.DumpEntry(PARTITION, seed=0x5C8F_95AB_2D68_7737, patterns=8, length=LENGTH, interval_log=1,
+                                  sig_base=-(-first.patterns >> first.interval_log), at_speed=True,
+                                  capture_first=2, capture_count=1, transitions=(TRANSITION,))
     scenario.add(first)
     scenario.add(second)
     return scenario, first, second
@@ -110,10 +99,8 @@ async def second_launch_from_first(dut):
         activity = (activity + [(None, 0, 0)] * 3)[:3]
     _, first_strobes, first_captures = activity[0]
     run, carried, _, model = model_runs(scenario, first, second, (first_strobes, first_captures))
-    second.start_model = model
-    second.first_activity = activity[1][1:]
     unit = dump.DumpUnit(scenario.dump_config())
-    expected = dump_check.predict(1, second, scenario, unit)
+    expected = dump_check.predict(1, second, scenario, unit, start=model, first_activity=activity[1][1:])
     first_record = rec.ResultRecord(0, rec.KIND_LBIST, PARTITION, rec.STATUS_PASS if run.passed else rec.STATUS_FAIL,
                                     1, rec.CAUSE_NONE if run.passed else rec.CAUSE_MISMATCH, 0, run.detail())
     log.info("model: first test %s, second test %s, dump %s", first_record.describe(), expected.record.describe(),

@@ -730,9 +730,9 @@ class Plan:
         """The dump flag on one off-line LBIST, mostly a failing one, with a dump buffer record and
         pauses on the write channels. The draws come from a generator of their own, so the
         schedules stay as they were. With clock events only a test off the PLL dumps, because an
-        event can abort an at-speed run, and one dump per seed is never refused as busy. A test
-        whose verdict depends on the chain content it starts from never dumps, because the dump
-        is predicted before the session runs."""
+        event can abort an at-speed run, and one dump per seed is never refused as busy. The dump
+        of a test whose verdict depends on the chain content it starts from is predicted here
+        from the partition's own state, and again after the session from the carried content."""
         self.dumps = {}
         self.dump_unit = None
         self.write_pauses = (0.0, 0.0, 0.0)
@@ -741,7 +741,7 @@ class Plan:
             return
         candidates = [index for index, item in enumerate(self.items)
                       if item.role == "normal" and item.session is None and item.entry.kind == rec.KIND_LBIST
-                      and not (self.events and item.entry.at_speed) and not self.carries(item.entry)]
+                      and not (self.events and item.entry.at_speed)]
         if not candidates:
             return
         failing = [index for index in candidates if self.items[index].entry.outcome(self.scenario)[0] != rec.DONE_PASS]
@@ -839,10 +839,10 @@ class Prediction:
             return rec.ResultRecord(index, kind, target, rec.STATUS_TIMEOUT, runs, rec.CAUSE_WATCHDOG, online, 0)
 
         scenario = self.plan.scenario
-        if kind == rec.KIND_LBIST and index in self.plan.dumps:
-            expected = self.plan.dumps[index].record
-        elif kind == rec.KIND_LBIST and self.plan.carries(entry):
+        if kind == rec.KIND_LBIST and self.plan.carries(entry):
             expected = self.carried(index, entry)
+        elif kind == rec.KIND_LBIST and index in self.plan.dumps:
+            expected = self.plan.dumps[index].record
         elif kind == rec.KIND_LBIST:
             expected = entry.expect(index, scenario)
         elif kind == rec.KIND_MBIST:
@@ -857,7 +857,8 @@ class Prediction:
         """Record of an LBIST whose first launch-on-shift pattern sees the chain content that the
         earlier runs on its partition left. The model replays every earlier run from the
         partition's state at configuration, each to the strobes and captures it gave at the
-        ports, and a retry starts from what run 1 left the same way."""
+        ports, and a retry starts from what run 1 left the same way. A dumping test replaces
+        the dump that the draw predicted from the partition's own state."""
         scenario = self.plan.scenario
         test = entry.test(scenario)
         signatures = entry.signatures(scenario)
@@ -866,6 +867,8 @@ class Prediction:
         model = entry.partition_model()
         for number, strobes, captures in runs[: own[0] if own else len(runs)]:
             lbist.replay_run(model, self.plan.items[number].entry.test(scenario), strobes, captures)
+        if index in self.plan.dumps:
+            return self.carried_dump(index, entry, model, runs[own[0]][1:] if own else None)
         first = lbist.run_lbist(model.copy(), test, expected=signatures)
         run = first
         if not first.passed and entry.retry:
@@ -882,6 +885,21 @@ class Prediction:
         self.carried_launches["predicted"] += 1
         self.carried_launches["not as from the partition's own state"] += record != entry.expect(index, scenario)
         return record
+
+    def carried_dump(self, index, entry, start, first_activity):
+        """Record and dump of a carried dumping test from the partition model its run 1 starts
+        from. The dump unit is made afresh, because the seed's one dump was already predicted
+        in it from the partition's own state."""
+        scenario = self.plan.scenario
+        own = self.plan.dumps[index]
+        self.plan.dump_unit = dump.DumpUnit(dict(scenario.dump_buffer))
+        item = dump_check.predict(index, entry, scenario, self.plan.dump_unit, start=start,
+                                  first_activity=first_activity)
+        self.plan.dumps[index] = item
+        self.carried_launches["predicted"] += 1
+        self.carried_launches["not as from the partition's own state"] += item.record != own.record
+        self.carried_launches["dumps"] += 1
+        return item.record
 
     def trim(self, index, entry):
         scenario = self.plan.scenario
