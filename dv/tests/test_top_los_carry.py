@@ -23,6 +23,35 @@ def test_carry_case_in_the_model():
     assert fresh.passed
 
 
+def test_carried_dump_prediction():
+    """The dump of the second test is predicted from the content the first left: a retry dumped
+    complete, where a start at the partition's own state would pass run 1 and dump nothing. With
+    a start given, DumpEntry.runs gives the runs of lbist.retry_runs from that start."""
+    if str(HERE) not in sys.path:
+        sys.path.insert(0, str(HERE))
+    from top_los_carry import carry_scenario, model_runs
+
+    from env import dump_check
+    from model import dump, lbist
+    from model import records as rec
+
+    scenario, first, second = carry_scenario()
+    *_, model = model_runs(scenario, first, second)
+    carried = dump_check.predict(1, second, scenario, dump.DumpUnit(scenario.dump_config()), start=model)
+    own = dump_check.predict(1, second, scenario, dump.DumpUnit(scenario.dump_config()))
+    assert carried.record.status == rec.STATUS_RETRIED and carried.status == dump.DUMP_COMPLETE
+    assert own.record.status == rec.STATUS_PASS and own.status == dump.DUMP_NONE and not own.taken
+
+    def outline(runs):
+        return [(run.passed, run.interval, run.misr, run.raw) for run in runs]
+
+    test = second.test(scenario)
+    signatures = second.signatures(scenario)
+    for activity in (None, (6, 1)):
+        direct = lbist.retry_runs(model, test, signatures, activity)
+        assert outline(second.runs(scenario, model, activity)) == outline(direct)
+
+
 @pytest.mark.parametrize("tests", builds.items(MODULE))
 def test_top_los_carry(tests):
     builds.run(MODULE, seed=19, tests=tests)
