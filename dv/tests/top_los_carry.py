@@ -26,17 +26,21 @@ TABLE = (
 # what the first test left
 TRANSITION = (39, LENGTH - 1, True)
 DUMP_BUFFER = {"base": 0x4000_0000, "size": 0x1_0000, "limit": rec.MAX_DUMP_LIMIT, "timeout": 0x400}
+# seeds of the second test: the retry passes from what run 1 left with the first, and fails again
+# with failing words in the dump with the second
+PASSING_RETRY = 0x5C8F_95AB_2D68_7737
+FAILING_RETRY = 0x9E19_D226_1405_221D
 log = logging.getLogger("cocotb.los_carry")
 
 
-def carry_scenario():
+def carry_scenario(second_seed=PASSING_RETRY):
     """Two launch-on-shift tests in a row on one partition: the first passes, and the second
     fails run 1 in interval 0 and dumps its retry."""
     scenario = dump_check.DumpScenario(dump_buffer=DUMP_BUFFER)
     scenario.capture_table = TABLE
     first = LbistEntry(PARTITION, seed=0xBC15_F910_252F_6A87, patterns=5, length=LENGTH, interval_log=1, at_speed=True,
                        capture_first=0, capture_count=1, transitions=(TRANSITION,))
-    second = dump_check.DumpEntry(PARTITION, seed=0x5C8F_95AB_2D68_7737, patterns=8, length=LENGTH, interval_log=1,
+    second = dump_check.DumpEntry(PARTITION, seed=second_seed, patterns=8, length=LENGTH, interval_log=1,
                                   sig_base=-(-first.patterns >> first.interval_log), at_speed=True,
                                   capture_first=2, capture_count=1, transitions=(TRANSITION,))
     scenario.add(first)
@@ -71,14 +75,26 @@ async def second_launch_from_first(dut):
     """A partition with a slow-to-rise fault runs two at-speed tests that start with a
     launch-on-shift pattern. The first passes. The second launches its first pattern from the
     chain content the first left, which shows the fault, so run 1 fails in interval 0, and
-    its retry launches from what run 1 left and dumps interval 0. From the partition's content
-    before the first test the second would pass. The records, the dump region, the bursts and
-    the dump registers follow the model, with the chain content carried through the strobes
-    and captures each run gave at the ports, and the words in memory match the scan-out words
-    at the ports."""
+    its retry launches from what run 1 left, passes and dumps interval 0. From the partition's
+    content before the first test the second would pass. The records, the dump region, the
+    bursts and the dump registers follow the model, with the chain content carried through the
+    strobes and captures each run gave at the ports, and the words in memory match the
+    scan-out words at the ports."""
+    await carried_dump(dut, PASSING_RETRY, True)
+
+
+@cocotb.test(timeout_time=150_000 * CYCLE_NS, timeout_unit="ns")
+async def retry_fails_from_carried_content(dut):
+    """As second_launch_from_first with another seed for the second test, whose retry fails
+    again from what run 1 left, so the dump holds words that differ from the fault-free
+    response. A start at the partition's own state would pass run 1 and dump nothing."""
+    await carried_dump(dut, FAILING_RETRY, False)
+
+
+async def carried_dump(dut, second_seed, retry_passes):
     bench = Bench(dut, seed=74)
     bench.unmeasured_counter_clocks()
-    scenario, first, second = carry_scenario()
+    scenario, first, second = carry_scenario(second_seed)
     run, carried, fresh, _ = model_runs(scenario, first, second)
     assert run.passed, "the first test fails in the model"
     assert not carried.passed and carried.interval == 0, "the second test does not fail interval 0 from the carry"
@@ -108,6 +124,11 @@ async def second_launch_from_first(dut):
 
     records, session = await offline.finish_session(bench, scenario, {0: first_record, 1: expected.record})
     problems += session
+    if expected.record.status != (rec.STATUS_RETRIED if retry_passes else rec.STATUS_FAIL):
+        problems.append(f"the model gives {expected.record.describe()} from the activity at the ports, not the "
+                        f"{'passing' if retry_passes else 'failing'} retry this case is made for")
+    if not retry_passes and not expected.failing_words():
+        problems.append("the model's dump holds no failing word")
     problems += dump_check.memory_problems(bench, expected)
     problems += dump_check.port_word_problems(bench, expected, scenario)
     problems += dump_check.burst_problems(bench, expected)
