@@ -13,10 +13,9 @@ MODULE = HERE / "top_los_carry.py"
 def test_carry_case_in_the_model(retry_passes):
     """The directed cases depend on the carry: the first test passes, and the second fails run 1
     in interval 0 only from what the first left, so a model that started it afresh would pass it.
-    Run 1 stops after the capture of the pattern whose launch ends interval 0, as at the ports.
-    From there the retry passes with one seed of the second test, and with the other it fails
-    again and its dump holds failing words. The passing retry would fail too if run 1 stopped
-    before that capture, so its prediction needs run 1's activity."""
+    With run 1 stopped before the launch that ends interval 0, or after that pattern's capture
+    as at the ports, the retry passes with one seed of the second test, and with the other it
+    fails again and its dump holds failing words."""
     if str(HERE) not in sys.path:
         sys.path.insert(0, str(HERE))
     from top_los_carry import FAILING_RETRY, PASSING_RETRY, carry_scenario, model_runs
@@ -30,16 +29,14 @@ def test_carry_case_in_the_model(retry_passes):
     assert run.passed
     assert not carried.passed and carried.interval == 0
     assert fresh.passed
-
-    def predict(captures):
+    # interval 0 ends with the launch of the pattern after its last response
+    ended = 1 << second.interval_log
+    for captures in (ended, ended + 1):
         unit = dump.DumpUnit(scenario.dump_config())
-        return dump_check.predict(1, second, scenario, unit, start=model, first_activity=(carried.strobes, captures))
-
-    item = predict(carried.launches)
-    assert item.taken
-    assert item.record.status == (rec.STATUS_RETRIED if retry_passes else rec.STATUS_FAIL)
-    assert bool(item.failing_words()) != retry_passes
-    assert predict(carried.launches - 1).record.status == rec.STATUS_FAIL
+        item = dump_check.predict(1, second, scenario, unit, start=model, first_activity=(carried.strobes, captures))
+        assert item.taken
+        assert item.record.status == (rec.STATUS_RETRIED if retry_passes else rec.STATUS_FAIL)
+        assert bool(item.failing_words()) != retry_passes
 
 
 def test_carried_dump_prediction():
