@@ -46,5 +46,5 @@ yet built, or a weakness found by review, with its reason.
 - Back-to-back register accesses: an access taken in the cycle after one from the other requester is decided on forwarded views of the first one's effects (lock, key, configuration, queue, status clears, accepted start), a wide multiplexer in front of the read data and the checks. It meets timing in `make synth` (1,065.3 ps in `mbst_regs`) and is exercised by `tb_regs` and `top_debug_mix`, and its layout needs the unit's own 20 ps hold repair margin (above).
 - Repeated code in the proofs: the bridge proof harness restates the unit's wiring of the two bridge halves, the TAP proof harness restates the wiring of the TAP and the data registers, and its reference holds the IEEE 1149.1 state table that the TAP also holds, and the miter of m57 keeps its own copies of the done and reset status codes, because it is read with the plain Verilog front end after flattening. A change of the package encoding must be made there too.
 - Proof of the dump unit: `dump` proves the AXI write rules, the FIFO level, the hold bound and the end wait of `mbst_dump` by k-induction at 2 partitions and 8 chains. It does not prove the order of the open header, the data bursts and the final header, that data bursts stay inside their region, or any data value; the unit bench and the top-level tests check those. Its cover task runs in a narrowed environment with the assertions left out (153 s), because the hold needs 31 words in the FIFO, and its Verilator testbench builds with `-Wno-WIDTHTRUNC`, because the unit indexes its partition vectors with the package's 4-bit partition width.
-- Scan dump tests at the top: the tests of `top_dump`, `top_dump_content` and `top_dump_faults` run on the default and the reduced build, both of 16 partitions, except `top_dump_content.dump_register_writes` and `top_dump_faults.buffer_reused_after_error`, which take on-line dumps and so run on the default build only. The APB write rules of `DUMP_BASE`, `DUMP_SIZE`, `DUMP_LIMIT` and `DUMP_TIMEOUT` are therefore not run on the reduced build. What memory holds after a burst answered with SLVERR is not specified, so the tests compare in memory only the words of bursts answered OKAY and check the others on the write data channel. `top_random` compares every dump it takes with the model's raw words and with the scan-out words seen at the ports. The port check finds each run where the scan-in words follow the stream of its record seed, so a retry that stops early is found too. The port words of a dumping run that is aborted or whose hold expires are compared by `top_dump_faults.lock_loss_in_dumping_run` and `hold_expiry` only, because `top_random` draws no abort in a dumping run. A dump of a test whose first pattern is a launch-on-shift pattern on a partition with transition faults is predicted from run 1's activity at the ports, so only after the session. `top_los_carry` takes one, and `top_random`, which predicts its dumps before the session, draws none.
+- Scan dump tests at the top: the tests of `top_dump`, `top_dump_content` and `top_dump_faults` run on the default and the reduced build, both of 16 partitions, except `top_dump_content.dump_register_writes` and `top_dump_faults.buffer_reused_after_error`, which take on-line dumps and so run on the default build only. The APB write rules of `DUMP_BASE`, `DUMP_SIZE`, `DUMP_LIMIT` and `DUMP_TIMEOUT` are therefore not run on the reduced build. What memory holds after a burst answered with SLVERR is not specified, so the tests compare in memory only the words of bursts answered OKAY and check the others on the write data channel. `top_random` compares every dump it takes with the model's raw words and with the scan-out words seen at the ports. The port check finds each run where the scan-in words follow the stream of its record seed, so a retry that stops early is found too. The port words of a dumping run that is aborted or whose hold expires are compared by `top_dump_faults.lock_loss_in_dumping_run` and `hold_expiry` only, because `top_random` draws no abort in a dumping run. A dump of a test whose first pattern is a launch-on-shift pattern on a partition with transition faults is predicted after the session, from the chain content that the earlier runs on the partition left and from run 1's activity at the ports. `top_los_carry` takes two such dumps, one of a retry that passes and one of a retry that fails again. `top_random` may draw such a test for its dump, but none of its present seeds does. Base seeds 138 and 145, which are not in the regression, each take one, and in both the carried content changes neither the record nor the dump.
 - Dump unit size: the dump FIFO of 32 by 128 bits is 4,096 bits, at the RAM wrapper's threshold, so it is built from 4,096 flops instead of a macro, which is most of the unit's 28,735 cells in `make synth`.
