@@ -29,7 +29,7 @@ def test_carry_case_in_the_model(retry_passes):
     assert run.passed
     assert not carried.passed and carried.interval == 0
     assert fresh.passed
-    # interval 0 ends with the launch of the pattern after its last response
+    # captures before the launch that ends interval 0
     ended = 1 << second.interval_log
     for captures in (ended, ended + 1):
         unit = dump.DumpUnit(scenario.dump_config())
