@@ -9,18 +9,63 @@ HERE = Path(__file__).resolve().parent
 MODULE = HERE / "top_los_carry.py"
 
 
-def test_carry_case_in_the_model():
-    """The directed case depends on the carry: the first test passes, and the second fails run 1
-    in interval 0 only from what the first left, so a model that started it afresh would pass it."""
+@pytest.mark.parametrize("retry_passes", (True, False))
+def test_carry_case_in_the_model(retry_passes):
+    """The directed cases depend on the carry: the first test passes, and the second fails run 1
+    in interval 0 only from what the first left, so a model that started it afresh would pass it.
+    With run 1 stopped before the launch that ends interval 0, or after that pattern's capture
+    as at the ports, the retry passes with one seed of the second test, and with the other it
+    fails again and its dump holds failing words."""
+    if str(HERE) not in sys.path:
+        sys.path.insert(0, str(HERE))
+    from top_los_carry import FAILING_RETRY, PASSING_RETRY, carry_scenario, model_runs
+
+    from env import dump_check
+    from model import dump
+    from model import records as rec
+
+    scenario, first, second = carry_scenario(PASSING_RETRY if retry_passes else FAILING_RETRY)
+    run, carried, fresh, model = model_runs(scenario, first, second)
+    assert run.passed
+    assert not carried.passed and carried.interval == 0
+    assert fresh.passed
+    # captures before the launch that ends interval 0
+    ended = 1 << second.interval_log
+    for captures in (ended, ended + 1):
+        unit = dump.DumpUnit(scenario.dump_config())
+        item = dump_check.predict(1, second, scenario, unit, start=model, first_activity=(carried.strobes, captures))
+        assert item.taken
+        assert item.record.status == (rec.STATUS_RETRIED if retry_passes else rec.STATUS_FAIL)
+        assert bool(item.failing_words()) != retry_passes
+
+
+def test_carried_dump_prediction():
+    """The dump of the second test is predicted from the content the first left: a retry dumped
+    complete, where a start at the partition's own state would pass run 1 and dump nothing. With
+    a start given, DumpEntry.runs gives the runs of lbist.retry_runs from that start."""
     if str(HERE) not in sys.path:
         sys.path.insert(0, str(HERE))
     from top_los_carry import carry_scenario, model_runs
 
+    from env import dump_check
+    from model import dump, lbist
+    from model import records as rec
+
     scenario, first, second = carry_scenario()
-    run, carried, fresh, _ = model_runs(scenario, first, second)
-    assert run.passed
-    assert not carried.passed and carried.interval == 0
-    assert fresh.passed
+    *_, model = model_runs(scenario, first, second)
+    carried = dump_check.predict(1, second, scenario, dump.DumpUnit(scenario.dump_config()), start=model)
+    own = dump_check.predict(1, second, scenario, dump.DumpUnit(scenario.dump_config()))
+    assert carried.record.status == rec.STATUS_RETRIED and carried.status == dump.DUMP_COMPLETE
+    assert own.record.status == rec.STATUS_PASS and own.status == dump.DUMP_NONE and not own.taken
+
+    def outline(runs):
+        return [(run.passed, run.interval, run.misr, run.raw) for run in runs]
+
+    test = second.test(scenario)
+    signatures = second.signatures(scenario)
+    for activity in (None, (6, 1)):
+        direct = lbist.retry_runs(model, test, signatures, activity)
+        assert outline(second.runs(scenario, model, activity)) == outline(direct)
 
 
 @pytest.mark.parametrize("tests", builds.items(MODULE))
