@@ -13,7 +13,8 @@ from model import records as rec
 from top_random import CLASS_SHAPES, Plan
 
 HERE = Path(__file__).resolve().parent
-SEEDS = (4, 11, 21, 38, 45, 48)
+# seed 138 dumps a test whose first launch-on-shift pattern launches from carried chain content
+SEEDS = (4, 11, 21, 38, 45, 48, 138)
 # PLL lock loss, lock timeout, chattering lock and slow or missing clock-select acknowledges, with
 # quiesce loss in seed 107
 CLOCK_SEEDS = (101, 102, 103, 107)

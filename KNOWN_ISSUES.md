@@ -10,7 +10,7 @@ yet built, or a weakness found by review, with its reason.
 - Repair throughput: a failing read that writes the fault CAM holds the fail queue for up to 9 cycles, plus 5 for the first read of a macro, and the repair RAM port can add up to 24 cycles under contention. `top_repair_contention.read_pressure` runs a stored program of 24 reads to each write on groups whose every read fails, with faults within and beyond what the repair analysis covers (must-repair rows and columns, a CAM overflow, too many rows or columns), and in its present seed the eight engines take failing reads in the same cycle in 4,866 cycles, 1,299 cycles have a chain loading beside seven engines with failing reads, and 43 have all eight with a program request up. At most seven engines can take failing reads while a chain loads, because an engine waits for its own group's chain. The specification gives a run length with failing reads for March C- only and the fail queue holds per read without a queue depth, so the test checks the cycles without a strobe inside elements against the sum of the hold bounds and only logs each run against the March C- form (first runs of 9,698 to 9,804 cycles against 9,912 to 10,232). The March C- case `repair_ram_contention` keeps its run targets, and its eight engines take failing reads in the same cycle in only 28 cycles.
 - First-run detail of the scheduler: the detail kept between the runs of a retried test is a 25 by 96 RAM that the wrapper builds from about 2,400 flops.
 - Port monitors: the oscillator unit's weight counts only in cycles where the trim codes change, and a trace is not seen at the ports. An MBIST counts at the lowest weight its session gives the group.
-- Random regression: `top_random` runs six base seeds and four seeds with PLL events on the default build, and three seeds on the reduced build. No lock loss is drawn while a trace measures its PLL windows (`top_trace` covers it directed), and no quiesce loss and clock event meet in one on-line session. An at-speed LBIST that starts or ends within 32 cycles of a clock event may end either way, and the check accepts both records. The fault of a late loss next to the release of the clock select may or may not be set. The reduced seeds draw capture procedures, transition faults and reseeded tests as the default seeds do. Each of them loads a capture table and keeps the first PLL request of its session free of clock events, so that some of its at-speed LBISTs reach their captures.
+- Random regression: `top_random` runs seven base seeds and four seeds with PLL events on the default build, and three seeds on the reduced build. No lock loss is drawn while a trace measures its PLL windows (`top_trace` covers it directed), and no quiesce loss and clock event meet in one on-line session. An at-speed LBIST that starts or ends within 32 cycles of a clock event may end either way, and the check accepts both records. The fault of a late loss next to the release of the clock select may or may not be set. The reduced seeds draw capture procedures, transition faults and reseeded tests as the default seeds do. Each of them loads a capture table and keeps the first PLL request of its session free of clock events, so that some of its at-speed LBISTs reach their captures.
 - Memory fault classes at the top: the 252 cases of `top_memory_faults` run on the default build with fuse programming off. The 51 cases of one boot, which cover every class, also run on the reduced build with repair cleared. With fuse programming on, `top_fuse` runs all 36 variants of the SRAM model's fault classes, three to a group on 32- and 64-word macros, not every placement.
 - Fuse row check: the fuse unit knows only the build's largest macro, so a valid spare row past a smaller macro's words is loaded, takes a spare row and never matches a used address (specified under Repair word). The check of row bits at or above `MEM_ADDR_WIDTH` cannot fire in the default build. It runs at the top only on the narrow build (`MEM_ADDR_WIDTH` 10, `top_narrow`), which reaches `cp_fuse_reject_row`. The address bits of a march record range from 1 to the build's `MEM_ADDR_WIDTH`, and the built-in schedule uses that many. `top_narrow` runs a record of 10 address bits, all of them column bits, and boots records of 11 column bits and of 11 and 12 address bits, which are refused on the narrow build with cause 6 at the record and the boot-fallback fault. Before the boot unit took the build's width, it accepted those records and its built-in MBIST asked for 12 address bits on 10-bit lanes. On the narrow build the built-in schedule is checked only to start, not by its records.
 - Fuse load during a RAM upset: the repair unit bench `tb_bira_upset` upsets stored repair RAM words between fuse words of their macros, with three seeds, and checks the load against the model as the Repair word section specifies it (an upset word counts as no word, so a later word is taken as the first and a macro with no later word gets no repair) and one parity fault at every read of an upset word. The upset cannot be injected at the top, because `FAULT_INJECT` and `PARITY_INJECT` do not reach the repair RAM, and a read of an upset word by a test's repair analysis is not tested.
