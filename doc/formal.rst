@@ -27,9 +27,11 @@ time, prints the total time, and writes the same lines to
 ``NUM_CORES`` and defaults to every core. It
 fails on any result other than a pass. An unknown result, an unreached cover
 and a task that runs past its limit count as failures. The limit is 600 s
-for the scheduler tasks (``sched`` and ``sched_eval``) and 300 s for the
-others. On a machine loaded by layouts, ``sched_eval`` ``prove`` ran past
-300 s.
+for the scheduler tasks (``sched`` and ``sched_eval``), 900 s for the march
+engine and scan dump tasks, and 300 s for the others. On a machine loaded by
+layouts, ``sched_eval`` ``prove`` ran past 300 s, and the scan dump cover
+task, which takes about 190 to 230 s alone on two cores, ran past 300 s
+beside the other tasks of a ``.ci/run`` on two cores.
 
 Method
 ------
