@@ -1,7 +1,9 @@
 module mbst_formal_dump #(
     parameter int NUM_PARTITIONS = 2,
     parameter int NUM_CHAINS = 8,
-    parameter bit NARROW_ENV = 1'b0
+    parameter bit NARROW_ENV = 1'b0,
+    parameter bit ORDER_CHECKS = 1'b1,
+    parameter bit WORD_CHECKS = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -30,7 +32,10 @@ module mbst_formal_dump #(
     input logic i_wready,
     input logic i_bvalid,
     input logic [mbst_pkg::AXI_ID_W-1:0] i_bid,
-    input logic [1:0] i_bresp
+    input logic [1:0] i_bresp,
+
+    // tracked word
+    input logic i_pick
 );
 
   import mbst_pkg::*;
@@ -275,6 +280,142 @@ module mbst_formal_dump #(
     config_r <= i_config;
   end
 
+  // dump records
+  // Every idle cycle takes the region start from DUMP_BASE and DUMP_PTR and
+  // clears the counts, so while busy they belong to the dump that started
+  // with the rise of busy. A burst at the region start is a header, and any
+  // other burst is a data burst.
+  localparam logic [7:0] HEADER_LEN = 8'(DUMP_HEADER_BEATS - 1);
+  localparam logic [7:0] DATA_LEN = 8'(DUMP_BURST_BEATS - 1);
+  localparam int WORD_W = 2 * AXI_DATA_W;
+  localparam int WORD_BYTES = WORD_W / 8;
+  localparam int WIDE_W = AXI_ADDR_W + 1;
+  localparam logic [WIDE_W-1:0] SLOT = WIDE_W'(DUMP_SLOT_BYTES);
+
+  logic busy_r;
+  logic dump_start;
+  logic [AXI_ADDR_W-1:0] region_r;
+  logic [AXI_ADDR_W-1:0] region_ptr_r;
+  logic [AXI_ADDR_W-1:0] ptr_before_r;
+  logic reserved;
+  logic [WIDE_W-1:0] region_end;
+  logic [4:0] since_r;
+  logic aw_shown_r;
+  logic aw_new;
+  logic header_new;
+  logic data_new;
+  logic [AXI_ADDR_W-1:0] aw_words;
+  logic [AXI_ADDR_W-1:0] data_place;
+  logic open_sent_r;
+  logic open_done_r;
+  logic final_sent_r;
+  logic short_sent_r;
+  logic error_r;
+  logic [AXI_ADDR_W-1:0] data_bursts_r;
+  logic [AXI_ADDR_W-1:0] data_words_r;
+  logic [AXI_ADDR_W-1:0] pushed_r;
+  logic [AXI_ADDR_W-1:0] popped_r;
+  logic picked_r;
+  logic [AXI_ADDR_W-1:0] tracked_index_r;
+  logic [WORD_W-1:0] tracked_word_r;
+  logic [AXI_DATA_W-1:0] tracked_beat;
+  logic [LOG_DEPTH-1:0][AXI_ADDR_W-1:0] address_r;
+  logic [AXI_ADDR_W-1:0] w_burst_addr;
+  logic [AXI_ADDR_W-1:0] w_offset;
+  logic w_data;
+  logic [AXI_ADDR_W-1:0] w_word;
+  logic w_high;
+
+  assign dump_start = busy && !busy_r;
+  assign reserved = ptr != region_ptr_r;
+  assign region_end = WIDE_W'(i_config.base) + WIDE_W'(ptr);
+  assign aw_new = awvalid && !aw_shown_r;
+  assign header_new = aw_new && (awaddr == region_r);
+  assign data_new = aw_new && (awaddr != region_r);
+  assign aw_words = AXI_ADDR_W'(awlen[7:1]) + 1'b1;
+  assign data_place = region_r + AXI_ADDR_W'(DUMP_SLOT_BYTES) * (data_bursts_r + 1'b1);
+  assign tracked_beat = w_high ? tracked_word_r[WORD_W-1:AXI_DATA_W] :
+      tracked_word_r[AXI_DATA_W-1:0];
+
+  // the burst of the beat on the data channel, and the word at its address
+  assign w_burst_addr = (w_gap != '0) ? address_r[w_done_r[2:0]] : awaddr;
+  assign w_data = w_burst_addr != region_r;
+  assign w_offset = w_burst_addr + AXI_ADDR_W'(beat_r) * BEAT_BYTES - region_r -
+      AXI_ADDR_W'(DUMP_SLOT_BYTES);
+  assign w_word = w_offset >> $clog2(WORD_BYTES);
+  assign w_high = w_offset[$clog2(BEAT_BYTES)];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+      aw_shown_r <= 1'b0;
+    end else begin
+      busy_r <= busy;
+      aw_shown_r <= awvalid && !i_awready;
+    end
+    ptr_before_r <= ptr;
+    if (aw_handshake) begin
+      address_r[aw_done_r[2:0]] <= awaddr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !busy) begin
+      region_r <= i_config.base + (i_ptr_reset ? '0 : ptr);
+      region_ptr_r <= i_ptr_reset ? '0 : ptr;
+      since_r <= '0;
+      open_sent_r <= 1'b0;
+      open_done_r <= 1'b0;
+      final_sent_r <= 1'b0;
+      short_sent_r <= 1'b0;
+      error_r <= 1'b0;
+      data_bursts_r <= '0;
+      data_words_r <= '0;
+      pushed_r <= '0;
+      popped_r <= '0;
+      picked_r <= 1'b0;
+    end else begin
+      if (since_r != '1) begin
+        since_r <= since_r + 1'b1;
+      end
+
+      // bursts and responses
+      if (header_new) begin
+        if (open_sent_r) begin
+          final_sent_r <= 1'b1;
+        end else begin
+          open_sent_r <= 1'b1;
+        end
+      end
+      if (data_new) begin
+        data_bursts_r <= data_bursts_r + 1'b1;
+        data_words_r <= data_words_r + aw_words;
+        if (awlen != DATA_LEN) begin
+          short_sent_r <= 1'b1;
+        end
+      end
+      if (b_handshake) begin
+        open_done_r <= 1'b1;
+        if (i_bresp != 2'b00) begin
+          error_r <= 1'b1;
+        end
+      end
+
+      // words, one of them tracked
+      if (push) begin
+        pushed_r <= pushed_r + 1'b1;
+        if (i_pick && !picked_r) begin
+          picked_r <= 1'b1;
+          tracked_index_r <= pushed_r;
+          tracked_word_r <= WORD_W'(i_raw_word);
+        end
+      end
+      if (pop) begin
+        popped_r <= popped_r + 1'b1;
+      end
+    end
+  end
+
 `ifdef FORMAL
   logic initial_r = 1'b1;
 
@@ -502,6 +643,322 @@ module mbst_formal_dump #(
     end
   end
 
+  // induction helpers, the unit's registers against the dump records
+  localparam logic [3:0] PHASE_COUNT = 4'd2;
+  localparam logic [3:0] PHASE_SIZE = 4'd3;
+  localparam logic [3:0] PHASE_RESERVE = 4'd4;
+  localparam logic [3:0] PHASE_OPEN = 4'd5;
+  localparam int TOTAL_W = DUMP_LIMIT_W + CHAIN_LEN_W + 2;
+  localparam int PRODUCT_W = DUMP_LIMIT_W + CHAIN_LEN_W;
+  localparam int REGION_W = AXI_ADDR_W + 4;
+  localparam int BURST_WORDS_FULL = DUMP_BURST_BEATS / 2;
+  localparam logic [WIDE_W-1:0] SPACE = WIDE_W'(1) << AXI_ADDR_W;
+
+  logic [3:0] phase;
+  logic early;
+  logic placed;
+  logic [AXI_ADDR_W-1:0] addressed;
+  logic [TOTAL_W-1:0] remaining;
+  logic [TOTAL_W-1:0] total;
+  logic [AXI_ADDR_W-1:0] head_place;
+  logic [BURST_W-1:0] tail_burst;
+  logic tail_header;
+  logic [AXI_ADDR_W-1:0] tracked_slot;
+  logic header_period;
+  logic [AXI_ADDR_W-1:0] queued_words;
+
+  assign phase = u_dut.phase_r;
+  assign early = phase >= PHASE_SETUP && phase <= PHASE_RESERVE;
+  assign placed = phase >= PHASE_OPEN && phase <= PHASE_HUNG;
+  assign addressed = data_words_r + (data_new ? aw_words : '0);
+  assign remaining = TOTAL_W'(u_dut.patterns_left_r) * TOTAL_W'(u_dut.chain_length_r) -
+      ((u_dut.skip_left_r == '0) ? TOTAL_W'(u_dut.word_index_r) : '0);
+  assign total = TOTAL_W'(pushed_r) + remaining;
+  assign head_place = region_r + AXI_ADDR_W'(DUMP_SLOT_BYTES) +
+      AXI_ADDR_W'(WORD_BYTES) * (popped_r - AXI_ADDR_W'(u_dut.u_axi.beat_r[3:1]));
+  assign tail_burst = issued - 1'b1;
+  assign tail_header = address_of(tail_burst) == region_r;
+  assign tracked_slot = tracked_index_r - popped_r;
+  assign header_period = !open_done_r || final_sent_r || phase == PHASE_FINAL;
+
+  // words of the queued data bursts not yet loaded
+  always_comb begin
+    queued_words = '0;
+    for (int slot = 0; slot < DUMP_MAX_OUTSTANDING; slot++) begin
+      if (32'(slot) < 32'(u_dut.u_axi.queue_count_r) &&
+          !u_dut.u_axi.queue_r[2'(head_slot+2'(slot))].header) begin
+        queued_words += AXI_ADDR_W'(u_dut.u_axi.queue_r[2'(head_slot+2'(slot))].len[3:1]) + 1'b1;
+      end
+    end
+    if (u_dut.u_axi.queue_count_r != '0 && !u_dut.u_axi.head.header) begin
+      queued_words -= AXI_ADDR_W'(u_dut.u_axi.beat_r[3:1]);
+    end
+  end
+
+  function automatic logic [AXI_ADDR_W-1:0] address_of(input logic [BURST_W-1:0] burst);
+    return (burst == aw_done_r) ? awaddr : address_r[burst[2:0]];
+  endfunction
+
+  function automatic int bit_length(input logic [CHAIN_LEN_W-1:0] value);
+    int length;
+    length = 0;
+    for (int position = 0; position < CHAIN_LEN_W; position++) begin
+      if (value[position]) begin
+        length = position + 1;
+      end
+    end
+    return length;
+  endfunction
+
+  // order and region of a dump
+  if (ORDER_CHECKS) begin : g_order
+    always_comb begin
+      if (checking_r && i_rst_n) begin
+        // order of the bursts of a dump
+        start_quiet : assert (!(dump_start && (aw_open != '0 || awvalid || wvalid)));
+        burst_in_dump : assert (!(aw_new && (!busy || hung || dump_start || final_sent_r)));
+        beat_in_dump : assert (!(wvalid && !busy));
+        open_first : assert (!(aw_new && !open_sent_r && !(header_new && awlen == HEADER_LEN)));
+        data_after_open : assert (!(data_new && (!open_done_r || error_r || short_sent_r)));
+        final_after_data :
+        assert (!(header_new && open_sent_r &&
+                  (awlen != HEADER_LEN || aw_open != '0 || (!error_r && data_words_r != pushed_r))));
+        push_in_dump : assert (!(push && (!busy || hung || final_sent_r || (header_new && open_sent_r))));
+
+        // region and data bursts
+        region_reserved : assert (!(busy && since_r >= 5'd16 && !reserved));
+        region_bounds :
+        assert (!(busy && !hung && reserved && (WIDE_W'(ptr) < WIDE_W'(region_ptr_r) + SLOT ||
+                                                ptr > i_config.size)));
+        region_once :
+        assert (!(busy && !dump_start && ptr_before_r != region_ptr_r && ptr != ptr_before_r));
+        data_placed : assert (!(data_new && (awaddr != data_place || !awlen[0])));
+        data_in_region :
+        assert (!(data_new && (!reserved || WIDE_W'(awaddr) < WIDE_W'(region_r) + SLOT ||
+                               WIDE_W'(awaddr) + (WIDE_W'(awlen) + 1) * BEAT_BYTES > region_end)));
+        data_pushed : assert (!(data_new && data_words_r + aw_words > pushed_r));
+      end
+    end
+
+    always_comb begin
+      if (checking_r && i_rst_n) begin
+        // idle and the steps before the open header
+        if (!busy) begin
+          idle_quiet :
+          assert (aw_open == '0 && !awvalid && !wvalid && u_dut.u_axi.queue_count_r == '0);
+        end
+        if (early) begin
+          early_quiet :
+          assert (!open_sent_r && !open_done_r && !awvalid && !wvalid && aw_open == '0 &&
+                  u_dut.u_axi.queue_count_r == '0 && !u_dut.header_sent_r &&
+                  !u_dut.header_final_r && !u_dut.bus_error_r && !error_r &&
+                  data_bursts_r == '0 && data_words_r == '0 && popped_r == '0 &&
+                  ptr == u_dut.offset_r && (dump_start || ptr_before_r == ptr));
+        end
+        if (phase == PHASE_SETUP) begin
+          setup_clear :
+          assert (since_r == '0 && pushed_r == '0 && !u_dut.ready_r && u_dut.word_index_r == '0);
+        end else if (phase == PHASE_COUNT) begin
+          count_clear :
+          assert (since_r == 5'd1 && pushed_r == '0 && !u_dut.ready_r && u_dut.word_index_r == '0);
+        end else if (phase == PHASE_SIZE) begin
+          size_time : assert (32'(since_r) + bit_length(u_dut.multiplier_r) <= 13);
+          size_product :
+          assert (u_dut.product_r + u_dut.multiplicand_r * PRODUCT_W'(u_dut.multiplier_r) ==
+                  PRODUCT_W'(total));
+        end else if (phase == PHASE_RESERVE) begin
+          reserve_time : assert (since_r <= 5'd14);
+        end
+
+        // region
+        if (busy) begin
+          region_offset :
+          assert (u_dut.offset_r == region_ptr_r && u_dut.chain_length_r != '0 &&
+                  region_r[6:0] == '0);
+        end
+        if (busy && phase != PHASE_SETUP) begin
+          region_start : assert (u_dut.region_addr_r == region_r);
+          region_room :
+          assert (u_dut.avail_r >= AXI_ADDR_W'(DUMP_SLOT_BYTES) &&
+                  WIDE_W'(region_r) + WIDE_W'(u_dut.avail_r) <= SPACE);
+          if (!hung) begin
+            region_buffer :
+            assert (WIDE_W'(u_dut.offset_r) + WIDE_W'(u_dut.avail_r) == WIDE_W'(i_config.size) &&
+                    region_r == i_config.base + region_ptr_r);
+          end
+        end
+        if (placed) begin
+          region_length :
+          assert (ptr == u_dut.offset_r + u_dut.length_r &&
+                  u_dut.length_r >= AXI_ADDR_W'(DUMP_SLOT_BYTES) &&
+                  u_dut.length_r <= u_dut.avail_r &&
+                  (ptr_before_r == ptr || ptr_before_r == region_ptr_r));
+          region_words :
+          assert (pushed_r <= (u_dut.length_r - AXI_ADDR_W'(DUMP_SLOT_BYTES)) >> 4);
+          region_clip :
+          assert (u_dut.length_r == (u_dut.clipped_r ? u_dut.avail_r : AXI_ADDR_W'(u_dut.bytes_r)) &&
+                  u_dut.clipped_r == (u_dut.bytes_r > REGION_W'(u_dut.avail_r)));
+        end
+        if (phase >= PHASE_RESERVE && phase <= PHASE_HUNG) begin
+          region_bytes : assert (u_dut.bytes_r >= REGION_W'(DUMP_SLOT_BYTES) + REGION_W'(total) * 16);
+        end
+
+        // word counts
+        if (busy && phase >= PHASE_SIZE) begin
+          words_capacity :
+          assert (pushed_r + AXI_ADDR_W'(u_dut.capacity_left_r) ==
+                  (u_dut.avail_r - AXI_ADDR_W'(DUMP_SLOT_BYTES)) >> 4 &&
+                  pushed_r <= (u_dut.avail_r - AXI_ADDR_W'(DUMP_SLOT_BYTES)) >> 4);
+          words_total : assert (total <= TOTAL_W'(DUMP_LIMIT_MAX) * 1023);
+          words_index :
+          assert (u_dut.word_index_r < u_dut.chain_length_r &&
+                  u_dut.patterns_left_r <= DUMP_LIMIT_W'(DUMP_LIMIT_MAX) &&
+                  (u_dut.skip_left_r != '0 || u_dut.word_index_r == '0 ||
+                   u_dut.patterns_left_r != '0));
+        end
+        if (busy) begin
+          words_fifo :
+          assert (pushed_r - popped_r == AXI_ADDR_W'(fifo_count_r) &&
+                  addressed - popped_r == queued_words && addressed <= pushed_r);
+          words_unaddressed :
+          assert (AXI_ADDR_W'(u_dut.unaddressed_r) == pushed_r - addressed);
+          words_bursts :
+          assert (data_words_r <= AXI_ADDR_W'(BURST_WORDS_FULL) * data_bursts_r &&
+                  (short_sent_r || data_words_r == AXI_ADDR_W'(BURST_WORDS_FULL) * data_bursts_r));
+          if (short_sent_r || (data_new && awlen != DATA_LEN)) begin
+            words_short : assert (!u_dut.taking_r);
+          end
+          if (short_sent_r) begin
+            words_short_all : assert (u_dut.unaddressed_r == '0);
+          end
+        end
+
+        // phases against the bursts
+        if (phase == PHASE_OPEN) begin
+          open_phase :
+          assert (u_dut.header_sent_r == (open_sent_r || awvalid) && (open_sent_r || !aw_shown_r) &&
+                  !open_done_r &&
+                  !final_sent_r && data_bursts_r == '0 && data_words_r == '0 && popped_r == '0 &&
+                  !u_dut.header_final_r && !u_dut.bus_error_r && !error_r &&
+                  32'(aw_open) + 32'(awvalid) <= 1 &&
+                  u_dut.data_addr_r == region_r + AXI_ADDR_W'(DUMP_SLOT_BYTES));
+        end
+        if (phase == PHASE_DATA) begin
+          data_phase :
+          assert (open_sent_r && open_done_r && !final_sent_r && u_dut.header_sent_r &&
+                  !u_dut.header_final_r && u_dut.bus_error_r == error_r);
+        end
+        if (phase == PHASE_FINAL) begin
+          final_phase :
+          assert (open_sent_r && open_done_r && (final_sent_r || header_new) &&
+                  u_dut.header_final_r && 32'(aw_open) + 32'(awvalid) <= 1);
+        end
+        if (busy && final_sent_r) begin
+          final_end : assert (phase == PHASE_FINAL || phase == PHASE_HUNG);
+        end
+        if (phase >= PHASE_OPEN && phase <= PHASE_FINAL) begin
+          data_next :
+          assert (u_dut.data_addr_r == data_place + (data_new ? AXI_ADDR_W'(DUMP_SLOT_BYTES) : '0));
+        end
+        if (placed && phase != PHASE_OPEN) begin
+          sent_open : assert (open_sent_r);
+        end
+        if (placed && !open_done_r) begin
+          before_answer :
+          assert (data_bursts_r == '0 && data_words_r == '0 && popped_r == '0 && !final_sent_r &&
+                  !error_r && 32'(aw_open) + 32'(awvalid) <= 1);
+        end
+        if (busy && final_sent_r) begin
+          after_final : assert (32'(aw_open) + 32'(awvalid) <= 1);
+        end
+        if (busy && (!open_done_r || final_sent_r || phase == PHASE_FINAL) && awvalid) begin
+          header_waiting : assert (awaddr == region_r && awlen == HEADER_LEN);
+        end else if (busy && awvalid) begin
+          data_waiting : assert (awaddr != region_r);
+        end
+        if (hung && awvalid) begin
+          hung_waiting : assert (aw_shown_r);
+        end
+
+        // bursts outstanding
+        for (int slot = 0; slot < DUMP_MAX_OUTSTANDING; slot++) begin
+          if (busy && 32'(slot) < 32'(u_dut.u_axi.queue_count_r)) begin
+            assert (u_dut.u_axi.queue_r[2'(head_slot+2'(slot))].header ==
+                    (address_of(head_burst + BURST_W'(slot)) == region_r) &&
+                    u_dut.u_axi.queue_r[2'(head_slot+2'(slot))].header == header_period &&
+                    (header_period ? length_of(head_burst + BURST_W'(slot)) == HEADER_LEN :
+                                     length_of(head_burst + BURST_W'(slot)) [0]));
+          end
+        end
+        for (int slot = 0; slot < DUMP_MAX_OUTSTANDING; slot++) begin
+          if (busy && 32'(slot) < 32'(aw_open) + 32'(awvalid)) begin
+            assert ((address_of(b_done_r + BURST_W'(slot)) == region_r) == header_period &&
+                    (!header_period || length_of(b_done_r + BURST_W'(slot)) == HEADER_LEN));
+          end
+        end
+      end
+    end
+  end
+
+  // words of a dump
+  if (WORD_CHECKS) begin : g_words
+    always_comb begin
+      if (checking_r && i_rst_n) begin
+        // words on the data channel
+        beat_pushed : assert (!(busy && wvalid && w_data && w_word >= pushed_r));
+        beat_value :
+        assert (!(busy && wvalid && w_data && picked_r && w_word == tracked_index_r &&
+                  wdata != tracked_beat));
+
+        // burst queue against the addresses
+        for (int slot = 0; slot < DUMP_MAX_OUTSTANDING; slot++) begin
+          if (busy && 32'(slot) < 32'(u_dut.u_axi.queue_count_r)) begin
+            if (!u_dut.u_axi.queue_r[2'(head_slot+2'(slot))].header) begin
+              assert (address_of(head_burst + BURST_W'(slot)) ==
+                      head_place + AXI_ADDR_W'(DUMP_SLOT_BYTES) * AXI_ADDR_W'(slot) &&
+                      address_of(head_burst + BURST_W'(slot)) [6:0] == '0);
+              if (32'(slot) + 1 < 32'(u_dut.u_axi.queue_count_r)) begin
+                assert (length_of(head_burst + BURST_W'(slot)) == DATA_LEN);
+              end
+            end
+          end
+        end
+        if (busy && u_dut.u_axi.queue_count_r != '0 && !tail_header) begin
+          queue_tail :
+          assert (address_of(tail_burst) + (AXI_ADDR_W'(length_of(tail_burst)) + 1) * BEAT_BYTES ==
+                  region_r + AXI_ADDR_W'(DUMP_SLOT_BYTES) + AXI_ADDR_W'(WORD_BYTES) * addressed &&
+                  (length_of(tail_burst) == DATA_LEN || short_sent_r || data_new));
+        end
+        if (busy && u_dut.u_axi.queue_count_r != '0 && !u_dut.u_axi.head.header &&
+            u_dut.u_axi.beat_r[0]) begin
+          queue_word_held : assert (u_dut.fifo_valid);
+        end
+        if (busy && wvalid && w_data) begin
+          beat_word : assert (w_word + AXI_ADDR_W'(w_high) == popped_r);
+        end
+
+        // FIFO against the words
+        if (busy) begin
+          fifo_pointers :
+          assert (u_dut.u_fifo.write_ptr_r == FIFO_PTR_W'(pushed_r) &&
+                  u_dut.u_fifo.read_ptr_r == FIFO_PTR_W'(popped_r + AXI_ADDR_W'(u_dut.fifo_valid)));
+        end
+        if (busy && picked_r) begin
+          tracked_pushed : assert (tracked_index_r < pushed_r);
+          if (tracked_index_r >= popped_r) begin
+            if (tracked_slot == '0 && u_dut.fifo_valid) begin
+              tracked_head : assert (u_dut.fifo_data == tracked_word_r);
+            end else begin
+              tracked_ram :
+              assert (u_dut.u_fifo.u_ram.g_array.mem_r[FIFO_PTR_W'(tracked_index_r)] ==
+                      tracked_word_r);
+            end
+          end
+        end
+      end
+    end
+  end
+
   // narrowed environment of the cover tasks
   // Covers only show that the proof's environment reaches these states, so
   // they fix every input that the states do not need, which keeps the solver
@@ -627,6 +1084,42 @@ module mbst_formal_dump #(
   assert property (fifo_count_r <= FIFO_COUNT_W'(DUMP_FIFO_WORDS));
   reset_quiet_a :
   assert property (@(posedge i_clk) disable iff (1'b0) reset_r |-> !awvalid && !wvalid);
+
+  // order, region and words of a dump
+  start_quiet_a :
+  assert property (dump_start |-> aw_open == '0 && !awvalid && !wvalid);
+  burst_in_dump_a :
+  assert property (aw_new |-> busy && !hung && !dump_start && !final_sent_r);
+  beat_in_dump_a :
+  assert property (wvalid |-> busy);
+  open_first_a :
+  assert property (aw_new && !open_sent_r |-> header_new && awlen == HEADER_LEN);
+  data_after_open_a :
+  assert property (data_new |-> open_done_r && !error_r && !short_sent_r);
+  final_after_data_a :
+  assert property (header_new && open_sent_r |-> awlen == HEADER_LEN && aw_open == '0 &&
+                   (error_r || data_words_r == pushed_r));
+  push_in_dump_a :
+  assert property (push |-> busy && !hung && !final_sent_r && !(header_new && open_sent_r));
+  region_reserved_a :
+  assert property (busy && since_r >= 5'd16 |-> reserved);
+  region_bounds_a :
+  assert property (busy && !hung && reserved |->
+                   WIDE_W'(ptr) >= WIDE_W'(region_ptr_r) + SLOT && ptr <= i_config.size);
+  region_once_a :
+  assert property (busy && !dump_start && ptr_before_r != region_ptr_r |-> ptr == ptr_before_r);
+  data_placed_a :
+  assert property (data_new |-> awaddr == data_place && awlen[0]);
+  data_in_region_a :
+  assert property (data_new |-> reserved && WIDE_W'(awaddr) >= WIDE_W'(region_r) + SLOT &&
+                   WIDE_W'(awaddr) + (WIDE_W'(awlen) + 1) * BEAT_BYTES <= region_end);
+  data_pushed_a :
+  assert property (data_new |-> data_words_r + aw_words <= pushed_r);
+  beat_pushed_a :
+  assert property (busy && wvalid && w_data |-> w_word < pushed_r);
+  beat_value_a :
+  assert property (busy && wvalid && w_data && picked_r && w_word == tracked_index_r |->
+                   wdata == tracked_beat);
 `endif
 
 endmodule

@@ -26,6 +26,7 @@ module mbst_formal_dump_tb #(
   logic bvalid;
   logic [AXI_ID_W-1:0] bid;
   logic [1:0] bresp;
+  logic pick;
 
   mbst_formal_dump #(
       .NUM_PARTITIONS(NUM_PARTITIONS),
@@ -50,7 +51,8 @@ module mbst_formal_dump_tb #(
       .i_wready(wready),
       .i_bvalid(bvalid),
       .i_bid(bid),
-      .i_bresp(bresp)
+      .i_bresp(bresp),
+      .i_pick(pick)
   );
 
   initial begin
@@ -97,6 +99,7 @@ module mbst_formal_dump_tb #(
   int full_outstanding;
   int data_ahead;
   int raw_words;
+  int tracked_beats;
 
   task automatic new_config();
     logic [AXI_ADDR_W-1:0] size;
@@ -155,6 +158,7 @@ module mbst_formal_dump_tb #(
     bvalid = 1'b0;
     bid = '0;
     bresp = '0;
+    pick = 1'b0;
     slave_mode = 0;
     mode_left = 0;
     quiet_until = 0;
@@ -175,6 +179,7 @@ module mbst_formal_dump_tb #(
       raw_valid = '0;
       bvalid = 1'b0;
       raw_word = NUM_CHAINS'($urandom);
+      pick = $urandom_range(15) == 0;
 
       // rare core reset
       if (!rst_n) begin
@@ -346,9 +351,10 @@ module mbst_formal_dump_tb #(
              complete_dumps, held_cycles, hold_expiries, hung_entries);
     $display("dump: %0d bus errors, %0d end waits cut, %0d cycles with 4 bursts, %0d beats ahead",
              bus_errors, end_timeouts, full_outstanding, data_ahead);
-    $display("dump: %0d raw words", raw_words);
+    $display("dump: %0d raw words, %0d tracked beats", raw_words, tracked_beats);
     if (complete_dumps == 0 || held_cycles == 0 || hold_expiries == 0 || hung_entries == 0 ||
-        bus_errors == 0 || end_timeouts == 0 || full_outstanding == 0 || data_ahead == 0) begin
+        bus_errors == 0 || end_timeouts == 0 || full_outstanding == 0 || data_ahead == 0 ||
+        tracked_beats == 0) begin
       $fatal(1, "dump: stimulus missed a case");
     end
     $finish;
@@ -378,6 +384,7 @@ module mbst_formal_dump_tb #(
       full_outstanding <= 0;
       data_ahead <= 0;
       raw_words <= 0;
+      tracked_beats <= 0;
     end else if (rst_n) begin
       complete_dumps <= complete_dumps + int'(u_harness.u_dut.phase_r == 4'd7 &&
                                               u_harness.b_handshake &&
@@ -393,6 +400,9 @@ module mbst_formal_dump_tb #(
                                                   DUMP_MAX_OUTSTANDING);
       data_ahead <= data_ahead + int'(u_harness.w_handshake && u_harness.w_gap == '0);
       raw_words <= raw_words + int'(u_harness.push);
+      tracked_beats <= tracked_beats + int'(u_harness.w_handshake && u_harness.w_data &&
+                                            u_harness.picked_r &&
+                                            u_harness.w_word == u_harness.tracked_index_r);
     end
   end
 
