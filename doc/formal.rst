@@ -955,7 +955,7 @@ The dump harness (``mbst_formal_dump``) instantiates ``mbst_dump`` with its
 FIFO and its AXI write engine, with 2 partitions and 8 chains. Two
 partitions are enough for the rule that the hold goes to the dumping one
 only, and the chain count only sets the width of the raw word, whose value
-no property reads. The FIFO depth of 32 words, the burst of 16 beats and
+no proved property reads. The FIFO depth of 32 words, the burst of 16 beats and
 the limit of four bursts outstanding are package constants and are proved
 as built. The harness numbers the bursts in the order of their addresses,
 keeps the length of each from its address handshake, counts the beats,
@@ -1046,8 +1046,9 @@ below.
      - ``o_end_clear`` is high from the (``DUMP_TIMEOUT`` + 1)th cycle of
        an end request on, for as long as the request stays high
 
-Every property is proved for every depth, by k-induction at depth 3 with
-``smtbmc`` and Boolector, in 3 s. The induction helpers
+The ``prove`` task proves every property above for every depth, by
+k-induction at depth 3 with ``smtbmc`` and Boolector, in 3 s. The induction
+helpers
 state that the region, data and burst addresses and the dump pointer are
 multiples of 128, that the outstanding count and the burst queue of
 ``mbst_dump_axi`` hold the bursts of the harness records whose data is not
@@ -1059,6 +1060,84 @@ unit equal the harness counts. The properties and the helpers name
 registers inside the unit, and the phase codes are repeated in the harness
 because the slang front end cannot reach an enumeration through a
 hierarchical name.
+
+The harness also keeps a record of each dump, written from the Scan dumps
+section of the interface specification. A dump starts with the rise of
+busy. Its region starts at ``DUMP_BASE`` plus ``DUMP_PTR`` as of the start
+cycle (0 with a pointer reset in that cycle), and the region ends at
+``DUMP_BASE`` plus ``DUMP_PTR`` once the pointer has moved. A burst whose
+address is the region start A is a header, and any other burst is a data
+burst. The record counts the data bursts and their words (two beats each)
+and the words pushed into the FIFO, and notes the open header, the first
+response, any error response, a data burst shorter than 16 beats and the
+final header. Every idle cycle clears it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Meaning
+   * - ``start_quiet``
+     - no burst outstanding and AWVALID and WVALID low when a dump starts
+   * - ``burst_in_dump``, ``beat_in_dump``
+     - AWVALID rises only while busy and not hung, never in the start cycle
+       and never after the final header has been presented. WVALID is high
+       only while busy.
+   * - ``open_first``
+     - the first burst of a dump is a header of 4 beats at A
+   * - ``data_after_open``
+     - a data burst is presented only after the first response of the dump,
+       which answers the open header, never after an error response and
+       never after a data burst of fewer than 16 beats
+   * - ``final_after_data``
+     - the second header has 4 beats and is presented only once every
+       earlier burst is answered and, without an error response, every
+       pushed word is addressed
+   * - ``push_in_dump``
+     - a word is pushed only while busy and not hung, and never from the
+       presentation of the final header on
+   * - ``region_reserved``
+     - ``DUMP_PTR`` reads the moved value by the 16th cycle after the start
+       cycle
+   * - ``region_bounds``, ``region_once``
+     - ``DUMP_PTR`` moves once in a dump, by at least the 128-byte header
+       slot and to at most ``DUMP_SIZE``
+   * - ``data_placed``
+     - data burst n of a dump (from 0) is at A + 128 + 128n and has an even
+       number of beats
+   * - ``data_in_buffer``
+     - a data burst starts at or above A + 128, ends at or below
+       ``DUMP_BASE`` + ``DUMP_SIZE``, and comes after the pointer has moved
+   * - ``data_pushed``
+     - a data burst is presented only once every word it carries has been
+       pushed
+
+The ``order`` task proves these for every depth, by k-induction at depth 2
+with ``smtbmc`` and Yices, in about 160 s. Yices finds the induction
+counterexamples of a wrong helper in seconds where Boolector takes minutes,
+and it closes the proof in about the same time. Its helpers tie the record
+to the unit: the phase to the headers sent and answered, the region and
+data addresses and the pointer to the record, the unaddressed words to the
+words pushed less the words addressed, the words of the queued data bursts
+to the words addressed less the words popped, the word capacity of the
+buffer to the words pushed, and the class and length of every outstanding
+burst to the period of the dump. Together with ``aw_in_page`` of the
+``prove`` task, no burst crosses a 4 KB boundary.
+
+Three further properties are checked by the testbench only. A data burst
+ends at or below the region end (``data_in_region_a``), a data beat carries
+a word already pushed (``beat_pushed_a``), and one tracked word appears at
+its address (``beat_value_a``). The tracked word is the first word pushed
+in a cycle in which the free input ``i_pick`` is high, and the beat at
+A + 128 + 16w carries bits [63:0] of word w and the beat 8 bytes higher
+bits [127:64]. The region end of a dump that is not clipped is
+128 + 128·ceil(C·L/8) bytes from A, and a helper that keeps the pushed words
+within it needs the product of the unit's pattern and chain counters. With
+those product helpers the ``order`` induction ran past 15 minutes, so the
+proof bounds data bursts by the buffer end, which is the region end of a
+clipped region. The induction that carries the tracked word through the
+FIFO RAM, the burst queue and the data channel also ran past 15 minutes.
 
 The cover task runs in a narrowed environment, a subset of the proof's, so
 every trace it finds is also one of the proof's environment. The buffer is
@@ -1079,22 +1158,24 @@ the loaded machine.
 The testbench (``mbst_formal_dump_tb``) runs 1,000,000 cycles. Its
 sequencers give a strobe every four cycles and a launch shift after the
 last strobe of a launch-on-shift pattern, stop some runs early, and are
-held while the hold is up. Its slave alternates between fast, slow, steady
+held while the hold is up. The tracked word is picked in one push in 16.
+Its slave alternates between fast, slow, steady
 (a beat every fourth cycle) and stalled phases, answers each burst up to 12
 cycles after its last beat, with SLVERR for 1 burst in 60. The registers
 change between dumps, with pointer resets, end requests and rare resets.
 The environment rules are checked as assertions on it. It fails if it
 sees no complete dump, held cycle, hold expiry, slave wait expiry, bus
 error, end wait cut with a burst outstanding, cycle with four bursts
-outstanding, or data beat ahead of its address handshake. The run counts
-379 complete dumps, 18,552 held cycles, 5 hold expiries and 445 slave wait
-expiries, and takes 3 s with its build from the compiler cache. The unit
+outstanding, data beat ahead of its address handshake, or beat of a tracked
+word. The run counts 397 complete dumps, 15,033 held cycles, 8 hold
+expiries, 437 slave wait expiries and 774 beats of tracked words, and takes
+10 s with its build. The unit
 indexes its partition vectors with the 4-bit partition number of the
 package, so the 2-partition build is compiled with ``-Wno-WIDTHTRUNC``.
 
 Each change below, made to a copy of the RTL, was seen to fail both the
-prove task and the testbench, the latter on a harness property or on one
-of the unit's own assertions.
+proof task named and the testbench, the latter on a harness property or on
+one of the unit's own assertions.
 
 .. list-table::
    :header-rows: 1
@@ -1130,14 +1211,66 @@ of the unit's own assertions.
    * - the end wait cut one cycle late
      - ``end_clear_bound``
      - ``end_clear_bound_a``
+   * - the hung state left with bursts outstanding
+     - ``beat_in_dump``, ``idle_quiet`` (``order``)
+     - ``beat_in_dump_a``
+   * - the final header's response leading back to the data phase
+     - ``final_end`` (``order``)
+     - ``burst_in_dump_a``
+   * - the dump ended without the final header's response
+     - ``beat_in_dump`` (``order``)
+     - ``beat_in_dump_a``
+   * - an open header of 8 beats
+     - ``open_first`` (``order``)
+     - ``open_first_a``
+   * - data bursts addressed in the open phase once the header is sent
+     - ``data_after_open`` (``order``)
+     - ``data_after_open_a``
+   * - the open phase ended at the header's address handshake
+     - ``data_phase`` (``order``)
+     - ``data_after_open_a``
+   * - the final header addressed with bursts outstanding
+     - ``final_after_data`` (``order``)
+     - write engine assertion
+   * - the final header addressed while the dump takes words
+     - ``taking_running`` (``order``)
+     - ``push_in_dump_a``
+   * - the pointer moved in the data phase
+     - ``region_once`` (``order``)
+     - ``region_reserved_a``
+   * - the pointer moved 128 bytes past the region
+     - ``region_length`` (``order``)
+     - ``region_bounds_a``
+   * - the pointer moved again with every data burst
+     - ``region_once`` (``order``)
+     - ``region_once_a``
+   * - the first data burst one slot late
+     - ``data_next`` (``order``)
+     - ``data_placed_a``
+   * - a word capacity one word too large
+     - ``words_capacity`` (``order``)
+     - unit assertion
+   * - every data burst addressed with 8 words
+     - ``data_pushed`` (``order``)
+     - unit assertion
+   * - the two halves of every word swapped
+     - not proved
+     - ``beat_value_a``
+   * - the region length rounded down
+     - not proved
+     - unit assertion
 
 Where the proof names a helper, the change breaks the induction there
 before the property's own counterexample, which is longer than the depth of
 the base case. The proof found no defect in the unit.
 
-The proof checks no data values. The words, the header fields, the region
-addresses and the order of the open header, the data bursts and the final
-header are checked by the unit testbench against its reference model.
+With the unit's assertions left out (``SYNTHESIS`` defined), the testbench
+fails on ``data_in_region_a`` for the larger capacity and the rounded
+region length, and on ``data_pushed_a`` for the 8-word bursts.
+
+The proofs check no data values. The words and the header fields are
+checked by the unit testbench against its reference model, and the word
+placement and the region end also by the harness testbench as above.
 
 Not covered
 -----------
@@ -1160,5 +1293,6 @@ cover task stops short of a complete DBG_ACCESS scan, which only the
 testbench reaches. The march engine is proved at 2 groups, 3 address bits
 and 8 data bits and the compare unit at 3 address bits and 16 data bits,
 without the crossbar and the fail queue, and neither march harness is run
-in Verilator. The scan dump unit is proved with 2 partitions, and the order
-and placement of the bursts of a dump are left to its unit testbench.
+in Verilator. The scan dump unit is proved with 2 partitions, its proof
+bounds data bursts by the buffer end instead of the region end, and it
+proves no data value.

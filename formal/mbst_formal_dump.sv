@@ -2,8 +2,7 @@ module mbst_formal_dump #(
     parameter int NUM_PARTITIONS = 2,
     parameter int NUM_CHAINS = 8,
     parameter bit NARROW_ENV = 1'b0,
-    parameter bit ORDER_CHECKS = 1'b1,
-    parameter bit WORD_CHECKS = 1'b1
+    parameter bit ORDER_CHECKS = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -306,6 +305,7 @@ module mbst_formal_dump #(
   logic data_new;
   logic [AXI_ADDR_W-1:0] aw_words;
   logic [AXI_ADDR_W-1:0] data_place;
+  logic words_pending;
   logic open_sent_r;
   logic open_done_r;
   logic final_sent_r;
@@ -334,6 +334,7 @@ module mbst_formal_dump #(
   assign data_new = aw_new && (awaddr != region_r);
   assign aw_words = AXI_ADDR_W'(awlen[7:1]) + 1'b1;
   assign data_place = region_r + AXI_ADDR_W'(DUMP_SLOT_BYTES) * (data_bursts_r + 1'b1);
+  assign words_pending = !error_r && data_words_r != pushed_r;
   assign tracked_beat = w_high ? tracked_word_r[WORD_W-1:AXI_DATA_W] :
       tracked_word_r[AXI_DATA_W-1:0];
 
@@ -389,7 +390,7 @@ module mbst_formal_dump #(
       end
       if (data_new) begin
         data_bursts_r <= data_bursts_r + 1'b1;
-        data_words_r <= data_words_r + aw_words;
+        data_words_r  <= data_words_r + aw_words;
         if (awlen != DATA_LEN) begin
           short_sent_r <= 1'b1;
         end
@@ -648,9 +649,6 @@ module mbst_formal_dump #(
   localparam logic [3:0] PHASE_SIZE = 4'd3;
   localparam logic [3:0] PHASE_RESERVE = 4'd4;
   localparam logic [3:0] PHASE_OPEN = 4'd5;
-  localparam int TOTAL_W = DUMP_LIMIT_W + CHAIN_LEN_W + 2;
-  localparam int PRODUCT_W = DUMP_LIMIT_W + CHAIN_LEN_W;
-  localparam int REGION_W = AXI_ADDR_W + 4;
   localparam int BURST_WORDS_FULL = DUMP_BURST_BEATS / 2;
   localparam logic [WIDE_W-1:0] SPACE = WIDE_W'(1) << AXI_ADDR_W;
 
@@ -658,12 +656,6 @@ module mbst_formal_dump #(
   logic early;
   logic placed;
   logic [AXI_ADDR_W-1:0] addressed;
-  logic [TOTAL_W-1:0] remaining;
-  logic [TOTAL_W-1:0] total;
-  logic [AXI_ADDR_W-1:0] head_place;
-  logic [BURST_W-1:0] tail_burst;
-  logic tail_header;
-  logic [AXI_ADDR_W-1:0] tracked_slot;
   logic header_period;
   logic [AXI_ADDR_W-1:0] queued_words;
 
@@ -671,14 +663,6 @@ module mbst_formal_dump #(
   assign early = phase >= PHASE_SETUP && phase <= PHASE_RESERVE;
   assign placed = phase >= PHASE_OPEN && phase <= PHASE_HUNG;
   assign addressed = data_words_r + (data_new ? aw_words : '0);
-  assign remaining = TOTAL_W'(u_dut.patterns_left_r) * TOTAL_W'(u_dut.chain_length_r) -
-      ((u_dut.skip_left_r == '0) ? TOTAL_W'(u_dut.word_index_r) : '0);
-  assign total = TOTAL_W'(pushed_r) + remaining;
-  assign head_place = region_r + AXI_ADDR_W'(DUMP_SLOT_BYTES) +
-      AXI_ADDR_W'(WORD_BYTES) * (popped_r - AXI_ADDR_W'(u_dut.u_axi.beat_r[3:1]));
-  assign tail_burst = issued - 1'b1;
-  assign tail_header = address_of(tail_burst) == region_r;
-  assign tracked_slot = tracked_index_r - popped_r;
   assign header_period = !open_done_r || final_sent_r || phase == PHASE_FINAL;
 
   // words of the queued data bursts not yet loaded
@@ -722,8 +706,9 @@ module mbst_formal_dump #(
         data_after_open : assert (!(data_new && (!open_done_r || error_r || short_sent_r)));
         final_after_data :
         assert (!(header_new && open_sent_r &&
-                  (awlen != HEADER_LEN || aw_open != '0 || (!error_r && data_words_r != pushed_r))));
-        push_in_dump : assert (!(push && (!busy || hung || final_sent_r || (header_new && open_sent_r))));
+                  (awlen != HEADER_LEN || aw_open != '0 || words_pending)));
+        push_in_dump :
+        assert (!(push && (!busy || hung || final_sent_r || (header_new && open_sent_r))));
 
         // region and data bursts
         region_reserved : assert (!(busy && since_r >= 5'd16 && !reserved));
@@ -733,9 +718,10 @@ module mbst_formal_dump #(
         region_once :
         assert (!(busy && !dump_start && ptr_before_r != region_ptr_r && ptr != ptr_before_r));
         data_placed : assert (!(data_new && (awaddr != data_place || !awlen[0])));
-        data_in_region :
+        data_in_buffer :
         assert (!(data_new && (!reserved || WIDE_W'(awaddr) < WIDE_W'(region_r) + SLOT ||
-                               WIDE_W'(awaddr) + (WIDE_W'(awlen) + 1) * BEAT_BYTES > region_end)));
+                               WIDE_W'(awaddr) + (WIDE_W'(awlen) + 1) * BEAT_BYTES >
+                               WIDE_W'(i_config.base) + WIDE_W'(i_config.size))));
         data_pushed : assert (!(data_new && data_words_r + aw_words > pushed_r));
       end
     end
@@ -763,9 +749,6 @@ module mbst_formal_dump #(
           assert (since_r == 5'd1 && pushed_r == '0 && !u_dut.ready_r && u_dut.word_index_r == '0);
         end else if (phase == PHASE_SIZE) begin
           size_time : assert (32'(since_r) + bit_length(u_dut.multiplier_r) <= 13);
-          size_product :
-          assert (u_dut.product_r + u_dut.multiplicand_r * PRODUCT_W'(u_dut.multiplier_r) ==
-                  PRODUCT_W'(total));
         end else if (phase == PHASE_RESERVE) begin
           reserve_time : assert (since_r <= 5'd14);
         end
@@ -793,14 +776,6 @@ module mbst_formal_dump #(
                   u_dut.length_r >= AXI_ADDR_W'(DUMP_SLOT_BYTES) &&
                   u_dut.length_r <= u_dut.avail_r &&
                   (ptr_before_r == ptr || ptr_before_r == region_ptr_r));
-          region_words :
-          assert (pushed_r <= (u_dut.length_r - AXI_ADDR_W'(DUMP_SLOT_BYTES)) >> 4);
-          region_clip :
-          assert (u_dut.length_r == (u_dut.clipped_r ? u_dut.avail_r : AXI_ADDR_W'(u_dut.bytes_r)) &&
-                  u_dut.clipped_r == (u_dut.bytes_r > REGION_W'(u_dut.avail_r)));
-        end
-        if (phase >= PHASE_RESERVE && phase <= PHASE_HUNG) begin
-          region_bytes : assert (u_dut.bytes_r >= REGION_W'(DUMP_SLOT_BYTES) + REGION_W'(total) * 16);
         end
 
         // word counts
@@ -809,19 +784,12 @@ module mbst_formal_dump #(
           assert (pushed_r + AXI_ADDR_W'(u_dut.capacity_left_r) ==
                   (u_dut.avail_r - AXI_ADDR_W'(DUMP_SLOT_BYTES)) >> 4 &&
                   pushed_r <= (u_dut.avail_r - AXI_ADDR_W'(DUMP_SLOT_BYTES)) >> 4);
-          words_total : assert (total <= TOTAL_W'(DUMP_LIMIT_MAX) * 1023);
-          words_index :
-          assert (u_dut.word_index_r < u_dut.chain_length_r &&
-                  u_dut.patterns_left_r <= DUMP_LIMIT_W'(DUMP_LIMIT_MAX) &&
-                  (u_dut.skip_left_r != '0 || u_dut.word_index_r == '0 ||
-                   u_dut.patterns_left_r != '0));
         end
         if (busy) begin
           words_fifo :
           assert (pushed_r - popped_r == AXI_ADDR_W'(fifo_count_r) &&
                   addressed - popped_r == queued_words && addressed <= pushed_r);
-          words_unaddressed :
-          assert (AXI_ADDR_W'(u_dut.unaddressed_r) == pushed_r - addressed);
+          words_unaddressed : assert (AXI_ADDR_W'(u_dut.unaddressed_r) == pushed_r - addressed);
           words_bursts :
           assert (data_words_r <= AXI_ADDR_W'(BURST_WORDS_FULL) * data_bursts_r &&
                   (short_sent_r || data_words_r == AXI_ADDR_W'(BURST_WORDS_FULL) * data_bursts_r));
@@ -837,7 +805,7 @@ module mbst_formal_dump #(
         if (phase == PHASE_OPEN) begin
           open_phase :
           assert (u_dut.header_sent_r == (open_sent_r || awvalid) && (open_sent_r || !aw_shown_r) &&
-                  !open_done_r &&
+                  (aw_open == '0 || open_sent_r) && !(aw_new && open_sent_r) && !open_done_r &&
                   !final_sent_r && data_bursts_r == '0 && data_words_r == '0 && popped_r == '0 &&
                   !u_dut.header_final_r && !u_dut.bus_error_r && !error_r &&
                   32'(aw_open) + 32'(awvalid) <= 1 &&
@@ -887,72 +855,13 @@ module mbst_formal_dump #(
                     (address_of(head_burst + BURST_W'(slot)) == region_r) &&
                     u_dut.u_axi.queue_r[2'(head_slot+2'(slot))].header == header_period &&
                     (header_period ? length_of(head_burst + BURST_W'(slot)) == HEADER_LEN :
-                                     length_of(head_burst + BURST_W'(slot)) [0]));
+                     length_of(head_burst + BURST_W'(slot)) [0]));
           end
         end
         for (int slot = 0; slot < DUMP_MAX_OUTSTANDING; slot++) begin
           if (busy && 32'(slot) < 32'(aw_open) + 32'(awvalid)) begin
             assert ((address_of(b_done_r + BURST_W'(slot)) == region_r) == header_period &&
                     (!header_period || length_of(b_done_r + BURST_W'(slot)) == HEADER_LEN));
-          end
-        end
-      end
-    end
-  end
-
-  // words of a dump
-  if (WORD_CHECKS) begin : g_words
-    always_comb begin
-      if (checking_r && i_rst_n) begin
-        // words on the data channel
-        beat_pushed : assert (!(busy && wvalid && w_data && w_word >= pushed_r));
-        beat_value :
-        assert (!(busy && wvalid && w_data && picked_r && w_word == tracked_index_r &&
-                  wdata != tracked_beat));
-
-        // burst queue against the addresses
-        for (int slot = 0; slot < DUMP_MAX_OUTSTANDING; slot++) begin
-          if (busy && 32'(slot) < 32'(u_dut.u_axi.queue_count_r)) begin
-            if (!u_dut.u_axi.queue_r[2'(head_slot+2'(slot))].header) begin
-              assert (address_of(head_burst + BURST_W'(slot)) ==
-                      head_place + AXI_ADDR_W'(DUMP_SLOT_BYTES) * AXI_ADDR_W'(slot) &&
-                      address_of(head_burst + BURST_W'(slot)) [6:0] == '0);
-              if (32'(slot) + 1 < 32'(u_dut.u_axi.queue_count_r)) begin
-                assert (length_of(head_burst + BURST_W'(slot)) == DATA_LEN);
-              end
-            end
-          end
-        end
-        if (busy && u_dut.u_axi.queue_count_r != '0 && !tail_header) begin
-          queue_tail :
-          assert (address_of(tail_burst) + (AXI_ADDR_W'(length_of(tail_burst)) + 1) * BEAT_BYTES ==
-                  region_r + AXI_ADDR_W'(DUMP_SLOT_BYTES) + AXI_ADDR_W'(WORD_BYTES) * addressed &&
-                  (length_of(tail_burst) == DATA_LEN || short_sent_r || data_new));
-        end
-        if (busy && u_dut.u_axi.queue_count_r != '0 && !u_dut.u_axi.head.header &&
-            u_dut.u_axi.beat_r[0]) begin
-          queue_word_held : assert (u_dut.fifo_valid);
-        end
-        if (busy && wvalid && w_data) begin
-          beat_word : assert (w_word + AXI_ADDR_W'(w_high) == popped_r);
-        end
-
-        // FIFO against the words
-        if (busy) begin
-          fifo_pointers :
-          assert (u_dut.u_fifo.write_ptr_r == FIFO_PTR_W'(pushed_r) &&
-                  u_dut.u_fifo.read_ptr_r == FIFO_PTR_W'(popped_r + AXI_ADDR_W'(u_dut.fifo_valid)));
-        end
-        if (busy && picked_r) begin
-          tracked_pushed : assert (tracked_index_r < pushed_r);
-          if (tracked_index_r >= popped_r) begin
-            if (tracked_slot == '0 && u_dut.fifo_valid) begin
-              tracked_head : assert (u_dut.fifo_data == tracked_word_r);
-            end else begin
-              tracked_ram :
-              assert (u_dut.u_fifo.u_ram.g_array.mem_r[FIFO_PTR_W'(tracked_index_r)] ==
-                      tracked_word_r);
-            end
           end
         end
       end
@@ -1098,7 +1007,7 @@ module mbst_formal_dump #(
   assert property (data_new |-> open_done_r && !error_r && !short_sent_r);
   final_after_data_a :
   assert property (header_new && open_sent_r |-> awlen == HEADER_LEN && aw_open == '0 &&
-                   (error_r || data_words_r == pushed_r));
+                   !words_pending);
   push_in_dump_a :
   assert property (push |-> busy && !hung && !final_sent_r && !(header_new && open_sent_r));
   region_reserved_a :
