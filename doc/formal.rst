@@ -707,6 +707,9 @@ Every proof task not listed below took 22 s or less, and every testbench
    * - ``dump`` ``cover``
      - scan dump reachability, narrowed environment, 37 cycles
      - 153 s
+   * - ``dump`` ``order``
+     - burst order and region of a dump, unbounded
+     - 158 s
 
 The two bridge rows come from an earlier run of ``formal/run.sh`` with
 ``NUM_CORES=3``. The last run on the present RTL, with ``NUM_CORES=4`` on a
@@ -731,6 +734,12 @@ machine under a load of 6 to 17, which took 521 s in all. In that run the
 ``slot_watchdog`` ``cover`` task ran past its 300 s limit at cycle 1,020,
 as it also does when run alone on the same sources, and every other task
 and testbench passed.
+
+The dump ``order`` task was added after that run. It was timed with the
+other dump tasks through ``sby``, two at a time on two cores that other
+simulations also used: ``prove`` took 3 s and ``order`` 158 s, and
+``cover``, started beside ``order``, ran past its 300 s limit. Alone on the
+same cores, ``cover`` had taken 233 s before the change.
 
 Defect found by the proofs
 --------------------------
@@ -1048,8 +1057,7 @@ below.
 
 The ``prove`` task proves every property above for every depth, by
 k-induction at depth 3 with ``smtbmc`` and Boolector, in 3 s. The induction
-helpers
-state that the region, data and burst addresses and the dump pointer are
+helpers state that the region, data and burst addresses and the dump pointer are
 multiples of 128, that the outstanding count and the burst queue of
 ``mbst_dump_axi`` hold the bursts of the harness records whose data is not
 yet loaded, with their lengths and the beat count, that the FIFO level
@@ -1114,9 +1122,9 @@ final header. Every idle cycle clears it.
        pushed
 
 The ``order`` task proves these for every depth, by k-induction at depth 2
-with ``smtbmc`` and Yices, in about 160 s. Yices finds the induction
-counterexamples of a wrong helper in seconds where Boolector takes minutes,
-and it closes the proof in about the same time. Its helpers tie the record
+with ``smtbmc`` and Yices, in 158 s. Yices is used there because it found
+the induction counterexamples of wrong helpers in a few seconds, where
+Boolector took up to a minute. Its helpers tie the record
 to the unit: the phase to the headers sent and answered, the region and
 data addresses and the pointer to the record, the unaddressed words to the
 words pushed less the words addressed, the words of the queued data bursts
@@ -1137,7 +1145,8 @@ within it needs the product of the unit's pattern and chain counters. With
 those product helpers the ``order`` induction ran past 15 minutes, so the
 proof bounds data bursts by the buffer end, which is the region end of a
 clipped region. The induction that carries the tracked word through the
-FIFO RAM, the burst queue and the data channel also ran past 15 minutes.
+FIFO RAM, the burst queue and the data channel also ran past 15 minutes,
+so those helpers are not kept.
 
 The cover task runs in a narrowed environment, a subset of the proof's, so
 every trace it finds is also one of the proof's environment. The buffer is

@@ -46,6 +46,6 @@ yet built, or a weakness found by review, with its reason.
 - Reset answer after a core reset: a debug request that rises in the first cycles after a core reset ends is answered with the reset status and not performed, and the answer comes 24 core cycles after the reset ends (specified under Debug access). A debugger therefore repeats such an access.
 - Back-to-back register accesses: an access taken in the cycle after one from the other requester is decided on forwarded views of the first one's effects (lock, key, configuration, queue, status clears, accepted start), a wide multiplexer in front of the read data and the checks. It meets timing in `make synth` (1,065.3 ps in `mbst_regs`) and is exercised by `tb_regs` and `top_debug_mix`, and its layout needs the unit's own 20 ps hold repair margin (above).
 - Repeated code in the proofs: the bridge proof harness restates the unit's wiring of the two bridge halves, the TAP proof harness restates the wiring of the TAP and the data registers, and its reference holds the IEEE 1149.1 state table that the TAP also holds, and the miter of m57 keeps its own copies of the done and reset status codes, because it is read with the plain Verilog front end after flattening. A change of the package encoding must be made there too.
-- Proof of the dump unit: `dump` proves the AXI write rules, the FIFO level, the hold bound and the end wait of `mbst_dump` by k-induction at 2 partitions and 8 chains. It does not prove the order of the open header, the data bursts and the final header, that data bursts stay inside their region, or any data value; the unit bench and the top-level tests check those. Its cover task runs in a narrowed environment with the assertions left out (153 s), because the hold needs 31 words in the FIFO, and its Verilator testbench builds with `-Wno-WIDTHTRUNC`, because the unit indexes its partition vectors with the package's 4-bit partition width.
+- Proof of the dump unit: `dump` proves the AXI write rules, the FIFO level, the hold bound and the end wait of `mbst_dump` (task `prove`, k-induction at depth 3, 3 s), and the order of the open header, the data bursts and the final header, the move of `DUMP_PTR`, the address of every data burst at A + 128 + 128n, its words pushed before its address and its place inside the buffer (task `order`, k-induction at depth 2, 158 s), at 2 partitions and 8 chains. It does not prove that a data burst of a region that is not clipped ends within the region, because the helper needs the product of the unit's pattern and chain counters and that induction ran past 15 minutes, nor any data value, because the induction that carries a tracked word through the FIFO also ran past 15 minutes. The harness testbench checks both (`data_in_region_a`, `beat_value_a` on one tracked word), and the unit bench and the top-level tests check the header fields and the words. Its cover task runs in a narrowed environment with the assertions left out (153 s), because the hold needs 31 words in the FIFO, and ran past its 300 s limit when started beside `order` on two cores shared with other runs. Its Verilator testbench builds with `-Wno-WIDTHTRUNC`, because the unit indexes its partition vectors with the package's 4-bit partition width.
 - Scan dump tests at the top: every dump test runs on the default build with 16 partitions, because the testbench models exactly 16. The reduced build dumps only in the `top_random` seeds that draw a dump. What memory holds after a burst answered with SLVERR is not specified, so the tests compare in memory only the words of bursts answered OKAY and check the others on the write data channel. `top_random` compares its dumps with the model's raw words but not with the scan-out words seen at the ports, because the check of the port words cannot find a retry that stops after fewer than 2L + 8 shifts; the content tests compare both. The model starts a retry from the partition state that run 1 left, so a dump of a test whose first pattern is a launch-on-shift pattern on a partition with transition faults is not predicted, and no test draws one.
 - Dump unit size: the dump FIFO of 32 by 128 bits is 4,096 bits, at the RAM wrapper's threshold, so it is built from 4,096 flops instead of a macro, which is most of the unit's 28,735 cells in `make synth`.
