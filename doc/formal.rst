@@ -739,7 +739,8 @@ The dump ``order`` task was added after that run. It was timed with the
 other dump tasks through ``sby``, two at a time on two cores that other
 simulations also used: ``prove`` took 3 s and ``order`` 158 s, and
 ``cover``, started beside ``order``, ran past its 300 s limit. Alone on the
-same cores, ``cover`` had taken 233 s before the change.
+same cores ``cover`` reached all its points in 187 s, against 233 s in a run
+before the ``order`` task was added.
 
 Defect found by the proofs
 --------------------------
