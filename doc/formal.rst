@@ -1107,8 +1107,8 @@ final header. Every idle cycle clears it.
      - a word is pushed only while busy and not hung, and never from the
        presentation of the final header on
    * - ``region_reserved``
-     - ``DUMP_PTR`` reads the moved value by the 16th cycle after the start
-       cycle
+     - ``DUMP_PTR`` reads the moved value from the 17th cycle after the
+       start cycle on, as a reservation within 16 cycles of the start gives
    * - ``region_bounds``, ``region_once``
      - ``DUMP_PTR`` moves once in a dump, by at least the 128-byte header
        slot and to at most ``DUMP_SIZE``
