@@ -707,9 +707,6 @@ Every proof task not listed below took 22 s or less, and every testbench
    * - ``dump`` ``cover``
      - scan dump reachability, narrowed environment, 37 cycles
      - 153 s
-   * - ``dump`` ``order``
-     - burst order and region of a dump, unbounded
-     - 158 s
 
 The two bridge rows come from an earlier run of ``formal/run.sh`` with
 ``NUM_CORES=3``. The last run on the present RTL, with ``NUM_CORES=4`` on a
@@ -734,13 +731,6 @@ machine under a load of 6 to 17, which took 521 s in all. In that run the
 ``slot_watchdog`` ``cover`` task ran past its 300 s limit at cycle 1,020,
 as it also does when run alone on the same sources, and every other task
 and testbench passed.
-
-The dump ``order`` task was added after that run. It was timed with the
-other dump tasks through ``sby``, two at a time on two cores that other
-simulations also used: ``prove`` took 3 s and ``order`` 158 s, and
-``cover``, started beside ``order``, ran past its 300 s limit. Alone on the
-same cores ``cover`` reached all its points in 187 s, against 233 s in a run
-before the ``order`` task was added.
 
 Defect found by the proofs
 --------------------------
@@ -1148,6 +1138,13 @@ proof bounds data bursts by the buffer end, which is the region end of a
 clipped region. The induction that carries the tracked word through the
 FIFO RAM, the burst queue and the data channel also ran past 15 minutes,
 so those helpers are not kept.
+
+The ``order`` task was added after the complete run above and was timed
+with the other dump tasks through ``sby``, two at a time on two cores that
+other simulations also used. ``prove`` took 3 s and ``order`` 158 s, and
+``cover``, started beside ``order``, ran past its 300 s limit. Alone on the
+same cores ``cover`` reached all its points in 187 s, against 233 s in a run
+before the ``order`` task was added.
 
 The cover task runs in a narrowed environment, a subset of the proof's, so
 every trace it finds is also one of the proof's environment. The buffer is
