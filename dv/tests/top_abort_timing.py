@@ -87,7 +87,8 @@ def abort_problems(bench, signals, partition, effect, since):
     request rising after A + 1, a handshake in progress in A completed, and scan enable low
     from A + 1, or with a handshake in progress from the second cycle after capture-done is
     seen low. A handshake lasts from its request to the cycle in which capture-done is seen
-    low. Returns the problems and the form of the abort found."""
+    low. Returns the problems, the form of the abort found and the cycle from which scan enable
+    must be low."""
     problems = []
     late = [cycle for cycle in bench.scan.shift_cycles[partition] if cycle > effect]
     if late:
@@ -108,7 +109,7 @@ def abort_problems(bench, signals, partition, effect, since):
         if done_rise is None or request_fall is None or done_fall is None:
             problems.append(f"handshake of the request at {request} not completed: capture-done rose at {done_rise}, "
                             f"request fell at {request_fall}, capture-done fell at {done_fall}")
-            return problems, "incomplete"
+            return problems, "incomplete", None
         if not request < done_rise < request_fall <= done_fall:
             problems.append(f"handshake out of order: request {request}, capture-done high {done_rise}, request low "
                             f"{request_fall}, capture-done low {done_fall}")
@@ -130,7 +131,9 @@ def abort_problems(bench, signals, partition, effect, since):
         falls = signals.edges("o_scan_en", partition, 0, effect + 1)
         if falls[:1] != [low_from]:
             problems.append(f"scan enable fell at {falls[:1]}, expected at {low_from} ({form} form, A = {effect})")
-    return problems, form
+    elif bit_at(signals, "o_scan_en", partition, low_from):
+        problems.append(f"scan enable high in cycle {low_from} ({form} form, A = {effect})")
+    return problems, form, low_from
 
 
 async def fall_at(bench, cycle, action):
@@ -200,10 +203,14 @@ async def lock_loss_at_capture(dut, case):
     drop, last = await dropper
 
     sampled, effect = effect_cycle(signals, "i_pll_lock", 0, drop)
-    found, form = abort_problems(bench, signals, partition, effect, session_start)
+    found, form, low_from = abort_problems(bench, signals, partition, effect, session_start)
     problems += found
     if form not in FORMS[timing]:
         problems.append(f"the abort met the capture in the {form} form, placed for {sorted(FORMS[timing])}")
+    # scan enable stays high through a launch-on-shift pattern, so its only fall is the abort's
+    falls = signals.edges("o_scan_en", partition, 0, drop)
+    if procedure == "los" and low_from is not None and falls != [low_from]:
+        problems.append(f"scan enable fell at {falls} after the lock was dropped, expected once at {low_from}")
     # the pattern's shift ends by cycle A, so its last strobe must come as planned
     if last is not None and last not in bench.scan.shift_cycles[partition]:
         problems.append(f"no strobe at {last}, the last of the pattern, with the abort in effect at {effect}")
@@ -268,10 +275,13 @@ async def quiesce_loss_in_shift(dut, case):
     sampled, effect = effect_cycle(signals, "i_quiesce_ack", partition, drop)
     if sampled != drop:
         problems.append(f"acknowledge sampled low in cycle {sampled}, placed in {drop}")
-    found, form = abort_problems(bench, signals, partition, effect, started)
+    found, form, _ = abort_problems(bench, signals, partition, effect, started)
     problems += found
     if form != "none":
         problems.append(f"a capture handshake was in progress in cycle A = {effect}")
+    falls = signals.edges("o_scan_en", partition, 0, drop)
+    if falls != [effect + 1]:
+        problems.append(f"scan enable fell at {falls} in the shift, expected once at A + 1 = {effect + 1}")
     shifts = bench.scan.shift_cycles[partition]
     last = max((cycle for cycle in shifts if cycle <= effect), default=None)
     if last is None or not last <= effect < last + SHIFT_SPACING:
