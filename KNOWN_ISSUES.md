@@ -30,7 +30,7 @@ yet built, or a weakness found by review, with its reason.
 - Class checks in the repair unit: the repair engine also treats a search word or a fail word of a position other than an SRAM as uncovered when the march engine has not marked it, so the repair unit bench cannot see a missing mark. The march unit bench checks the marks against the model.
 - Proof of the march engine: `march_engine` proves the collar rules and that no element runs on a class that lacks it by k-induction at depth 8 on 2 groups, 3 address bits and 8 data bits, on the engine and its issue stage only, and `march_compare` proves the search latency and outcome rules at depth 10 on the compare unit alone (3 address bits, 16 data bits). Neither covers the crossbar or the fail queue. Unlike the other proofs, the two march harnesses have no Verilator testbench of their own; the same rules are concurrent assertions of `mbst_march_issue`, `mbst_march` and `mbst_march_compare` and run in every simulation of the engines.
 - Fuse load speed: the fuse tests poll `FUSE_STATUS` after boot as firmware does, bounded by the boot watchdog (50,000 cycles in the test builds), so they do not check the specified load time of at most 7 cycles a word. `top_fuse_words.fuse_load_after_boot` runs a fuse controller slow enough that the load outlasts the boot fetch.
-- Abort latency at the partition ports: the abort tests of `top_reseed` check the cycle relations of the LBIST section exactly for a watchdog expiry, a lock loss and a core reset in the shift of a top-up pattern (the last strobe in cycle A or the three before it, no capture request after it, scan enable low from A + 1). An abort with a capture request up, where scan enable follows the end of the handshake, and the quiesce-loss form of cycle A are not checked exactly by a test.
+- Abort latency at the partition ports: the abort tests of `top_reseed` check the cycle relations of the LBIST section exactly for a watchdog expiry, a lock loss and a core reset in the shift of a top-up pattern (the last strobe in cycle A or the three before it, no capture request after it, scan enable low from A + 1). `top_abort_timing` checks them for a lock loss at the capture handshake of an at-speed pattern on a partition whose capture-done comes 21 to 25 cycles late: with the request up in cycle A, with the request down and capture-done still high, and with the request due in cycle A, A + 1 or A + 2. A handshake in progress is completed and scan enable of a launch-on-shift pattern falls in the second cycle after capture-done is seen low, taken as the first cycle with the synchronized capture-done low. In launch-on-capture mode scan enable is already low, so only its staying low is checked. It also checks a quiesce loss in the shift of an on-line LBIST with a strobe due in cycle A or A + 1, with the record, the skip of the next entry and the window closing after it. A request due in cycle A + 1 is withheld by the design in both launch modes, which the specification allows, so no test reaches a request that rises in A + 1 and is then completed. The closing after a quiesce loss is checked for its order only (the reset was seen asserted in cycle A + 5), because the specification gives it no cycle.
 - Reseeding at the top: a seed that is late at its shift stalls the sequencer, and the assertion that this never happens in a legal configuration is exercised negatively only by the unit test `tb_prpg.late_seed_stalls` (a seed port held by boot writes), because the boot unit cannot load an illegal configuration. In `top_reseed` a watchdog abort in the shift of a top-up pattern lands a few strobes after its seed reload, not on the reload strobe itself as the lock loss and core reset cases do. The seed RAM contents after a failed boot cannot be seen at the ports and are not tested.
 - Stored scan seeds: `dv/tests/cases/seeds_march.txt` and `seeds_sched.txt` were solved against the netlists of the present RTL, with the register file and TCAM elements, and lose their effect when a unit's RTL changes, until `make seeds` is run again. The generator has no full test generation, so most faults it targets find no propagation path, and `mbst_march` used all 512 seeds from its first round of candidates. The generator and `make fault-coverage` count 1,085 and 1,087 faults left in `mbst_sched`; the cause of the difference was not found.
 
