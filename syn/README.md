@@ -346,6 +346,8 @@ the port edge with a 90 ps minimum input delay of the earlier ones.
 | `mbst_regs`, 20 ps hold repair margin, dump RTL | reference pin | 12 min | 8,524 | 611.4 | 45.8 | 891.7 | 15.3 |
 | `mbst_prpg`, 8 partitions, 30% core, 20 ps hold repair margin, dump RTL | reference pin | 32 min | 29,548 | 538.5 | 15.8 | 789.1 | -1.1 |
 | `mbst_fault`, dump RTL | reference pin | 5 min | 5,249 | 1,101.4 | 47.1 | 1,432.6 | 40.3 |
+| `mbst_boot`, full size, 40% core, dump RTL | reference pin | 20 min | 19,822 | 1,094.2 | 57.6 | 1,528.0 | 42.5 |
+| `mbst_sched`, 30% core, dump RTL, first attempt (missed) | reference pin | 67 min | 41,959 | 302.6 | 32.5 | 1,079.3 | -8.1 |
 | `mbst_sched`, 30% core | reference pin | 117 min | 41,172 | 435.3 | 48.8 | 1,122.8 | 8.1 |
 | `mbst_march`, 2 groups, 2 engines, 72-bit data, 25% core | reference pin | 66 min | 41,647 | 602.8 | 31.3 | 1,255.1 | 21.6 |
 | `mbst_bira`, 1 group, 1 engine, 72-bit data, 25% core | reference pin | 59 min | 31,513 | 747.6 | 66.0 | 1,382.1 | 35.1 |
@@ -364,9 +366,14 @@ reseeding, and `mbst_boot` on the RTL before the register file and TCAM
 instruction checks. The scan dumps changed `mbst_prpg`, `mbst_resp`,
 `mbst_sched`, `mbst_regs`, `mbst_boot` and `mbst_fault`. The rows marked
 "dump RTL" ran on the present RTL, with the dumps, and the other layouts on
-the reference pin ran on the RTL before them. `mbst_sched` and `mbst_boot`
-have not been laid out on the present RTL, and `mbst_prpg` missed hold there
-at its first attempt (below).
+the reference pin ran on the RTL before them. `mbst_boot` ran on the RTL with
+its address width parameter, whose default build has the same logic as
+before. `mbst_prpg` missed hold on the present RTL in both attempts (below).
+The first attempt of `mbst_sched` on the present RTL (from the revision
+before the boot unit's address width parameter, which does not change
+`mbst_sched`) routed every net with no DRC violation, with no hold buffer
+inserted after clock tree synthesis or global routing, and missed hold at the
+fast corner by 8.1 ps, so its second attempt has a 30 ps hold repair margin.
 
 `mbst_sched` is laid out at full size. The flow's own synthesis gives
 36,221 cells with 5,468 flops and the two macros of the first-run detail
@@ -389,6 +396,8 @@ the resizer inserts after clock tree synthesis and after global routing.
 | `mbst_regs`, 20 ps margin, dump RTL | 6,929 | 43% | 226 | 32 | 4.5 GB |
 | `mbst_prpg`, 20 ps margin, dump RTL | 27,016 | 32% | 85 | 67 | |
 | `mbst_fault`, dump RTL | 4,442 | 43% | 0 | 0 | 2.9 GB |
+| `mbst_boot`, dump RTL | 20,365 | 40% | 0 | 0 | 7.5 GB |
+| `mbst_sched`, dump RTL, first attempt | 36,462 | 30% | 0 | 0 | |
 | `mbst_sched` | 36,221 | 30% | 0 | 75 | 16.4 GB |
 | `mbst_march` | 43,564 | 26% | 2 | 0 | 16.2 GB |
 | `mbst_bira` | 33,053 | 25% | 0 | 0 | 12.7 GB |
