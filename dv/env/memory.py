@@ -7,6 +7,7 @@ from cocotb.handle import Immediate
 from model import march
 from model import records as rec
 
+from .collar_rules import broken_rules
 from .ports import SEARCH_INPUTS, TWO_PORT_OUTPUTS, has_ports, reader
 from .scan import bits
 
@@ -208,44 +209,35 @@ class MemoryBank:
             bench.error(f"memory strobe {strobes & ~test:#06x} with the collars out of test mode")
         if strobes & s.part_rst:
             bench.error(f"memory strobe {strobes & s.part_rst:#06x} to groups whose partition is in reset")
-        if plane & ~enable:
-            bench.error(f"plane select {plane & ~enable:#06x} without an access strobe")
         self.most_groups = max(self.most_groups, strobes.bit_count())
-        for group in bits(strobes):
+        for group in bits(strobes | plane):
+            number = (select >> (4 * group)) & 0xF
+            is_enable = enable >> group & 1
+            is_write = write >> group & 1
+            is_read = read >> group & 1
+            is_search = search >> group & 1
+            is_plane = plane >> group & 1
+            word_address = (address >> (rec.MEM_ADDR_WIDTH * group)) & INDEX_MASK
+            port_address = (read_address >> (rec.MEM_ADDR_WIDTH * group)) & INDEX_MASK
+            broken = broken_rules(self.group_classes[group][number], is_enable, is_write, is_read, is_search,
+                                  is_plane, same_word=word_address == port_address)
+            if broken:
+                bench.error(f"collar rule broken at {self.where(group, number, s.cycle)}: {', '.join(broken)}")
+            if not (strobes >> group) & 1:
+                continue
             if self.first_access[group] is None:
                 self.first_access[group] = s.cycle
             self.last_access[group] = s.cycle
             if self.geometry[group] is None:
                 bench.error(f"access to group {group} without a memory model")
                 continue
-            number = (select >> (4 * group)) & 0xF
             key = (group, number)
             self.macro_access[key] = s.cycle
             self.macro_first.setdefault(key, s.cycle)
-            kind = self.group_classes[group][number]
-            is_enable = enable >> group & 1
-            is_write = write >> group & 1
-            is_read = read >> group & 1
-            is_search = search >> group & 1
-            is_plane = plane >> group & 1
             self.macro_strobes[key] += is_enable + is_read + is_search
-            broken = []
-            if is_search and kind != rec.MACRO_TCAM:
-                broken.append("search strobe")
-            if is_plane and kind != rec.MACRO_TCAM:
-                broken.append("plane select")
-            if is_read and kind != rec.MACRO_REGFILE:
-                broken.append("read-port strobe")
-            if is_enable and not is_write and kind == rec.MACRO_REGFILE:
-                broken.append("read through the access strobe")
-            if kind != rec.MACRO_REGFILE and is_enable + is_read + is_search > 1:
-                broken.append("more than one strobe")
             if broken:
-                bench.error(f"{' and '.join(broken)} on {self.where(group, number, s.cycle)}")
                 continue
             macro = self.macro(group, number)
-            word_address = (address >> (rec.MEM_ADDR_WIDTH * group)) & INDEX_MASK
-            port_address = (read_address >> (rec.MEM_ADDR_WIDTH * group)) & INDEX_MASK
             if is_enable and word_address >= macro.words or is_read and port_address >= macro.words:
                 bench.error(f"{self.where(group, number, s.cycle)} address outside the macro")
                 continue

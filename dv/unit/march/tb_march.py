@@ -7,7 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Event, First, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
-from collar_rules import broken_rules, built_classes
+from env.collar_rules import broken_rules, built_classes
 from env.ports import reader
 from env.unit_bench import wait_count
 from env.scan import bits

@@ -4,9 +4,8 @@ CLASSES = (rec.MACRO_SRAM, rec.MACRO_REGFILE, rec.MACRO_TCAM)
 
 
 def broken_rules(macro_class, enable, write, read, search, plane, same_word=False):
-    """Names of the group bus rules of the interface specification (Memory groups) that one
-    cycle of strobes on a macro of a class breaks. same_word tells that the write and the read
-    port address one word."""
+    """Names of the group bus rules that one cycle of strobes on a macro of a class breaks.
+    same_word tells that the write and the read port address one word."""
     # a position of the reserved class has no collar, so any strobe on it is wrong
     if macro_class not in CLASSES:
         return [f"strobe on a position of class {macro_class}"]
@@ -23,7 +22,7 @@ def broken_rules(macro_class, enable, write, read, search, plane, same_word=Fals
         broken.append("read through the access strobe")
     if macro_class != rec.MACRO_REGFILE and enable + read + search > 1:
         broken.append("more than one strobe")
-    if macro_class == rec.MACRO_REGFILE and enable and read and same_word:
+    if macro_class == rec.MACRO_REGFILE and enable and write and read and same_word:
         broken.append("read and write of one word")
     return broken
 
