@@ -85,6 +85,7 @@ WATCHED = (
     "o_mem_en",
     "o_mem_rd",
     "o_mem_search",
+    "o_mem_plane",
     "o_rep_shift",
     "o_rep_update",
 )
@@ -110,6 +111,7 @@ class Sample:
         "mem_en",
         "mem_rd",
         "mem_search",
+        "mem_plane",
         "rep_shift",
         "rep_update",
     )
@@ -395,6 +397,7 @@ class Bench:
             sample.mem_en = ports["o_mem_en"]()
             sample.mem_rd = ports["o_mem_rd"]()
             sample.mem_search = ports["o_mem_search"]()
+            sample.mem_plane = ports["o_mem_plane"]()
             sample.rep_shift = ports["o_rep_shift"]()
             sample.rep_update = ports["o_rep_update"]()
             self.sample = sample

@@ -183,7 +183,8 @@ class MemoryBank:
 
     def sample(self, s):
         enable, read, search = self.strobes(s)
-        if enable | read | search:
+        # a plane select with no strobe breaks a class rule, so it is checked too
+        if enable | read | search or getattr(s, "mem_plane", 0):
             self._access(s)
         if s.rep_shift or s.rep_update:
             self._chain(s)
