@@ -1,6 +1,7 @@
 import ast
 import os
 import re
+import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
@@ -52,6 +53,35 @@ def items(module, together=(), slow=()):
         pytest.param(group, id=group[0], marks=[pytest.mark.slow] if set(group) & set(slow) else [])
         for group in groups
     ]
+
+
+def variants(module, name):
+    """Names that cocotb gives the variants of a parametrized test, or the test's own name."""
+    module = Path(module)
+    sys.path.insert(0, str(module.parent))
+    try:
+        loaded = __import__(module.stem)
+    finally:
+        sys.path.remove(str(module.parent))
+    test = getattr(loaded, name)
+    if hasattr(test, "generate_tests"):
+        return [variant.name for variant in test.generate_tests()]
+    return [name]
+
+
+def variant_items(module):
+    """One item for each test and each variant of a parametrized test, so that the workers
+    share them."""
+    return [pytest.param(name, id=name.replace("/", "-"))
+            for item in items(module) for name in variants(module, item.values[0][0])]
+
+
+def run_variant(module, case, seed):
+    """Run an item of variant_items."""
+    if "/" in case:
+        run_case(module, case, seed=seed)
+    else:
+        run(module, seed=seed, tests=[case])
 
 
 def run(module, build="default", seed=1, tests=None):

@@ -1,4 +1,3 @@
-import sys
 from pathlib import Path
 
 import pytest
@@ -9,28 +8,6 @@ MODULE = Path(__file__).resolve().parent / "top_abort_timing.py"
 SEED = 29
 
 
-def variants(name):
-    """Names that cocotb gives the variants of a parametrized test."""
-    sys.path.insert(0, str(MODULE.parent))
-    try:
-        module = __import__(MODULE.stem)
-    finally:
-        sys.path.remove(str(MODULE.parent))
-    test = getattr(module, name)
-    if hasattr(test, "generate_tests"):
-        return [variant.name for variant in test.generate_tests()]
-    return [name]
-
-
-def items():
-    """One item for each variant, so that the workers share them."""
-    return [pytest.param(name, id=name.replace("/", "-"))
-            for item in builds.items(MODULE) for name in variants(item.values[0][0])]
-
-
-@pytest.mark.parametrize("case", items())
+@pytest.mark.parametrize("case", builds.variant_items(MODULE))
 def test_top_abort_timing(case):
-    if "/" in case:
-        builds.run_case(MODULE, case, seed=SEED)
-    else:
-        builds.run(MODULE, seed=SEED, tests=[case])
+    builds.run_variant(MODULE, case, SEED)

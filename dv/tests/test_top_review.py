@@ -1,4 +1,3 @@
-import sys
 from pathlib import Path
 
 import pytest
@@ -12,26 +11,13 @@ TOGETHER = [("completions_meet_watchdog", "completions_meet_watchdog_summary")]
 SLOW = ("fallback_trace_requests_pll",)
 
 
-def variants(name):
-    """Names that cocotb gives the variants of a parametrized test, or the test's own name."""
-    sys.path.insert(0, str(MODULE.parent))
-    try:
-        module = __import__(MODULE.stem)
-    finally:
-        sys.path.remove(str(MODULE.parent))
-    test = getattr(module, name)
-    if hasattr(test, "generate_tests"):
-        return [variant.name for variant in test.generate_tests()]
-    return [name]
-
-
 def items():
     """The items of builds.items, with the variants of a parametrized test outside the groups
     split into items of their own, so that the workers share them."""
     result = []
     for item in builds.items(MODULE, together=TOGETHER, slow=SLOW):
         group = item.values[0]
-        names = variants(group[0]) if len(group) == 1 else []
+        names = builds.variants(MODULE, group[0]) if len(group) == 1 else []
         if len(names) < 2:
             result.append(item)
             continue
