@@ -96,7 +96,8 @@ def draw_macro(rng, group, number, shape):
     return word, faults, pattern
 
 
-def entry_for(group, shape, latency, background, faults, first_macro=0, last_macro=None):
+def entry_for(group, shape, latency, background, faults, first_macro=0, last_macro=None, **options):
+    options.setdefault("watchdog", 64)
     return MbistEntry(
         group,
         first_macro=first_macro,
@@ -106,8 +107,8 @@ def entry_for(group, shape, latency, background, faults, first_macro=0, last_mac
         background=background,
         latency=latency,
         repair=True,
-        watchdog=64,
         faults=faults,
+        **options,
     )
 
 
@@ -449,22 +450,8 @@ def macro_fits(kind, outcome, number):
 
 
 def pressure_entry(group, shape, latency, background, retry, faults, first_macro=0, last_macro=None):
-    return MbistEntry(
-        group,
-        first_macro=first_macro,
-        last_macro=shape.macros - 1 if last_macro is None else last_macro,
-        address_bits=shape.address_bits,
-        column_bits=shape.column_bits,
-        background=background,
-        latency=latency,
-        repair=True,
-        retry=retry,
-        builtin=False,
-        elements=READ_PRESSURE,
-        program_start=0,
-        watchdog=PRESSURE_WATCHDOG,
-        faults=faults,
-    )
+    return entry_for(group, shape, latency, background, faults, first_macro, last_macro, retry=retry, builtin=False,
+                     elements=READ_PRESSURE, program_start=0, watchdog=PRESSURE_WATCHDOG)
 
 
 def pressure_scenario(seed=PRESSURE_SEED):
