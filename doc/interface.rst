@@ -113,7 +113,8 @@ drives it (see Debug access). All APB, AXI, fuse,
 partition and memory-group ports are synchronous to ``i_clk``. The inputs
 ``i_quiesce_ack``, ``i_cap_done``, ``i_pll_lock`` and ``i_clk_sel_ack`` are
 asynchronous and pass through a two-flop synchronizer, so a change is seen
-by the controller two or three cycles later.
+by the controller two or three cycles later. A change first sampled at the
+rising edge of ``i_clk`` that ends cycle t is seen in cycle t + 2.
 
 ``i_rst_n`` is the cold reset. From its first cycle it ends every test
 without a record, empties the result queue, drops quiesce requests, scan
@@ -2116,7 +2117,9 @@ after cycle A, and no capture request rises after cycle A + 1. If no
 capture handshake is in progress, ``o_scan_en[p]`` is low from cycle A + 1.
 A handshake in progress, which includes a request that rises in cycle
 A + 1, is completed, and ``o_scan_en[p]`` is then low from the second cycle
-after capture-done is seen low. Scan enable rises in the cycle after a run
+after capture-done is seen low. A handshake is in progress in cycle A when
+its request rose no later than cycle A + 1 and its capture-done is seen low
+in cycle A or later. Scan enable rises in the cycle after a run
 starts, so when a watchdog of W units expires with no capture handshake in
 progress, ``o_scan_en[p]`` is low from cycle R + 1,024·W + H + 1, R being
 the first cycle of the run with scan enable high and H the run's held
