@@ -171,13 +171,13 @@ by a run that is not listed.
 | RTL and model agreeing on detection of every injected fault, built-in and three or more stored programs per class, each of the four backgrounds | every case | unit level, one fault a run, built-in and three stored programs, four backgrounds, both address orders: 2,464 of 2,464 runs (SRAM 384, register file 1,024, TCAM 1,056), record, strobes and fail stream compared; the unit fault-class matrix, built-in and four stored programs, four backgrounds: 1,100 of 1,100; top level, groups of all three classes at read latency 1 to 3, one background a case: 194 of 194 (SRAM 40, register file 70, TCAM 84), of which 142 detected by both | `make test` (dv/unit/march test_march_agree and class_faults, top_classes) |
 | March C- with repair, N = 4,096, one stuck-at-0 column (3 CAM writes), start to last read data | at most 10N + 32 + 16 per CAM write | 10N + 6 | `make test` (dv/unit/bira, bira_rate) |
 | The same at the top level, first access to last read data, first / verifying run | at most 10N + 80 / 10N + 32 | 10N + 1 / 10N + 1 | `make test` (top_repair_rate) |
-| March C- with repair under repair RAM contention, eight groups failing beside chain shifts and program requests, macros of 8 to 64 words | at most 10N + 32 per macro, 16 per CAM write and 24 per repair RAM read | every run within its bound, for example 10,713 cycles against 12,720 in a first run and 10,406 against 10,752 in its verifying run | `make test` (top_repair_contention) |
+| March C- with repair under repair RAM contention, eight groups failing beside chain shifts and program requests, macros of 8 to 64 words | at most 10N + 32 per macro, 16 per CAM write and 24 per repair RAM read | every run within its bound, for example 10,713 cycles against 12,720 in a first run and 10,406 against 10,752 in its verifying run. Under a stored program of 24 reads to each write on macros whose every read fails, the eight engines take failing reads in the same cycle in 4,866 cycles, every run stays inside its watchdog and the cycles without a strobe stay within the specified holds | `make test` (top_repair_contention) |
 | Stuck-at coverage with 16,384 PRPG patterns, full scan, `mbst_march` / `mbst_sched` | at least 90% | 96.04% / 95.72% on the present RTL, and 97.72% / 98.58% with 512 / 364 stored seeds of one pattern each added | `make fault-coverage` |
 | Debug access over OpenOCD at 50 MHz TCK, Run-Test/Idle edges between an access and the capture of its result | the specification's 4 edges always suffice | busy with 0 and 1 edges, the right result from 2 edges on | `make test` (top_jtag_openocd) |
 | APB wait states beside debug accesses | 1, or 2 when a debug access is taken first (specified) | 7,856 APB transfers beside 80 debug accesses, 11 with 2 wait states, each next to a debug access | `make test` (top_debug_mix) |
 | Line / branch coverage of the RTL, every test of every build merged | at least 90% / 90% | 97.48% / 97.61%, 199 of 199 cover points hit (36 of them on the scan dumps), no exclusion; `mbst_dump` 99.2% / 99.3% | `make coverage` |
-| Formal proofs | pass, bounded depths stated | every task and Verilator run passes, 174 s in all within a `.ci/run` on 6 cores: result queue with its head sequence number, its pop path through `mbst_regs` with the debug port (one access a cycle, at most two waits), slot watchdog, capture channel, partition channel and partition unit unbounded; scheduler bounded at 15 cycles at full size (14 for the record properties) and 22 cycles on a reduced package; the debug bridge with both clocks and resets of either side bounded at 64 solver steps (32 core cycles); the TAP controller and the JTAG data registers against an IEEE 1149.1 reference at every depth; the register file and TCAM collar rules on the march engine (k-induction at depth 8, 2 groups, 3 address bits, 8 data bits) and the search latency and outcome rules on the march compare unit (k-induction at depth 10, 3 address bits, 16 data bits) unbounded; the AXI write rules, the FIFO, the hold bound and the end wait of `mbst_dump` (2 partitions, 8 chains) by k-induction at depth 3, unbounded | `make formal` |
-| Mutants, one-line RTL faults | 30, at most 2 waived, and rows added on the lines of each later feature | 83 rows (29 of release 1.0, 10 on the launch-on-shift lines, 12 on the lines of reseeding, the repair unit's reduction and the named widths, 12 on the lines of JTAG access, 2 on the boot unit's lines in place of m06 and m31, 8 on the register file and TCAM lines, and 10 on the scan dump lines; m22 left the table when its line was rewritten for the debug port): 71 killed, 8 proved equivalent (7 with eqy, m57 with a SymbiYosys miter), 4 gone (m06, m31, m32, m45), none waived | `make mutants` |
+| Formal proofs | pass, bounded depths stated | every task and Verilator run passes, 174 s in all within a `.ci/run` on 6 cores: result queue with its head sequence number, its pop path through `mbst_regs` with the debug port (one access a cycle, at most two waits), slot watchdog, capture channel, partition channel and partition unit unbounded; scheduler bounded at 15 cycles at full size (14 for the record properties) and 22 cycles on a reduced package; the debug bridge with both clocks and resets of either side bounded at 64 solver steps (32 core cycles); the TAP controller and the JTAG data registers against an IEEE 1149.1 reference at every depth; the register file and TCAM collar rules on the march engine (k-induction at depth 8, 2 groups, 3 address bits, 8 data bits) and the search latency and outcome rules on the march compare unit (k-induction at depth 10, 3 address bits, 16 data bits) unbounded; the AXI write rules, the FIFO, the hold bound and the end wait of `mbst_dump` (2 partitions, 8 chains) by k-induction at depth 3, and the order of its headers and data bursts, the move of `DUMP_PTR` and the place of every data burst in the buffer by k-induction at depth 2, unbounded | `make formal` |
+| Mutants, one-line RTL faults | 30, at most 2 waived, and rows added on the lines of each later feature | 83 rows (29 of release 1.0, 10 on the launch-on-shift lines, 12 on the lines of reseeding, the repair unit's reduction and the named widths, 12 on the lines of JTAG access, 2 on the boot unit's lines in place of m06 and m31, 8 on the register file and TCAM lines, and 10 on the scan dump lines; m22 left the table when its line was rewritten for the debug port): 71 killed, 8 proved equivalent (7 with eqy, m57 with a SymbiYosys miter, each proved again on its row's copy by `make eqy` in `.ci/run`), 4 gone (m06, m31, m32, m45), none waived | `make mutants`, `make eqy` |
 | `make test` wall time | about 10 minutes | 7 min 50 s for 1,296 items (1,290 passed, 6 slow forms skipped) with 4 workers pinned to 4 cores, 1,844 processor seconds | `make test` in `.ci/run` |
 | `.ci/run` wall time | about 30 minutes on 8 cores, within 120 minutes on 2 | 21 min 45 s (1,305 s, 4,591 processor seconds: formal 133 s, test 471 s, coverage 8 s, mutants 679 s, lint and elaboration in the background) pinned to 4 cores while a layout held the other four, on a clean clone with an empty HOME, all steps passing. Not measured on this revision: 8 idle cores and 2 cores (the last 2-core run, before the scan dumps, took 50 min 14 s for 5,720 processor seconds) | `.ci/run` |
 | Worst setup slack before placement, slow corner, 2.5 ns, per unit | at least 0 | on the present RTL, 717,008 cells: `mbst_bira` 562.8 ps, `mbst_dump` 633.1 ps, `mbst_march` 650.8 ps, `mbst_regs` 925.2 ps, `mbst_boot` 964.1 ps, `mbst_sched` 997.6 ps, every other unit 1,021.3 ps (`mbst_osc`) to 2,128.2 ps (`mbst_jtag`), worst hold 40.1 ps, and 3,910.9 ps on the tck output paths at 20 ns | `make synth` |
