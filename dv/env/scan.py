@@ -27,6 +27,17 @@ def bits(vector):
         index += 1
 
 
+def port_activity(test, run):
+    """(strobes, capture requests) that a run of a model LbistTest gives at the ports, from its
+    lbist.LbistRun. A passing run gives every strobe and T requests. A failing run stops at the
+    strobe that absorbs the last response of its interval, and its captures end with that of
+    the pattern whose shift absorbed it."""
+    if run.passed:
+        return run.strobes, test.total_patterns
+    last = test.interval_ends()[run.interval]
+    return run.strobes, min(last + 2, test.total_patterns)
+
+
 class Chains:
     """The flops of a lbist.Partition held as one int per chain position, bit c of a word being
     chain c, so that a shift is a list rotation. The partition's own capture function runs on

@@ -5,6 +5,7 @@ import numpy as np
 
 from env import dump_check, offline
 from env.bench import Bench
+from env.scan import port_activity
 from env.scenario import LbistEntry
 from model import dump, lbist
 from model import records as rec
@@ -63,16 +64,6 @@ def model_runs(scenario, first, second, activity=None):
     carried = lbist.run_lbist(model.copy(), second.test(scenario), expected=second.signatures(scenario))
     fresh = lbist.run_lbist(start, second.test(scenario), expected=second.signatures(scenario))
     return run, carried, fresh, model
-
-
-def port_activity(test, run):
-    """(strobes, capture requests) that a run gives at the ports: every strobe up to the one
-    that absorbs the last response of a failing interval, and the captures up to that of the
-    pattern whose shift absorbed it."""
-    if run.passed:
-        return run.strobes, test.total_patterns
-    last = test.interval_ends()[run.interval]
-    return run.strobes, min(last + 2, test.total_patterns)
 
 
 def chain_words(model):

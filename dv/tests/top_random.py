@@ -14,6 +14,7 @@ from env.bench import PLL_OBS_PERIOD_PS, Bench
 from env.clocks import Pll
 from env.dump_check import DumpEntry, DumpScenario
 from env.flash import Flash
+from env.scan import port_activity
 from env.scenario import MbistEntry, TraceEntry, TrimEntry, osc_detail_check, record_status
 from env.scoreboard import FIELDS, compare
 from env.seeds import MIN_SEED_SHIFTS, SeededLbistEntry, draw_seed_fields, random_seeds
@@ -802,6 +803,8 @@ class Prediction:
         self.trace_epochs = None
         self.fates = Counter()
         self.carried_launches = Counter()
+        # (partition, model's activity, activity at the ports) of each carried entry's runs
+        self.activity = {}
 
     def session(self, indexes, online, dropped=None, quiesce_timeout=False):
         """An over-budget entry of an on-line session is skipped for its weight before the window
@@ -858,7 +861,9 @@ class Prediction:
         earlier runs on its partition left. The model replays every earlier run from the
         partition's state at configuration, each to the strobes and captures it gave at the
         ports, and a retry starts from what run 1 left the same way. A dumping test replaces
-        the dump that the draw predicted from the partition's own state."""
+        the dump that the draw predicted from the partition's own state. The activity of the
+        entry's own runs is kept for activity_problems, which checks it once the record is
+        read."""
         scenario = self.plan.scenario
         test = entry.test(scenario)
         signatures = entry.signatures(scenario)
@@ -868,9 +873,11 @@ class Prediction:
         for number, strobes, captures in runs[: own[0] if own else len(runs)]:
             lbist.replay_run(model, self.plan.items[number].entry.test(scenario), strobes, captures)
         if index in self.plan.dumps:
-            return self.carried_dump(index, entry, model, runs[own[0]][1:] if own else None)
+            return self.carried_dump(index, entry, model, runs[own[0]][1:] if own else None,
+                                     [runs[position][1:] for position in own])
         first = lbist.run_lbist(model.copy(), test, expected=signatures)
         run = first
+        predicted = [port_activity(test, first)]
         if not first.passed and entry.retry:
             if own:
                 _, strobes, captures = runs[own[0]]
@@ -878,6 +885,8 @@ class Prediction:
             else:
                 lbist.run_lbist(model, test, expected=signatures)
             run = lbist.run_lbist(model, test, expected=signatures)
+            predicted.append(port_activity(test, run))
+        self.activity[index] = (entry.partition, predicted, [runs[position][1:] for position in own])
         done = {True: rec.DONE_PASS, False: rec.DONE_FAIL}
         status, runs_done = record_status(done[first.passed], entry.retry, done[run.passed])
         cause = rec.CAUSE_NONE if run.passed else rec.CAUSE_MISMATCH
@@ -886,12 +895,16 @@ class Prediction:
         self.carried_launches["not as from the partition's own state"] += record != entry.expect(index, scenario)
         return record
 
-    def carried_dump(self, index, entry, start, first_activity):
+    def carried_dump(self, index, entry, start, first_activity, seen):
         """Record and dump of a carried dumping test from the partition model its run 1 starts
         from. The dump unit is made afresh, because the seed's one dump was already predicted
         in it from the partition's own state."""
         scenario = self.plan.scenario
         own = self.plan.dumps[index]
+        test = entry.test(scenario)
+        first, second = entry.runs(scenario, start, first_activity)
+        predicted = [port_activity(test, first)] + ([] if first.passed else [port_activity(test, second)])
+        self.activity[index] = (entry.partition, predicted, seen)
         self.plan.dump_unit = dump.DumpUnit(dict(scenario.dump_buffer))
         item = dump_check.predict(index, entry, scenario, self.plan.dump_unit, start=start,
                                   first_activity=first_activity)
@@ -900,6 +913,25 @@ class Prediction:
         self.carried_launches["not as from the partition's own state"] += item.record != own.record
         self.carried_launches["dumps"] += 1
         return item.record
+
+    def activity_problems(self, records):
+        """Strobes and capture requests at the ports of each run of a carried entry whose record
+        shows that its verdicts ended it, against the model's runs. The activity of an aborted
+        run depends on the cycle of the abort, so it is only replayed."""
+        problems = []
+        for record in records:
+            if record.entry not in self.activity:
+                continue
+            partition, predicted, seen = self.activity.pop(record.entry)
+            verdict = record.status in (rec.STATUS_PASS, rec.STATUS_RETRIED) or \
+                (record.status == rec.STATUS_FAIL and record.cause == rec.CAUSE_MISMATCH)
+            if not verdict:
+                continue
+            self.carried_launches["activity checked"] += 1
+            if seen != predicted:
+                problems.append(f"entry {record.entry}: (strobes, capture requests) of its runs on partition "
+                                f"{partition} {seen}, the model's runs give {predicted}")
+        return problems
 
     def trim(self, index, entry):
         scenario = self.plan.scenario
@@ -1402,6 +1434,7 @@ async def online_session(bench, plan, session, traffic, prediction):
         must, may = clock_events(prediction, plan, bench, session.indexes, since)
         problems += epoch_problems(bench, plan, since)
     problems += compare(records, prediction.expected, prediction.checks)
+    problems += prediction.activity_problems(records)
 
     sources = offline.record_sources(records) | must
     if session.mode == "timeout":
@@ -1473,6 +1506,7 @@ async def random_sessions(dut):
     records, problems = await offline.finish_session(bench, plan.scenario, prediction.expected, prediction.checks,
                                                      extra_sources=extra)
     problems += clock_problems
+    problems += prediction.activity_problems(records)
     problems += await state_problems(bench, prediction.codes)
     problems += await dump_problems(bench, plan)
     problems = [f"off-line session: {problem}" for problem in problems]
