@@ -22,7 +22,7 @@ yet built, or a weakness found by review, with its reason.
 - LBIST verdict next to a lock loss: `top_lock_verdict` drops the PLL lock at ten offsets from 12 cycles before to 8 cycles after the strobe that ends the failing interval of an at-speed LBIST's first run, and once in mid retry, and checks each record, the abort latency of an aborted run and the capture requests of a run that keeps its mismatch against the LBIST section. A mismatch is kept over a loss when its interval's last strobe comes no later than the first cycle with the synchronized lock low, except the interval that ends with the final unload, whose mismatch is kept only when its compare ends by the cycle in which the abort takes effect (`lock_loss_near_final_mismatch`, six offsets). That exception was written into the specification after the test found the design aborting there, because the older rule that a verdict arriving after an abort loses already implies it, so a mismatch in the last interval is lost to a loss of lock up to two cycles earlier than one in any other interval.
 - Test time: `.ci/run` was timed on this revision only pinned to 4 cores, while a layout held the other four: 21 min 45 s and 4,591 processor seconds, all steps passing. It was not timed on 8 idle cores or on 2 cores. The last 2-core run, before the scan dumps, took 50 min 14 s for 5,720 processor seconds, and this revision needs fewer processor seconds, so the 120 minutes on 2 cores and the half-hour aim on 8 cores are met by inference, not by a measurement. `make test` is 1,296 items and 1,844 processor seconds in that run. The top-level model still runs at about 900 cycles per CPU second, and the longest items in that run are the march unit bench (107 s), `top_bad_input.trim_and_trace_records_out_of_range` (99 s), the repair rate bench (73 s) and `top_narrow` (70 s).
 - Long waits in single items: a few top-level items spend most of their simulated time in waits that a test cannot shorten. `top_boot.boot_watchdog_with_stalled_slave` waits out the boot watchdog of 50,000 cycles that every top-level test build is given, and `top_reset.ref_reset_in_window`, `osc_reset_in_window` and `top_main.main_path_pass` each run a trim of 30 windows at the shortest legal window of 256 reference cycles. `top_jtag_openocd` spends its time in the scans of the script and OpenOCD's chain scans of 21 words, and its 10 MHz form runs only the scans of the debug registers at 10 MHz.
-- Launch-on-shift first pattern: the launch of a test's first pattern in launch-on-shift mode starts from what the chains held before the test, so the transition it launches depends on earlier activity (specified under LBIST). The model carries a partition's chain content from one run to the next, and tests of other kinds and resets leave it as it was. A failing run gives no strobe after the one that absorbs the last word of its failing interval and ends with the capture of the pattern whose shift absorbed it (specified under LBIST). `top_los_carry` checks the strobes and capture requests of each of its runs against that, and `top_random` replays each earlier run of a partition to the strobes and capture requests it gave at the ports and predicts the next run from what that leaves. It checks those counts against the model's runs for tests whose verdict depends on the carried content and whose record is a pass, a retry or a fail with cause mismatch. The counts of an aborted run depend on the cycle of the abort, so they are replayed unchecked, and so are those of runs whose verdict does not depend on the carried content. `top_random` draws such tests (five in its present seeds, none of whose verdicts the carried content changes), and `top_los_carry` runs two in a row on one partition, where the second fails its first run only because of what the first left. A partition with transition faults still starts the simulation from the model's own state (every flop 0 but those of stuck-at faults), not from random content.
+- Launch-on-shift first pattern: the launch of a test's first pattern in launch-on-shift mode starts from what the chains held before the test, so the transition it launches depends on earlier activity (specified under LBIST). The model carries a partition's chain content from one run to the next, and tests of other kinds and resets leave it as it was. A failing run gives no strobe after the one that absorbs the last word of its failing interval and ends with the capture of the pattern whose shift absorbed it (specified under LBIST). `top_los_carry` checks the strobes and capture requests of each of its runs against that, and `top_random` replays each earlier run of a partition to the strobes and capture requests it gave at the ports and predicts the next run from what that leaves. It checks those counts against the model's runs for tests whose verdict depends on the carried content and whose record is a pass, a retry or a fail with cause mismatch. The counts of an aborted run depend on the cycle of the abort, so they are replayed unchecked, and so are those of runs whose verdict does not depend on the carried content. `top_random` draws such tests (six in its present seeds, none of whose verdicts the carried content changes), and `top_los_carry` runs two in a row on one partition, where the second fails its first run only because of what the first left. A partition with transition faults still starts the simulation from the model's own state (every flop 0 but those of stuck-at faults), not from random content.
 - Partition model: the testbench keeps one chain length per partition model, so a partition whose tests use different chain lengths is not exercised with transition faults at the top.
 - Macro classes at the top: only the default `MACRO_CLASS` is built at the top level, so register files and TCAMs are tested at positions 12 to 15 only. The repair unit bench has a build with other classes (`tb_bira_classes`), and the march unit bench runs the default. In `top_classes.class_sessions` the tests of one group share one geometry and data width per session, so the TCAMs of a group share one key width.
 - Two-port port interaction and address order: a two-port element pairs each write with the next word in its order, so the interaction with the word in the same column is found only in fast-row order and with the word in the same row only in fast-column order. The built-in schedule uses fast column, so a same-column port interaction is never found by a fallback boot. On a macro without column bits both are the same fault.
