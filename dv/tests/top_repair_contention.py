@@ -112,6 +112,19 @@ def entry_for(group, shape, latency, background, faults, first_macro=0, last_mac
     )
 
 
+def fitting_draw(draw, single_entry, fits, failure):
+    """Draw a macro's fuse word, faults and fail pattern again until the model, running the
+    macro alone with fuse programming on, gives an outcome that fits."""
+    for _ in range(DRAW_LIMIT):
+        word, macro_faults, pattern = draw()
+        alone = Scenario()
+        alone.fuse_program = True
+        alone.fuse_words = [word] if word is not None else []
+        if fits(model(single_entry(macro_faults), alone)):
+            return word, macro_faults, pattern
+    raise AssertionError(f"{failure} in {DRAW_LIMIT}")
+
+
 def contention_scenario(seed=CASE_SEED):
     """One entry per group, every macro of every entry with faults that its first run repairs
     and its verifying run passes, and fuse programming on. Returns the scenario and the fault
@@ -126,17 +139,12 @@ def contention_scenario(seed=CASE_SEED):
         background = rng.randrange(4)
         faults = {}
         for number in range(shape.macros):
-            for _ in range(DRAW_LIMIT):
-                word, macro_faults, pattern = draw_macro(rng, group, number, shape)
-                alone = Scenario()
-                alone.fuse_program = True
-                alone.fuse_words = [word] if word is not None else []
-                single = entry_for(group, shape, latency, background, {number: macro_faults}, number, number)
-                outcome = model(single, alone)
-                if outcome["status"] == rec.STATUS_RETRIED and len(outcome["fuse_programs"]) == 1:
-                    break
-            else:
-                raise AssertionError(f"group {group} macro {number}: no repairable draw in {DRAW_LIMIT}")
+            word, macro_faults, pattern = fitting_draw(
+                lambda: draw_macro(rng, group, number, shape),
+                lambda macro_faults: entry_for(group, shape, latency, background, {number: macro_faults}, number,
+                                               number),
+                lambda outcome: outcome["status"] == rec.STATUS_RETRIED and len(outcome["fuse_programs"]) == 1,
+                f"group {group} macro {number}: no repairable draw")
             faults[number] = macro_faults
             patterns[(group, number)] = pattern
             if word is not None:
@@ -468,17 +476,12 @@ def pressure_scenario(seed=PRESSURE_SEED):
         background = rng.randrange(4)
         faults = {}
         for number, kind in enumerate(kinds):
-            for _ in range(DRAW_LIMIT):
-                word, macro_faults, pattern = pressure_macro(rng, group, number, shape, background, kind)
-                alone = Scenario()
-                alone.fuse_program = True
-                alone.fuse_words = [word] if word is not None else []
-                single = pressure_entry(group, shape, latency, background, retry, {number: macro_faults}, number,
-                                        number)
-                if macro_fits(kind, model(single, alone), number):
-                    break
-            else:
-                raise AssertionError(f"group {group} macro {number}: no {kind} draw in {DRAW_LIMIT}")
+            word, macro_faults, pattern = fitting_draw(
+                lambda: pressure_macro(rng, group, number, shape, background, kind),
+                lambda macro_faults: pressure_entry(group, shape, latency, background, retry, {number: macro_faults},
+                                                    number, number),
+                lambda outcome: macro_fits(kind, outcome, number),
+                f"group {group} macro {number}: no {kind} draw")
             faults[number] = macro_faults
             patterns[(group, number)] = pattern
             if word is not None:
