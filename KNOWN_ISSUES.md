@@ -14,13 +14,13 @@ yet built, or a weakness found by review, with its reason.
 - Memory fault classes at the top: the 252 cases of `top_memory_faults` run on the default build with fuse programming off. The 51 cases of one boot, which cover every class, also run on the reduced build with repair cleared. With fuse programming on, `top_fuse` runs all 36 variants of the SRAM model's fault classes, three to a group on 32- and 64-word macros, not every placement.
 - Fuse row check: the fuse unit knows only the build's largest macro, so a valid spare row past a smaller macro's words is loaded, takes a spare row and never matches a used address (specified under Repair word). The check of row bits at or above `MEM_ADDR_WIDTH` cannot fire in the default build. It runs at the top only on the narrow build (`MEM_ADDR_WIDTH` 10, `top_narrow`), which reaches `cp_fuse_reject_row`. The address bits of a march record range from 1 to the build's `MEM_ADDR_WIDTH`, and the built-in schedule uses that many. `top_narrow` runs a record of 10 address bits, all of them column bits, and boots records of 11 column bits and of 11 and 12 address bits, which are refused on the narrow build with cause 6 at the record and the boot-fallback fault. Before the boot unit took the build's width, it accepted those records and its built-in MBIST asked for 12 address bits on 10-bit lanes. On the narrow build the built-in schedule is checked only to start, not by its records.
 - Fuse load during a RAM upset: the repair unit bench `tb_bira_upset` upsets stored repair RAM words between fuse words of their macros, with three seeds, and checks the load against the model as the Repair word section specifies it (an upset word counts as no word, so a later word is taken as the first and a macro with no later word gets no repair) and one parity fault at every read of an upset word. The upset cannot be injected at the top, because `FAULT_INJECT` and `PARITY_INJECT` do not reach the repair RAM, and a read of an upset word by a test's repair analysis is not tested.
-- Layout (`make pnr`): on the port delays at the reference pin of the present constraints, `mbst_sched` (full size, 30% core), `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core), `mbst_bira` (1 group, 1 engine, 72-bit data, 25% core), `mbst_prpg` (8 partitions, 30% core), `mbst_resp` (2 partitions) and `mbst_regs` have completed layouts that meet every check, `mbst_resp` and `mbst_regs` with a hold repair margin of 20 ps, because each missed fast-corner hold by 5.3 to 5.7 ps without it (synthesis notes). These layouts ran on the RTL before the scan dumps. The dumps changed `mbst_prpg`, `mbst_resp`, `mbst_sched`, `mbst_regs`, `mbst_boot` and `mbst_fault`. `mbst_dump` (full size), `mbst_resp`, `mbst_regs` and `mbst_fault` have been laid out on the present RTL and meet every check. `mbst_prpg` (8 partitions) missed fast-corner hold on the present RTL in two attempts: by 6.6 ps without a margin, and by 1.1 ps with a 20 ps hold repair margin, its best figure (setup 538.5 / 789.1 ps and hold 15.8 / -1.1 ps at the slow / fast corner, every net routed, no DRC violation). `mbst_sched` and `mbst_boot` have not been laid out again on it, because a layout runs one at a time and `mbst_sched` alone takes about two hours, so their figures are of the RTL before the dumps, and `make synth` on the present RTL gives each of them positive slack. `mbst_boot`, `mbst_fault`, `mbst_part`, `mbst_clk`, `mbst_osc` and `mbst_jtag` have completed layouts on the earlier port-edge delays only, `mbst_fault` and `mbst_part` on the RTL before reseeding and `mbst_boot` on the RTL before the register file and TCAM instruction checks. On the port edge `mbst_prpg` and `mbst_bira` did not complete in two and three attempts.
+- Layout (`make pnr`): on the port delays at the reference pin of the present constraints, `mbst_sched` (full size, 30% core), `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core), `mbst_bira` (1 group, 1 engine, 72-bit data, 25% core), `mbst_prpg` (8 partitions, 30% core), `mbst_resp` (2 partitions) and `mbst_regs` have completed layouts that meet every check, `mbst_resp` and `mbst_regs` with a hold repair margin of 20 ps, because each missed fast-corner hold by 5.3 to 5.7 ps without it (synthesis notes). These layouts ran on the RTL before the scan dumps. The dumps changed `mbst_prpg`, `mbst_resp`, `mbst_sched`, `mbst_regs`, `mbst_boot` and `mbst_fault`. `mbst_dump` (full size), `mbst_resp`, `mbst_regs` and `mbst_fault` have been laid out on the present RTL and meet every check. `mbst_prpg` (8 partitions) missed fast-corner hold on the present RTL in two attempts: by 6.6 ps without a margin, and by 1.1 ps with a 20 ps hold repair margin, its best figure (setup 538.5 / 789.1 ps and hold 15.8 / -1.1 ps at the slow / fast corner, every net routed, no DRC violation). `mbst_boot` (setup 1,094.2 / 1,528.0 ps, hold 57.6 / 42.5 ps) and `mbst_sched` (second attempt with a 30 ps hold repair margin, after the first missed fast-corner hold by 8.1 ps: setup 301.6 / 1,079.3 ps, hold 45.1 / 1.8 ps, 42,195 nets) have been laid out on it and meet every check. `mbst_boot`, `mbst_fault`, `mbst_part`, `mbst_clk`, `mbst_osc` and `mbst_jtag` have completed layouts on the earlier port-edge delays only, `mbst_fault` and `mbst_part` on the RTL before reseeding and `mbst_boot` on the RTL before the register file and TCAM instruction checks. On the port edge `mbst_prpg` and `mbst_bira` did not complete in two and three attempts.
 - Gate-level check: `make gate` runs two tests from an all-X start (reset to known control outputs with TRST held low and TCK stopped, and a bypass boot with ID and BUILD reads). On the netlist of the present RTL both pass: every control output, `o_tdo_en` and the debug port between `u_jtag` and `u_regs` included, is known from core cycle 2 of the reset, after the release and over six TCK cycles with TMS high, and the bypass boot is seen done by cycle 31 (1,478 s of simulation). It covers no test session, no debug access and no run with random flop start values. `o_fuse_prog_data` and `o_scan_in` stay X until first written, because their registers have no reset and are written before their valid or enable output is raised.
 - Port hold in layouts: the port delays refer to the clock pin of one of the unit's own flops, which stands for the chip's launching and capturing flops on the same balanced tree. Hold repair after clock tree synthesis fell from 6,745 buffers to none in `mbst_sched` and from 4,667 to 1 in `mbst_resp`, `mbst_march` needed 2 and `mbst_bira` none. The model is off by the spread of the unit's tree around that pin, from 41.4 ps earlier to 24.4 ps later in `mbst_sched` at the slow corner, and the minimum output delay of zero takes the receiver's hold time as covered by its own wire.
 - Response testbench constant: `tb_resp` keeps the shift strobe period of four cycles as a local number, because the package has no constant for it.
 - The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its short form in `make test`, `test_top_trim_short`, is two items of two trims in one session each. The first item has the targets and oscillator curves of the figure's runs 0 and 1, and the second draws its two from the seed of run 2, so they differ from the figure's runs 2 and 3.
 - LBIST verdict next to a lock loss: `top_lock_verdict` drops the PLL lock at ten offsets from 12 cycles before to 8 cycles after the strobe that ends the failing interval of an at-speed LBIST's first run, and once in mid retry, and checks each record, the abort latency of an aborted run and the capture requests of a run that keeps its mismatch against the LBIST section. A mismatch is kept over a loss when its interval's last strobe comes no later than the first cycle with the synchronized lock low, except the interval that ends with the final unload, whose mismatch is kept only when its compare ends by the cycle in which the abort takes effect (`lock_loss_near_final_mismatch`, six offsets). That exception was written into the specification after the test found the design aborting there, because the older rule that a verdict arriving after an abort loses already implies it, so a mismatch in the last interval is lost to a loss of lock up to two cycles earlier than one in any other interval.
-- Test time: `.ci/run` was timed on this revision only pinned to 4 cores, while a layout held the other four: 21 min 45 s and 4,591 processor seconds, all steps passing. It was not timed on 8 idle cores or on 2 cores. The last 2-core run, before the scan dumps, took 50 min 14 s for 5,720 processor seconds, and this revision needs fewer processor seconds, so the 120 minutes on 2 cores and the half-hour aim on 8 cores are met by inference, not by a measurement. `make test` is 1,296 items and 1,844 processor seconds in that run. The top-level model still runs at about 900 cycles per CPU second, and the longest items in that run are the march unit bench (107 s), `top_bad_input.trim_and_trace_records_out_of_range` (99 s), the repair rate bench (73 s) and `top_narrow` (70 s).
+- Test time: `.ci/run` was timed on the final revision of this change pinned to 2 cores, while a layout and other runs held the other six: 51 min 32 s and 5,719 processor seconds, all steps passing (formal 322 s, eqy 253 s, test 1,022 s for 1,372 items, coverage 11 s, mutants 1,469 s). It was not timed on 8 idle cores, so the half-hour aim is met by inference from the processor seconds. The top-level model still runs at about 900 cycles per CPU second.
 - Long waits in single items: a few top-level items spend most of their simulated time in waits that a test cannot shorten. `top_boot.boot_watchdog_with_stalled_slave` waits out the boot watchdog of 50,000 cycles that every top-level test build is given, and `top_reset.ref_reset_in_window`, `osc_reset_in_window` and `top_main.main_path_pass` each run a trim of 30 windows at the shortest legal window of 256 reference cycles. `top_jtag_openocd` spends its time in the scans of the script and OpenOCD's chain scans of 21 words, and its 10 MHz form runs only the scans of the debug registers at 10 MHz.
 - Launch-on-shift first pattern: the launch of a test's first pattern in launch-on-shift mode starts from what the chains held before the test, so the transition it launches depends on earlier activity (specified under LBIST). The model carries a partition's chain content from one run to the next, and tests of other kinds and resets leave it as it was. A failing run gives no strobe after the one that absorbs the last word of its failing interval and ends with the capture of the pattern whose shift absorbed it (specified under LBIST). `top_los_carry` checks the strobes and capture requests of each of its runs against that, and `top_random` replays each earlier run of a partition to the strobes and capture requests it gave at the ports and predicts the next run from what that leaves. It checks those counts against the model's runs for tests whose verdict depends on the carried content and whose record is a pass, a retry or a fail with cause mismatch. The counts of an aborted run depend on the cycle of the abort, so they are replayed unchecked, and so are those of runs whose verdict does not depend on the carried content. `top_random` draws such tests (six in its present seeds, none of whose verdicts the carried content changes), and `top_los_carry` runs two in a row on one partition, where the second fails its first run only because of what the first left. A partition with transition faults still starts the simulation from the model's own state (every flop 0 but those of stuck-at faults), not from random content.
 - Partition model: the testbench keeps one chain length per partition model, so a partition whose tests use different chain lengths is not exercised with transition faults at the top.
