@@ -268,11 +268,16 @@ module mbst_osc_trim
       median_r <= '0;
     end else begin
       case (state_r)
+        // The first trial code is loaded with the start, so the trim outputs
+        // never show the codes of an earlier run.
         TRIM_IDLE: begin
           if (i_start) begin
-            coarse_r <= '0;
-            fine_r   <= FINE_MID;
-            median_r <= '0;
+            coarse_r       <= '0;
+            fine_r         <= FINE_MID;
+            median_r       <= '0;
+            codes_r.coarse <= COARSE_ONE << (COARSE_W - 1);
+            codes_r.fine   <= FINE_MID;
+            codes_r.temp   <= i_fuse_temp;
           end
         end
         TRIM_TRIAL: begin
