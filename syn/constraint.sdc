@@ -103,19 +103,38 @@ port_delays pll i_pll_obs_rst_n 750 30 750 0
 port_delays tck $tck_ports 6000 30 6000 0
 
 # clock domain crossings
-# The five clocks come from independent sources. The only crossings are the
-# per-bit synchronizers of the Gray-coded counts and running flags and the
-# four-phase requests and acknowledges between core and ref and between core
-# and tck, whose data is held stable while the request is up, so no path
-# between the domains is timed.
-set groups {}
-foreach clock {core ref osc pll tck} {
-  if {[llength [get_clocks -quiet $clock]] > 0} {
-    lappend groups -group [get_clocks $clock]
+# The five clocks come from independent sources, so no crossing has a clock
+# relationship to be timed by. Every crossing path ends in a synchronizer or in
+# a register that loads only after a synchronized request or acknowledge, and
+# is bounded as a data path instead, without clock latency and without a hold
+# check. A Gray count sampled in ref is a single count step only while its
+# bits and running flag arrive within one period of the fastest counted clock.
+# The window result and the debug request payload are taken at least two core
+# cycles after they launch, and the window command and the debug answer at
+# least two cycles of the receiving clock, so each gets one receiving period.
+# Any other pair of clocks must have no path, which the layout check enforces.
+set crossing_bounds {
+  osc ref 2500
+  pll ref 2500
+  ref core 2500
+  tck core 2500
+  core ref 10000
+  core tck 20000
+}
+proc clock_exists {clock} {
+  return [expr {[llength [get_clocks -quiet $clock]] > 0}]
+}
+foreach {from to bound} $crossing_bounds {
+  if {[clock_exists $from] && [clock_exists $to]} {
+    set_max_delay -ignore_clock_latency -from [get_clocks $from] -to [get_clocks $to] $bound
   }
 }
-if {[llength $groups] > 2} {
-  set_clock_groups -asynchronous {*}$groups
+foreach from {core ref osc pll tck} {
+  foreach to {core ref osc pll tck} {
+    if {$from ne $to && [clock_exists $from] && [clock_exists $to]} {
+      set_false_path -hold -from [get_clocks $from] -to [get_clocks $to]
+    }
+  }
 }
 
 # asynchronous inputs

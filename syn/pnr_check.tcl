@@ -25,6 +25,63 @@ foreach corner {WC BC} {
   }
 }
 
+# clock domain crossings
+# Every register input that a register of another clock reaches is a crossing
+# endpoint, found from the netlist, and must be timed under a crossing bound of
+# the constraints. An endpoint that a false path or a clock group takes out of
+# timing, or that is timed as if its clocks were related, fails here.
+set crossings {}
+if {[llength [all_clocks]] > 1} {
+  foreach to [all_clocks] {
+    foreach pin [all_registers -clock $to -data_pins] {
+      foreach start [get_fanin -to $pin -flat -startpoints_only] {
+        foreach from [get_property $start clocks] {
+          if {$from ne $to} {
+            dict set crossings "[get_name $from] [get_name $to]" [get_full_name $pin] 1
+          }
+        }
+      }
+    }
+  }
+}
+dict for {pair pins} $crossings {
+  lassign $pair from to
+  set worst {}
+  set unbounded 0
+  foreach name [dict keys $pins] {
+    set ends [find_timing_paths -from [get_clocks $from] -to [get_pins $name] -path_delay max \
+      -unconstrained -group_path_count 1 -endpoint_path_count 1]
+    set end [lindex $ends 0]
+    if {$end eq {} || ![$end is_path_delay] || [$end is_unconstrained]} {
+      incr unbounded
+      puts "crossing $from to $to: no bound at $name"
+    } elseif {$worst eq {} || [$end slack] < $worst} {
+      set worst [$end slack]
+    }
+  }
+  set count [dict size $pins]
+  if {$worst eq {}} {
+    puts "crossing $from to $to: $count endpoints, none bounded"
+  } else {
+    puts [format "crossing %s to %s: %d endpoints, %d bounded, worst slack %.1f ps" $from $to $count \
+      [expr {$count - $unbounded}] [expr {$worst * 1e12}]]
+  }
+  if {$unbounded > 0} {
+    lappend failures "$unbounded endpoints of the crossing $from to $to without a bound"
+  }
+}
+
+# endpoints without a timing check
+sta::redirect_string_begin
+check_setup -verbose -unconstrained_endpoints
+set unconstrained [string trim [sta::redirect_string_end]]
+if {$unconstrained ne {}} {
+  puts $unconstrained
+  lappend failures "unconstrained endpoints"
+} else {
+  puts "unconstrained endpoints: none"
+}
+
 # clock insertion, the spread is the error of the port delays
 foreach clock [all_clocks] {
   foreach corner {WC BC} {
