@@ -255,6 +255,10 @@ Clock domains
      - four-phase request and acknowledge, payloads without reset held
        stable, bridge control released by ``mbst_reset_sync``
 
+Every path between two clocks is bounded by a maximum delay in the timing
+constraints, shorter than the time its synchronizer gives, and the layout
+check fails on a crossing path without such a bound.
+
 Debug access
 ------------
 

@@ -66,8 +66,8 @@ module mbst_osc_window
   logic [COUNT_W-1:0] count_r;
 
   // The pll clock can be faster than ref, so a sample is coherent only while
-  // the skew between gray bits stays below one counted period (max-skew
-  // constraint on these paths).
+  // the skew between gray bits stays below one counted period. The
+  // constraints bound these paths to 2.5 ns.
   mbst_sync #(
       .WIDTH(COUNTER_W + 1),
       .STAGES(SYNC_STAGES),

@@ -77,14 +77,31 @@ falling edge at which `o_tdo` and `o_tdo_en` change. The path from those
 falling-edge flops to the pins is therefore a half-cycle path, which leaves
 4 ns to the block at 50 MHz.
 
-There are three exceptions. The five clock groups are asynchronous, because
-the only crossings are per-bit synchronizers of Gray-coded counts and running
-flags and the four-phase handshakes between core and ref and between core and
-tck, whose data is held stable while the request is up. The paths from
-`i_quiesce_ack`, `i_cap_done`, `i_pll_lock`, `i_clk_sel_ack` and `i_dbg_en`
-are false paths, because these inputs change at any time and enter two-stage
-synchronizers. The paths from `i_trst_n` are false paths too, because TRST is
-an asynchronous reset that the debugger drives without regard to TCK. The
+The five clocks come from independent sources, so the paths between them
+have no clock relationship to be timed by. Each crossing path is bounded
+instead by a maximum delay without clock latency (`set_max_delay
+-ignore_clock_latency`), and has no hold check.
+
+| From | To | Paths | Bound | Reason |
+|---|---|---|---|---|
+| `osc`, `pll` | `ref` | Gray count bits and running flag into the first synchronizer stage | 2.5 ns | a sample is a single count step only while the bits arrive within one period of the fastest counted clock |
+| `ref` | `core` | acknowledge, window count and valid flag | 2.5 ns | the count is taken at least two core cycles after it launches |
+| `tck` | `core` | debug request and its 45-bit payload | 2.5 ns | the payload is taken at least two core cycles after it launches |
+| `core` | `ref` | window request, source and length | 10 ns | the command is taken at least two ref cycles after it launches |
+| `core` | `tck` | acknowledge, answer and reset status | 20 ns | the answer is taken at least two TCK cycles after it launches |
+
+Any other pair of clocks has no path. `pnr_check.tcl` finds every register
+input that a register of another clock reaches from the netlist, prints the
+count and worst slack of each pair, and fails on an endpoint that none of
+these bounds times, so a crossing that a false path or a clock group took
+out of timing would fail too. It also fails on an endpoint without a timing
+check.
+
+There are two further exceptions. The paths from `i_quiesce_ack`,
+`i_cap_done`, `i_pll_lock`, `i_clk_sel_ack` and `i_dbg_en` are false paths,
+because these inputs change at any time and enter two-stage synchronizers.
+The paths from `i_trst_n` are false paths too, because TRST is an
+asynchronous reset that the debugger drives without regard to TCK. The
 bridge flops see its release through a reset synchronizer on TCK. The TAP
 state and instruction flops take it directly, which is safe because TMS is
 high at the release and Test-Logic-Reset with TMS high loads their reset
@@ -130,7 +147,8 @@ unit. The top level is not laid out as a whole. Each unit is built in
 layout do not reach it. The unit's ports are constrained like top-level ports.
 After the flow, `pnr_check.tcl` reads the final database with its extracted
 parasitics and fails on negative setup or hold slack at the slow (WC) or fast
-(BC) corner, on an unrouted net or on a router DRC violation.
+(BC) corner, on a crossing endpoint without a bound, on an endpoint without a
+timing check, on an unrouted net or on a router DRC violation.
 
 Units past 40,000 cells are laid out at reduced sizes, set in `config.mk`.
 
