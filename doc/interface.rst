@@ -69,9 +69,11 @@ and no register or record names it.
 
 The default build has all three options. The reduced build clears
 ``ONLINE_EN``, ``REPAIR_EN`` and ``OSC_EN``. With an option cleared its
-logic is absent, its outputs stay at their idle values, its registers read
-as zero and writes to them return PSLVERR, and a flash record that needs it
-fails the range check.
+logic is absent, its outputs stay at their idle values, and its registers
+stay mapped, read 0 with OKAY and refuse writes with PSLVERR. A flash record
+that needs a cleared option fails the range check. Without ``OSC_EN`` the
+trim outputs carry the fuse codes, taken from ``i_fuse_trim`` without a
+register.
 
 Clock domains and resets
 ------------------------
@@ -123,18 +125,20 @@ enables, capture requests, clamps and collar strobes, and asserts every
 fuse load, the boot fetch and the off-line session, except for a partition
 whose test window is open, and all are released when the off-line session
 ends (at once in bypass). A warm restart is not offered, because the state
-of a partition caught in a test cannot be recovered. While ``i_rst_n`` is
-low, no port accepts a transfer: ``o_pready``, ``o_arvalid``, ``o_rready``,
-``o_awvalid``, ``o_wvalid``, ``o_bready``, ``o_fuse_ready``, ``o_mem_en``,
-``o_shift`` and ``o_rep_shift`` stay low. ``o_rready`` and ``o_bready`` are
-high from the first cycle after reset ends.
+of a partition caught in a test cannot be recovered. From the cycle after
+the first cycle in which ``i_rst_n`` is low, no port accepts a transfer:
+``o_pready``, ``o_arvalid``, ``o_rready``, ``o_awvalid``, ``o_wvalid``,
+``o_bready``, ``o_fuse_ready``, ``o_mem_en``, ``o_shift`` and
+``o_rep_shift`` stay low. ``o_rready`` and ``o_bready`` are high from the
+first cycle after reset ends.
 
 A ref, osc or pll reset alone affects the oscillator unit only. Each counter
 domain sends a running flag, set after its own reset ends, to the ref domain.
-A window during which any of the three resets is applied, or whose running
-flag is low at either end, is reported to the core as an invalid window,
-never as a count. A measurement requested in the first cycle after such a
-reset ends is taken normally once the ref domain is out of reset.
+A window during which the ref reset or the reset of the domain it counts is
+applied, or whose running flag is low at either end, is reported to the core
+as an invalid window, never as a count. A measurement requested in the first
+cycle after such a reset ends is taken normally once the ref domain is out
+of reset.
 
 Ports
 -----
@@ -181,6 +185,8 @@ access in the first cycle of the APB access phase, the APB access completes
 with two wait states instead (see Debug access). Never more than two. A write takes effect at
 the end of the cycle in which ``o_pready`` is high. Reads have no side
 effects. An unmapped or unaligned address returns PSLVERR and read data 0.
+An access whose setup phase falls in the last cycle of a core reset is
+answered normally.
 
 AXI4 manager
 ~~~~~~~~~~~~
@@ -577,10 +583,10 @@ last pulse of the mask.
 
 A launch-on-capture request (``o_cap_los[p]`` low) is made with scan
 enable low. ``o_scan_en[p]`` falls at least one cycle before
-``o_cap_req[p]`` rises and stays low until capture-done has been seen low.
-The window starts at an edge that the clock controller chooses, and the
-first pulse of the mask launches the transition that the later pulses
-capture.
+``o_cap_req[p]`` rises and stays low through the cycle in which capture-done
+is seen low. The window starts at an edge that the clock controller chooses,
+and the first pulse of the mask launches the transition that the later
+pulses capture.
 
 A launch-on-shift request (``o_cap_los[p]`` high) asks the clock
 controller for one launch shift followed by the masked pulses.
@@ -765,15 +771,18 @@ After ``i_rst_n`` the fuse load and the boot fetch run together, and the
 soft-repair chains are loaded once the fuse load ends. The off-line session
 starts when all three are done, unless the flash header selected bypass.
 Bypass also waits for the repair chains to be loaded before the partitions
-are released. It
-runs every stored entry marked off-line, in list order. When it ends, every
+are released, and raises the session-done event. The off-line session runs
+every stored entry marked off-line, in list order. When it ends, every
 partition is released from reset, the global reset request pulses for
 ``GLOBAL_RESET_CYCLES`` if a tested partition's policy asks for it, and the
-session-done event is raised. The end of every session, off-line or
-on-line, first waits until the dump unit has no write burst outstanding, for
-at most ``DUMP_TIMEOUT`` cycles (section Scan dumps), so that neither
-firmware nor a reset of the fabric meets a dump still in flight. The controller is not reset by the global
-reset, so the results stay in the queue.
+session-done event is raised. A partition counts as tested when an LBIST or
+MBIST entry of it started in the session, and as failed when the record of
+such an entry has status fail or timeout. The end of every session, off-line
+or on-line, first waits until the dump unit has no write burst outstanding,
+for at most ``DUMP_TIMEOUT`` cycles (section Scan dumps), so that neither
+firmware nor a reset of the fabric meets a dump still in flight. The
+controller is not reset by the global reset, so the results stay in the
+queue.
 
 Once the off-line session has ended, firmware can start an on-line session
 through ``SESSION_CTRL`` for one partition (target 0 to 15) or for the clock
@@ -799,8 +808,9 @@ lowest-numbered free engine.
 
 An entry is dispatched as a skip, without a slot, when its target timed out
 earlier in the session, it is an LBIST of a partition whose capture channel
-is stuck, its partition had a quiesce timeout or loss, or its weight exceeds
-the budget while nothing runs. A skip takes a reservation like a start.
+is stuck, its partition had a quiesce timeout or loss, or its weight alone
+exceeds the budget, in which case it waits until no slot is busy. A skip
+takes a reservation like a start.
 
 A test whose first run fails or times out runs once more when its record
 asks for a retry, and a march test also when its first run allocated a new
@@ -1014,7 +1024,7 @@ Detail, bits relative to bit 32 of the record:
      - final coarse, fine and temperature codes
    * - trim, trace
      - 35:16, 43:36
-     - final median count and windows used
+     - final median count and windows used (saturates at 255)
 
 The MBIST detail names the first failure of the last run. A failing
 search sets bit 35 and leaves bits 31:30 at 0, and its index is the one the
@@ -1026,7 +1036,9 @@ could not be repaired, otherwise 1 (repaired) when either run allocated a
 new repair, otherwise 3 when the run failed with repair not enabled in the
 record or not built, or with a failure that repair does not cover (a failing
 read or search of a register file or TCAM, or cause 16), and otherwise 0
-(none).
+(none). Apart from quiesce loss, cause 16 and the cause mismatch of a
+microcode parity error, a failing MBIST record has cause unrepairable (9)
+when its repair outcome is 2, and cause mismatch (1) otherwise.
 
 Completions meeting
 ~~~~~~~~~~~~~~~~~~~
@@ -1047,8 +1059,11 @@ Registers
 All registers are 32 bits wide. "Lock" marks a register whose writes
 return PSLVERR and change nothing while the block is locked. "Idle" marks
 one whose writes also return PSLVERR while a session runs or boot has not
-finished. A write with ``i_pstrb`` other than ``4'hF`` to a writable
-register returns PSLVERR and changes nothing.
+finished. A write to a read-only register returns PSLVERR and changes
+nothing. A write with ``i_pstrb`` other than ``4'hF`` to a writable
+register returns PSLVERR and changes nothing. Bits outside a register's
+fields are ignored on write, unless a rule below refuses the write, and
+read as 0.
 
 .. list-table::
    :header-rows: 1
@@ -1072,7 +1087,8 @@ register returns PSLVERR and changes nothing.
      - LOCK
      - RW
      - 1
-     - [0] locked; writing 1 locks again, also while locked
+     - [0] locked; writing 1 locks again, also while locked, and writing 0
+       changes nothing
    * - 0x00C
      - BOOT_STATUS
      - RO
@@ -1235,10 +1251,11 @@ Every fault class defaults to recoverable (1), except the parity source,
 which is unrecoverable (2) and is treated as unrecoverable whatever its
 class. ``BUDGET``, ``RESET_POLICY``, ``QUIESCE_CFG`` and ``CLOCK_CFG`` take
 the header's values when a flash image passes its checks.
-``SESSION_CTRL`` exists only with ``ONLINE_EN`` (target 16 only with
-``OSC_EN``), ``FUSE_CTRL`` and ``FUSE_STATUS`` only with ``REPAIR_EN``, and
-``TRIM_STATUS`` only with ``OSC_EN``. A start written in any state other
-than idle returns PSLVERR.
+``SESSION_CTRL`` belongs to ``ONLINE_EN``, ``FUSE_CTRL`` and
+``FUSE_STATUS`` to ``REPAIR_EN``, and ``TRIM_STATUS`` to ``OSC_EN`` (see
+Parameters and builds). A start written in any state other than idle
+returns PSLVERR. A start of a target above 16, or of 16 without ``OSC_EN``,
+returns PSLVERR and starts nothing.
 
 The dump registers exist in every build. A write to ``DUMP_BASE`` or
 ``DUMP_SIZE`` with any of bits [6:0] set, or that would make the base plus
@@ -1266,7 +1283,8 @@ fault. Writing the first value twice does not arm the sequence again, so
 the next write must be the first value once more. A ``KEY`` write with a
 partial strobe counts as a wrong value. ``KEY`` writes always return OKAY.
 The sequence is tracked in the same way while unlocked, where a wrong key
-raises the fault but never locks the block. The block stays unlocked until
+raises the fault but never locks the block. While unlocked, the write that
+breaks the sequence takes effect as usual. The block stays unlocked until
 ``LOCK`` is written with 1 or a cold reset. A ``SESSION_CTRL`` write with
 the start bit clear changes nothing and returns OKAY. Write-only registers
 read as 0.
@@ -1279,9 +1297,10 @@ One parity bit covers all read-write configuration registers and
 the boot load, but not on writes to ``FAULT_STATUS``, ``EVENT_STATUS`` or
 the write-only registers. The checker is registered, and the parity fault
 sets its sticky bit three cycles after the ``o_pready`` cycle of a
-``PARITY_INJECT`` write. A mismatch raises the parity fault,
-which is always unrecoverable. ``PARITY_INJECT`` flips the stored bit to
-test the checker. The scheduler keeps parity over every schedule RAM word
+``PARITY_INJECT`` write. A mismatch raises the parity fault, which is
+always unrecoverable. The fault is raised when the mismatch appears, and a
+clear holds while the mismatch stays. ``PARITY_INJECT`` flips the stored bit
+to test the checker. The scheduler keeps parity over every schedule RAM word
 and over its own state registers. An entry read with bad parity is
 dispatched as a skip and raises the parity fault. An upset of the count of
 result queue reservations raises the parity fault too. The count is cleared
@@ -1363,7 +1382,7 @@ the written number equals the head sequence number. Otherwise the write
 returns PSLVERR and the queue is unchanged, and the consumer must discard the
 words it read, because another consumer popped the record in between. A pop
 repeated by a retried handler is refused in the same way, so no record is
-dropped. Bits [31:8] of the write are ignored.
+dropped.
 
 Debug access
 ------------
@@ -1550,11 +1569,13 @@ presented to the register block. When both wait in the same cycle, the
 requester that was not served last is taken first, and after a cold reset
 APB goes first. The other is taken in the next cycle, so an APB access has
 one or two wait states and a debug access is answered one or two cycles
-after it is presented. Accesses take effect in the order they are taken,
-which decides the key sequence and the queue sequence number, and an access
-taken in the cycle after another sees every register effect of the first
-(lock, key, configuration, queue, status clears and an accepted start). The
-parity check and events from the other units keep the timing given for them.
+after it is presented. A read returns the register values of the cycle in
+which it is taken, the cycle before ``o_pready``. Accesses take effect in
+the order they are taken, which decides the key sequence and the queue
+sequence number, and an access taken in the cycle after another sees every
+register effect of the first (lock, key, configuration, queue, status clears
+and an accepted start). The parity check and events from the other units
+keep the timing given for them.
 
 ``i_dbg_en`` passes through a two-flop synchronizer and is sampled in the
 cycle a debug access is presented. A debug access that finds it low gets the
@@ -1995,7 +2016,10 @@ range (cause 6) at that record.
 ``BOOT_WATCHDOG_CYCLES`` covers the fuse load and the fetch of the longest
 image, a header, 128 records and 171 seed blocks (300 units of 32 bytes),
 when the flash returns each unit within 3,400 cycles on average. The fuse
-load runs beside the fetch and takes at most 7 cycles a word.
+load runs beside the fetch and takes at most 7 cycles a word. A boot
+watchdog expiry after the fetch has passed ends only the fuse load. It
+raises the boot watchdog fault, and ``BOOT_STATUS`` and the fetched
+schedule stay in force.
 
 The built-in schedule replaces entries 0 to 15 with an MBIST of every
 group that runs the built-in program of each macro's class (off-line,
@@ -2060,8 +2084,9 @@ previous response, so each response is L words in both modes. The launch
 of the first pattern absorbs nothing. One final unload of L strobes follows
 the last capture, whatever the last pattern's procedure. The per-pattern
 overhead beyond four cycles per strobe and the capture handshake (from the
-rise of ``o_cap_req[p]`` to the cycle in which capture-done is seen low) is
-at most four cycles for every procedure and for mixed tests.
+cycle in which ``o_cap_req[p]`` rises up to, not including, the cycle in
+which capture-done is seen low) is at most four cycles for every procedure
+and for mixed tests.
 
 Before the launch of a first pattern in launch-on-shift mode, the last flop
 of each chain holds what the chain's first flop held before the test, which
@@ -2112,20 +2137,27 @@ s + 2, s being the first cycle in which the synchronized lock is low, which
 is cycle t + 2 when ``i_pll_lock`` is first sampled low at the rising edge
 of ``i_clk`` that ends cycle t. For a quiesce loss A is the second cycle
 after the first cycle in which the synchronized acknowledge is low, and for
-a watchdog expiry it is the cycle after the expiry. The run gives no strobe
-after cycle A, and no capture request rises after cycle A + 1. If no
-capture handshake is in progress, ``o_scan_en[p]`` is low from cycle A + 1.
-A handshake in progress, which includes a request that rises in cycle
+a watchdog expiry it is the cycle after the expiry. For a lock timeout A is
+the cycle after the one in which ``o_pll_req`` falls, 1,024·T + 2 cycles
+after it rose, T being the lock timeout. For a clock-select timeout A is
+C + 2 cycles after the first cycle of the wait that timed out, C being the
+clock-select timeout. That cycle is the one in which ``o_clk_sel_req``
+rises or falls or, for an acknowledge still high when an at-speed LBIST
+needs the clock select, the first cycle after qualification in which an
+at-speed LBIST runs and the synchronized acknowledge is high. The run gives
+no strobe after cycle A, and no capture request rises after cycle A + 1. If
+no capture handshake is in progress, ``o_scan_en[p]`` is low from cycle
+A + 1. A handshake in progress, which includes a request that rises in cycle
 A + 1, is completed, and ``o_scan_en[p]`` is then low from the second cycle
 after capture-done is seen low. A handshake is in progress in cycle A when
 its request rose no later than cycle A + 1 and its capture-done is seen low
-in cycle A or later. Scan enable rises in the cycle after a run
-starts, so when a watchdog of W units expires with no capture handshake in
-progress, ``o_scan_en[p]`` is low from cycle R + 1,024·W + H + 1, R being
-the first cycle of the run with scan enable high and H the run's held
-cycles. A core reset ends a run without a handshake. ``o_shift[p]``,
-``o_scan_en[p]`` and ``o_cap_req[p]`` are low from the cycle after the first
-cycle in which ``i_rst_n`` is low.
+in cycle A or later. Scan enable rises in the cycle after a run starts, so
+when a watchdog of W units expires with no capture handshake in progress,
+``o_scan_en[p]`` is low from cycle R + 1,024·W + H + 1, R being the first
+cycle of the run with scan enable high and H the run's held cycles. A core
+reset ends a run without a handshake. ``o_shift[p]``, ``o_scan_en[p]`` and
+``o_cap_req[p]`` are low from the cycle after the first cycle in which
+``i_rst_n`` is low.
 
 A verdict that arrives in the cycle of an abort wins over the abort, and a
 mismatch found while a capture is in flight is kept over a later abort or
@@ -2317,14 +2349,15 @@ End of a dump
 A dump stops taking words when it has taken every word it covers, when the
 region is full, when the run ends (a verdict, an abort or a capture timeout
 of the run), when its hold expires or after an AXI error. Words that arrive
-later are not written. The unit then sends the words it holds in a last
-burst, waits for every response, writes the final header, and ends with
-that header's response. After an AXI error no further burst is addressed,
-the words not yet addressed are dropped, and the final header is still
-written with status bus error. An error response to the final header
-itself gives the record status bus error, and the header is not written
-again. A wait on the slave that expires while the final header is in flight
-gives status incomplete, whatever the header in memory says.
+later are not written. A dump that the end of its run stops has taken every
+word it covers that the run absorbed before its end. The unit then sends the
+words it holds in a last burst, waits for every response, writes the final
+header, and ends with that header's response. After an AXI error no further
+burst is addressed, the words not yet addressed are dropped, and the final
+header is still written with status bus error. An error response to the
+final header itself gives the record status bus error, and the header is not
+written again. A wait on the slave that expires while the final header is in
+flight gives status incomplete, whatever the header in memory says.
 
 The scheduler takes the completion of a dumping run only once its dump has
 ended, so the record carries the final dump status. The verdict of the run
@@ -2509,16 +2542,18 @@ The TCAM program, elements in order:
      - up(wm1, s0 [hit, no multiple hit], wm0)
      - mask bits that do not mask
 
-An engine tests macros first to last of its group one after another. It
-looks up the class of each macro as it reaches it. An element whose type
-the class of the current macro lacks ends the test as failed with cause 16
-(class lacks element) before the element issues anything on that macro, so
-a search never reaches an SRAM and a two-port element never reaches a
-one-port macro. Earlier elements have run on that macro, and the run then
-ends as an aborted run does (below). The macro on which the element is
-refused gets no repair analysis, and the test ends with cause 16 even when
-an earlier macro of the run was unrepairable. An abort taken before the run
-end of such a test is queued ends the test as aborted. Such a test is
+An engine tests macros first to last of its group one after another. A
+failing read or search never ends a run. It runs its program on every macro
+of its range unless a microcode parity error, cause 16 or an abort ends it.
+The engine looks up the class of each macro as it reaches it. An element
+whose type the class of the current macro lacks ends the test as failed with
+cause 16 (class lacks element) before the element issues anything on that
+macro, so a search never reaches an SRAM and a two-port element never
+reaches a one-port macro. Earlier elements have run on that macro, and the
+run then ends as an aborted run does (below). The macro on which the element
+is refused gets no repair analysis, and the test ends with cause 16 even
+when an earlier macro of the run was unrepairable. An abort taken before the
+run end of such a test is queued ends the test as aborted. Such a test is
 retried under its own retry policy, like any failure.
 
 Every element issues one operation per cycle (two in the paired cycles of a
@@ -2573,8 +2608,11 @@ wins, and those bits take columns in ascending order. If none fits, the
 macro is unrepairable. The new repair word keeps the existing spares and
 fills empty row slots, lowest first, with the must-repair rows and then the
 chosen rows, and empty column slots, lowest first, with all new columns
-(must-repair and chosen together) in ascending bit order. An unrepairable macro keeps its
-repair word unchanged. The CAM is cleared at the start of every macro.
+(must-repair and chosen together) in ascending bit order. Row slots that
+stay empty in a word that the repair analysis writes are 0, and column slots
+that stay empty keep their bits from the stored word. An unrepairable macro
+keeps its repair word unchanged. The CAM is cleared at the start of every
+macro.
 
 The repair logic of each engine takes one failing read per cycle from the
 fail queue. A read changes nothing in the CAM when step 1 or 2 ends it, or
