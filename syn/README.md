@@ -355,16 +355,22 @@ the last runs), so the run times are wall-clock figures of a loaded machine.
 Each unit in the table routes every net with no DRC violation and meets
 setup and hold at both corners. The port delays column gives the
 constraints of each layout: the reference pin of the present constraints, or
-the port edge with a 90 ps minimum input delay of the earlier ones.
+the port edge with a 90 ps minimum input delay of the earlier ones. The
+crossing bounds apply only to `mbst_osc` and `mbst_jtag`, the units with more
+than one clock, so the present constraints of every other unit are those of
+its layouts on the reference pin.
 
 | Unit | Port delays | Run time | Nets | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
 |---|---|---|---|---|---|---|---|
+| `mbst_osc`, present RTL and crossing bounds | reference pin | 11 min | 9,890 | 1,114.7 | 53.6 | 1,467.2 | 38.4 |
+| `mbst_jtag`, present RTL and crossing bounds | reference pin | 4 min | 1,052 | 1,421.6 | 50.1 | 1,604.6 | 28.9 |
 | `mbst_dump`, full size, 40% core, dump RTL | reference pin | 33 min | 33,498 | 356.7 | 46.3 | 704.4 | 32.1 |
 | `mbst_resp`, 2 partitions, 20 ps hold repair margin, dump RTL | reference pin | 33 min | 24,512 | 520.5 | 30.9 | 760.6 | 12.5 |
 | `mbst_regs`, 20 ps hold repair margin, dump RTL | reference pin | 12 min | 8,524 | 611.4 | 45.8 | 891.7 | 15.3 |
 | `mbst_prpg`, 8 partitions, 30% core, 20 ps hold repair margin, dump RTL | reference pin | 32 min | 29,548 | 538.5 | 15.8 | 789.1 | -1.1 |
 | `mbst_fault`, dump RTL | reference pin | 5 min | 5,249 | 1,101.4 | 47.1 | 1,432.6 | 40.3 |
 | `mbst_boot`, full size, 40% core, dump RTL | reference pin | 20 min | 19,822 | 1,094.2 | 57.6 | 1,528.0 | 42.5 |
+| `mbst_sched`, 30% core, 30 ps hold repair margin, dump RTL | reference pin | not recorded | 42,195 | 301.6 | 45.1 | 1,079.3 | 1.8 |
 | `mbst_sched`, 30% core, dump RTL, first attempt (missed) | reference pin | 67 min | 41,959 | 302.6 | 32.5 | 1,079.3 | -8.1 |
 | `mbst_sched`, 30% core | reference pin | 117 min | 41,172 | 435.3 | 48.8 | 1,122.8 | 8.1 |
 | `mbst_march`, 2 groups, 2 engines, 72-bit data, 25% core | reference pin | 66 min | 41,647 | 602.8 | 31.3 | 1,255.1 | 21.6 |
@@ -375,9 +381,7 @@ the port edge with a 90 ps minimum input delay of the earlier ones.
 | `mbst_boot` | port edge | 153 min | 19,145 | 1,119.9 | 47.6 | 1,545.5 | 41.8 |
 | `mbst_clk` | port edge | 10 min | 3,611 | 634.5 | 11.6 | 830.0 | 45.0 |
 | `mbst_fault` | port edge | 22 min | 5,172 | 1,247.0 | 12.8 | 1,511.6 | 46.6 |
-| `mbst_osc` | port edge | 70 min | 9,721 | 1,194.9 | 15.3 | 1,544.0 | 36.6 |
 | `mbst_part` | port edge | 54 min | 7,294 | 1,040.6 | 23.9 | 1,429.9 | 44.2 |
-| `mbst_jtag` | port edge | 45 min | 1,076 | 1,502.1 | 20.4 | 1,634.0 | 26.8 |
 
 The layouts of `mbst_fault` and `mbst_part` ran on the RTL before
 reseeding, and `mbst_boot` on the RTL before the register file and TCAM
@@ -392,6 +396,21 @@ before the boot unit's address width parameter, which does not change
 `mbst_sched`) routed every net with no DRC violation, with no hold buffer
 inserted after clock tree synthesis or global routing, and missed hold at the
 fast corner by 8.1 ps, so its second attempt has a 30 ps hold repair margin.
+The second attempt inserted no hold buffer after clock tree synthesis and
+236 after global routing, and meets every check.
+
+`mbst_osc` and `mbst_jtag` ran on the present RTL with the crossing bounds.
+The layout check found every crossing endpoint bounded, and no endpoint
+without a timing check. The crossing slacks after routing are these.
+
+| Unit | Crossing | Endpoints | Bound | Worst slack |
+|---|---|---|---|---|
+| `mbst_osc` | `osc` to `ref` | 23 | 2.5 ns | 2,342.5 ps |
+| `mbst_osc` | `pll` to `ref` | 23 | 2.5 ns | 2,342.7 ps |
+| `mbst_osc` | `ref` to `core` | 22 | 2.5 ns | 2,301.0 ps |
+| `mbst_osc` | `core` to `ref` | 19 | 10 ns | 9,807.9 ps |
+| `mbst_jtag` | `tck` to `core` | 46 | 2.5 ns | 2,290.8 ps |
+| `mbst_jtag` | `core` to `tck` | 36 | 20 ns | 19,786.3 ps |
 
 `mbst_sched` is laid out at full size. The flow's own synthesis gives
 36,221 cells with 5,468 flops and the two macros of the first-run detail
@@ -409,12 +428,15 @@ the resizer inserts after clock tree synthesis and after global routing.
 
 | Unit | Cells | Core use | Hold buffers, clock tree synthesis | Hold buffers, global routing | Router peak |
 |---|---|---|---|---|---|
+| `mbst_osc` | 9,657 | 42% | 0 | 0 | 4.0 GB |
+| `mbst_jtag` | 931 | 45% | 0 | 0 | 1.7 GB |
 | `mbst_dump` | 34,411 | 41% | 0 | 0 | 11.4 GB |
 | `mbst_resp`, 20 ps margin, dump RTL | 23,532 | 40% | 745 | 0 | 9.7 GB |
 | `mbst_regs`, 20 ps margin, dump RTL | 6,929 | 43% | 226 | 32 | 4.5 GB |
 | `mbst_prpg`, 20 ps margin, dump RTL | 27,016 | 32% | 85 | 67 | |
 | `mbst_fault`, dump RTL | 4,442 | 43% | 0 | 0 | 2.9 GB |
 | `mbst_boot`, dump RTL | 20,365 | 40% | 0 | 0 | 7.5 GB |
+| `mbst_sched`, 30 ps margin, dump RTL | | 30% | 0 | 236 | |
 | `mbst_sched`, dump RTL, first attempt | 36,462 | 30% | 0 | 0 | |
 | `mbst_sched` | 36,221 | 30% | 0 | 75 | 16.4 GB |
 | `mbst_march` | 43,564 | 26% | 2 | 0 | 16.2 GB |
