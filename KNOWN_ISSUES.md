@@ -49,3 +49,4 @@ yet built, or a weakness found by review, with its reason.
 - Scan dump tests at the top: the tests of `top_dump`, `top_dump_content` and `top_dump_faults` run on the default and the reduced build, both of 16 partitions, except `top_dump_content.dump_register_writes` and `top_dump_faults.buffer_reused_after_error`, which take on-line dumps and so run on the default build only. The APB write rules of `DUMP_BASE`, `DUMP_SIZE`, `DUMP_LIMIT` and `DUMP_TIMEOUT` are therefore not run on the reduced build. What memory holds after a burst answered with SLVERR is not specified, so the tests compare in memory only the words of bursts answered OKAY and check the others on the write data channel. `top_random` compares every dump it takes with the model's raw words and with the scan-out words seen at the ports. The port check finds each run where the scan-in words follow the stream of its record seed, so a retry that stops early is found too. The port words of a dumping run that is aborted or whose hold expires are compared by `top_dump_faults.lock_loss_in_dumping_run` and `hold_expiry` only, because `top_random` draws no abort in a dumping run. A dump of a test whose first pattern is a launch-on-shift pattern on a partition with transition faults is predicted after the session, from the chain content that the earlier runs on the partition left and from run 1's activity at the ports. `top_los_carry` takes two such dumps, one of a retry that passes and one of a retry that fails again. `top_random` may draw such a test for its dump, but none of its present seeds does. Base seeds 138 and 145, which are not in the regression, each take one, and in both the carried content changes neither the record nor the dump.
 - Dump unit size: the dump FIFO of 32 by 128 bits is 4,096 bits, at the RAM wrapper's threshold, so it is built from 4,096 flops instead of a macro, which is most of the unit's 28,735 cells in `make synth`.
 - Trim abort detail: the record detail of an aborted trim is not specified, and no abort can reach a trim in the first cycle of its run, because the test watchdog is at least 1,024 cycles and lock events do not affect a trim. The detail of an abort at a trim start is therefore not tested. `top_trim_start` checks the trim outputs in every cycle of a first run's start and of a retry's start.
+- Empty column slots of a written repair word: the repair analysis writes a column slot that stays empty with the bits of the stored word (specified under Repair), while the model's encoder writes 0 in every empty slot. The fuse tests build their words with that encoder, so a fuse word that passes its CRC with bits in an invalid column slot is never loaded, and design and model have not been compared on one.
