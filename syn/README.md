@@ -308,10 +308,9 @@ by the queue head pointer (`head_r`, 2,251). In `mbst_sched` the record push
 ## Results
 
 The last `make synth` of the whole default design ran on the present RTL,
-with the scan dumps. Its Yosys runs took about 35 minutes with `SYN_JOBS=2`
-on 4 cores shared with layouts, formal runs and tests. The design has
-717,008 cells, of which 102,592 are flops, and 105,125.5 µm² of cell and
-macro area. Every unit meets setup at the slow corner and 2.5 ns with zero
+with the present constraints. It took 5 min 19 s with `SYN_JOBS=4` on a
+machine shared with tests. The design has 717,041 cells, of which 102,592
+are flops, and 105,128.7 µm² of cell and macro area. Every unit meets setup at the slow corner and 2.5 ns with zero
 total negative slack, and every hold check passes with ideal clocks (worst
 40.1 ps, in the instruction shift register of the TAP). The paths to the
 top-level outputs have 1,643.4 ps of slack in the core domain and 3,910.9 ps
@@ -330,7 +329,7 @@ in the tck domain.
 | `mbst_dump` | 28,735 | 5,686 | 4,247.2 | 633.1 |
 | `mbst_march` | 232,855 | 36,313 | 32,198.0 | 650.8 |
 | `mbst_bira` | 184,849 | 19,283 | 24,852.4 | 562.8 |
-| `mbst_osc` | 8,154 | 1,350 | 1,179.2 | 1,021.3 |
+| `mbst_osc` | 8,187 | 1,350 | 1,182.4 | 1,054.4 |
 | `mbst_jtag` | 920 | 258 | 154.1 | 2,128.2 |
 
 The dump FIFO (32 by 128 bits) is 4,096 bits, at the wrapper's threshold, so
