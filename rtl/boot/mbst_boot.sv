@@ -681,7 +681,11 @@ module mbst_boot
     return 1'b1;
   endfunction
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$stable(
+  // The first cycle after a reset is skipped, because after a reset of one cycle the past
+  // value is still the table loaded before it.
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$stable(
       capture_table_r
   ) |-> $past(
       record_pass && unit_capture

@@ -128,10 +128,10 @@ class Env:
         self.flash.write(self.base, data + bytes(UNIT_BYTES * 2))
         self.flash.error_addresses = set()
 
-    async def reset(self):
+    async def reset(self, cycles=4):
         self.dut.i_rst_n.value = 0
         self.dut.i_watchdog_expired.value = 0
-        await ClockCycles(self.dut.i_clk, 4)
+        await ClockCycles(self.dut.i_clk, cycles)
         self.obs = Observation()
         self.done.clear()
         self.dut.i_rst_n.value = 1
@@ -145,11 +145,11 @@ class Env:
         await ClockCycles(self.dut.i_clk, SETTLE_CYCLES)
         return self.obs
 
-    async def boot(self, units, errors=()):
+    async def boot(self, units, errors=(), reset_cycles=4):
         self.load(units)
         for address in errors:
             self.flash.error_addresses.add(address)
-        await self.reset()
+        await self.reset(reset_cycles)
         return await self.wait_done()
 
     # cycle monitor
@@ -690,6 +690,39 @@ async def test_capture_table(dut):
             records.append(lbist_record(env.rng.randrange(8), count, at_speed=env.rng.randrange(2)))
         units = [header_for(records)] + records
         await boot_and_check(env, units)
+
+
+@cocotb.test()
+async def test_short_reset(dut):
+    """A reset of one cycle, after a boot that loaded the capture table and while one is loading
+    it, brings the reset table back, and the next boot runs as after a long reset."""
+    env = Env(dut)
+    records = image.random_records(env.rng, env.build, 40, capture_table=True)
+    units = [header_for(records, env.rng)] + records
+    expected = expected_boot(units, env.build)
+    assert expected.valid and expected.capture_table != rec.CAPTURE_TABLE_RESET
+    bare = [header_for([], env.rng)]
+    bare_expected = expected_boot(bare, env.build)
+
+    # after done, into the same image and into one without the record
+    obs = await env.boot(units)
+    check_outcome(obs, expected)
+    obs = await env.boot(units, reset_cycles=1)
+    check_outcome(obs, expected)
+    obs = await env.boot(bare, reset_cycles=1)
+    check_outcome(obs, bare_expected)
+
+    # right after the table changed, with the fetch still running
+    env.load(units)
+    await env.reset()
+    for _ in range(BOOT_CYCLES):
+        if len(env.obs.capture_tables) > 1:
+            break
+        await RisingEdge(dut.i_clk)
+    assert env.obs.done_cycle is None and len(env.obs.capture_tables) == 2, "capture table not loaded mid-boot"
+    await env.reset(1)
+    obs = await env.wait_done()
+    check_outcome(obs, expected)
 
 
 @cocotb.test()
