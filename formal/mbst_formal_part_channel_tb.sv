@@ -46,7 +46,6 @@ module mbst_formal_part_channel_tb #(
   // pulse while the close level holds a closed channel, and an acknowledge that drops now and
   // then. The close comes at random times, also while a window opens.
   logic counting;
-  logic rst_n_r;
   int   windows;
   int   busy_closes;
   int   releases;
@@ -54,7 +53,6 @@ module mbst_formal_part_channel_tb #(
   initial begin
     counting = 1'b0;
     rst_n = 1'b0;
-    rst_n_r = 1'b0;
     quiesce_debounce = 16'd2;
     quiesce_timeout = 16'd1;
     session_online = 1'b0;
@@ -69,11 +67,7 @@ module mbst_formal_part_channel_tb #(
     counting <= 1'b1;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(posedge clk);
-      // Resets last two cycles. The unit's own check on a falling quiesce
-      // request takes its past value from the cycle before, which a one-cycle
-      // reset leaves high.
-      rst_n            <= !(!rst_n && rst_n_r) && $urandom_range(1999) != 0;
-      rst_n_r          <= rst_n;
+      rst_n            <= $urandom_range(1999) != 0;
       quiesce_debounce <= 16'($urandom_range(4));
       window_request   <= $urandom_range(7) == 0;
       close            <= close ? $urandom_range(7) != 0 : $urandom_range(49) == 0;
