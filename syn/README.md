@@ -597,9 +597,9 @@ stopped. A fourth run of the same size was stopped in clock tree synthesis
 to free the machine for the other units. The third attempt is its best
 figure.
 
-`make gate` ran on the netlist of that `make synth` run, with the JTAG unit
-mapped again. The two tests took 1,478 seconds of simulation on the shared
-machine. The reset test holds TRST low with TCK stopped and TMS high through
+`make gate` ran on the netlist of the last `make synth` run, on the present
+RTL. The two tests took 4 min 32 s, both passing, with the boot seen done by
+cycle 31. The reset test holds TRST low with TCK stopped and TMS high through
 the reset, checks `o_tdo_en` and the debug port between `u_jtag` and
 `u_regs` with the other control outputs, and then runs six TCK cycles with
 TMS high, over which no control output may be unknown.
