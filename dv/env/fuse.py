@@ -101,7 +101,8 @@ class FuseController:
                 await FallingEdge(dut.i_clk)
                 waited += 1
                 if not int(dut.o_fuse_prog_valid.value):
-                    if self.bench.core_in_reset:
+                    # after a one-cycle reset the fall shows in the first cycle out of reset
+                    if self.bench.core_in_reset or self.bench.cycle - self.bench.last_reset_cycle <= 1:
                         self.withdrawn.append((self.bench.cycle, data))
                     else:
                         self.bench.error("o_fuse_prog_valid dropped before i_fuse_prog_ready")

@@ -379,10 +379,13 @@ class ScanBank:
         self.prev_scan_en = s.scan_en
         busy = self.busy | s.cap_req
         los = self.los_busy & ~rising | s.cap_los & rising
-        if s.scan_en & busy & ~los:
-            bench.error(f"scan enable high during a launch-on-capture handshake {s.scan_en & busy & ~los:#06x}")
-        if ~s.scan_en & los:
-            bench.error(f"scan enable low during a launch-on-shift handshake {~s.scan_en & los & 0xFFFF:#06x}")
+        # a core reset drops the request and scan enable together, in the first cycle after a
+        # one-cycle reset, so the scan enable rules skip the reset cycles and that one
+        if s.cycle - bench.last_reset_cycle > 1:
+            if s.scan_en & busy & ~los:
+                bench.error(f"scan enable high during a launch-on-capture handshake {s.scan_en & busy & ~los:#06x}")
+            if ~s.scan_en & los:
+                bench.error(f"scan enable low during a launch-on-shift handshake {~s.scan_en & los & 0xFFFF:#06x}")
         if rising or falling:
             self._rising(s, rising, previous_scan_en)
             self._falling(s, falling)

@@ -48,3 +48,4 @@ yet built, or a weakness found by review, with its reason.
 - Proof of the dump unit: `dump` proves the AXI write rules, the FIFO level, the hold bound and the end wait of `mbst_dump` (task `prove`, k-induction at depth 3, 3 s), and the order of the open header, the data bursts and the final header, the move of `DUMP_PTR`, the address of every data burst at A + 128 + 128n, its words pushed before its address and its place inside the buffer (task `order`, k-induction at depth 2, 158 s), at 2 partitions and 8 chains. It does not prove that a data burst of a region that is not clipped ends within the region, because the helper needs the product of the unit's pattern and chain counters and that induction ran past 15 minutes, nor any data value, because the induction that carries a tracked word through the FIFO also ran past 15 minutes. The harness testbench checks both (`data_in_region_a`, `beat_value_a` on one tracked word), and the unit bench and the top-level tests check the header fields and the words. Its cover task runs in a narrowed environment with the assertions left out (187 s alone on two cores), because the hold needs 31 words in the FIFO. It ran past the earlier 300 s limit beside the other tasks on two cores, so the dump tasks now have a 900 s limit. Its Verilator testbench builds with `-Wno-WIDTHTRUNC`, because the unit indexes its partition vectors with the package's 4-bit partition width.
 - Scan dump tests at the top: the tests of `top_dump`, `top_dump_content` and `top_dump_faults` run on the default and the reduced build, both of 16 partitions, except `top_dump_content.dump_register_writes` and `top_dump_faults.buffer_reused_after_error`, which take on-line dumps and so run on the default build only. The APB write rules of `DUMP_BASE`, `DUMP_SIZE`, `DUMP_LIMIT` and `DUMP_TIMEOUT` are therefore not run on the reduced build. What memory holds after a burst answered with SLVERR is not specified, so the tests compare in memory only the words of bursts answered OKAY and check the others on the write data channel. `top_random` compares every dump it takes with the model's raw words and with the scan-out words seen at the ports. The port check finds each run where the scan-in words follow the stream of its record seed, so a retry that stops early is found too. The port words of a dumping run that is aborted or whose hold expires are compared by `top_dump_faults.lock_loss_in_dumping_run` and `hold_expiry` only, because `top_random` draws no abort in a dumping run. A dump of a test whose first pattern is a launch-on-shift pattern on a partition with transition faults is predicted after the session, from the chain content that the earlier runs on the partition left and from run 1's activity at the ports. `top_los_carry` takes two such dumps, one of a retry that passes and one of a retry that fails again. `top_random` may draw such a test for its dump, but none of its present seeds does. Base seeds 138 and 145, which are not in the regression, each take one, and in both the carried content changes neither the record nor the dump.
 - Dump unit size: the dump FIFO of 32 by 128 bits is 4,096 bits, at the RAM wrapper's threshold, so it is built from 4,096 flops instead of a macro, which is most of the unit's 28,735 cells in `make synth`.
+- One-cycle resets: `top_short_reset` drives each reset for exactly one cycle of its own clock (`i_rst_n`, `i_ref_rst_n`, `i_osc_rst_n`, `i_pll_obs_rst_n`, TRST over one TCK cycle, and the TMS and `DBG_CTRL` clears of the tck side) at points where state has just been loaded or is changing, with an access in the first cycle after. Three of its tests fail on both builds, all on the boot assertion "capture table changed without a passing capture table record", which samples the table in the reset cycle: `capture_table_one_cycle_reset` (a one-cycle reset after a boot that loaded a capture table record), `one_cycle_power_on_resets` (a power-on whose resets are each one cycle long, where the table goes from its random start state to the reset values without any record) and `one_cycle_reset_in_launch_on_shift` (every launch-on-shift image holds a capture table record). A two-cycle reset does not fire it, and the table is back at its reset values in every case. The last test can show other faults of the launch-on-shift path only once that assertion is mended. The other tests of the module pass, and in a diagnostic run with the Verilator error limit raised no other assertion fired in any of them.
