@@ -50,4 +50,4 @@ yet built, or a weakness found by review, with its reason.
 - Dump unit size: the dump FIFO of 32 by 128 bits is 4,096 bits, at the RAM wrapper's threshold, so it is built from 4,096 flops instead of a macro, which is most of the unit's 28,735 cells in `make synth`.
 - Trim abort detail: the record detail of an aborted trim is not specified, and no abort can reach a trim in the first cycle of its run, because the test watchdog is at least 1,024 cycles and lock events do not affect a trim. The detail of an abort at a trim start is therefore not tested. `top_trim_start` checks the trim outputs in every cycle of a first run's start and of a retry's start.
 - Empty column slots of a written repair word: the repair analysis writes a column slot that stays empty with the bits of the stored word (specified under Repair), while the model's encoder writes 0 in every empty slot. The fuse tests build their words with that encoder, so a fuse word that passes its CRC with bits in an invalid column slot is never loaded, and design and model have not been compared on one.
-- One-cycle resets: `top_short_reset` drives each reset for exactly one cycle of its own clock (`i_rst_n`, `i_ref_rst_n`, `i_osc_rst_n`, `i_pll_obs_rst_n`, TRST over one TCK cycle, and the TMS and `DBG_CTRL` clears of the tck side) at points where state has just been loaded or is changing, with an access in the first cycle after. Three of its tests fail on both builds, all on the boot assertion "capture table changed without a passing capture table record", which samples the table in the reset cycle: `capture_table_one_cycle_reset` (a one-cycle reset after a boot that loaded a capture table record), `one_cycle_power_on_resets` (a power-on whose resets are each one cycle long, where the table goes from its random start state to the reset values without any record) and `one_cycle_reset_in_launch_on_shift` (every launch-on-shift image holds a capture table record). A two-cycle reset does not fire it, and the table is back at its reset values in every case. The last test can show other faults of the launch-on-shift path only once that assertion is mended. The other tests of the module pass, and in a diagnostic run with the Verilator error limit raised no other assertion fired in any of them.
+- One-cycle resets: `top_short_reset` drives each reset for exactly one cycle of its own clock (`i_rst_n`, `i_ref_rst_n`, `i_osc_rst_n`, `i_pll_obs_rst_n`, TRST over one TCK cycle, and the TMS and `DBG_CTRL` clears of the tck side) at points where state has just been loaded or is changing. Every `i_rst_n` case puts an APB read in its setup phase in the cycle the reset ends. For the counter-domain resets the access after the reset is a window request placed just after it, not in its exact first cycle, because the request is internal. Sixteen of its cases need repair, the oscillator unit or on-line sessions and run on the default build only. Several of its cases repeat the shape of cases in `top_reset` and `top_debug_mix` with a reset of one cycle in place of a longer one, instead of parametrizing those tests by the reset length.
