@@ -27,6 +27,14 @@ the load is done, as firmware does. A load that is not done once the boot
 watchdog has expired fails the test. ``fuse_load_after_boot`` sends the fuse
 words hundreds of cycles apart, so that the load outlasts the boot fetch.
 
+Every reset has no minimum width, so ``top_short_reset`` holds each reset
+for exactly one cycle of its own clock, at points where state has just been
+loaded or is changing, and checks the first cycle after it at the ports and
+the next boot and session against the model. ``top_trim_start`` checks the
+trim outputs in every core cycle of a trim session against the codes of the
+model's search, and at each start of a run the step from the fuse codes
+straight to the first trial code.
+
 Make targets
 ------------
 
