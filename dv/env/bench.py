@@ -231,6 +231,12 @@ class Bench:
 
     async def power_on(self, fuse_trim=0, reset_cycles=8):
         """Cold start of the testbench: every reset asserted, clocks started, then released."""
+        await self.power_up(fuse_trim)
+        await self.cycles(reset_cycles)
+        await self.release_all()
+
+    async def power_up(self, fuse_trim=0):
+        """Every reset asserted, clocks and models started, nothing released."""
         dut = self.dut
         for name in ("i_clk", "i_ref_clk", "i_osc_clk", "i_pll_obs_clk") + tuple(r for r, _ in RESETS.values()):
             getattr(dut, name).value = 0
@@ -269,9 +275,6 @@ class Bench:
         self.lines.start()
         self.monitors.start()
         self.start_task(self._core_loop())
-
-        await self.cycles(reset_cycles)
-        await self.release_all()
 
     async def release_all(self):
         for domain in ("ref", "osc", "pll"):

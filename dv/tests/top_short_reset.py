@@ -2,7 +2,6 @@ import logging
 from dataclasses import replace
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
@@ -10,18 +9,15 @@ from env import builds, offline
 from env.bench import (
     ALL_PARTITIONS,
     CORE_PERIOD_PS,
-    IDLE_INPUTS,
     JTAG_RESET,
     PLL_OBS_PERIOD_PS,
     RESETS,
-    WRITE_INPUTS,
     Bench,
 )
 from env.bootcheck import configure_fallback_memories
 from env.corner_models import HeldScanBank
 from env.corner_session import run_online
 from env.dump_check import DumpScenario, register_problems
-from env.ports import sim_steps
 from env.scenario import LbistEntry, MbistEntry, Scenario, TraceEntry
 from env.seeds import SeededLbistEntry, SeedScenario
 from model import bira, debug, dump, image, march
@@ -1271,30 +1267,7 @@ async def power_on_one_cycle(bench, fuse_trim, address):
     as usual with TCK stopped), with a read of address in its setup phase in the cycle the
     core reset ends. Returns the read data, PSLVERR and wait states."""
     dut = bench.dut
-    for name in ("i_clk", "i_ref_clk", "i_osc_clk", "i_pll_obs_clk") + tuple(reset for reset, _ in RESETS.values()):
-        getattr(dut, name).value = 0
-    for name in IDLE_INPUTS + WRITE_INPUTS:
-        getattr(dut, name).value = 0
-    for name in bench.jtag_pins:
-        getattr(dut, name).value = bench.jtag_levels.get(name, 0)
-    dut.i_fuse_trim.value = fuse_trim
-    await Timer(1, "ns")
-    getattr(dut, JTAG_RESET).value = 1
-    await Timer(1, "ns")
-    getattr(dut, JTAG_RESET).value = 0
-    await Timer(1, "ns")
-
-    bench.clocks["core"] = Clock(dut.i_clk, CORE_PERIOD_PS, unit="ps")
-    bench.clocks["ref"] = Clock(dut.i_ref_clk, REF_PERIOD_PS, unit="ps")
-    bench.clocks["pll"] = Clock(dut.i_pll_obs_clk, bench.pll_obs_period_ps, unit="ps")
-    for clock in bench.clocks.values():
-        clock.start(start_high=False)
-    bench._first_rise = sim_steps() + bench._period // 2
-    bench.osc.start()
-    for model in (bench.apb, bench.scan, bench.flash, bench.axi_write, bench.fuses, bench.pll, bench.lines,
-                  bench.monitors):
-        model.start()
-    bench.start_task(bench._core_loop())
+    await bench.power_up(fuse_trim)
 
     async def release(reset, clock):
         await RisingEdge(getattr(dut, clock))
