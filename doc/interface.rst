@@ -2138,10 +2138,10 @@ is cycle t + 2 when ``i_pll_lock`` is first sampled low at the rising edge
 of ``i_clk`` that ends cycle t. For a quiesce loss A is the second cycle
 after the first cycle in which the synchronized acknowledge is low, and for
 a watchdog expiry it is the cycle after the expiry. For a lock timeout A is
-the cycle after the one in which ``o_pll_req`` falls, 1,024·T + 2 cycles
-after it rose, T being the lock timeout. For a clock-select timeout A is
-C + 2 cycles after the first cycle of the wait that timed out, C being the
-clock-select timeout. That cycle is the one in which ``o_clk_sel_req``
+the cycle after the one in which ``o_pll_req`` falls, which is 1,024·T + 1
+cycles after it rose, T being the lock timeout. For a clock-select timeout
+A is C + 2 cycles after the first cycle of the wait that timed out, C being
+the clock-select timeout. That cycle is the one in which ``o_clk_sel_req``
 rises or falls or, for an acknowledge still high when an at-speed LBIST
 needs the clock select, the first cycle after qualification in which an
 at-speed LBIST runs and the synchronized acknowledge is high. The run gives
