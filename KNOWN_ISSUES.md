@@ -20,7 +20,7 @@ yet built, or a weakness found by review, with its reason.
 - Response testbench constant: `tb_resp` keeps the shift strobe period of four cycles as a local number, because the package has no constant for it.
 - The 40-run trim figure at the top level (`top_trim.test_top_trim_figure`) runs only with `make test-slow` (11 to 22 minutes). Its short form in `make test`, `test_top_trim_short`, is two items of two trims in one session each. The first item has the targets and oscillator curves of the figure's runs 0 and 1, and the second draws its two from the seed of run 2, so they differ from the figure's runs 2 and 3.
 - LBIST verdict next to a lock loss: `top_lock_verdict` drops the PLL lock at ten offsets from 12 cycles before to 8 cycles after the strobe that ends the failing interval of an at-speed LBIST's first run, and once in mid retry, and checks each record, the abort latency of an aborted run and the capture requests of a run that keeps its mismatch against the LBIST section. A mismatch is kept over a loss when its interval's last strobe comes no later than the first cycle with the synchronized lock low, except the interval that ends with the final unload, whose mismatch is kept only when its compare ends by the cycle in which the abort takes effect (`lock_loss_near_final_mismatch`, six offsets). That exception was written into the specification after the test found the design aborting there, because the older rule that a verdict arriving after an abort loses already implies it, so a mismatch in the last interval is lost to a loss of lock up to two cycles earlier than one in any other interval.
-- Test time: `.ci/run` on a clean clone with an empty HOME took 23 min 15 s and 7,686 processor seconds on 8 cores with no other build running, and 62 min 38 s and 7,134 processor seconds pinned to 2 cores, all steps passing both times (on 2 cores: formal 394 s, eqy 334 s, test 1,350 s for 1,457 items, coverage 14 s, mutants 1,648 s). The 2-core run is within the 120-minute limit but about twice the half-hour aim, which holds on 8 cores. The top-level model still runs at about 900 cycles per CPU second.
+- Test time: `.ci/run` on a clean clone with an empty HOME took 23 min 15 s and 7,686 processor seconds on 8 cores with no other build running, and 62 min 38 s and 7,134 processor seconds pinned to 2 cores, all steps passing both times (on 2 cores: formal 394 s, eqy 334 s, test 1,350 s for 1,457 items, coverage 14 s, mutants 1,648 s). The 2-core run is within the 120-minute limit but about twice the half-hour aim. A later run on 8 cores with no other build running, on a revision that changed only the interface specification, took 40 min 4 s and 12,940 processor seconds, all steps passing, so the half-hour aim is not met on every run on 8 cores either; the cause of the higher processor time with the same code was not found. The top-level model still runs at about 900 cycles per CPU second.
 - Long waits in single items: a few top-level items spend most of their simulated time in waits that a test cannot shorten. `top_boot.boot_watchdog_with_stalled_slave` waits out the boot watchdog of 50,000 cycles that every top-level test build is given, and `top_reset.ref_reset_in_window`, `osc_reset_in_window` and `top_main.main_path_pass` each run a trim of 30 windows at the shortest legal window of 256 reference cycles. `top_jtag_openocd` spends its time in the scans of the script and OpenOCD's chain scans of 21 words, and its 10 MHz form runs only the scans of the debug registers at 10 MHz.
 - Launch-on-shift first pattern: the launch of a test's first pattern in launch-on-shift mode starts from what the chains held before the test, so the transition it launches depends on earlier activity (specified under LBIST). The model carries a partition's chain content from one run to the next, and tests of other kinds and resets leave it as it was. A failing run gives no strobe after the one that absorbs the last word of its failing interval and ends with the capture of the pattern whose shift absorbed it (specified under LBIST). `top_los_carry` checks the strobes and capture requests of each of its runs against that, and `top_random` replays each earlier run of a partition to the strobes and capture requests it gave at the ports and predicts the next run from what that leaves. It checks those counts against the model's runs for tests whose verdict depends on the carried content and whose record is a pass, a retry or a fail with cause mismatch. The counts of an aborted run depend on the cycle of the abort, so they are replayed unchecked, and so are those of runs whose verdict does not depend on the carried content. `top_random` draws such tests (six in its present seeds, none of whose verdicts the carried content changes), and `top_los_carry` runs two in a row on one partition, where the second fails its first run only because of what the first left. A partition with transition faults still starts the simulation from the model's own state (every flop 0 but those of stuck-at faults), not from random content.
 - Partition model: the testbench keeps one chain length per partition model, so a partition whose tests use different chain lengths is not exercised with transition faults at the top.

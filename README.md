@@ -177,7 +177,7 @@ by a run that is not listed.
 | Formal proofs | pass, bounded depths stated | every task and Verilator run passes, 174 s in all within a `.ci/run` on 6 cores: result queue with its head sequence number, its pop path through `mbst_regs` with the debug port (one access a cycle, at most two waits), slot watchdog, capture channel, partition channel and partition unit unbounded; scheduler bounded at 15 cycles at full size (14 for the record properties) and 22 cycles on a reduced package; the debug bridge with both clocks and resets of either side bounded at 64 solver steps (32 core cycles); the TAP controller and the JTAG data registers against an IEEE 1149.1 reference at every depth; the register file and TCAM collar rules on the march engine (k-induction at depth 8, 2 groups, 3 address bits, 8 data bits) and the search latency and outcome rules on the march compare unit (k-induction at depth 10, 3 address bits, 16 data bits) unbounded; the AXI write rules, the FIFO, the hold bound and the end wait of `mbst_dump` (2 partitions, 8 chains) by k-induction at depth 3, and the order of its headers and data bursts, the move of `DUMP_PTR` and the place of every data burst in the buffer by k-induction at depth 2, unbounded | `make formal` |
 | Mutants, one-line RTL faults | 30, at most 2 waived, and rows added on the lines of each later feature | 83 rows (29 of release 1.0, 10 on the launch-on-shift lines, 12 on the lines of reseeding, the repair unit's reduction and the named widths, 12 on the lines of JTAG access, 2 on the boot unit's lines in place of m06 and m31, 8 on the register file and TCAM lines, and 10 on the scan dump lines; m22 left the table when its line was rewritten for the debug port): 71 killed, 8 proved equivalent (7 with eqy, m57 with a SymbiYosys miter, each proved again on its row's copy by `make eqy` in `.ci/run`), 4 gone (m06, m31, m32, m45), none waived | `make mutants`, `make eqy` |
 | `make test` wall time | about 10 minutes | 7 min 8 s for 1,457 items (1,451 passed, 6 slow forms skipped) with 8 workers on 8 cores, 3,287 processor seconds | `make test` in `.ci/run` |
-| `.ci/run` wall time | about 30 minutes on 8 cores, within 120 minutes on 2 | 23 min 15 s (1,395 s, 7,686 processor seconds: formal 253 s, eqy 177 s, test 429 s, coverage 13 s, mutants 501 s, lint and elaboration in the background) on 8 cores with no other build running, on a clean clone with an empty HOME, all steps passing. On 2 cores (pinned, the machine otherwise idle) the same revision took 62 min 38 s (3,758 s, 7,134 processor seconds: formal 394 s, eqy 334 s, test 1,350 s, coverage 14 s, mutants 1,648 s), all steps passing | `.ci/run` |
+| `.ci/run` wall time | about 30 minutes on 8 cores, within 120 minutes on 2 | 23 min 15 s (1,395 s, 7,686 processor seconds: formal 253 s, eqy 177 s, test 429 s, coverage 13 s, mutants 501 s, lint and elaboration in the background) on 8 cores with no other build running, on a clean clone with an empty HOME, all steps passing. On 2 cores (pinned, the machine otherwise idle) the same revision took 62 min 38 s (3,758 s, 7,134 processor seconds: formal 394 s, eqy 334 s, test 1,350 s, coverage 14 s, mutants 1,648 s), all steps passing. A later revision that changed only the interface specification took 40 min 4 s (2,404 s, 12,940 processor seconds: formal 360 s, eqy 326 s, test 626 s, coverage 28 s, mutants 1,033 s) on 8 cores with no other build running, all steps passing, over the half-hour aim | `.ci/run` |
 | Worst setup slack before placement, slow corner, 2.5 ns, per unit | at least 0 | on the present RTL, 717,041 cells: `mbst_bira` 562.8 ps, `mbst_dump` 633.1 ps, `mbst_march` 650.8 ps, `mbst_regs` 925.2 ps, `mbst_boot` 964.1 ps, `mbst_sched` 997.6 ps, every other unit 1,054.4 ps (`mbst_osc`) to 2,128.2 ps (`mbst_jtag`), worst hold 40.1 ps, and 3,910.9 ps on the tck output paths at 20 ns | `make synth` |
 | Gate-level netlist from X: control outputs known after reset, bypass boot and ID read | pass | both pass on the netlist of the present RTL, TRST held with TCK stopped, control outputs (the AXI write channels included) and `o_tdo_en` known from the second core cycle of reset, boot done by cycle 31 | `make gate` |
 | Layout at 2.5 ns: nets routed, no router DRC violation, setup and hold at slow and fast corners | every unit | every net routed and no DRC violation. With the port delays at the reference pin and the crossing bounds of the present constraints, on the present RTL: `mbst_osc` setup 1,114.7 / 1,467.2 ps and hold 53.6 / 38.4 ps at the slow / fast corner, every crossing endpoint bounded (worst crossing slack 2,301.0 ps), `mbst_jtag` setup 1,421.6 / 1,604.6 ps and hold 50.1 / 28.9 ps, every crossing endpoint bounded (worst crossing slack 2,290.8 ps), `mbst_dump` (full size, 40% core) setup 356.7 / 704.4 ps and hold 46.3 / 32.1 ps, `mbst_resp` (2 partitions, 20 ps hold repair margin) setup 520.5 / 760.6 ps and hold 30.9 / 12.5 ps, `mbst_regs` (20 ps hold repair margin) setup 611.4 / 891.7 ps and hold 45.8 / 15.3 ps, `mbst_fault` setup 1,101.4 / 1,432.6 ps and hold 47.1 / 40.3 ps, `mbst_boot` (full size, 40% core) setup 1,094.2 / 1,528.0 ps and hold 57.6 / 42.5 ps, `mbst_sched` (full size, 30% core, 30 ps hold repair margin) setup 301.6 / 1,079.3 ps and hold 45.1 / 1.8 ps; missed: `mbst_prpg` (8 partitions) hold -6.6 ps at the fast corner, and -1.1 ps with a 20 ps hold repair margin in its second attempt (setup 538.5 / 789.1 ps, hold 15.8 / -1.1 ps). On the same port delays, on the RTL before the scan dumps: `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) setup 602.8 / 1,255.1 ps and hold 31.3 / 21.6 ps, `mbst_bira` (1 group, 1 engine, 72-bit data, 25% core) setup 747.6 / 1,382.1 ps and hold 66.0 / 35.1 ps. With the earlier port-edge delays: `mbst_part` setup 1,040.6 / 1,429.9 ps and hold 23.9 / 44.2 ps, `mbst_clk` setup 634.5 / 830.0 ps and hold 11.6 / 45.0 ps (`mbst_part` on the RTL before reseeding) | `make pnr` |
