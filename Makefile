@@ -114,9 +114,15 @@ MACRO_LIBS = $(foreach macro,$(MACROS),$(ASAP7_LIB)/$(macro).lib)
 SYN_BUILD := build/syn
 SYN_JOBS ?= $(shell nproc)
 RTL := $(shell find rtl -name '*.sv' -o -name '*.f')
-PNR_UNITS ?= $(UNITS)
+# make pnr lays out every unit, largest first. Layouts run side by side only
+# where memory allows, one per 17 GiB (the router of the largest units peaks
+# at about 16.5 GB) and at most one per two cores, each with an equal share of
+# the cores.
+PNR_UNITS ?= march bira resp prpg sched dump boot part regs osc clk fault jtag
 PNR_BUILD := $(SYN_BUILD)/pnr
-PNR_CORES ?= $(shell nproc)
+PNR_JOBS ?= $(shell awk -v cores=$$(nproc) '/^MemTotal/ {jobs = int($$2 / 17825792); \
+	if (jobs > int(cores / 2)) jobs = int(cores / 2); print (jobs < 1 ? 1 : jobs)}' /proc/meminfo)
+PNR_CORES ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) > 0 ? $$(nproc) / $(PNR_JOBS) : 1 )))
 
 need_flow = $(if $(wildcard $(ASAP7)/config.mk),,$(error FLOW_HOME does not point to OpenROAD-flow-scripts with the asap7 platform))
 
@@ -165,7 +171,28 @@ $(SYN_BUILD)/%.v: $(RTL) syn/synth.tcl
 
 # Each unit is laid out on its own from a snapshot of rtl/ and syn/, so edits
 # made while a layout runs do not reach it.
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+# Every unit is laid out even when another fails, and the table at the end
+# gives each unit's result; the target fails if any unit failed or has no
+# result.
+pnr:
+	$(call need,yosys)
+	$(call need,openroad)
+	$(call need_flow)
+	@for unit in $(filter-out $(UNITS),$(PNR_UNITS)); do echo "error: $$unit is not a unit" >&2; exit 1; done
+	@echo "laying out $(words $(PNR_UNITS)) units, $(PNR_JOBS) at a time with $(PNR_CORES) cores each"
+	mkdir -p $(PNR_BUILD)
+	status=0; start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
+	echo "layout took $$(( $$(date +%s) - start )) s"; \
+	for unit in $(PNR_UNITS); do \
+		log=$(PNR_BUILD)/$$unit/check.log; \
+		if [ ! -f $$log ]; then echo "mbst_$$unit: failed, no check (see $(PNR_BUILD)/$$unit/flow.log)"; continue; fi; \
+		result=$$(grep -h '^error:' $$log || echo pass); \
+		echo "mbst_$$unit: $$result"; \
+		grep -h -e ' corner: worst setup slack' -e '^nets:' $$log | sed 's/^/    /'; \
+	done | tee $(PNR_BUILD)/summary.txt; \
+	if grep '^mbst_' $(PNR_BUILD)/summary.txt | grep -qv ': pass$$'; then status=1; fi; \
+	exit $$status
 
 pnr-%:
 	$(call need,yosys)

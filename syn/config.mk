@@ -64,11 +64,14 @@ HOLD_MARGIN_regs = 20
 # so its repair aims higher in the same way.
 HOLD_MARGIN_resp = 20
 # mbst_prpg with the dump hold missed fast-corner hold by 6.6 ps after routing
-# without a margin, so its repair aims higher in the same way.
-HOLD_MARGIN_prpg = 20
+# without a margin, and by 1.1 ps with a 20 ps margin. There the repair after
+# global routing left 22.2 ps on its estimated parasitics, so extraction took
+# 23.3 ps back, at the write data of the seed RAM macro (50 ps hold time, clocked
+# later than the unit's flops). Its repair aims at twice that.
+HOLD_MARGIN_prpg = 50
 # mbst_sched with the dump waits missed fast-corner hold by 8.1 ps after routing
-# with no hold buffer inserted, and a 20 ps margin left mbst_prpg 1.1 ps short,
-# so its repair aims 30 ps higher.
+# with no hold buffer inserted, and a 20 ps margin had left mbst_prpg 1.1 ps
+# short, so its repair aims 30 ps higher.
 HOLD_MARGIN_sched = 30
 ifneq ($(HOLD_MARGIN_$(UNIT)),)
 export HOLD_SLACK_MARGIN = $(HOLD_MARGIN_$(UNIT))

@@ -25,6 +25,79 @@ foreach corner {WC BC} {
   }
 }
 
+# stated clocks
+# Every clock port of the unit carries its clock at the period of the
+# requirements (Clocks in the synthesis notes), in picoseconds.
+set stated {i_clk {core 2500} i_ref_clk {ref 10000} i_osc_clk {osc 40000} i_pll_obs_clk {pll 2500} i_tck {tck 20000}}
+set clock_ports {}
+dict for {port clock} $stated {
+  if {[llength [get_ports -quiet $port]] == 0} {
+    continue
+  }
+  lappend clock_ports $port
+  lassign $clock name period
+  set found [get_clocks -quiet $name]
+  if {[llength $found] == 0} {
+    lappend failures "no clock $name on $port"
+    continue
+  }
+  set sources [lmap pin [get_property $found sources] {get_full_name $pin}]
+  set have [get_property $found period]
+  puts [format "clock %s on %s: period %.1f ps, stated %d ps" $name [join $sources] $have $period]
+  if {[lsearch -exact $sources $port] < 0 || abs($have - $period) > 0.05} {
+    lappend failures "clock $name is not on $port at $period ps"
+  }
+}
+
+# port delays
+# Every port other than a clock or a supply has a minimum and a maximum delay, read from
+# the constraints that the flow wrote with the final database.
+set delays {}
+set sdc [open $results/6_final.sdc]
+foreach line [split [read $sdc] "\n"] {
+  if {![regexp {^set_(input|output)_delay } $line]} {
+    continue
+  }
+  set kinds {min max}
+  if {[regexp { -min } $line] && ![regexp { -max } $line]} {
+    set kinds min
+  } elseif {[regexp { -max } $line] && ![regexp { -min } $line]} {
+    set kinds max
+  }
+  if {![regexp {\[get_ports \{([^\}]+)\}\]} $line -> names]} {
+    continue
+  }
+  foreach name $names {
+    foreach kind $kinds {
+      dict set delays $name $kind 1
+    }
+  }
+}
+close $sdc
+set missing {}
+set ports 0
+foreach port [get_ports *] {
+  set name [get_full_name $port]
+  if {[lsearch -exact $clock_ports $name] >= 0} {
+    continue
+  }
+  set bterm [[ord::get_db_block] findBTerm $name]
+  if {$bterm ne "NULL" && [lsearch -exact {POWER GROUND} [$bterm getSigType]] >= 0} {
+    continue
+  }
+  incr ports
+  foreach kind {min max} {
+    if {![dict exists $delays $name $kind]} {
+      lappend missing "$name ($kind)"
+    }
+  }
+}
+puts "port delays: $ports ports other than clocks and supplies, [llength $missing] delays missing"
+if {[llength $missing] > 0} {
+  puts "ports without a delay: [join [lrange $missing 0 19] {, }]"
+  lappend failures "[llength $missing] port delays missing"
+}
+
 # clock domain crossings
 # Every register input that a register of another clock reaches is a crossing
 # endpoint, found from the netlist, and must be timed under a crossing bound of
