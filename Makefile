@@ -187,9 +187,10 @@ pnr:
 	for unit in $(PNR_UNITS); do \
 		log=$(PNR_BUILD)/$$unit/check.log; \
 		if [ ! -f $$log ]; then echo "mbst_$$unit: failed, no check (see $(PNR_BUILD)/$$unit/flow.log)"; continue; fi; \
-		result=$$(grep -h '^error:' $$log || echo pass); \
+		if grep -q '^result: pass$$' $$log; then result=pass; \
+		else result=$$(grep -h -m 1 '^error:' $$log || echo "failed, the check did not complete (see $$log)"); fi; \
 		echo "mbst_$$unit: $$result"; \
-		grep -h -e ' corner: worst setup slack' -e '^nets:' $$log | sed 's/^/    /'; \
+		{ grep -h -e ' corner: worst setup slack' -e '^nets:' $$log || true; } | sed 's/^/    /'; \
 	done | tee $(PNR_BUILD)/summary.txt; \
 	if grep '^mbst_' $(PNR_BUILD)/summary.txt | grep -qv ': pass$$'; then status=1; fi; \
 	exit $$status
@@ -208,6 +209,15 @@ pnr-%:
 	PNR_RESULTS=$(PNR_BUILD)/$*/results/asap7/mbst_$*/base PNR_REPORTS=$(PNR_BUILD)/$*/reports/asap7/mbst_$*/base \
 		PNR_WC_LIBS="$(call corner_libs,SS) $(MACRO_LIBS)" PNR_BC_LIBS="$(call corner_libs,FF) $(MACRO_LIBS)" \
 		openroad -exit -no_init $(PNR_BUILD)/$*/src/syn/pnr_check.tcl 2>&1 | grep -v 'STA-1212' | tee $(PNR_BUILD)/$*/check.log
+
+# checks a finished layout again with the present pnr_check.tcl
+pnr-check-%:
+	$(call need,openroad)
+	$(call need_flow)
+	@test -f $(PNR_BUILD)/$*/results/asap7/mbst_$*/base/6_final.odb || { echo "error: $(PNR_BUILD)/$* holds no finished layout" >&2; exit 1; }
+	PNR_RESULTS=$(PNR_BUILD)/$*/results/asap7/mbst_$*/base PNR_REPORTS=$(PNR_BUILD)/$*/reports/asap7/mbst_$*/base \
+		PNR_WC_LIBS="$(call corner_libs,SS) $(MACRO_LIBS)" PNR_BC_LIBS="$(call corner_libs,FF) $(MACRO_LIBS)" \
+		openroad -exit -no_init syn/pnr_check.tcl 2>&1 | grep -v 'STA-1212' | tee $(PNR_BUILD)/$*/check.log
 
 # gate-level simulation of the netlist from make synth, in Icarus with the
 # platform's cell models

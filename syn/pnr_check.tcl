@@ -49,31 +49,44 @@ dict for {port clock} $stated {
   }
 }
 
-# port delays
-# Every port other than a clock or a supply has a minimum and a maximum delay, read from
-# the constraints that the flow wrote with the final database.
-set delays {}
+# constraints as written with the final database, one statement per entry
 set sdc [open $results/6_final.sdc]
-foreach line [split [read $sdc] "\n"] {
-  if {![regexp {^set_(input|output)_delay } $line]} {
+set statements [split [regsub -all {\\\n\s*} [read $sdc] { }] "\n"]
+close $sdc
+
+# port delays
+# Every port other than a clock or a supply has a minimum and a maximum delay
+# on both edges against a clock. A delay without a clock does not count.
+set delays {}
+foreach statement $statements {
+  if {![regexp {^set_(input|output)_delay } $statement]} {
+    continue
+  }
+  if {![regexp {\s-clock \[get_clocks } $statement]} {
     continue
   }
   set kinds {min max}
-  if {[regexp { -min } $line] && ![regexp { -max } $line]} {
+  if {[regexp {\s-min\M} $statement] && ![regexp {\s-max\M} $statement]} {
     set kinds min
-  } elseif {[regexp { -max } $line] && ![regexp { -min } $line]} {
+  } elseif {[regexp {\s-max\M} $statement] && ![regexp {\s-min\M} $statement]} {
     set kinds max
   }
-  if {![regexp {\[get_ports \{([^\}]+)\}\]} $line -> names]} {
-    continue
+  set edges {rise fall}
+  if {[regexp {\s-rise\M} $statement] && ![regexp {\s-fall\M} $statement]} {
+    set edges rise
+  } elseif {[regexp {\s-fall\M} $statement] && ![regexp {\s-rise\M} $statement]} {
+    set edges fall
   }
-  foreach name $names {
-    foreach kind $kinds {
-      dict set delays $name $kind 1
+  foreach {-> names} [regexp -all -inline {\[get_ports \{([^\}]+)\}\]} $statement] {
+    foreach name $names {
+      foreach kind $kinds {
+        foreach edge $edges {
+          dict set delays $name $kind $edge 1
+        }
+      }
     }
   }
 }
-close $sdc
 set missing {}
 set ports 0
 foreach port [get_ports *] {
@@ -87,8 +100,10 @@ foreach port [get_ports *] {
   }
   incr ports
   foreach kind {min max} {
-    if {![dict exists $delays $name $kind]} {
-      lappend missing "$name ($kind)"
+    foreach edge {rise fall} {
+      if {![dict exists $delays $name $kind $edge]} {
+        lappend missing "$name ($kind $edge)"
+      }
     }
   }
 }
@@ -96,6 +111,55 @@ puts "port delays: $ports ports other than clocks and supplies, [llength $missin
 if {[llength $missing] > 0} {
   puts "ports without a delay: [join [lrange $missing 0 19] {, }]"
   lappend failures "[llength $missing] port delays missing"
+}
+
+# timing exceptions
+# Only the exceptions of the synthesis notes may appear: the crossing bounds of
+# the crossing table at their values, no hold check between two clocks, and
+# false paths from the inputs that enter synchronizers and from TRST. Any other
+# exception, or a command that moves clock edges or disables arcs, fails.
+set bounds {core,ref 10000 ref,core 2500 osc,ref 2500 pll,ref 2500 tck,core 2500 core,tck 20000}
+set async_inputs {i_quiesce_ack i_cap_done i_pll_lock i_clk_sel_ack i_dbg_en i_trst_n}
+set exceptions 0
+set refused {}
+foreach statement $statements {
+  set statement [regsub -all {\s+} [string trim $statement] { }]
+  if {![regexp {^(set_false_path|set_max_delay|set_min_delay|set_multicycle_path|set_clock_groups|set_disable_timing|set_case_analysis|set_clock_latency|set_clock_uncertainty|set_timing_derate|set_max_time_borrow|set_data_check|set_clock_sense|set_sense|set_logic_zero|set_logic_one|set_logic_dc) } $statement]} {
+    continue
+  }
+  incr exceptions
+  set clocks [lmap {-> name} [regexp -all -inline {\[get_clocks \{([^\}]+)\}\]} $statement] {set name}]
+  set port_names [lmap {-> name} [regexp -all -inline {\[get_ports \{([^\}]+)\}\]} $statement] {set name}]
+  if {[regexp {^set_max_delay -ignore_clock_latency -from \[get_clocks \{(\w+)\}\] -to \[get_clocks \{(\w+)\}\] ([0-9.]+)$} \
+      $statement -> from to value]} {
+    if {[dict exists $bounds $from,$to] && abs($value - [dict get $bounds $from,$to]) < 0.05} {
+      continue
+    }
+  } elseif {[regexp {^set_false_path -hold -from \[get_clocks \{(\w+)\}\] -to } $statement -> from]} {
+    if {[llength $clocks] > 1 && [lsearch -exact [lrange $clocks 1 end] $from] < 0
+        && [llength $port_names] == 0 && ![regexp {get_pins|get_cells|get_nets|-through} $statement]} {
+      continue
+    }
+  } elseif {[regexp {^set_false_path -from } $statement] && [llength $port_names] > 0
+      && ![regexp {get_pins|get_cells|get_nets|get_clocks|-through|-to|-setup|-hold} $statement]} {
+    set known 1
+    foreach name $port_names {
+      if {[lsearch -exact $async_inputs [regsub {\[\d+\]$} $name {}]] < 0} {
+        set known 0
+      }
+    }
+    if {$known} {
+      continue
+    }
+  }
+  lappend refused $statement
+}
+puts "timing exceptions: $exceptions, [llength $refused] not in the synthesis notes"
+foreach statement [lrange $refused 0 9] {
+  puts "  $statement"
+}
+if {[llength $refused] > 0} {
+  lappend failures "[llength $refused] timing exceptions not in the synthesis notes"
 }
 
 # clock domain crossings
@@ -164,9 +228,9 @@ foreach clock [all_clocks] {
 }
 
 # reference pins of the port delays, early and late arrival at each corner
-proc clock_arrival {pin corner delay} {
+proc clock_arrival {clock pin corner delay} {
   sta::redirect_string_begin
-  report_checks -from $pin -corner $corner -path_delay $delay -format full_clock_expanded
+  report_checks -from $pin -to [get_clocks $clock] -corner $corner -path_delay $delay -format full_clock_expanded
   set report [sta::redirect_string_end]
   set name [get_full_name $pin]
   foreach line [split $report "\n"] {
@@ -179,18 +243,16 @@ proc clock_arrival {pin corner delay} {
 }
 
 set references {}
-set sdc [open $results/6_final.sdc]
-foreach line [split [read $sdc] "\n"] {
-  if {[regexp {\-clock \[get_clocks \{([^\}]+)\}\].*-reference_pin \[get_pins \{([^\}]+)\}\]} $line -> clock pin]} {
+foreach statement $statements {
+  if {[regexp {\-clock \[get_clocks \{([^\}]+)\}\].*-reference_pin \[get_pins \{([^\}]+)\}\]} $statement -> clock pin]} {
     dict set references $clock $pin
   }
 }
-close $sdc
 dict for {clock name} $references {
   set pin [get_pins $name]
   foreach corner {WC BC} {
-    set early [clock_arrival $pin $corner min]
-    set late [clock_arrival $pin $corner max]
+    set early [clock_arrival $clock $pin $corner min]
+    set late [clock_arrival $clock $pin $corner max]
     if {$early eq {} || $late eq {}} {
       puts "$clock reference pin $name at the $corner corner: no path from it"
     } else {
@@ -202,6 +264,7 @@ dict for {clock name} $references {
 # routing
 set block [ord::get_db_block]
 set unrouted 0
+set routed 0
 set signal_nets 0
 foreach net [$block getNets] {
   if {[$net isSpecial]} {
@@ -209,7 +272,9 @@ foreach net [$block getNets] {
   }
   incr signal_nets
   set terms [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
-  if {$terms > 1 && [$net getWire] eq "NULL"} {
+  if {[$net getWire] ne "NULL"} {
+    incr routed
+  } elseif {$terms > 1} {
     incr unrouted
   }
 }
@@ -229,7 +294,18 @@ if {$violations > 0} {
   lappend failures "$violations router DRC violations"
 }
 
+# parasitics
+# The slacks above hold only if the extracted parasitics cover every routed net.
+set spef [open $results/6_final.spef]
+set extracted [llength [regexp -all -inline -line {^\*D_NET } [read $spef]]]
+close $spef
+puts "parasitics: $extracted nets extracted, $routed nets routed"
+if {$extracted < $routed} {
+  lappend failures "parasitics of [expr {$routed - $extracted}] routed nets missing"
+}
+
 if {[llength $failures] > 0} {
   puts "error: [join $failures {, }]"
   exit 1
 }
+puts "result: pass"
