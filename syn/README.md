@@ -3,15 +3,17 @@
 Mirach-BIST is implemented on the ASAP7 PDK with the RVT standard cells and the
 platform's fake RAM macros, using OpenROAD-flow-scripts (ORFS) found through
 `FLOW_HOME`. The RAM wrappers map every array over 4,096 bits to the macros when
-`MBST_ASAP7_MACROS` is defined, and both flows define it. Four make targets
-cover implementation, and a fifth simulates the synthesized netlist. None of
+`MBST_ASAP7_MACROS` is defined, and both flows define it. The make targets
+below cover implementation, and `make gate` simulates the synthesized netlist. None of
 them runs in the per-landing CI.
 
 | Target | Does |
 |---|---|
 | `make synth` | maps the full default design and times it before placement |
 | `make synth-<unit>` | maps one unit as `make synth` does and times it alone |
-| `make pnr` | takes units through the stock ORFS flow, one at a time |
+| `make pnr` | lays out every unit with the stock ORFS flow and checks each layout |
+| `make pnr-<unit>` | lays out and checks one unit |
+| `make pnr-check-<unit>` | checks a finished layout again |
 | `make gate` | simulates the netlist of `make synth` in Icarus Verilog |
 | `make fault-coverage` | measures stuck-at coverage of `mbst_march` and `mbst_sched` with kyupy, with the random patterns and with the stored seeds added |
 
@@ -142,21 +144,42 @@ as separate groups, `SYN_PATHS` of each (by default 3), in
 
 `make pnr` takes every unit in `PNR_UNITS` (by default all thirteen) through the
 stock flow from `config.mk` and `constraint.sdc`, with `DESIGN_NAME` set to the
-unit. The top level is not laid out as a whole. Each unit is built in
-`build/syn/pnr/<unit>` from a copy of `rtl/` and `syn/`, so edits made during a
-layout do not reach it. The unit's ports are constrained like top-level ports.
-After the flow, `pnr_check.tcl` reads the final database with its extracted
-parasitics and fails on negative setup or hold slack at the slow (WC) or fast
-(BC) corner, on a crossing endpoint without a bound, on an endpoint without a
-timing check, on an unrouted net or on a router DRC violation.
+unit. The top level holds only the wiring between the units and is not laid
+out as a whole. Each unit is built in `build/syn/pnr/<unit>` from a copy of
+`rtl/` and `syn/`, so edits made during a layout do not reach it. The unit's
+ports are constrained like top-level ports. After the flow, `pnr_check.tcl`
+reads the final database with its extracted parasitics and fails on negative
+setup or hold slack at the slow (WC) or fast (BC) corner, on a clock port
+whose clock is missing or not at the period of the clock table above, on a
+port other than a clock or a supply without a minimum and a maximum delay
+against a clock on both edges, on a timing exception other than those
+described above, on a crossing endpoint without a bound, on an endpoint
+without a timing check, on an unrouted net, on a router DRC violation and on
+a routed net without extracted parasitics. It reads the constraints that the
+flow wrote with the final database, so a change that reaches the layout by
+another route than `constraint.sdc` is checked too. A check that does not
+complete counts as a failure. `make pnr-check-<unit>` checks a finished
+layout again with the present `pnr_check.tcl`.
+
+`make pnr` lays out every unit even when one fails, and then prints each
+unit's result, its worst slacks at both corners and its routing line, also
+written to `build/syn/pnr/summary.txt`. It fails when any unit failed its
+flow or its check. The units run largest first, `PNR_JOBS` at a time with
+`PNR_CORES` threads each. By default a layout runs beside another only where
+memory allows one per 17 GiB, because the detailed router of the largest
+units peaks at about 16.5 GB, and at most one per two cores, with the cores
+shared equally, so a machine of 24 GiB lays the units out one after another
+on all its cores. `make pnr-<unit>` lays out one unit. The flow gave the same
+figures with 2 and with 3 to 6 threads on the units run both ways
+(`mbst_jtag`, `mbst_fault`).
 
 Units past 40,000 cells are laid out at reduced sizes, set in `config.mk`.
 
 | Unit | Cells, full size | Layout size | Cells, layout size |
 |---|---|---|---|
 | `mbst_resp` | 137,392 | 2 partitions | 22,832 |
-| `mbst_prpg` | 50,662 | 8 partitions | 27,177 |
-| `mbst_march` | 233,269 | 2 groups, 2 engines, 72-bit data | 43,564 |
+| `mbst_prpg` | 50,662 | 8 partitions | 27,016 |
+| `mbst_march` | 233,269 | 2 groups, 2 engines, 72-bit data | 43,565 |
 | `mbst_bira` | 183,559 | 1 group, 1 engine, 72-bit data | 32,722 |
 | other units | 2,390 to 30,666 | full size | |
 
@@ -348,11 +371,18 @@ merged, with their ports constrained like top-level ports: `mbst_prpg`
 pipelined, gave -1,871.8 ps in `mbst_bira`, which the registered fuse CRC,
 the registered program clears and the pipelined allocator removed.
 
-Layouts were run with `make pnr PNR_UNITS=<unit>` on a machine shared with
-test runs, synthesis and other layouts (`PNR_CORES` threads each, 3 to 6 in
-the last runs), so the run times are wall-clock figures of a loaded machine.
-Each unit in the table routes every net with no DRC violation and meets
-setup and hold at both corners. The port delays column gives the
+The layouts marked "present check" ran with `make pnr-<unit>` on the
+present RTL and constraints, two or three at a time on one machine of 8
+cores and 24 GiB that also ran `.ci/run` for 48 minutes, with `PNR_CORES`
+6 for `mbst_prpg`, `mbst_march` and `mbst_bira` and 2 for the others, and were checked again with `make pnr-check-<unit>` by the present
+`pnr_check.tcl`. The other rows are earlier layouts, run with `make pnr
+PNR_UNITS=<unit>` on a machine shared with test runs, synthesis and other
+layouts (`PNR_CORES` threads each, 3 to 6 in the last runs), and checked by
+the `pnr_check.tcl` of their time, which did not yet check clock periods,
+port delays on both edges, timing exceptions or parasitics. The run times
+are wall-clock figures of a loaded machine. Each unit in the table routes
+every net with no DRC violation and meets setup and hold at both corners,
+except the attempts marked as missed. The port delays column gives the
 constraints of each layout: the reference pin of the present constraints, or
 the port edge with a 90 ps minimum input delay of the earlier ones. The
 crossing bounds apply only to `mbst_osc` and `mbst_jtag`, the units with more
@@ -361,12 +391,21 @@ its layouts on the reference pin.
 
 | Unit | Port delays | Run time | Nets | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
 |---|---|---|---|---|---|---|---|
+| `mbst_prpg`, 8 partitions, 30% core, 50 ps hold repair margin, present check | reference pin | 63 min | 30,744 | 535.0 | 71.4 | 788.1 | 22.0 |
+| `mbst_march`, 2 groups, 2 engines, 72-bit data, 25% core, present check | reference pin | 92 min | 41,632 | 697.7 | 36.3 | 1,287.3 | 21.2 |
+| `mbst_bira`, 1 group, 1 engine, 72-bit data, 25% core, present check | reference pin | 135 min, 68 of them held | 31,528 | 754.4 | 50.1 | 1,396.6 | 32.9 |
+| `mbst_regs`, 20 ps hold repair margin, present check | reference pin | 39 min | 8,524 | 611.4 | 45.8 | 891.7 | 15.3 |
+| `mbst_osc`, present check | reference pin | 34 min | 9,890 | 1,114.7 | 53.6 | 1,467.2 | 38.4 |
+| `mbst_part`, present check | reference pin | 28 min | 7,247 | 1,027.3 | 63.5 | 1,409.1 | 43.6 |
+| `mbst_fault`, present check | reference pin | 15 min | 5,249 | 1,101.4 | 47.1 | 1,432.6 | 40.3 |
+| `mbst_clk`, present check | reference pin | 12 min | 3,580 | 636.5 | 52.4 | 835.0 | 40.6 |
+| `mbst_jtag`, present check | reference pin | 8 min | 1,052 | 1,421.6 | 50.1 | 1,604.6 | 28.9 |
 | `mbst_osc`, present RTL and crossing bounds | reference pin | 11 min | 9,890 | 1,114.7 | 53.6 | 1,467.2 | 38.4 |
 | `mbst_jtag`, present RTL and crossing bounds | reference pin | 4 min | 1,052 | 1,421.6 | 50.1 | 1,604.6 | 28.9 |
 | `mbst_dump`, full size, 40% core, dump RTL | reference pin | 33 min | 33,498 | 356.7 | 46.3 | 704.4 | 32.1 |
 | `mbst_resp`, 2 partitions, 20 ps hold repair margin, dump RTL | reference pin | 33 min | 24,512 | 520.5 | 30.9 | 760.6 | 12.5 |
 | `mbst_regs`, 20 ps hold repair margin, dump RTL | reference pin | 12 min | 8,524 | 611.4 | 45.8 | 891.7 | 15.3 |
-| `mbst_prpg`, 8 partitions, 30% core, 20 ps hold repair margin, dump RTL | reference pin | 32 min | 29,548 | 538.5 | 15.8 | 789.1 | -1.1 |
+| `mbst_prpg`, 8 partitions, 30% core, 20 ps hold repair margin, dump RTL (missed) | reference pin | 32 min | 29,548 | 538.5 | 15.8 | 789.1 | -1.1 |
 | `mbst_fault`, dump RTL | reference pin | 5 min | 5,249 | 1,101.4 | 47.1 | 1,432.6 | 40.3 |
 | `mbst_boot`, full size, 40% core, dump RTL | reference pin | 20 min | 19,822 | 1,094.2 | 57.6 | 1,528.0 | 42.5 |
 | `mbst_sched`, 30% core, 30 ps hold repair margin, dump RTL | reference pin | not recorded | 42,195 | 301.6 | 45.1 | 1,079.3 | 1.8 |
@@ -427,6 +466,11 @@ the resizer inserts after clock tree synthesis and after global routing.
 
 | Unit | Cells | Core use | Hold buffers, clock tree synthesis | Hold buffers, global routing | Router peak |
 |---|---|---|---|---|---|
+| `mbst_march`, present RTL | 43,565 | 26% | 1 | 0 | 16.4 GB |
+| `mbst_bira`, present RTL | 33,054 | 25% | 0 | 0 | 13.5 GB |
+| `mbst_prpg`, 50 ps margin | 27,016 | 32% | 1,138 | 210 | 12.7 GB |
+| `mbst_part` | 7,361 | 41% | 0 | 0 | 2.9 GB |
+| `mbst_clk` | 3,142 | 43% | 0 | 0 | 1.8 GB |
 | `mbst_osc` | 9,657 | 42% | 0 | 0 | 4.0 GB |
 | `mbst_jtag` | 931 | 45% | 0 | 0 | 1.7 GB |
 | `mbst_dump` | 34,411 | 41% | 0 | 0 | 11.4 GB |
@@ -490,8 +534,13 @@ DRC violation, missed hold at the fast corner by 6.6 ps (setup 539.3 /
 789.9 ps and hold 12.0 / -6.6 ps at the slow / fast corner). It is laid out
 again with the same 20 ps hold repair margin as `mbst_resp` and
 `mbst_regs`, and that second attempt missed fast-corner hold too (hold
-15.8 / -1.1 ps), so its best figure on the present RTL is listed in the
-known issues.
+15.8 / -1.1 ps). After global routing of that attempt the repair had left
+22.2 ps of hold slack at the fast corner on the estimated parasitics, so
+extraction took about 23 ps back, at the write data of the seed RAM macro,
+whose 50 ps hold time and later clock leave its inputs the least room. The
+third attempt aims hold repair at 50 ps, twice that error. It inserted 1,138
+buffers after clock tree synthesis and 210 after global routing, and meets
+every check with 22.0 ps of hold slack at the fast corner.
 
 `mbst_march` at 2 groups, 2 engines and 72-bit data has 43,564 cells with
 the register files and TCAMs (32,369 before them) and a design area of
@@ -504,7 +553,11 @@ violations, which the optimization passes removed, and the router peaked at
 register files and TCAMs, had 783.9 / 1,318.5 ps of setup and 64.5 /
 32.1 ps of hold slack at the slow / fast corner. An attempt at 4 groups on a
 40% core was killed for lack of memory at 12.8 GB in the first optimization
-pass.
+pass. The layout of the present RTL, with the scan dumps, has 43,565 cells in
+the flow's synthesis. Hold repair inserted 1 buffer after clock tree
+synthesis and none after global routing, the first detailed routing pass
+left 12,177 violations, which four optimization passes removed, and the flow
+peaked at 16.4 GB with six threads. It meets every check.
 
 `mbst_bira` completed for the first time on the reference pin, at 1 group,
 1 engine and 72-bit data on a 25% core (33,053 cells, 4,495 µm² on a
@@ -512,7 +565,12 @@ pass.
 pins, and hold repair found no violation after clock tree synthesis or
 after global routing. The first detailed routing pass left 11,640
 violations, and the fourth optimization pass removed the last 114. The
-router peaked at 12.7 GB with four threads.
+router peaked at 12.7 GB with four threads. The layout of the present RTL
+(33,054 cells in the flow's synthesis) found no hold violation to repair
+either. Its first detailed routing pass left 11,737 violations, which four
+optimization passes removed, and the flow peaked at 13.5 GB with six
+threads. Its router was held stopped for 68 minutes while `mbst_march` was
+routed, to keep the two routers from running at once. It meets every check.
 
 The clock insertion and the reference pin of each layout are given below,
 rising edge, from `pnr_check.tcl` on the routed database. The spread from
@@ -525,12 +583,15 @@ an earlier form of the check.
 |---|---|---|---|---|---|
 | `mbst_sched` | `core` | 287.3 to 353.1 | 328.7 | 166.3 to 210.7 | 190.8 |
 | `mbst_march` | `core` | 236.1 to 277.2 | 246.2 to 263.5 | 144.1 to 174.0 | 150.7 to 161.4 |
+| `mbst_march`, present RTL | `core` | 231.3 to 278.9 | 242.3 to 258.9 | 141.7 to 173.9 | 147.0 to 157.0 |
 | `mbst_bira` | `core` | 213.7 to 246.7 | 224.4 to 238.4 | 128.3 to 152.0 | 136.6 to 145.6 |
+| `mbst_bira`, present RTL | `core` | 205.4 to 242.1 | 207.1 to 219.5 | 120.8 to 148.4 | 123.4 to 131.2 |
 | `mbst_dump` | `core` | 210.5 to 240.1 | 216.6 to 230.8 | 125.1 to 145.7 | 127.0 to 135.1 |
 | `mbst_resp`, dump RTL | `core` | 207.7 to 260.0 | 212.1 to 226.6 | 122.7 to 161.1 | 126.3 to 135.3 |
 | `mbst_regs`, dump RTL | `core` | 143.6 to 167.3 | 145.0 to 157.6 | 78.7 to 94.0 | 79.6 to 86.1 |
 | `mbst_fault`, dump RTL | `core` | 131.1 to 150.7 | 133.5 to 146.8 | 66.5 to 78.1 | 69.0 to 75.2 |
 | `mbst_prpg` | `core` | 238.3 to 290.8 | 264.9 to 280.5 | 135.9 to 170.0 | 151.9 to 161.4 |
+| `mbst_prpg`, 50 ps margin | `core` | 248.1 to 291.1 | 255.7 to 270.0 | 148.3 to 178.7 | 153.7 to 162.7 |
 | `mbst_resp` | `core` | 197.1 to 255.3 | 213.2 to 228.7 | 114.8 to 158.2 | 126.0 to 135.6 |
 | `mbst_regs` | `core` | 135.7 to 160.2 | 143.1 to 155.2 | 74.4 to 91.0 | 79.8 to 86.5 |
 
