@@ -169,6 +169,11 @@ $(SYN_BUILD)/%.v: $(RTL) syn/synth.tcl
 	$(SYN_ENV) SYN_UNIT=$* TMPDIR=/tmp nice yosys -q -l $(SYN_BUILD)/$*.log -c syn/synth.tcl \
 		|| { tail -n 30 $(SYN_BUILD)/$*.log; exit 1; }
 
+# layout check of unit $(1) with the check script $(2)
+pnr_check = PNR_RESULTS=$(PNR_BUILD)/$(1)/results/asap7/mbst_$(1)/base PNR_REPORTS=$(PNR_BUILD)/$(1)/reports/asap7/mbst_$(1)/base \
+	PNR_WC_LIBS="$(call corner_libs,SS) $(MACRO_LIBS)" PNR_BC_LIBS="$(call corner_libs,FF) $(MACRO_LIBS)" \
+	openroad -exit -no_init $(2) 2>&1 | grep -v 'STA-1212' | tee $(PNR_BUILD)/$(1)/check.log
+
 # Each unit is laid out on its own from a snapshot of rtl/ and syn/, so edits
 # made while a layout runs do not reach it.
 # Every unit is laid out even when another fails, and the table at the end
@@ -206,18 +211,14 @@ pnr-%:
 		MBST_SRC=$(abspath $(PNR_BUILD)/$*/src) UNIT=$* WORK_HOME=$(abspath $(PNR_BUILD)/$*) \
 		NUM_CORES=$(PNR_CORES) > $(PNR_BUILD)/$*/flow.log 2>&1 \
 		|| { tail -n 30 $(PNR_BUILD)/$*/flow.log; exit 1; }
-	PNR_RESULTS=$(PNR_BUILD)/$*/results/asap7/mbst_$*/base PNR_REPORTS=$(PNR_BUILD)/$*/reports/asap7/mbst_$*/base \
-		PNR_WC_LIBS="$(call corner_libs,SS) $(MACRO_LIBS)" PNR_BC_LIBS="$(call corner_libs,FF) $(MACRO_LIBS)" \
-		openroad -exit -no_init $(PNR_BUILD)/$*/src/syn/pnr_check.tcl 2>&1 | grep -v 'STA-1212' | tee $(PNR_BUILD)/$*/check.log
+	$(call pnr_check,$*,$(PNR_BUILD)/$*/src/syn/pnr_check.tcl)
 
 # checks a finished layout again with the present pnr_check.tcl
 pnr-check-%:
 	$(call need,openroad)
 	$(call need_flow)
 	@test -f $(PNR_BUILD)/$*/results/asap7/mbst_$*/base/6_final.odb || { echo "error: $(PNR_BUILD)/$* holds no finished layout" >&2; exit 1; }
-	PNR_RESULTS=$(PNR_BUILD)/$*/results/asap7/mbst_$*/base PNR_REPORTS=$(PNR_BUILD)/$*/reports/asap7/mbst_$*/base \
-		PNR_WC_LIBS="$(call corner_libs,SS) $(MACRO_LIBS)" PNR_BC_LIBS="$(call corner_libs,FF) $(MACRO_LIBS)" \
-		openroad -exit -no_init syn/pnr_check.tcl 2>&1 | grep -v 'STA-1212' | tee $(PNR_BUILD)/$*/check.log
+	$(call pnr_check,$*,syn/pnr_check.tcl)
 
 # gate-level simulation of the netlist from make synth, in Icarus with the
 # platform's cell models
