@@ -14,7 +14,7 @@ yet built, or a weakness found by review, with its reason.
 - Memory fault classes at the top: the 252 cases of `top_memory_faults` run on the default build with fuse programming off. The 51 cases of one boot, which cover every class, also run on the reduced build with repair cleared. With fuse programming on, `top_fuse` runs all 36 variants of the SRAM model's fault classes, three to a group on 32- and 64-word macros, not every placement.
 - Fuse row check: the fuse unit knows only the build's largest macro, so a valid spare row past a smaller macro's words is loaded, takes a spare row and never matches a used address (specified under Repair word). The check of row bits at or above `MEM_ADDR_WIDTH` cannot fire in the default build. It runs at the top only on the narrow build (`MEM_ADDR_WIDTH` 10, `top_narrow`), which reaches `cp_fuse_reject_row`. The address bits of a march record range from 1 to the build's `MEM_ADDR_WIDTH`, and the built-in schedule uses that many. `top_narrow` runs a record of 10 address bits, all of them column bits, and boots records of 11 column bits and of 11 and 12 address bits, which are refused on the narrow build with cause 6 at the record and the boot-fallback fault. Before the boot unit took the build's width, it accepted those records and its built-in MBIST asked for 12 address bits on 10-bit lanes. On the narrow build the built-in schedule is checked only to start, not by its records.
 - Fuse load during a RAM upset: the repair unit bench `tb_bira_upset` upsets stored repair RAM words between fuse words of their macros, with three seeds, and checks the load against the model as the Repair word section specifies it (an upset word counts as no word, so a later word is taken as the first and a macro with no later word gets no repair) and one parity fault at every read of an upset word. The upset cannot be injected at the top, because `FAULT_INJECT` and `PARITY_INJECT` do not reach the repair RAM, and a read of an upset word by a test's repair analysis is not tested.
-- Layout (`make pnr`): on the present RTL and constraints `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core), `mbst_bira` (1 group, 1 engine, 72-bit data, 25% core), `mbst_prpg` (8 partitions, 30% core), `mbst_regs`, `mbst_osc`, `mbst_part`, `mbst_fault`, `mbst_clk` and `mbst_jtag` were laid out with `make pnr-<unit>` and meet every check of the present `pnr_check.tcl`. `mbst_dump` (full size), `mbst_resp` (2 partitions) and `mbst_sched` (full size, 30% core) have layouts on the same RTL and constraints, and `mbst_boot` (full size) one on the RTL before its last change, which touched an assertion only, that met the earlier form of the check, which did not check clock periods, port delays on both edges, timing exceptions or parasitics. They were not laid out again for lack of time, so `make pnr` has not been run as one command over all thirteen units on the present revision. `mbst_resp` and `mbst_regs` need a hold repair margin of 20 ps, `mbst_sched` 30 ps and `mbst_prpg` 50 ps, because each missed fast-corner hold with a smaller one, `mbst_prpg` by 6.6 ps without a margin and by 1.1 ps with 20 ps (synthesis notes). The smallest fast-corner hold slack is 1.8 ps, in `mbst_sched`.
+- Layout (`make pnr`): on the present RTL and constraints `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core), `mbst_bira` (1 group, 1 engine, 72-bit data, 25% core), `mbst_prpg` (8 partitions, 30% core), `mbst_regs`, `mbst_boot`, `mbst_osc`, `mbst_part`, `mbst_fault`, `mbst_clk` and `mbst_jtag` were laid out with `make pnr-<unit>` and meet every check of the present `pnr_check.tcl`. `mbst_dump` (full size), `mbst_resp` (2 partitions) and `mbst_sched` (full size, 30% core) have layouts on the same RTL and constraints that met the earlier form of the check, which did not check clock periods, port delays on both edges, timing exceptions or parasitics. They were not laid out again for lack of time, so `make pnr` has not been run as one command over all thirteen units on the present revision. `mbst_resp` and `mbst_regs` need a hold repair margin of 20 ps, `mbst_sched` 30 ps and `mbst_prpg` 50 ps, because each missed fast-corner hold with a smaller one, `mbst_prpg` by 6.6 ps without a margin and by 1.1 ps with 20 ps (synthesis notes). The smallest fast-corner hold slack is 1.8 ps, in `mbst_sched`.
 - Layout check limits: `pnr_check.tcl` counts a net as routed when it has any wire, so a net whose wire does not reach every pin (an open) is not found by it. It reads port delays and timing exceptions from the constraints as the flow writes them with the final database, so a delay or exception written in another form than that of `write_sdc` is not recognized (a delay is then counted as missing and an exception as unlisted, both failures).
 - Overlapping march unit tests: `tb_march.class_faults` runs every fault class of the register file and TCAM models under the built-in and four stored programs of each class with each background, and `tb_march_agree` runs one fault per run over every program and background of each class, so both check that the register file and TCAM runs of `mbst_march` agree with the model. Both are kept, and `tb_march_agree` also covers the SRAM programs.
 - Layout size of `mbst_march`: at its layout size (2 groups, 2 engines, 72-bit data) the flow's synthesis gives 43,565 cells, above the 40,000 cells past which units are laid out at reduced sizes. It routes within a machine of 24 GiB (router peak about 16.5 GB), so no smaller size was set.

@@ -144,15 +144,15 @@ Every later feature of the requirements is built.
 `KNOWN_ISSUES.md` lists no known data corruption or hang. Not every sign-off item of a release is met,
 and `KNOWN_ISSUES.md` says why:
 
-- Every unit has a layout on the present constraints that meets every
-  check of `make pnr`, on the present RTL or, for `mbst_boot`, on the RTL
-  before a change to one assertion. `mbst_prpg` needed a 50 ps hold repair
-  margin after two attempts that missed fast-corner hold. The units were
-  laid out with `make pnr-<unit>`, not in one run of `make pnr`, and
-  `mbst_dump`, `mbst_resp`, `mbst_sched` and `mbst_boot` were checked only
-  by the earlier form of the layout check, which did not check clock
-  periods, port delays on both edges, timing exceptions or parasitics. The
-  synthesis notes give each layout.
+- Every unit has a layout on the present RTL and constraints that routes
+  every net with no DRC violation and meets setup and hold at both corners.
+  `mbst_prpg` needed a 50 ps hold repair margin after two attempts that
+  missed fast-corner hold. The units were laid out with `make pnr-<unit>`,
+  not in one run of `make pnr`. Ten of them meet every check of the present
+  `pnr_check.tcl`, and `mbst_dump`, `mbst_resp` and `mbst_sched` were
+  checked only by its earlier form, which did not check clock periods, port
+  delays on both edges, timing exceptions or parasitics. The synthesis notes
+  give each layout.
 - `make fault-coverage` ran on the present RTL, with the register file and
   TCAM elements, after `make seeds` had solved the stored seeds of both
   units again for it.
@@ -191,7 +191,7 @@ by a run that is not listed.
 | `.ci/run` wall time | about 30 minutes on 8 cores, within 120 minutes on 2 | 23 min 15 s (1,395 s, 7,686 processor seconds: formal 253 s, eqy 177 s, test 429 s, coverage 13 s, mutants 501 s, lint and elaboration in the background) on 8 cores with no other build running, on a clean clone with an empty HOME, all steps passing. On 2 cores (pinned, the machine otherwise idle) the same revision took 62 min 38 s (3,758 s, 7,134 processor seconds: formal 394 s, eqy 334 s, test 1,350 s, coverage 14 s, mutants 1,648 s), all steps passing. A later revision that changed only the interface specification took 40 min 4 s (2,404 s, 12,940 processor seconds: formal 360 s, eqy 326 s, test 626 s, coverage 28 s, mutants 1,033 s) on 8 cores with no other build running, all steps passing, over the half-hour aim | `.ci/run` |
 | Worst setup slack before placement, slow corner, 2.5 ns, per unit | at least 0 | on the present RTL, 717,041 cells: `mbst_bira` 562.8 ps, `mbst_dump` 633.1 ps, `mbst_march` 650.8 ps, `mbst_regs` 925.2 ps, `mbst_boot` 964.1 ps, `mbst_sched` 997.6 ps, every other unit 1,054.4 ps (`mbst_osc`) to 2,128.2 ps (`mbst_jtag`), worst hold 40.1 ps, and 3,910.9 ps on the tck output paths at 20 ns | `make synth` |
 | Gate-level netlist from X: control outputs known after reset, bypass boot and ID read | pass | both pass on the netlist of the present RTL, TRST held with TCK stopped, control outputs (the AXI write channels included) and `o_tdo_en` known from the second core cycle of reset, boot done by cycle 31 | `make gate` |
-| Layout at 2.5 ns: nets routed, no router DRC violation, setup and hold at slow and fast corners | every unit | every net routed and no DRC violation. Laid out on the present RTL and constraints and checked by the present `pnr_check.tcl`: `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) setup 697.7 / 1,287.3 ps and hold 36.3 / 21.2 ps at the slow / fast corner, `mbst_bira` (1 group, 1 engine, 72-bit data, 25% core) setup 754.4 / 1,396.6 ps and hold 50.1 / 32.9 ps, `mbst_prpg` (8 partitions, 30% core, 50 ps hold repair margin) setup 535.0 / 788.1 ps and hold 71.4 / 22.0 ps, `mbst_regs` (20 ps hold repair margin) setup 611.4 / 891.7 ps and hold 45.8 / 15.3 ps, `mbst_osc` setup 1,114.7 / 1,467.2 ps and hold 53.6 / 38.4 ps, every crossing endpoint bounded (worst crossing slack 2,301.0 ps), `mbst_part` setup 1,027.3 / 1,409.1 ps and hold 63.5 / 43.6 ps, `mbst_fault` setup 1,101.4 / 1,432.6 ps and hold 47.1 / 40.3 ps, `mbst_clk` setup 636.5 / 835.0 ps and hold 52.4 / 40.6 ps, `mbst_jtag` setup 1,421.6 / 1,604.6 ps and hold 50.1 / 28.9 ps, every crossing endpoint bounded (worst crossing slack 2,290.8 ps). Checked by the earlier form of the check: `mbst_dump` (full size, 40% core) setup 356.7 / 704.4 ps and hold 46.3 / 32.1 ps, `mbst_resp` (2 partitions, 20 ps hold repair margin) setup 520.5 / 760.6 ps and hold 30.9 / 12.5 ps, `mbst_sched` (full size, 30% core, 30 ps hold repair margin) setup 301.6 / 1,079.3 ps and hold 45.1 / 1.8 ps, `mbst_boot` (full size, 40% core, on the RTL before its last change, which touched an assertion only) setup 1,094.2 / 1,528.0 ps and hold 57.6 / 42.5 ps | `make pnr-<unit>`, `make pnr-check-<unit>` |
+| Layout at 2.5 ns: nets routed, no router DRC violation, setup and hold at slow and fast corners | every unit | every net routed and no DRC violation. Laid out on the present RTL and constraints and checked by the present `pnr_check.tcl`: `mbst_march` (2 groups, 2 engines, 72-bit data, 25% core) setup 697.7 / 1,287.3 ps and hold 36.3 / 21.2 ps at the slow / fast corner, `mbst_bira` (1 group, 1 engine, 72-bit data, 25% core) setup 754.4 / 1,396.6 ps and hold 50.1 / 32.9 ps, `mbst_prpg` (8 partitions, 30% core, 50 ps hold repair margin) setup 535.0 / 788.1 ps and hold 71.4 / 22.0 ps, `mbst_regs` (20 ps hold repair margin) setup 611.4 / 891.7 ps and hold 45.8 / 15.3 ps, `mbst_boot` (full size, 40% core) setup 1,094.2 / 1,528.0 ps and hold 57.6 / 42.5 ps, `mbst_osc` setup 1,114.7 / 1,467.2 ps and hold 53.6 / 38.4 ps, every crossing endpoint bounded (worst crossing slack 2,301.0 ps), `mbst_part` setup 1,027.3 / 1,409.1 ps and hold 63.5 / 43.6 ps, `mbst_fault` setup 1,101.4 / 1,432.6 ps and hold 47.1 / 40.3 ps, `mbst_clk` setup 636.5 / 835.0 ps and hold 52.4 / 40.6 ps, `mbst_jtag` setup 1,421.6 / 1,604.6 ps and hold 50.1 / 28.9 ps, every crossing endpoint bounded (worst crossing slack 2,290.8 ps). Checked by the earlier form of the check: `mbst_dump` (full size, 40% core) setup 356.7 / 704.4 ps and hold 46.3 / 32.1 ps, `mbst_resp` (2 partitions, 20 ps hold repair margin) setup 520.5 / 760.6 ps and hold 30.9 / 12.5 ps, `mbst_sched` (full size, 30% core, 30 ps hold repair margin) setup 301.6 / 1,079.3 ps and hold 45.1 / 1.8 ps | `make pnr-<unit>`, `make pnr-check-<unit>` |
 
 `syn/README.md` gives the synthesis, layout and scan coverage runs in full,
 with the slack of every unit and the reduced sizes used for layout.

@@ -394,6 +394,7 @@ its layouts on the reference pin.
 | `mbst_prpg`, 8 partitions, 30% core, 50 ps hold repair margin, present check | reference pin | 63 min | 30,744 | 535.0 | 71.4 | 788.1 | 22.0 |
 | `mbst_march`, 2 groups, 2 engines, 72-bit data, 25% core, present check | reference pin | 92 min | 41,632 | 697.7 | 36.3 | 1,287.3 | 21.2 |
 | `mbst_bira`, 1 group, 1 engine, 72-bit data, 25% core, present check | reference pin | 135 min, 68 of them held | 31,528 | 754.4 | 50.1 | 1,396.6 | 32.9 |
+| `mbst_boot`, full size, 40% core, present check | reference pin | 65 min | 19,822 | 1,094.2 | 57.6 | 1,528.0 | 42.5 |
 | `mbst_regs`, 20 ps hold repair margin, present check | reference pin | 39 min | 8,524 | 611.4 | 45.8 | 891.7 | 15.3 |
 | `mbst_osc`, present check | reference pin | 34 min | 9,890 | 1,114.7 | 53.6 | 1,467.2 | 38.4 |
 | `mbst_part`, present check | reference pin | 28 min | 7,247 | 1,027.3 | 63.5 | 1,409.1 | 43.6 |
