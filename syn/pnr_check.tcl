@@ -54,6 +54,15 @@ set sdc [open $results/6_final.sdc]
 set statements [split [regsub -all {\\\n\s*} [read $sdc] { }] "\n"]
 close $sdc
 
+# object names of every [get_ports {...}] or like query in a statement
+proc named {query statement} {
+  set names {}
+  foreach {-> group} [regexp -all -inline [format {\[%s \{([^\}]+)\}\]} $query] $statement] {
+    lappend names {*}$group
+  }
+  return $names
+}
+
 # port delays
 # Every port other than a clock or a supply has a minimum and a maximum delay
 # on both edges against a clock. A delay without a clock does not count.
@@ -77,12 +86,10 @@ foreach statement $statements {
   } elseif {[regexp {\s-fall\M} $statement] && ![regexp {\s-rise\M} $statement]} {
     set edges fall
   }
-  foreach {-> names} [regexp -all -inline {\[get_ports \{([^\}]+)\}\]} $statement] {
-    foreach name $names {
-      foreach kind $kinds {
-        foreach edge $edges {
-          dict set delays $name $kind $edge 1
-        }
+  foreach name [named get_ports $statement] {
+    foreach kind $kinds {
+      foreach edge $edges {
+        dict set delays $name $kind $edge 1
       }
     }
   }
@@ -128,8 +135,8 @@ foreach statement $statements {
     continue
   }
   incr exceptions
-  set clocks [lmap {-> name} [regexp -all -inline {\[get_clocks \{([^\}]+)\}\]} $statement] {set name}]
-  set port_names [lmap {-> name} [regexp -all -inline {\[get_ports \{([^\}]+)\}\]} $statement] {set name}]
+  set clocks [named get_clocks $statement]
+  set port_names [named get_ports $statement]
   if {[regexp {^set_max_delay -ignore_clock_latency -from \[get_clocks \{(\w+)\}\] -to \[get_clocks \{(\w+)\}\] ([0-9.]+)$} \
       $statement -> from to value]} {
     if {[dict exists $bounds $from,$to] && abs($value - [dict get $bounds $from,$to]) < 0.05} {
